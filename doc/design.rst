@@ -1,0 +1,217 @@
+Clarkston-SDE design
+====================
+
+Clarkston-SDE estimates disparity between two rectified camera streams with hierarchical block matching, turns every estimated row into a disparity path, and renders one view per eye from that path while the camera lines are still held on chip. The algorithms follow *A realtime hardware system for stereoscopic videoconferencing with viewpoint adaptation* (Ohm et al.), sections III (estimation), IV.1 (command map) and V (interpolation). This document gives the arithmetic exactly, because the reference model in ``dv/model`` is written from it and compares bit for bit. What is seen at the ports and registers is in ``interface.rst``.
+
+The engine is line-locked. Every camera line is timestamped when its first left pixel is accepted, every unit works on whole rows as soon as its inputs are complete, and eye line *y* leaves exactly ``OUT_DELAY`` cycles after camera line *y* entered. The units have fixed worst-case budgets, so the release time is met whatever the scene.
+
+.. code-block:: text
+
+    cam L ─┐             ┌──────────── csd_lbuf ────────────┐
+    cam R ─┴─ csd_in ───►│ Y/C ring   decimated ring  window │
+                         └──┬──────────────┬──────────┬──────┘
+                            │ luma tiles   │ tiles    │ columns
+                            │         csd_gmatch ◄── csd_interest
+                            │              │ global rows
+                            └──────── csd_lmatch ◄── prior ── csd_tstore ◄─► AXI4
+                                           │ sparse rows         ▲
+                                      csd_dense ── prior rows ───┘
+                                           │ fused rows
+                                       csd_path
+                                           │ line paths
+             Y/C words ──────────────► csd_synth ──► eye 0, eye 1
+    APB4 ── csd_csr (parameter sets, counters, interrupt) ── every unit
+
+Conventions
+-----------
+
+Widths and names come from ``rtl/csd_pkg.sv``. *W* and *H* are the run-time frame size, *Wd* = *W*/2 is the decimated width, *J* = *H*/4 is the number of fine rows and *G* = *H*/16 the number of block-rows. ``>>>`` is an arithmetic shift (floor), ``clamp(v, a, b)`` limits *v* to [a, b], and ``|v|`` is the absolute value. Every unit takes its parameters from the set of the frame it is working on (see `Frame parameter sets`_).
+
+Disparity *d* inside the engine is an 8-bit value in [0, D_MAX] relative to the signed ``OFFSET``, so left pixel *x* corresponds to right pixel *x* - *d* - OFFSET. Reads outside the image return the edge pixel (the column or row index is clamped). A search position is legal only when the centre of its window lies inside the image, and an illegal position never wins.
+
+Luma and decimation
+-------------------
+
+Matching works on 8-bit luma ``L = Y >> 2``. The decimated image, used by the interest operator and the global matcher, is ``Dec(x) = (L(2x) + L(2x+1) + 1) >> 1`` for *x* in [0, *Wd* - 1].
+
+Interest operator and mask
+--------------------------
+
+The interest operator (section III.1) runs on the left decimated image only. The right image needs none, because the right-to-left searches put their reference window on the point that the left-to-right search found. At (x, y) it adds the four absolute differences of adjacent pixels along each of four lines of five pixels through the centre, and takes the largest sum:
+
+.. code-block:: text
+
+    Hs  = sum_{i=-2..1} |P(x+i, y)     - P(x+i+1, y)|
+    Vs  = sum_{i=-2..1} |P(x, y+i)     - P(x, y+i+1)|
+    D1s = sum_{i=-2..1} |P(x+i, y+i)   - P(x+i+1, y+i+1)|
+    D2s = sum_{i=-2..1} |P(x+i, y-i)   - P(x+i+1, y-i-1)|
+    I(x, y) = max(Hs, Vs, D1s, D2s)          (10 bits)
+
+Columns are clamped to [0, *Wd* - 1]. Rows never leave the image, because only rows 4 to 12 of each block are used.
+
+A block is 16 by 16 decimated pixels (32 by 16 camera pixels), so a block-row *g* has *W*/32 blocks. The peak of block *b* is the largest ``I`` over block rows 4 to 12 and block columns 0 to 15. A tie goes to the first in raster order (lowest row, then lowest column). The block is textured when its peak value is at least ``TEX_THRESH``.
+
+Isolated blocks are then cleaned up against the raw classes of the left and right neighbours in the same block-row and the three blocks above. Only neighbours inside the frame count. With *n* neighbours of which *t* are textured, a textured block with *t* = 0 becomes untextured, an untextured block with *t* = *n* becomes textured, and a block with *n* = 0 keeps its class.
+
+The cleaned classes are counted over the frame. The mask is on for a frame when the previous frame's count lies in [``MASK_MIN``, ``MASK_MAX``] of the new frame's set. The first frame after ``rst_n`` has no previous count, so its mask is off. A block is searched when it is textured or the mask is off.
+
+Global matching
+---------------
+
+The global matcher (section III.2) works on decimated luma. For block *b* of block-row *g* with peak (``row``, ``col``), the reference point is ``xp = 16b + col``, ``yp = 16g + row``. The window is 16 columns by 8 rows, columns ``xp-8 .. xp+7`` and rows ``yp-4 .. yp+3``, so it never leaves its block-row. The decimated offset is ``offd = OFFSET >>> 1``.
+
+Left to right, position *k* in [0, GCELLS - 1] compares the left window with the right window displaced by ``k + offd``:
+
+.. code-block:: text
+
+    SAD(k)  = sum_{i=-8..7, j=-4..3} |Ld(xp+i, yp+j) - Rd(xp+i-k-offd, yp+j)|
+    legal   : 0 <= xp - k - offd <= Wd - 1
+    cost(k) = SAD(k) + ALPHA_G * |2k - pL|   when the prior pL is valid, else SAD(k)
+
+The winner *k*\ :sub:`1` has the lowest cost among legal positions, and a tie goes to the lower *k*. The prior ``pL`` is the left-to-right prior sample of fine row 4g+2 at fine column ``xp >> 1``.
+
+Right to left, the reference window is centred on ``xr = xp - k1 - offd`` in the right image, and position *k* compares it with the left window at ``xr + k + offd``, legal when that centre lies in [0, *Wd* - 1]. The prior ``pR`` is the right-to-left prior sample of fine row 4g+2 at fine column ``xr >> 1``. The winner is *k*\ :sub:`2`, with the same tie rule.
+
+The pair is kept when ``|k1 - k2| <= 1``. The left-to-right field holds ``{kept, k1}`` at block *b*, and ``{0, 0}`` when the block was not searched, had no legal position or was rejected. The right-to-left field holds ``{1, k2}`` at right block ``xr >> 4`` for a kept pair. When two kept pairs land on one right block, the larger *k*\ :sub:`2` stays, so the result does not depend on the order of the blocks. A right block that no kept pair reaches holds ``{0, 0}``. Global disparity in camera pixels is ``2k``.
+
+Each searched block counts one ``g_search``, each kept pair one ``g_keep``, and each searched block with a legal position that fails the check one ``g_reject``.
+
+Local matching
+--------------
+
+The local matcher (section III.3) works on full-resolution luma on the 4x4 grid. Block *b* of fine row *j* is centred on ``x = 4b + 2``, ``y = 4j + 2``, and its window is 9 by 5, columns ``x-4 .. x+4`` and rows ``y-2 .. y+2``. Rows are clamped to the frame's last line.
+
+The candidates of block *b* in fine row *j* are, all in camera pixels:
+
+- ``2k`` of each kept left-to-right global result of blocks ``(b >> 3) - 1``, ``b >> 3`` and ``(b >> 3) + 1`` in block-row ``j >> 2``;
+- ``d`` of each kept left-to-right local result of blocks *b* - 1, *b* and *b* + 1 in fine row *j* - 1 of the same frame;
+- the left-to-right prior sample at (*b*, *j*) when it is valid.
+
+Only blocks inside the frame count. Taking the spatial candidates from the row above means that no block depends on another block of its own row, so the lanes are independent. A block with no candidate is invalid.
+
+With MIN and MAX the smallest and largest candidate, the range starts as ``lo = MIN - 2``, ``hi = MAX + 2``. When ``lo < 0`` the range is moved up by ``-lo``, and when ``hi > D_MAX`` it is moved down by ``hi - D_MAX`` and ``lo`` is then clamped at 0. A range is moved, never shortened, so ``MIN = MAX = 0`` searches 0 to 4. A range of up to 32 positions is searched as one window. A wider one is searched as two 16-position windows, ``lo .. lo+15`` and ``hi-15 .. hi``. Positions whose window centre ``x - d - OFFSET`` lies outside [0, *W* - 1] are then removed, and a block with fewer than four legal positions is invalid.
+
+.. code-block:: text
+
+    SAD(d)  = sum_{i=-4..4, j=-2..2} |L(x+i, y+j) - R(x+i-d-OFFSET, y+j)|
+    cost(d) = SAD(d) + ALPHA_L * |d - pL|   when the prior pL is valid, else SAD(d)
+
+The winner *d*\ :sub:`1` has the lowest cost, ties to the lower *d*. Right to left, the reference window is centred on ``xr = x - d1 - OFFSET`` in the right image, the same position set is searched against the left window at ``xr + d + OFFSET`` (legal when inside [0, *W* - 1]), the prior is the right-to-left sample at (``xr >> 2``, *j*), and the winner is *d*\ :sub:`2`. A right-to-left search with no legal position gives no pair.
+
+The pair is kept when ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates and four legal positions) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block that fails the check one ``l_reject``.
+
+Prior
+-----
+
+Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames.
+
+Dense fields
+------------
+
+For every fine row, each of the two sparse fields is filled to full resolution. Left-to-right samples sit at ``x = 4b + 2`` in the left image, and right-to-left samples at ``x' = 4c + 2`` in the right image. The fill is linear between consecutive kept samples and constant beyond the first and the last:
+
+.. code-block:: text
+
+    between kept samples at pa < pb (pb - pa = 4m) with values va, vb:
+      F(x) = clamp(va + (((vb - va) * R(m) * (x - pa) + 2^19) >>> 20), 0, D_MAX)
+      R(m) = floor((2^20 + 2m) / (4m))          (constant table)
+    F(pa) = va, flag 1 from pa to pb inclusive
+    before the first kept sample F = its value, after the last F = its value, flag 0
+
+A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* - 1, *j* + 1, *j* - 2, *j* + 2, *j* - 3, *j* + 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median is the fourth smallest of the seven values. Its flag is the flag of the centre tap after that replacement. The median never looks more than three fine rows ahead.
+
+This gives the left-referenced field ``ML(x)`` with flags ``fL(x)`` and the right-referenced field ``MR(x')`` with ``fR(x')``. Sampled at ``4b + 2`` they are the prior of the next frame.
+
+Fusion
+------
+
+The two fields are fused into one monotone correspondence per left pixel, the right pixel ``r(x)``. Following section IV.1, the right-to-left field is trusted at left occlusions and the left-to-right field elsewhere, and the ordering check is a running maximum. We first project the right-to-left field into the left image:
+
+.. code-block:: text
+
+    for x' = 0 .. W-1:   xl = clamp(x' + MR(x') + OFFSET, 0, W-1)
+                         if A[xl] is empty: A[xl] = x', FA[xl] = fR(x')
+
+A left pixel that no right pixel reaches is in a left occlusion. Then, from left to right, with *h* the most recent hit at or before *x*:
+
+.. code-block:: text
+
+    rL(x) = clamp(x - ML(x) - OFFSET, 0, W-1)
+    A[x] set            : cand = rL(x),  flag = fL(x)
+    A[x] empty, h known : cand = A[h],   flag = FA[h]
+    A[x] empty, no hit  : cand = rL(x),  flag = fL(x)
+    r(0) = cand,  r(x) = max(r(x-1), cand)
+
+The fused row carries ``OFFSET`` in its coordinates, so the path and the renderer never apply it again, and a negative ``OFFSET`` needs no special case.
+
+Paths
+-----
+
+A base path (section IV.1) is a string of 2W - 2 commands from (0, 0) to (W - 1, W - 1). ML steps the left coordinate and MR the right. From the fused row the commands are ``MR`` repeated ``r(0)`` times, then for x = 1 .. W - 1 one ``ML`` followed by ``r(x) - r(x-1)`` times ``MR``, and finally ``MR`` repeated ``W - 1 - r(W-1)`` times. Command *t* is bit *t* mod 32 of word *t* / 32, set for MR. Bits past command 2W - 3 are zero.
+
+The path of line *y* is interpolated (section V.1) between the base paths of fine rows *j* and *j* + 1 (lines 4j + 2 and 4j + 6) with ``a = (y - 2) & 3`` quarters, where ``j = (y - 2) >> 2``. Lines 0 to 2 copy base 0, and lines from 4(J - 1) + 2 down copy base J - 1. Walking both bases one command per step, with ``lA(t)`` and ``lB(t)`` the ML counts after *t* commands:
+
+.. code-block:: text
+
+    E(t)   = (4 - a) * lA(t) + a * lB(t)          exact path, quarter pixels
+    lR(0)  = 0
+    step t : e = E(t+1) - 4 * lR(t);  ML when e >= 2, else MR
+
+A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by more than half a pixel, has exactly W - 1 ML and W - 1 MR, and ends at (W - 1, W - 1). For a = 0 it equals base *j*. The flags of line *y* are ``fA(x)`` for a = 0 and ``fA(x) & fB(x)`` otherwise, packed 32 to a word for words 0 to W/32 - 1.
+
+Eye rendering
+-------------
+
+Each eye generator (section V.2 and V.3) has a virtual camera position *S* in units of 1/256, with -128 the left camera and 128 the right:
+
+.. code-block:: text
+
+    S1 = clamp(EYE_X - (EYE_DIST >> 1), -128, 128)      eye 0
+    S2 = clamp(EYE_X + (EYE_DIST >> 1), -128, 128)      eye 1
+    SHIFT = (DMAX * S + 128) >>> 8
+    wl = 128 - S,  wr = 128 + S
+
+A path point (l, r) projects to ``v = l * wl + r * wr`` (1/256 pixel). Virtual pixel *p* covers [256p - 128, 256p + 128), and it takes the first point of the path, in command order, with ``v >= 256p - 128``. This is the leftmost correspondence crossing the pixel, and one always exists, because no command moves *v* by more than a pixel. With ``cin`` the command that reached that point and ``cout`` the next one, the left weight is 256 when both are ML, 0 when both are MR, and ``wl`` otherwise (including the first and the last point). So inside ML and MR runs, which are occlusions or strong contractions, one camera only is used.
+
+.. code-block:: text
+
+    Y(p) = (WL * YL[l] + (256 - WL) * YR[r] + 128) >> 8
+
+Output pixel *o* shows virtual pixel ``p = o - SHIFT``. Pixels with ``o < DMAX >> 1``, ``o >= W - (DMAX >> 1)``, or *p* outside [0, W - 1] are black (Y 64, C 512). Chroma follows the 4:2:2 grid of the output, Cb on even *o* and Cr on odd *o*. It uses the point and weight chosen for ``pe = max(0, p - (o & 1))`` and reads sample ``2 * (l >> 1) + (o & 1)`` of the left line and ``2 * (r >> 1) + (o & 1)`` of the right line, blended like Y.
+
+Frame parameter sets
+--------------------
+
+At each input start of frame, csd_csr copies the software registers into the parameter set of that frame's parity. Every unit uses the set of the frame it is working on, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values.
+
+Schedule and budgets
+--------------------
+
+Times are in line periods *P* after line 0 of the frame entered, at W = 1920 and P = 3,148 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - worst case
+   * - block-row *g* complete in csd_lbuf
+     - 16g + 16
+   * - global block-row *g* done
+     - 16g + 23
+   * - sparse rows 16g + 2, + 6, + 10, + 14 done
+     - 16g + 26.5, 30, 33.5, 37
+   * - dense row *r* (needs sparse row *r* + 12), then its base path
+     - r + 37, r + 38
+   * - eye line *y*, first line of its interval, needs base row *y* + 4
+     - y + 42
+   * - interval build (at least 0.6 P) and renderer pipeline
+     - y + 43
+
+The matchers' budgets are 7 P per block-row for csd_gmatch and 3.5 P per fine row for csd_lmatch, whose worst block (two windows in both directions, with tile contention) takes at most 180 cycles. ``OUT_DELAY`` must be at least 46 P, and the Y/C ring of 52 lines admits at most ``50 P - W - 64`` cycles, which holds the reset value of 48 P (151,104 cycles). The minimum line period is ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles.
+
+csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot that row *j* overwrites. The wait is bounded, because csd_dense needs one line period per row against 3.5 for csd_lmatch, so an easy scene never overwrites rows that are still read.
+
+Errors and overruns
+-------------------
+
+Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.

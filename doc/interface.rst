@@ -1,0 +1,316 @@
+Clarkston-SDE interface
+=======================
+
+This is what a user of the block sees at its ports and registers, and it is the reference for verification. The arithmetic behind the outputs is in ``design.rst``.
+
+The passthrough top, ``csd_top``, takes two camera streams and sends one rendered view per eye. The depth top, ``csd_depth_top``, shares every unit up to the paths and replaces the eye outputs by a disparity stream, a path stream and a DRAM copy of the map (not yet built, see ``known_issues.rst``).
+
+Ports
+-----
+
+.. list-table:: csd_top ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the only clock, 425 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - pipeline and parameter-set reset, active low, asynchronous
+   * - ``aresetn``
+     - in
+     - 1
+     - AXI master channel reset, active low, asynchronous
+   * - ``presetn``
+     - in
+     - 1
+     - register reset, active low, asynchronous
+   * - ``caml_tvalid``, ``caml_tready``, ``caml_tdata``, ``caml_tuser``, ``caml_tlast``
+     - in, out, in, in, in
+     - 1, 1, 24, 1, 1
+     - left camera, AXI4-Stream slave
+   * - ``camr_*``
+     - as above
+     -
+     - right camera
+   * - ``eye0_tvalid``, ``eye0_tready``, ``eye0_tdata``, ``eye0_tuser``, ``eye0_tlast``
+     - out, in, out, out, out
+     - 1, 1, 24, 2, 1
+     - left eye (S1), AXI4-Stream master
+   * - ``eye1_*``
+     - as above
+     -
+     - right eye (S2)
+   * - ``paddr``, ``psel``, ``penable``, ``pwrite``, ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 12, 1, 1, 1, 32, 4, 3
+     - APB4 request, synchronous to ``clk``
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - APB4 response
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``, ``axi_r*``
+     - 
+     - 
+     - AXI4 master, 128-bit data, 40-bit address, ID width 1
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled status bit is set
+
+Video streams
+-------------
+
+Camera and eye pixels carry Y in ``tdata[9:0]`` and C in ``tdata[19:10]``, Cb on even pixels and Cr on odd pixels, with ``tdata[23:20]`` zero. ``tuser[0]`` marks the first pixel of a frame and ``tlast`` the last pixel of each line. A frame is *H* lines of *W* pixels, with *W* a multiple of 32 and *H* a multiple of 16, set in ``FRAME_W`` and ``FRAME_H``. Black is Y 64, C 512.
+
+Camera ``tready`` is high whenever ``rst_n`` is released, so the cameras are never stalled. The two cameras may be skewed by up to 64 pixels. Each line is timestamped in the cycle its first left pixel is accepted.
+
+The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``. Both eye streams run independently under their own ``tready``. A line whose path is not ready at its release time leaves on time as black pixels with ``tuser[1]`` set and counts one late line.
+
+Line period and output delay
+----------------------------
+
+The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two frames are in flight. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and lines whose camera data has been overwritten are black and counted as overruns.
+
+Input errors
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - what csd_in does
+     - counted as
+   * - short line (``tlast`` before *W* pixels)
+     - completes the line with black
+     - line error
+   * - long line (no ``tlast`` at *W* pixels)
+     - cuts the line at *W* and drops the rest up to ``tlast``
+     - line error
+   * - missing lines (``tuser[0]`` before *H* lines)
+     - closes the frame at its last complete line, which every unit treats as the bottom edge, then starts the new frame
+     - line error
+   * - extra lines (more than *H* lines)
+     - drops them
+     - line error
+   * - skid overflow (one camera more than 64 pixels ahead)
+     - closes the frame at its last complete line and drops both cameras until each has sent ``tuser[0]``
+     - overrun
+
+Every error marks the frame bad (``tuser[1]`` from the affected line on). After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Reads of unmapped addresses return 0 with ``pslverr``, writes to them are ignored with ``pslverr``, and writes to read-only registers are ignored without error. ``pready`` is high in the access phase, so every access takes two cycles. Configuration registers are copied into the parameter set of a frame at its input start of frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x43530100
+     - block identifier and version
+   * - 0x004
+     - CTRL
+     - RW
+     - 0
+     - bit 0 prior enable, bit 1 map enable (depth build)
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - bit 0 DELAY_OVER, bit 1 mask on in the current input frame
+   * - 0x010
+     - FRAME_W
+     - RW
+     - W_MAX
+     - frame width in pixels, multiple of 32
+   * - 0x014
+     - FRAME_H
+     - RW
+     - H_MAX
+     - frame height in lines, multiple of 16
+   * - 0x018
+     - OFFSET
+     - RW
+     - 0
+     - signed disparity offset, 9 bits
+   * - 0x01C
+     - EYE_X
+     - RW
+     - 0
+     - signed eye position *X*, 16 bits, 1/256 of the baseline
+   * - 0x020
+     - EYE_DIST
+     - RW
+     - 64
+     - eye distance *DIST*, 16 bits, 1/256 of the baseline
+   * - 0x024
+     - DMAX
+     - RW
+     - D_MAX
+     - largest expected disparity for shift and borders, 8 bits
+   * - 0x028
+     - ALPHA
+     - RW
+     - 0x0810
+     - bits 7:0 ALPHA_G, bits 15:8 ALPHA_L
+   * - 0x02C
+     - TEX_THRESH
+     - RW
+     - 32
+     - texture threshold, 10 bits
+   * - 0x030
+     - MASK_MIN
+     - RW
+     - 0
+     - lowest textured-block count for the mask, 16 bits
+   * - 0x034
+     - MASK_MAX
+     - RW
+     - 0
+     - highest textured-block count for the mask, 16 bits
+   * - 0x038
+     - OUT_DELAY
+     - RW
+     - 151104
+     - output delay in cycles, 24 bits
+   * - 0x040 to 0x04C
+     - PRIOR_BASE0_LO/HI, PRIOR_BASE1_LO/HI
+     - RW
+     - 0
+     - prior buffer bases, 40 bits, 4 KB aligned (low 12 bits read 0)
+   * - 0x050 to 0x05C
+     - MAP_BASE0_LO/HI, MAP_BASE1_LO/HI
+     - RW
+     - 0
+     - depth map bases (depth build), 40 bits, 4 KB aligned
+   * - 0x060
+     - LINE_PERIOD
+     - RO
+     - 0
+     - measured line period in cycles
+   * - 0x064
+     - OUT_DELAY_MAX
+     - RO
+     - 0
+     - ``50 P - W - 64`` for the measured period
+   * - 0x068
+     - FRAME_COUNT
+     - RO
+     - 0
+     - input frames started since ``rst_n``
+   * - 0x080
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - bit 0 FRAME_DONE, bit 1 ERROR, bit 2 MAP_DONE, bit 3 DELAY_OVER
+   * - 0x084
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per status bit
+   * - 0x0A0 to 0x0B0
+     - CNT_OVERRUN, CNT_LINE_ERR, CNT_LATE_PRIOR, CNT_LATE_LINE, CNT_DRAM_ERR
+     - RC
+     - 0
+     - saturating 16-bit error counters, cleared by any write
+   * - 0x0C0 to 0x0D8
+     - STAT_G_SEARCH, STAT_G_KEEP, STAT_G_REJECT, STAT_L_SEARCH, STAT_L_KEEP, STAT_L_REJECT, STAT_TEXTURED
+     - RO
+     - 0
+     - per-frame statistics, 16 bits
+
+FRAME_DONE is set when the last line of a frame has left both eyes, ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP / STAT_L_SEARCH``, divided by software.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - meeting
+     - outcome
+   * - APB write in the cycle of a start-of-frame copy
+     - the copy takes the value before the write, and the write takes effect at the next frame
+   * - error-counter event in the cycle of a write that clears it
+     - the counter reads 1 afterwards (the event wins over the clear)
+   * - interrupt event in the cycle of a write of one to its status bit
+     - the bit stays set (the event wins)
+   * - two units with an event for one counter in one cycle
+     - both are counted
+   * - csd_in writer and a reader on one line RAM
+     - cannot happen, readers never address the line being written
+   * - csd_synth and csd_lmatch on one line RAM
+     - csd_synth wins and csd_lmatch waits; with ``OUT_DELAY`` inside its limits the two never read the same line
+   * - two right-to-left results on one sample
+     - the larger disparity stays
+
+Resets
+------
+
+The three resets are asynchronous inputs, each synchronized on both edges inside the block. Each must be held for at least 8 cycles of a running clock. On assertion, the signals that cross from the domain into the others are blocked first, and the domain's logic is reset 4 cycles later. No port accepts a transfer while the logic behind it is in reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset alone
+     - effect
+     - first access after release
+   * - ``rst_n``
+     - camera ``tready`` low, eye ``tvalid`` low, every unit and both parameter sets reset; an eye line cut in mid-line is not completed; the AXI port finishes its open write burst with ``WSTRB`` zero, takes every outstanding response and issues nothing new; registers and counters keep their values
+     - camera pixels are dropped until ``tuser[0]`` on both cameras; the first eye line carries ``tuser[0]``; the first frame uses no prior and its mask is off
+   * - ``aresetn``
+     - the AXI master's channel logic is reset and issues nothing; every outstanding transfer counts as failed, so the rows involved have no prior and the frame being written is not used as a prior
+     - the next frame's prior rows are read and written normally
+   * - ``presetn``
+     - ``pready`` low; software registers, counters, statistics and the interrupt return to their reset values; the frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set
+     - an APB access in the first cycle after release completes normally; the next start of frame takes the reset values unless software has written new ones
+
+Observation points
+------------------
+
+The testbench compares these transactions inside ``csd_top`` with the reference model. Each is a valid-qualified packed struct from ``csd_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - net in csd_top
+     - type
+   * - block peaks and mask
+     - ``interest_gmatch_peak_valid``, ``interest_gmatch_peak``
+     - ``csd_peak_t``
+   * - global fields
+     - ``gmatch_lmatch_gres_valid``, ``gmatch_lmatch_gres``
+     - ``csd_gres_row_t``
+   * - sparse fields
+     - ``lmatch_dense_sparse_valid``, ``lmatch_dense_sparse``
+     - ``csd_sparse_row_t``
+   * - dense fields on the grid
+     - ``dense_tstore_prior_valid``, ``dense_tstore_prior``
+     - ``csd_prior_beat_t``
+   * - fused rows
+     - ``dense_path_fused_valid``, ``dense_path_fused``
+     - ``csd_fused_t``
+   * - line paths
+     - ``path_mon_word_valid``, ``path_mon_word``
+     - ``csd_path_word_t``
+   * - eye pixels
+     - ``eye0_*``, ``eye1_*`` ports
+     -
+
+Each stream sends a row in column order, one beat per cycle at most, with ``last`` on the final beat of the row. The global rows carry *W*/32 beats, the sparse and prior rows *W*/4, the fused rows *W*, and the line paths (2W - 2 + 31) / 32 words per line in line order.
