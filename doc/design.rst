@@ -215,3 +215,38 @@ Errors and overruns
 -------------------
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
+
+Unit interfaces
+---------------
+
+Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - interface
+     - rule
+   * - ``in_all_sof_valid``
+     - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``). csd_csr copies the registers in that cycle, and the new set is visible from the next cycle.
+   * - ``in_lbuf_pix``
+     - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1, ``sof`` at the first pair of the frame. ``in_lbuf_line`` follows the last pair of the line, not earlier.
+   * - ``in_all_eof``
+     - pulses once per frame after its last ``in_lbuf_line``, with the number of complete lines (*H*, or fewer for a truncated frame).
+   * - ``in_all_now``
+     - free-running cycle count, 0 after ``rst_n``. Line timestamps use it.
+   * - ``lbuf_all_line``
+     - pulses when a line is readable in every ring. ``seq`` counts lines across frames, wrapping at 2^16, and readers address lines by ``seq``. A frame's line *y* has ``seq = seq0 + y``.
+   * - tile and word ports
+     - ``gnt`` answers ``req`` in the same cycle, and the data comes with ``rvalid`` exactly ``LBUF_RD_LAT`` cycles after a granted request. Tile row *i* is line ``seq0 + i``, word *w* holds pixels 8w to 8w + 7 with pixel *i* in element *i*, and camera 0 is the left one. The reader clamps words to the line and replaces rows below the frame's last line.
+   * - holds (``csd_hold_t``)
+     - the reader may still address lines with ``seq`` at or after ``hold.seq``. Writing a line that would overwrite one of them is an overrun.
+   * - ``lbuf_synth_meta``
+     - show-ahead FIFO of line metadata, one entry per line written, popped by ``synth_lbuf_meta_pop``.
+   * - prior requests
+     - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior.
+   * - ``dense_lmatch_free``
+     - csd_lmatch may send sparse row *j* of frame *f* only while ``valid`` is set, ``frame`` is *f* and *j* is below ``row``.
+   * - path read port
+     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and ``synth_path_hold`` that the renderer still needs lines of ``frame`` from ``line`` on.
+   * - ``csr_all_params[p]``
+     - the parameter set of the latest frame of parity *p*.
