@@ -105,6 +105,13 @@ Prior
 
 Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames.
 
+Prior storage
+-------------
+
+csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
+
+Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into one of eight on-chip row slots. The first matcher to ask for a row decides its fate. When the row is complete it is served to both matchers. When it is not, it is used by nobody, counts one ``late_prior`` and its data is dropped when it arrives. A read with an error response counts one ``dram_err`` and makes the row unusable in the same way. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set.
+
 Dense fields
 ------------
 

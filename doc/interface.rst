@@ -262,7 +262,7 @@ Where requests meet
 Resets
 ------
 
-The three resets are asynchronous inputs, each synchronized on both edges inside the block. Each must be held for at least 8 cycles of a running clock. On assertion, the signals that cross from the domain into the others are blocked first, and the domain's logic is reset 4 cycles later. No port accepts a transfer while the logic behind it is in reset.
+The three resets are asynchronous inputs, each synchronized on both edges inside the block. Each must be held for at least 8 cycles of a running clock. Because assertion is synchronized too, a domain's logic is reset 6 cycles after its reset input falls, and after power-up its outputs are undefined until then, so the surrounding system must still be in reset during those cycles. On assertion, the signals that cross from the domain into the others are blocked first, and the domain's logic is reset 4 cycles later. No port accepts a transfer while the logic behind it is in reset.
 
 .. list-table::
    :header-rows: 1

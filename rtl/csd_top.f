@@ -1,6 +1,7 @@
 rtl/csd_pkg.sv
 rtl/csd_rst_sync.sv
 rtl/csd_ram_sp.sv
+rtl/csd_fifo.sv
 rtl/csd_in.sv
 rtl/csd_lbuf.sv
 rtl/csd_interest.sv
@@ -9,6 +10,7 @@ rtl/csd_lmatch.sv
 rtl/csd_dense.sv
 rtl/csd_path.sv
 rtl/csd_synth.sv
+rtl/csd_tstore_axi.sv
 rtl/csd_tstore.sv
 rtl/csd_csr.sv
 rtl/csd_top.sv

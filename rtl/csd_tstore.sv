@@ -1,3 +1,12 @@
+// Temporal prior store: last frame's grid fields in DRAM, prefetched by row
+//
+// Each frame writes its median-filtered grid fields to the DRAM buffer of its
+// parity and reads the other buffer, row j when the input reaches line 4j-4,
+// into one of eight row slots. A matcher's request is answered from a slot
+// only when the row is complete at that moment; otherwise the row is dead for
+// the whole frame and both matchers get no prior for it. Nothing here ever
+// waits on DRAM, so a slow or failing memory costs priors, not video.
+
 module csd_tstore
   import csd_pkg::*;
 (
@@ -65,4 +74,605 @@ module csd_tstore
 
   output csd_evt_t          tstore_csr_evt
 );
+
+  // Sizes
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned ROWIDX_W = $clog2(FROWS_MAX);
+  localparam int unsigned ROW_BEATS_MAX = W_MAX / 32;
+  localparam int unsigned BEAT_W = $clog2(ROW_BEATS_MAX + 16 + 1);
+  localparam int unsigned STRIDE_LOG2 = $clog2(W_MAX / 2);
+  localparam int unsigned BURST_MAX = 16;
+  localparam int unsigned TAG_W = 1 + FROW_W + 1;
+  localparam int unsigned WDATA_DEPTH = 32;
+  localparam logic [D_W-1:0] PRIOR_CLAMP = 8'd254;
+
+  typedef enum logic [2:0] {
+    SLOT_EMPTY,
+    SLOT_FILLING,
+    SLOT_READY,
+    SLOT_DEAD,
+    SLOT_ERROR
+  } slot_state_e;
+
+  typedef struct packed {
+    slot_state_e       state;
+    logic              frame;
+    logic [FROW_W-1:0] row;
+    logic              err;
+  } slot_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic              frame;
+    logic [FROW_W-1:0] row;
+  } request_t;
+
+  typedef enum logic [1:0] {
+    SERVE_IDLE,
+    SERVE_LOOKUP,
+    SERVE_STREAM,
+    SERVE_NONE
+  } serve_state_e;
+
+  // AXI side handshakes
+  logic                  rjob_push;
+  logic [ADDR_W-1:0]     rjob_addr;
+  logic [4:0]            rjob_len;
+  logic [SLOT_W-1:0]     rjob_slot;
+  logic [BEAT_W-1:0]     rjob_index;
+  logic                  rjob_row_end;
+  logic                  rjob_full;
+  logic                  rbeat_valid;
+  logic [SLOT_W-1:0]     rbeat_slot;
+  logic [BEAT_W-1:0]     rbeat_index;
+  logic [AXI_DATA_W-1:0] rbeat_data;
+  logic                  rbeat_err;
+  logic                  rbeat_last;
+  logic                  rbeat_row_end;
+  logic                  wjob_push;
+  logic [ADDR_W-1:0]     wjob_addr;
+  logic [4:0]            wjob_len;
+  logic [TAG_W-1:0]      wjob_tag;
+  logic                  wjob_full;
+  logic                  wdata_push;
+  logic [AXI_DATA_W-1:0] wdata_word;
+  logic [5:0]            wdata_count;
+  logic                  bdone_valid;
+  logic [TAG_W-1:0]      bdone_tag;
+  logic                  bdone_err;
+
+  // Input frame tracking
+  logic              sof_seen_q;
+  logic              in_frame_q;
+  logic              prev_valid_q;
+  logic [XW-1:0]     prev_width_q;
+  logic [LINE_W-1:0] prev_height_q;
+  logic [OFFSET_W-1:0] prev_offset_q;
+  logic              prev_prior_en_q;
+  logic [1:0]        prior_use_q;
+  logic [1:0]        wfail_q;
+  logic [1:0][FROWS_MAX-1:0] written_q;
+  csd_params_t       in_params;
+
+  assign in_params = csr_all_params[in_frame_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_seen_q <= 1'b0;
+      in_frame_q <= 1'b0;
+    end else begin
+      sof_seen_q <= in_all_sof_valid;
+      if (in_all_sof_valid) begin
+        in_frame_q <= in_all_sof_frame;
+      end
+    end
+  end
+
+  // Prior use decision, one cycle after the parameter copy
+  logic same_geometry;
+
+  assign same_geometry = (in_params.width == prev_width_q) &&
+                         (in_params.height == prev_height_q) &&
+                         (in_params.offset == prev_offset_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+      prev_width_q <= '0;
+      prev_height_q <= '0;
+      prev_offset_q <= '0;
+      prev_prior_en_q <= 1'b0;
+      prior_use_q <= '0;
+    end else if (sof_seen_q) begin
+      prior_use_q[in_frame_q] <= in_params.prior_en && prev_valid_q && prev_prior_en_q &&
+                                 same_geometry && !axi_quiesce;
+      prev_valid_q <= 1'b1;
+      prev_width_q <= in_params.width;
+      prev_height_q <= in_params.height;
+      prev_offset_q <= in_params.offset;
+      prev_prior_en_q <= in_params.prior_en;
+    end
+  end
+
+  // Prefetch schedule: row 0 at the start of frame, row j at line 4j-4
+  logic              fetch_req;
+  logic [FROW_W-1:0] fetch_req_row;
+  logic [FROW_W-1:0] fetch_rows;
+
+  assign fetch_rows = FROW_W'(in_params.height >> 2);
+
+  always_comb begin
+    fetch_req = 1'b0;
+    fetch_req_row = '0;
+    if (sof_seen_q) begin
+      fetch_req = 1'b1;
+    end else if (lbuf_all_line_valid && (lbuf_all_line.frame == in_frame_q) &&
+                 (lbuf_all_line.line[1:0] == 2'b00)) begin
+      fetch_req_row = FROW_W'(lbuf_all_line.line >> 2) + 1'b1;
+      fetch_req = (fetch_req_row < fetch_rows);
+    end
+  end
+
+  // Row fetch sequencer, one burst job per cycle
+  logic              fetch_busy_q;
+  logic [FROW_W-1:0] fetch_row_q;
+  logic              fetch_frame_q;
+  logic [BEAT_W-1:0] fetch_beat_q;
+  logic [BEAT_W-1:0] fetch_beats_q;
+  logic [ADDR_W-1:0] fetch_row_addr_q;
+  logic              fetch_start_q;
+  logic              fetch_ok;
+  logic [BEAT_W-1:0] fetch_left;
+  logic              fetch_last_burst;
+  slot_t             slot_q [SLOTS];
+  logic [SLOT_W-1:0] fetch_slot;
+
+  assign fetch_slot = fetch_row_q[SLOT_W-1:0];
+  assign fetch_ok = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] &&
+                    written_q[~fetch_frame_q][ROWIDX_W'(fetch_row_q)] && !axi_quiesce;
+  assign fetch_left = fetch_beats_q - fetch_beat_q;
+  assign fetch_last_burst = (fetch_left <= BEAT_W'(BURST_MAX));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_busy_q <= 1'b0;
+      fetch_row_q <= '0;
+      fetch_frame_q <= 1'b0;
+      fetch_beat_q <= '0;
+      fetch_beats_q <= '0;
+      fetch_row_addr_q <= '0;
+      fetch_start_q <= 1'b0;
+    end else begin
+      fetch_start_q <= 1'b0;
+      if (fetch_req) begin
+        fetch_busy_q <= 1'b1;
+        fetch_start_q <= 1'b1;
+        fetch_row_q <= fetch_req_row;
+        fetch_frame_q <= in_frame_q;
+        fetch_beat_q <= '0;
+        fetch_beats_q <= BEAT_W'(in_params.width >> 5);
+        fetch_row_addr_q <= (in_frame_q ? in_params.prior_base0 : in_params.prior_base1) +
+                            (ADDR_W'(fetch_req_row) << STRIDE_LOG2);
+      end else if (fetch_busy_q && !fetch_start_q) begin
+        if (!fetch_ok) begin
+          fetch_busy_q <= 1'b0;
+        end else if (!rjob_full) begin
+          fetch_beat_q <= fetch_beat_q + BEAT_W'(BURST_MAX);
+          fetch_busy_q <= !fetch_last_burst;
+        end
+      end
+    end
+  end
+
+  assign rjob_push = fetch_busy_q && !fetch_start_q && fetch_ok && !rjob_full;
+  assign rjob_addr = fetch_row_addr_q | (ADDR_W'(fetch_beat_q) << 4);
+  assign rjob_len = fetch_last_burst ? 5'(fetch_left) : 5'(BURST_MAX);
+  assign rjob_slot = fetch_slot;
+  assign rjob_index = fetch_beat_q;
+  assign rjob_row_end = fetch_last_burst;
+
+  // Slot RAMs, one per row slot
+  logic [SLOTS-1:0]                   slot_ram_en;
+  logic [SLOTS-1:0]                   slot_ram_we;
+  logic [SLOTS-1:0][BEAT_W-1:0]       slot_ram_addr;
+  logic [SLOTS-1:0][AXI_DATA_W-1:0]   slot_ram_rdata;
+  logic                               serve_rd_en;
+  logic [SLOT_W-1:0]                  serve_slot_q;
+  logic [BEAT_W-1:0]                  serve_word_q;
+
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_ram
+    logic slot_write;
+
+    assign slot_write = rbeat_valid && (rbeat_slot == SLOT_W'(slot)) &&
+                        (slot_q[slot].state == SLOT_FILLING);
+    assign slot_ram_we[slot] = slot_write;
+    assign slot_ram_en[slot] = slot_write || (serve_rd_en && (serve_slot_q == SLOT_W'(slot)));
+    assign slot_ram_addr[slot] = slot_write ? rbeat_index : serve_word_q;
+
+    csd_ram_sp #(
+      .WIDTH (AXI_DATA_W),
+      .DEPTH (ROW_BEATS_MAX)
+    ) u_slot_ram (
+      .clk       (clk),
+      .ram_en    (slot_ram_en[slot]),
+      .ram_we    (slot_ram_we[slot]),
+      .ram_addr  ($clog2(ROW_BEATS_MAX)'(slot_ram_addr[slot])),
+      .ram_wdata (rbeat_data),
+      .ram_rdata (slot_ram_rdata[slot])
+    );
+  end
+
+  // Requests, one outstanding per matcher
+  request_t     g_req_q;
+  request_t     l_req_q;
+  serve_state_e serve_state_q;
+  logic         serve_lmatch_q;
+  request_t     serve_req;
+  slot_t        serve_slot;
+  logic [FB_W-1:0] serve_col_q;
+  logic [FB_W-1:0] serve_cols_q;
+  logic         serve_word_valid_q;
+  logic         serve_rd_pending_q;
+  logic [AXI_DATA_W-1:0] serve_word_data_q;
+  logic         serve_done;
+  logic         late_event;
+  logic         serve_beat_valid;
+  csd_prior_beat_t serve_beat;
+
+  assign serve_req = serve_lmatch_q ? l_req_q : g_req_q;
+  assign serve_slot = slot_q[serve_req.row[SLOT_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      g_req_q <= '0;
+      l_req_q <= '0;
+    end else begin
+      if (gmatch_tstore_prior_req) begin
+        g_req_q <= '{valid: 1'b1, frame: gmatch_tstore_prior_frame, row: gmatch_tstore_prior_row};
+      end else if (serve_done && !serve_lmatch_q) begin
+        g_req_q.valid <= 1'b0;
+      end
+      if (lmatch_tstore_prior_req) begin
+        l_req_q <= '{valid: 1'b1, frame: lmatch_tstore_prior_frame, row: lmatch_tstore_prior_row};
+      end else if (serve_done && serve_lmatch_q) begin
+        l_req_q.valid <= 1'b0;
+      end
+    end
+  end
+
+  // Serve one request at a time, the global matcher first
+  logic serve_hit;
+  logic serve_col_word_end;
+  logic serve_more_words;
+
+  assign serve_hit = (serve_slot.frame == serve_req.frame) && (serve_slot.row == serve_req.row);
+  assign serve_col_word_end = (serve_col_q[2:0] == 3'd7) || (serve_col_q == serve_cols_q - 1'b1);
+  assign serve_more_words = (serve_word_q != BEAT_W'(serve_cols_q >> 3));
+  assign serve_rd_en = (serve_state_q == SERVE_STREAM) && serve_more_words &&
+                       ((!serve_word_valid_q && !serve_rd_pending_q) ||
+                        (serve_word_valid_q && (serve_col_q[2:0] == 3'd6)));
+  assign serve_done = ((serve_state_q == SERVE_STREAM) && serve_word_valid_q &&
+                       (serve_col_q == serve_cols_q - 1'b1)) ||
+                      (serve_state_q == SERVE_NONE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      serve_state_q <= SERVE_IDLE;
+      serve_lmatch_q <= 1'b0;
+      serve_slot_q <= '0;
+      serve_word_q <= '0;
+      serve_col_q <= '0;
+      serve_cols_q <= '0;
+      serve_word_valid_q <= 1'b0;
+      serve_rd_pending_q <= 1'b0;
+    end else begin
+      serve_rd_pending_q <= serve_rd_en;
+      case (serve_state_q)
+        SERVE_IDLE: begin
+          if (g_req_q.valid && !gmatch_tstore_prior_req) begin
+            serve_lmatch_q <= 1'b0;
+            serve_state_q <= SERVE_LOOKUP;
+          end else if (l_req_q.valid && !lmatch_tstore_prior_req) begin
+            serve_lmatch_q <= 1'b1;
+            serve_state_q <= SERVE_LOOKUP;
+          end
+        end
+        SERVE_LOOKUP: begin
+          serve_slot_q <= serve_req.row[SLOT_W-1:0];
+          serve_word_q <= '0;
+          serve_col_q <= '0;
+          serve_cols_q <= FB_W'(csr_all_params[serve_req.frame].width >> 2);
+          serve_word_valid_q <= 1'b0;
+          if (prior_use_q[serve_req.frame] && serve_hit && (serve_slot.state == SLOT_READY)) begin
+            serve_state_q <= SERVE_STREAM;
+          end else begin
+            serve_state_q <= SERVE_NONE;
+          end
+        end
+        SERVE_STREAM: begin
+          if (serve_rd_en) begin
+            serve_word_q <= serve_word_q + 1'b1;
+          end
+          if (serve_rd_pending_q) begin
+            serve_word_valid_q <= 1'b1;
+          end else if (serve_word_valid_q && serve_col_word_end) begin
+            serve_word_valid_q <= 1'b0;
+          end
+          if (serve_word_valid_q) begin
+            serve_col_q <= serve_col_q + 1'b1;
+          end
+          if (serve_done) begin
+            serve_state_q <= SERVE_IDLE;
+          end
+        end
+        default: begin
+          serve_state_q <= SERVE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (serve_rd_pending_q) begin
+      serve_word_data_q <= slot_ram_rdata[serve_slot_q];
+    end
+  end
+
+  // The first request of a row that is not complete kills it for the frame
+  assign late_event = (serve_state_q == SERVE_LOOKUP) && prior_use_q[serve_req.frame] &&
+                      serve_hit &&
+                      ((serve_slot.state == SLOT_FILLING) || (serve_slot.state == SLOT_ERROR));
+
+  // Beat out
+  logic [15:0] serve_pair;
+
+  assign serve_pair = serve_word_data_q[16*serve_col_q[2:0]+:16];
+  assign serve_beat_valid = ((serve_state_q == SERVE_STREAM) && serve_word_valid_q) ||
+                            (serve_state_q == SERVE_NONE);
+
+  always_comb begin
+    serve_beat = '0;
+    serve_beat.frame = serve_req.frame;
+    serve_beat.row = serve_req.row;
+    if (serve_state_q == SERVE_NONE) begin
+      serve_beat.none = 1'b1;
+      serve_beat.last = 1'b1;
+    end else begin
+      serve_beat.col = serve_col_q;
+      serve_beat.last = (serve_col_q == serve_cols_q - 1'b1);
+      serve_beat.lr = '{valid: (serve_pair[7:0] != PRIOR_NONE), d: serve_pair[7:0]};
+      serve_beat.rl = '{valid: (serve_pair[15:8] != PRIOR_NONE), d: serve_pair[15:8]};
+    end
+  end
+
+  assign tstore_gmatch_prior_valid = serve_beat_valid && !serve_lmatch_q;
+  assign tstore_gmatch_prior = serve_beat;
+  assign tstore_lmatch_prior_valid = serve_beat_valid && serve_lmatch_q;
+  assign tstore_lmatch_prior = serve_beat;
+
+  // Slot states
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_q[slot] <= '{state: SLOT_EMPTY, frame: 1'b0, row: '0, err: 1'b0};
+      end
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (axi_quiesce && (slot_q[slot].state == SLOT_FILLING)) begin
+          slot_q[slot].state <= SLOT_DEAD;
+        end
+      end
+
+      if (rbeat_valid && rbeat_last && rbeat_err) begin
+        slot_q[rbeat_slot].err <= 1'b1;
+      end
+      if (rbeat_valid && rbeat_row_end && (slot_q[rbeat_slot].state == SLOT_FILLING)) begin
+        slot_q[rbeat_slot].state <= (slot_q[rbeat_slot].err || rbeat_err) ? SLOT_ERROR :
+                                                                            SLOT_READY;
+      end
+
+      if (late_event) begin
+        slot_q[serve_req.row[SLOT_W-1:0]].state <= SLOT_DEAD;
+      end
+
+      if (fetch_start_q) begin
+        slot_q[fetch_slot] <= '{state: SLOT_EMPTY, frame: fetch_frame_q, row: fetch_row_q,
+                                err: 1'b0};
+      end else if (rjob_push && (fetch_beat_q == '0)) begin
+        slot_q[fetch_slot].state <= SLOT_FILLING;
+      end
+    end
+  end
+
+  // Write path: pack eight columns a beat, one burst job per 16 beats
+  csd_params_t       wr_params;
+  logic [AXI_DATA_W-1:0] wword_q;
+  logic [BEAT_W-1:0] wbeat_q;
+  logic [BEAT_W-1:0] wburst_start_q;
+  logic [ADDR_W-1:0] wrow_addr_q;
+  logic              wrow_frame_q;
+  logic [FROW_W-1:0] wrow_q;
+  logic [7:0]        wbyte_lr;
+  logic [7:0]        wbyte_rl;
+  logic              wbeat_in;
+  logic              wword_end;
+  logic              wburst_end;
+  logic [AXI_DATA_W-1:0] wword_next;
+  logic              woverflow;
+  logic              wburst_first;
+  logic              wburst_room;
+  logic              wburst_ok_q;
+  logic              wburst_ok;
+
+  assign wr_params = csr_all_params[dense_tstore_prior.frame];
+  assign wbeat_in = dense_tstore_prior_valid && wr_params.prior_en && !axi_quiesce;
+  assign wbyte_lr = !dense_tstore_prior.lr.valid ? PRIOR_NONE :
+                    (dense_tstore_prior.lr.d > PRIOR_CLAMP) ? PRIOR_CLAMP :
+                                                              dense_tstore_prior.lr.d;
+  assign wbyte_rl = !dense_tstore_prior.rl.valid ? PRIOR_NONE :
+                    (dense_tstore_prior.rl.d > PRIOR_CLAMP) ? PRIOR_CLAMP :
+                                                              dense_tstore_prior.rl.d;
+  assign wword_end = (dense_tstore_prior.col[2:0] == 3'd7) || dense_tstore_prior.last;
+  assign wburst_end = dense_tstore_prior.last || (wbeat_q - wburst_start_q == BEAT_W'(BURST_MAX - 1));
+
+  // A burst is taken whole or dropped whole at its first word, so that data
+  // and jobs stay paired; room is checked for all 16 words at once.
+  assign wburst_first = (wbeat_q == wburst_start_q);
+  assign wburst_room = (wdata_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !wjob_full;
+  assign wburst_ok = wburst_first ? wburst_room : wburst_ok_q;
+  assign woverflow = wbeat_in && wword_end && wburst_first && !wburst_room;
+
+  always_comb begin
+    wword_next = (dense_tstore_prior.col[2:0] == 3'd0) ? '0 : wword_q;
+    wword_next[16*dense_tstore_prior.col[2:0]+:16] = {wbyte_rl, wbyte_lr};
+  end
+
+  // The row address is formed at column 0, at least seven beats before the
+  // first word of the row completes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wword_q <= '0;
+      wbeat_q <= '0;
+      wburst_start_q <= '0;
+      wrow_addr_q <= '0;
+      wrow_frame_q <= 1'b0;
+      wrow_q <= '0;
+      wburst_ok_q <= 1'b0;
+    end else if (wbeat_in) begin
+      wword_q <= wword_next;
+      if (dense_tstore_prior.col == '0) begin
+        wrow_frame_q <= dense_tstore_prior.frame;
+        wrow_q <= dense_tstore_prior.row;
+        wrow_addr_q <= (dense_tstore_prior.frame ? wr_params.prior_base1 :
+                                                   wr_params.prior_base0) +
+                       (ADDR_W'(dense_tstore_prior.row) << STRIDE_LOG2);
+        wbeat_q <= '0;
+        wburst_start_q <= '0;
+      end else if (wword_end) begin
+        wburst_ok_q <= wburst_ok;
+        wbeat_q <= dense_tstore_prior.last ? '0 : wbeat_q + 1'b1;
+        if (wburst_end) begin
+          wburst_start_q <= wbeat_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wdata_push = wbeat_in && wword_end && wburst_ok;
+  assign wdata_word = wword_next;
+  assign wjob_push = wdata_push && wburst_end;
+  assign wjob_addr = wrow_addr_q | (ADDR_W'(wburst_start_q) << 4);
+  assign wjob_len = 5'(wbeat_q - wburst_start_q + 1'b1);
+  assign wjob_tag = {wrow_frame_q, wrow_q, dense_tstore_prior.last};
+
+  // Written rows and failed frames, by buffer
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wfail_q <= '0;
+      written_q <= '0;
+    end else begin
+      if (sof_seen_q) begin
+        wfail_q[in_frame_q] <= 1'b0;
+        written_q[in_frame_q] <= '0;
+      end
+      if (bdone_valid) begin
+        if (bdone_err) begin
+          wfail_q[bdone_tag[TAG_W-1]] <= 1'b1;
+        end else if (bdone_tag[0]) begin
+          written_q[bdone_tag[TAG_W-1]][ROWIDX_W'(bdone_tag[FROW_W:1])] <= 1'b1;
+        end
+      end
+      if (woverflow) begin
+        wfail_q[dense_tstore_prior.frame] <= 1'b1;
+      end
+      if (axi_quiesce) begin
+        wfail_q <= '1;
+      end
+    end
+  end
+
+  // Events
+  always_comb begin
+    tstore_csr_evt = '0;
+    tstore_csr_evt.frame = late_event ? serve_req.frame : dense_tstore_prior.frame;
+    tstore_csr_evt.late_prior = late_event;
+    tstore_csr_evt.overrun = woverflow;
+    tstore_csr_evt.dram_err = (rbeat_valid && rbeat_last && rbeat_err) || (bdone_valid && bdone_err);
+  end
+
+  // Fields of the shared structs that this unit does not use
+  logic unused_ok;
+  assign unused_ok = &{1'b0, lbuf_all_line, dense_tstore_prior.none, in_params, wr_params,
+                       serve_req.valid, serve_slot.err};
+
+  csd_tstore_axi #(
+    .SLOT_W (SLOT_W),
+    .BEAT_W (BEAT_W),
+    .TAG_W  (TAG_W)
+  ) u_axi (
+    .clk                      (clk),
+    .aresetn                  (aresetn),
+    .pipe_quiesce             (pipe_quiesce),
+    .tstore_axi_rjob_push     (rjob_push),
+    .tstore_axi_rjob_addr     (rjob_addr),
+    .tstore_axi_rjob_len      (rjob_len),
+    .tstore_axi_rjob_slot     (rjob_slot),
+    .tstore_axi_rjob_index    (rjob_index),
+    .tstore_axi_rjob_row_end  (rjob_row_end),
+    .axi_tstore_rjob_full     (rjob_full),
+    .axi_tstore_rbeat_valid   (rbeat_valid),
+    .axi_tstore_rbeat_slot    (rbeat_slot),
+    .axi_tstore_rbeat_index   (rbeat_index),
+    .axi_tstore_rbeat_data    (rbeat_data),
+    .axi_tstore_rbeat_err     (rbeat_err),
+    .axi_tstore_rbeat_last    (rbeat_last),
+    .axi_tstore_rbeat_row_end (rbeat_row_end),
+    .tstore_axi_wjob_push     (wjob_push),
+    .tstore_axi_wjob_addr     (wjob_addr),
+    .tstore_axi_wjob_len      (wjob_len),
+    .tstore_axi_wjob_tag      (wjob_tag),
+    .axi_tstore_wjob_full     (wjob_full),
+    .tstore_axi_wdata_push    (wdata_push),
+    .tstore_axi_wdata         (wdata_word),
+    .axi_tstore_wdata_count   (wdata_count),
+    .axi_tstore_bdone_valid   (bdone_valid),
+    .axi_tstore_bdone_tag     (bdone_tag),
+    .axi_tstore_bdone_err     (bdone_err),
+    .axi_awvalid              (axi_awvalid),
+    .axi_awready              (axi_awready),
+    .axi_awid                 (axi_awid),
+    .axi_awaddr               (axi_awaddr),
+    .axi_awlen                (axi_awlen),
+    .axi_awsize               (axi_awsize),
+    .axi_awburst              (axi_awburst),
+    .axi_awcache              (axi_awcache),
+    .axi_awprot               (axi_awprot),
+    .axi_wvalid               (axi_wvalid),
+    .axi_wready               (axi_wready),
+    .axi_wdata                (axi_wdata),
+    .axi_wstrb                (axi_wstrb),
+    .axi_wlast                (axi_wlast),
+    .axi_bvalid               (axi_bvalid),
+    .axi_bready               (axi_bready),
+    .axi_bid                  (axi_bid),
+    .axi_bresp                (axi_bresp),
+    .axi_arvalid              (axi_arvalid),
+    .axi_arready              (axi_arready),
+    .axi_arid                 (axi_arid),
+    .axi_araddr               (axi_araddr),
+    .axi_arlen                (axi_arlen),
+    .axi_arsize               (axi_arsize),
+    .axi_arburst              (axi_arburst),
+    .axi_arcache              (axi_arcache),
+    .axi_arprot               (axi_arprot),
+    .axi_rvalid               (axi_rvalid),
+    .axi_rready               (axi_rready),
+    .axi_rid                  (axi_rid),
+    .axi_rdata                (axi_rdata),
+    .axi_rresp                (axi_rresp),
+    .axi_rlast                (axi_rlast)
+  );
+
 endmodule

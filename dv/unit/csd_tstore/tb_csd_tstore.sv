@@ -1,0 +1,464 @@
+// Unit testbench for csd_tstore: prior write and read-back against a DRAM model
+
+module tb_csd_tstore;
+  import csd_pkg::*;
+
+  localparam int unsigned W = 128;
+  localparam int unsigned H = 64;
+  localparam int unsigned ROWS = H / 4;
+  localparam int unsigned COLS = W / 4;
+  localparam int unsigned STRIDE = 1 << $clog2(W_MAX / 2);
+  localparam logic [ADDR_W-1:0] BASE0 = 40'h10_0000_0000 >> 4;
+  localparam logic [ADDR_W-1:0] BASE1 = 40'h20_0000_0000 >> 4;
+  localparam int unsigned LATE_LATENCY = 1750;
+
+  logic clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Resets through the project's synchronizer
+  logic rst_raw_n = 1'b0;
+  logic axi_raw_n = 1'b0;
+  logic pipe_rst_n, pipe_quiesce, axi_rst_n, axi_quiesce;
+
+  csd_rst_sync u_pipe_rst (
+    .clk          (clk),
+    .raw_rst_n    (rst_raw_n),
+    .sync_rst_n   (pipe_rst_n),
+    .sync_quiesce (pipe_quiesce)
+  );
+
+  csd_rst_sync u_axi_rst (
+    .clk          (clk),
+    .raw_rst_n    (axi_raw_n),
+    .sync_rst_n   (axi_rst_n),
+    .sync_quiesce (axi_quiesce)
+  );
+
+  csd_params_t     params [2];
+  logic            sof_valid = 1'b0;
+  logic            sof_frame = 1'b0;
+  logic            line_valid = 1'b0;
+  csd_line_meta_t  line_meta = '0;
+  logic            dense_valid = 1'b0;
+  csd_prior_beat_t dense_beat = '0;
+  logic            g_req = 1'b0, l_req = 1'b0;
+  logic            g_frame = 1'b0, l_frame = 1'b0;
+  logic [FROW_W-1:0] g_row = '0, l_row = '0;
+  logic            g_valid, l_valid;
+  csd_prior_beat_t g_beat, l_beat;
+  csd_evt_t        evt;
+
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready;
+  logic rvalid, rready, rlast;
+  logic [0:0] awid, arid, bid, rid;
+  logic [ADDR_W-1:0] awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_DATA_W/8-1:0] wstrb;
+
+  csd_tstore dut (
+    .clk                       (clk),
+    .rst_n                     (pipe_rst_n),
+    .pipe_quiesce              (pipe_quiesce),
+    .aresetn                   (axi_rst_n),
+    .axi_quiesce               (axi_quiesce),
+    .csr_all_params            (params),
+    .in_all_sof_valid          (sof_valid),
+    .in_all_sof_frame          (sof_frame),
+    .lbuf_all_line_valid       (line_valid),
+    .lbuf_all_line             (line_meta),
+    .dense_tstore_prior_valid  (dense_valid),
+    .dense_tstore_prior        (dense_beat),
+    .gmatch_tstore_prior_req   (g_req),
+    .gmatch_tstore_prior_frame (g_frame),
+    .gmatch_tstore_prior_row   (g_row),
+    .tstore_gmatch_prior_valid (g_valid),
+    .tstore_gmatch_prior       (g_beat),
+    .lmatch_tstore_prior_req   (l_req),
+    .lmatch_tstore_prior_frame (l_frame),
+    .lmatch_tstore_prior_row   (l_row),
+    .tstore_lmatch_prior_valid (l_valid),
+    .tstore_lmatch_prior       (l_beat),
+    .axi_awvalid (awvalid), .axi_awready (awready), .axi_awid (awid), .axi_awaddr (awaddr),
+    .axi_awlen (awlen), .axi_awsize (awsize), .axi_awburst (awburst), .axi_awcache (awcache),
+    .axi_awprot (awprot), .axi_wvalid (wvalid), .axi_wready (wready), .axi_wdata (wdata),
+    .axi_wstrb (wstrb), .axi_wlast (wlast), .axi_bvalid (bvalid), .axi_bready (bready),
+    .axi_bid (bid), .axi_bresp (bresp), .axi_arvalid (arvalid), .axi_arready (arready),
+    .axi_arid (arid), .axi_araddr (araddr), .axi_arlen (arlen), .axi_arsize (arsize),
+    .axi_arburst (arburst), .axi_arcache (arcache), .axi_arprot (arprot),
+    .axi_rvalid (rvalid), .axi_rready (rready), .axi_rid (rid), .axi_rdata (rdata),
+    .axi_rresp (rresp), .axi_rlast (rlast),
+    .tstore_csr_evt            (evt)
+  );
+
+  // Error bookkeeping
+  int errors = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors < 20) $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  // DRAM model: byte memory, in-order single-ID slave
+  byte unsigned mem [logic [ADDR_W-1:0]];
+  int aw_count = 0, ar_count = 0;
+  int wbeats_expected [$];
+  logic [ADDR_W-1:0] waddr_q [$];
+  int wbeat_in_burst = 0;
+  int b_pending = 0;
+  int read_latency = 20;
+  logic [ADDR_W-1:0] late_addr = '1;
+  bit slow_w = 1'b0;
+  bit error_reads = 1'b0;
+
+  assign awready = 1'b1;
+  assign arready = 1'b1;
+  assign bid = '0;
+  assign rid = '0;
+
+  always @(posedge clk) begin
+    if (axi_raw_n && awvalid && awready) begin
+      aw_count++;
+      wbeats_expected.push_back(int'(awlen) + 1);
+      waddr_q.push_back(awaddr);
+    end
+  end
+
+  always_ff @(posedge clk) wready <= slow_w ? ($urandom_range(0, 3) == 0) : 1'b1;
+
+  always @(posedge clk) begin
+    if (axi_raw_n && wvalid && wready) begin
+      if (wbeats_expected.size() == 0) begin
+        fail("W beat without AW");
+      end else begin
+        for (int b = 0; b < 16; b++) begin
+          if (wstrb[b]) mem[waddr_q[0] + ADDR_W'(16 * wbeat_in_burst + b)] = wdata[8*b+:8];
+        end
+        wbeat_in_burst++;
+        if (wlast != (wbeat_in_burst == wbeats_expected[0])) fail("WLAST misplaced");
+        if (wlast) begin
+          void'(wbeats_expected.pop_front());
+          void'(waddr_q.pop_front());
+          wbeat_in_burst = 0;
+          b_pending++;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!axi_raw_n) begin
+      bvalid <= 1'b0;
+    end else if (bvalid && bready) begin
+      bvalid <= 1'b0;
+    end else if (!bvalid && b_pending > 0) begin
+      bvalid <= 1'b1;
+      bresp <= 2'b00;
+      b_pending--;
+    end
+  end
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int beats;
+    int due;
+  } rburst_t;
+  rburst_t rq [$];
+  int rbeat = 0;
+
+  // The slave is in reset with the interconnect while axi_raw_n is low
+  always @(posedge clk) begin
+    if (!axi_raw_n) begin
+      wbeats_expected.delete();
+      waddr_q.delete();
+      rq.delete();
+      wbeat_in_burst = 0;
+      b_pending = 0;
+    end
+  end
+
+
+  always @(posedge clk) begin
+    if (axi_raw_n && arvalid && arready) begin
+      rburst_t burst;
+      ar_count++;
+      burst.addr = araddr;
+      burst.beats = int'(arlen) + 1;
+      burst.due = cycle + ((araddr >= late_addr && araddr < late_addr + STRIDE) ?
+                           LATE_LATENCY : read_latency);
+      rq.push_back(burst);
+    end
+  end
+
+  // R beats: one beat at a time from the oldest burst once it is due
+  always @(posedge clk) begin
+    if (!axi_raw_n) begin
+      rvalid <= 1'b0;
+      rbeat = 0;
+    end else begin
+      if (rvalid && rready) begin
+        if (rlast) begin
+          void'(rq.pop_front());
+          rbeat = 0;
+        end else begin
+          rbeat++;
+        end
+      end
+      if (rq.size() > 0 && rq[0].due <= cycle) begin
+        rvalid <= 1'b1;
+        rlast <= (rbeat == rq[0].beats - 1);
+        rresp <= error_reads ? 2'b10 : 2'b00;
+        for (int b = 0; b < 16; b++) begin
+          logic [ADDR_W-1:0] a;
+          a = rq[0].addr + ADDR_W'(16 * rbeat + b);
+          rdata[8*b+:8] <= mem.exists(a) ? mem[a] : 8'hEE;
+        end
+      end else begin
+        rvalid <= 1'b0;
+      end
+    end
+  end
+
+  // Expected prior bytes by frame parity: encode as stored in DRAM
+  byte unsigned written [2][ROWS][COLS][2];
+
+  function automatic byte unsigned encode(input csd_prior_t sample);
+    if (!sample.valid) return 8'hFF;
+    return (sample.d > 8'd254) ? 8'd254 : sample.d;
+  endfunction
+
+  // Answers seen by the matchers
+  int g_beats = 0, l_beats = 0, g_none = 0, l_none = 0, late_count = 0, dram_errs = 0;
+  csd_prior_beat_t l_got [$];
+  csd_prior_beat_t g_got [$];
+
+  always @(posedge clk) begin
+    if (g_valid) g_got.push_back(g_beat);
+    if (l_valid) l_got.push_back(l_beat);
+    if (evt.late_prior) late_count++;
+    if (evt.dram_err) dram_errs++;
+  end
+
+  task automatic tick(input int n = 1);
+    repeat (n) @(posedge clk);
+    #0.1;
+  endtask
+
+  task automatic set_params(input bit prior_en, input int width);
+    for (int p = 0; p < 2; p++) begin
+      params[p] = '0;
+      params[p].width = XW'(width);
+      params[p].height = LINE_W'(H);
+      params[p].prior_en = prior_en;
+      params[p].prior_base0 = BASE0 << 4;
+      params[p].prior_base1 = BASE1 << 4;
+    end
+  endtask
+
+  // Matcher request and its answer; returns 1 when the row had a prior
+  task automatic ask(input bit lmatch, input bit frame, input int row, output bit had);
+    csd_prior_beat_t got [$];
+    if (lmatch) begin
+      l_got.delete();
+      l_req = 1'b1; l_frame = frame; l_row = FROW_W'(row);
+      tick();
+      l_req = 1'b0;
+      wait (l_got.size() > 0 && l_got[$].last);
+      got = l_got;
+    end else begin
+      g_got.delete();
+      g_req = 1'b1; g_frame = frame; g_row = FROW_W'(row);
+      tick();
+      g_req = 1'b0;
+      wait (g_got.size() > 0 && g_got[$].last);
+      got = g_got;
+    end
+    tick();
+    had = !got[0].none;
+    if (got[0].none) begin
+      if (got.size() != 1) fail("none answer with more than one beat");
+    end else begin
+      if (got.size() != COLS) fail($sformatf("row %0d answered with %0d beats", row, got.size()));
+      for (int c = 0; c < got.size() && c < COLS; c++) begin
+        byte unsigned lr, rl;
+        lr = written[~frame][row][c][0];
+        rl = written[~frame][row][c][1];
+        if (got[c].col != FB_W'(c) || got[c].row != FROW_W'(row) ||
+            got[c].lr.valid != (lr != 8'hFF) || (lr != 8'hFF && got[c].lr.d != lr) ||
+            got[c].rl.valid != (rl != 8'hFF) || (rl != 8'hFF && got[c].rl.d != rl)) begin
+          fail($sformatf("frame %0d row %0d col %0d: prior mismatch", frame, row, c));
+        end
+      end
+    end
+  endtask
+
+  // One frame: lines every LINE cycles, dense rows of this frame written as
+  // they would be, requests by both matchers; returns the rows that had a prior
+  localparam int unsigned LINE = 200;
+
+  task automatic run_frame(input bit frame, input bit write_dense, output bit had [ROWS]);
+    sof_valid = 1'b1; sof_frame = frame;
+    tick();
+    sof_valid = 1'b0;
+    for (int y = 0; y < H; y++) begin
+      tick(LINE / 2);
+      line_valid = 1'b1;
+      line_meta = '0;
+      line_meta.frame = frame;
+      line_meta.line = LINE_W'(y);
+      tick();
+      line_valid = 1'b0;
+      // Fine row j is matched once line 4j+4 is in, and written right after
+      if (y >= 4 && (y % 4) == 0) begin
+        int j;
+        bit got_g, got_l;
+        j = y / 4 - 1;
+        if ((j % 4) == 2) begin
+          ask(1'b0, frame, j, got_g);
+        end
+        ask(1'b1, frame, j, got_l);
+        had[j] = got_l;
+        if ((j % 4) == 2 && got_g != got_l) fail($sformatf("row %0d served to one matcher only", j));
+        if (write_dense) dense_row(frame, j);
+      end
+      tick(LINE / 2);
+    end
+    for (int j = ROWS - 1; j < ROWS; j++) begin
+      bit got_l;
+      ask(1'b1, frame, j, got_l);
+      had[j] = got_l;
+      if (write_dense) dense_row(frame, j);
+    end
+    tick(3000);
+  endtask
+
+  task automatic dense_row(input bit frame, input int row);
+    for (int c = 0; c < COLS; c++) begin
+      dense_beat = '0;
+      dense_beat.frame = frame;
+      dense_beat.row = FROW_W'(row);
+      dense_beat.col = FB_W'(c);
+      dense_beat.last = (c == COLS - 1);
+      dense_beat.lr = '{valid: ($urandom_range(0, 5) != 0), d: 8'($urandom)};
+      dense_beat.rl = '{valid: ($urandom_range(0, 5) != 0), d: 8'($urandom)};
+      written[frame][row][c][0] = encode(dense_beat.lr);
+      written[frame][row][c][1] = encode(dense_beat.rl);
+      dense_valid = 1'b1;
+      tick();
+    end
+    dense_valid = 1'b0;
+  endtask
+
+  function automatic int count(input bit had [ROWS]);
+    int n = 0;
+    foreach (had[j]) n += had[j];
+    return n;
+  endfunction
+
+  bit had [ROWS];
+  int reads_before;
+
+  initial begin
+    set_params(1'b0, W);
+    rready = 1'b1;
+    tick(10);
+    rst_raw_n = 1'b1;
+    axi_raw_n = 1'b1;
+    tick(20);
+
+    // Disabled: no traffic at all
+    run_frame(1'b0, 1'b1, had);
+    run_frame(1'b1, 1'b1, had);
+    if (aw_count != 0 || ar_count != 0) fail("AXI traffic while prior is disabled");
+    if (count(had) != 0) fail("prior served while disabled");
+
+    // Enabled: frame 0 has no prior, frame 1 gets frame 0's fields
+    set_params(1'b1, W);
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != 0) fail("first enabled frame used a prior");
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != ROWS) fail($sformatf("frame 1: %0d of %0d rows had a prior", count(had), ROWS));
+    $display("enabled: %0d writes, %0d reads", aw_count, ar_count);
+
+    // A late row is used by nobody and counted once
+    late_addr = (BASE1 << 4) + ADDR_W'(5 * STRIDE);
+    late_count = 0;
+    run_frame(1'b0, 1'b1, had);
+    if (had[5] || count(had) != ROWS - 1) fail("late row 5 not dropped alone");
+    if (late_count != 1) fail($sformatf("late rows counted %0d, expected 1", late_count));
+    late_addr = '1;
+
+    // A change of width drops the prior for one frame
+    set_params(1'b1, W - 32);
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != 0) fail("prior used across a width change");
+    set_params(1'b1, W);
+    run_frame(1'b0, 1'b1, had);
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after the width change");
+
+    // Read errors: rows unusable, counted as DRAM errors and late
+    error_reads = 1'b1;
+    dram_errs = 0;
+    late_count = 0;
+    run_frame(1'b0, 1'b1, had);
+    error_reads = 1'b0;
+    if (count(had) != 0) fail("row with a read error was used");
+    if (dram_errs == 0 || late_count == 0) fail("read errors not counted");
+
+    // Pipeline reset alone in the middle of write bursts
+    slow_w = 1'b1;
+    fork
+      run_frame(1'b1, 1'b1, had);
+      begin
+        wait (wvalid && !wready && wbeats_expected.size() > 0);
+        rst_raw_n = 1'b0;
+        tick(12);
+        reads_before = ar_count;
+        rst_raw_n = 1'b1;
+      end
+    join
+    slow_w = 1'b0;
+    tick(2000);
+    if (wbeats_expected.size() != 0 || b_pending != 0) fail("open write burst not finished after rst_n");
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != 0) fail("first frame after rst_n used a prior");
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after rst_n");
+
+    // AXI reset alone: the frame being written is not used
+    fork
+      run_frame(1'b0, 1'b1, had);
+      begin
+        tick(LINE * 20);
+        axi_raw_n = 1'b0;
+        tick(12);
+        axi_raw_n = 1'b1;
+      end
+    join
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != 0) fail("frame written across aresetn was used as a prior");
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after aresetn");
+
+    if (errors == 0) begin
+      $display("PASS test-csd_tstore");
+    end else begin
+      $display("FAIL test-csd_tstore (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #2000000;
+    $display("FAIL test-csd_tstore (cycle watchdog)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,366 @@
+// Prior store AXI4 channel logic, on the interconnect's reset
+//
+// Read and write jobs come from csd_tstore as whole bursts, in order, and
+// leave on one read ID and one write ID, so responses return in issue order
+// and two small FIFOs are enough to pair them with their jobs. While the
+// pipeline is in reset we issue nothing new, finish an open write burst with
+// zero strobes and still take every R beat and B response.
+
+module csd_tstore_axi
+  import csd_pkg::*;
+#(
+  parameter int unsigned SLOT_W = 3,
+  parameter int unsigned BEAT_W = 6,
+  parameter int unsigned TAG_W = 8
+) (
+  input  logic                    clk,
+  input  logic                    aresetn,
+  input  logic                    pipe_quiesce,
+
+  // Read jobs
+  input  logic                    tstore_axi_rjob_push,
+  input  logic [ADDR_W-1:0]       tstore_axi_rjob_addr,
+  input  logic [4:0]              tstore_axi_rjob_len,
+  input  logic [SLOT_W-1:0]       tstore_axi_rjob_slot,
+  input  logic [BEAT_W-1:0]       tstore_axi_rjob_index,
+  input  logic                    tstore_axi_rjob_row_end,
+  output logic                    axi_tstore_rjob_full,
+
+  // Read beats
+  output logic                    axi_tstore_rbeat_valid,
+  output logic [SLOT_W-1:0]       axi_tstore_rbeat_slot,
+  output logic [BEAT_W-1:0]       axi_tstore_rbeat_index,
+  output logic [AXI_DATA_W-1:0]   axi_tstore_rbeat_data,
+  output logic                    axi_tstore_rbeat_err,
+  output logic                    axi_tstore_rbeat_last,
+  output logic                    axi_tstore_rbeat_row_end,
+
+  // Write jobs and data
+  input  logic                    tstore_axi_wjob_push,
+  input  logic [ADDR_W-1:0]       tstore_axi_wjob_addr,
+  input  logic [4:0]              tstore_axi_wjob_len,
+  input  logic [TAG_W-1:0]        tstore_axi_wjob_tag,
+  output logic                    axi_tstore_wjob_full,
+  input  logic                    tstore_axi_wdata_push,
+  input  logic [AXI_DATA_W-1:0]   tstore_axi_wdata,
+  output logic [5:0]              axi_tstore_wdata_count,
+
+  // Write completions
+  output logic                    axi_tstore_bdone_valid,
+  output logic [TAG_W-1:0]        axi_tstore_bdone_tag,
+  output logic                    axi_tstore_bdone_err,
+
+  // AXI4 master
+  output logic                    axi_awvalid,
+  input  logic                    axi_awready,
+  output logic [0:0]              axi_awid,
+  output logic [ADDR_W-1:0]       axi_awaddr,
+  output logic [7:0]              axi_awlen,
+  output logic [2:0]              axi_awsize,
+  output logic [1:0]              axi_awburst,
+  output logic [3:0]              axi_awcache,
+  output logic [2:0]              axi_awprot,
+  output logic                    axi_wvalid,
+  input  logic                    axi_wready,
+  output logic [AXI_DATA_W-1:0]   axi_wdata,
+  output logic [AXI_DATA_W/8-1:0] axi_wstrb,
+  output logic                    axi_wlast,
+  input  logic                    axi_bvalid,
+  output logic                    axi_bready,
+  input  logic [0:0]              axi_bid,
+  input  logic [1:0]              axi_bresp,
+  output logic                    axi_arvalid,
+  input  logic                    axi_arready,
+  output logic [0:0]              axi_arid,
+  output logic [ADDR_W-1:0]       axi_araddr,
+  output logic [7:0]              axi_arlen,
+  output logic [2:0]              axi_arsize,
+  output logic [1:0]              axi_arburst,
+  output logic [3:0]              axi_arcache,
+  output logic [2:0]              axi_arprot,
+  input  logic                    axi_rvalid,
+  output logic                    axi_rready,
+  input  logic [0:0]              axi_rid,
+  input  logic [AXI_DATA_W-1:0]   axi_rdata,
+  input  logic [1:0]              axi_rresp,
+  input  logic                    axi_rlast
+);
+
+  localparam int unsigned JOB_DEPTH = 8;
+  localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned WDATA_DEPTH = 32;
+  localparam int unsigned RJOB_W = ADDR_W + 5 + SLOT_W + BEAT_W + 1;
+  localparam int unsigned RPEND_W = SLOT_W + BEAT_W + 1;
+  localparam int unsigned WJOB_W = ADDR_W + 5 + TAG_W;
+  localparam int unsigned WPEND_W = 5 + TAG_W;
+  localparam logic [2:0] AXI_SIZE_16B = 3'd4;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [4:0]        len;
+    logic [SLOT_W-1:0] slot;
+    logic [BEAT_W-1:0] index;
+    logic              row_end;
+  } rjob_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [BEAT_W-1:0] index;
+    logic              row_end;
+  } rpend_t;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0] addr;
+    logic [4:0]        len;
+    logic [TAG_W-1:0]  tag;
+  } wjob_t;
+
+  typedef struct packed {
+    logic [4:0]       len;
+    logic [TAG_W-1:0] tag;
+  } wpend_t;
+
+  // Read job queue
+  rjob_t rjob_head;
+  logic  rjob_empty;
+  logic  rjob_pop;
+  logic  rpend_push;
+  logic  rpend_pop;
+  logic  rpend_empty;
+  logic  rpend_full;
+  rpend_t rpend_head;
+  logic [$clog2(JOB_DEPTH+1)-1:0] rjob_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] rpend_count;
+
+  csd_fifo #(
+    .WIDTH (RJOB_W),
+    .DEPTH (JOB_DEPTH)
+  ) u_rjob_fifo (
+    .clk        (clk),
+    .rst_n      (aresetn),
+    .fifo_push  (tstore_axi_rjob_push && !pipe_quiesce),
+    .fifo_wdata ({tstore_axi_rjob_addr, tstore_axi_rjob_len, tstore_axi_rjob_slot,
+                  tstore_axi_rjob_index, tstore_axi_rjob_row_end}),
+    .fifo_pop   (rjob_pop),
+    .fifo_rdata (rjob_head),
+    .fifo_empty (rjob_empty),
+    .fifo_full  (axi_tstore_rjob_full),
+    .fifo_count (rjob_count)
+  );
+
+  // AR issue, one burst per job. A request already shown stays until taken,
+  // and jobs still queued when the pipeline enters reset are dropped.
+  logic ar_hold_q;
+
+  always_ff @(posedge clk or negedge aresetn) begin
+    if (!aresetn) begin
+      ar_hold_q <= 1'b0;
+    end else begin
+      ar_hold_q <= axi_arvalid && !axi_arready;
+    end
+  end
+
+  assign axi_arvalid = !rjob_empty && !rpend_full && (!pipe_quiesce || ar_hold_q);
+  assign axi_arid = '0;
+  assign axi_araddr = rjob_head.addr;
+  assign axi_arlen = {3'b000, rjob_head.len} - 8'd1;
+  assign axi_arsize = AXI_SIZE_16B;
+  assign axi_arburst = AXI_BURST_INCR;
+  assign axi_arcache = AXI_CACHE_NORMAL;
+  assign axi_arprot = '0;
+  assign rpend_push = axi_arvalid && axi_arready;
+  assign rjob_pop = rpend_push || (pipe_quiesce && !rjob_empty && !ar_hold_q);
+
+  csd_fifo #(
+    .WIDTH (RPEND_W),
+    .DEPTH (OUT_DEPTH)
+  ) u_rpend_fifo (
+    .clk        (clk),
+    .rst_n      (aresetn),
+    .fifo_push  (rpend_push),
+    .fifo_wdata ({rjob_head.slot, rjob_head.index, rjob_head.row_end}),
+    .fifo_pop   (rpend_pop),
+    .fifo_rdata (rpend_head),
+    .fifo_empty (rpend_empty),
+    .fifo_full  (rpend_full),
+    .fifo_count (rpend_count)
+  );
+
+  // R beats, always accepted
+  logic [BEAT_W-1:0] rbeat_offset_q;
+  logic              rburst_err_q;
+
+  assign axi_rready = 1'b1;
+  assign rpend_pop = axi_rvalid && axi_rlast && !rpend_empty;
+
+  always_ff @(posedge clk or negedge aresetn) begin
+    if (!aresetn) begin
+      rbeat_offset_q <= '0;
+      rburst_err_q <= 1'b0;
+    end else if (axi_rvalid) begin
+      rbeat_offset_q <= axi_rlast ? '0 : rbeat_offset_q + 1'b1;
+      rburst_err_q <= axi_rlast ? 1'b0 : (rburst_err_q || (axi_rresp != AXI_RESP_OKAY));
+    end
+  end
+
+  assign axi_tstore_rbeat_valid = axi_rvalid && !rpend_empty;
+  assign axi_tstore_rbeat_slot = rpend_head.slot;
+  assign axi_tstore_rbeat_index = rpend_head.index + rbeat_offset_q;
+  assign axi_tstore_rbeat_data = axi_rdata;
+  assign axi_tstore_rbeat_err = rburst_err_q || (axi_rresp != AXI_RESP_OKAY);
+  assign axi_tstore_rbeat_last = axi_rlast;
+  assign axi_tstore_rbeat_row_end = axi_rlast && rpend_head.row_end;
+
+  // Write job and data queues
+  wjob_t wjob_head;
+  logic  wjob_empty;
+  logic  wjob_pop;
+  logic  wpend_push;
+  logic  wpend_pop;
+  logic  wpend_empty;
+  logic  wpend_full;
+  wpend_t wpend_head;
+  logic  bpend_pop;
+  logic  bpend_empty;
+  logic  bpend_full;
+  wpend_t bpend_head;
+  logic [AXI_DATA_W-1:0] wdata_head;
+  logic  wdata_empty;
+  logic  wdata_full;
+  logic  wdata_pop;
+  logic [$clog2(JOB_DEPTH+1)-1:0] wjob_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] wpend_count;
+  logic [$clog2(OUT_DEPTH+1)-1:0] bpend_count;
+
+  csd_fifo #(
+    .WIDTH (WJOB_W),
+    .DEPTH (JOB_DEPTH)
+  ) u_wjob_fifo (
+    .clk        (clk),
+    .rst_n      (aresetn),
+    .fifo_push  (tstore_axi_wjob_push && !pipe_quiesce),
+    .fifo_wdata ({tstore_axi_wjob_addr, tstore_axi_wjob_len, tstore_axi_wjob_tag}),
+    .fifo_pop   (wjob_pop),
+    .fifo_rdata (wjob_head),
+    .fifo_empty (wjob_empty),
+    .fifo_full  (axi_tstore_wjob_full),
+    .fifo_count (wjob_count)
+  );
+
+  csd_fifo #(
+    .WIDTH (AXI_DATA_W),
+    .DEPTH (WDATA_DEPTH)
+  ) u_wdata_fifo (
+    .clk        (clk),
+    .rst_n      (aresetn),
+    .fifo_push  (tstore_axi_wdata_push && !pipe_quiesce && !wdata_full),
+    .fifo_wdata (tstore_axi_wdata),
+    .fifo_pop   (wdata_pop),
+    .fifo_rdata (wdata_head),
+    .fifo_empty (wdata_empty),
+    .fifo_full  (wdata_full),
+    .fifo_count (axi_tstore_wdata_count)
+  );
+
+  // AW issue; the job is pushed only after its data, so W never waits long
+  logic aw_hold_q;
+
+  always_ff @(posedge clk or negedge aresetn) begin
+    if (!aresetn) begin
+      aw_hold_q <= 1'b0;
+    end else begin
+      aw_hold_q <= axi_awvalid && !axi_awready;
+    end
+  end
+
+  assign axi_awvalid = !wjob_empty && !wpend_full && (!pipe_quiesce || aw_hold_q);
+  assign axi_awid = '0;
+  assign axi_awaddr = wjob_head.addr;
+  assign axi_awlen = {3'b000, wjob_head.len} - 8'd1;
+  assign axi_awsize = AXI_SIZE_16B;
+  assign axi_awburst = AXI_BURST_INCR;
+  assign axi_awcache = AXI_CACHE_NORMAL;
+  assign axi_awprot = '0;
+  assign wpend_push = axi_awvalid && axi_awready;
+  assign wjob_pop = wpend_push || (pipe_quiesce && !wjob_empty && !aw_hold_q);
+
+  csd_fifo #(
+    .WIDTH (WPEND_W),
+    .DEPTH (OUT_DEPTH)
+  ) u_wpend_fifo (
+    .clk        (clk),
+    .rst_n      (aresetn),
+    .fifo_push  (wpend_push),
+    .fifo_wdata ({wjob_head.len, wjob_head.tag}),
+    .fifo_pop   (wpend_pop),
+    .fifo_rdata (wpend_head),
+    .fifo_empty (wpend_empty),
+    .fifo_full  (wpend_full),
+    .fifo_count (wpend_count)
+  );
+
+  // W beats. During a pipeline reset an open burst finishes with zero
+  // strobes; a beat already shown keeps its data and strobes until taken.
+  logic [4:0] wbeat_count_q;
+  logic       wbeat_last;
+  logic       wbeat_fire;
+  logic       w_hold_q;
+  logic       w_zero_q;
+  logic       w_zero;
+
+  assign w_zero = w_hold_q ? w_zero_q : pipe_quiesce;
+  assign wbeat_last = (wbeat_count_q == wpend_head.len - 5'd1);
+  assign axi_wvalid = !wpend_empty && !bpend_full && (w_zero || !wdata_empty);
+  assign axi_wdata = w_zero ? '0 : wdata_head;
+  assign axi_wstrb = w_zero ? '0 : '1;
+  assign axi_wlast = wbeat_last;
+  assign wbeat_fire = axi_wvalid && axi_wready;
+  assign wdata_pop = (wbeat_fire && !w_zero) ||
+                     (pipe_quiesce && !wdata_empty && !(w_hold_q && !w_zero_q));
+  assign wpend_pop = wbeat_fire && wbeat_last;
+
+  always_ff @(posedge clk or negedge aresetn) begin
+    if (!aresetn) begin
+      wbeat_count_q <= '0;
+      w_hold_q <= 1'b0;
+      w_zero_q <= 1'b0;
+    end else begin
+      if (wbeat_fire) begin
+        wbeat_count_q <= wbeat_last ? '0 : wbeat_count_q + 1'b1;
+      end
+      w_hold_q <= axi_wvalid && !axi_wready;
+      w_zero_q <= w_zero;
+    end
+  end
+
+  csd_fifo #(
+    .WIDTH (WPEND_W),
+    .DEPTH (OUT_DEPTH)
+  ) u_bpend_fifo (
+    .clk        (clk),
+    .rst_n      (aresetn),
+    .fifo_push  (wpend_pop),
+    .fifo_wdata (wpend_head),
+    .fifo_pop   (bpend_pop),
+    .fifo_rdata (bpend_head),
+    .fifo_empty (bpend_empty),
+    .fifo_full  (bpend_full),
+    .fifo_count (bpend_count)
+  );
+
+  // B responses, always accepted
+  assign axi_bready = 1'b1;
+  assign bpend_pop = axi_bvalid && !bpend_empty;
+  assign axi_tstore_bdone_valid = bpend_pop;
+  assign axi_tstore_bdone_tag = bpend_head.tag;
+  assign axi_tstore_bdone_err = (axi_bresp != AXI_RESP_OKAY);
+
+  // Unused response IDs, single ID per direction
+  logic unused_ok;
+  assign unused_ok = &{1'b0, axi_bid, axi_rid, rjob_count, rpend_count, wjob_count, wpend_count,
+                       bpend_count, bpend_head.len};
+
+endmodule
