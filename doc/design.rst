@@ -96,7 +96,7 @@ With MIN and MAX the smallest and largest candidate, the range starts as ``lo = 
     SAD(d)  = sum_{i=-4..4, j=-2..2} |L(x+i, y+j) - R(x+i-d-OFFSET, y+j)|
     cost(d) = SAD(d) + ALPHA_L * |d - pL|   when the prior pL is valid, else SAD(d)
 
-The winner *d*\ :sub:`1` has the lowest cost, ties to the lower *d*. Right to left, the reference window is centred on ``xr = x - d1 - OFFSET`` in the right image, the same position set is searched against the left window at ``xr + d + OFFSET`` (legal when inside [0, *W* - 1]), the prior is the right-to-left sample at (``xr >> 2``, *j*), and the winner is *d*\ :sub:`2`. A right-to-left search with no legal position gives no pair.
+The winner *d*\ :sub:`1` has the lowest cost, ties to the lower *d*. Right to left, the reference window is centred on ``xr = x - d1 - OFFSET`` in the right image, the same window positions (before the left-to-right legality filter) are searched against the left window at ``xr + d + OFFSET`` (legal when inside [0, *W* - 1]), the prior is the right-to-left sample at (``xr >> 2``, *j*), and the winner is *d*\ :sub:`2`. A right-to-left search with no legal position gives no pair.
 
 The pair is kept when ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates and four legal positions) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block that fails the check one ``l_reject``.
 
@@ -220,6 +220,8 @@ csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot 
 
 Errors and overruns
 -------------------
+
+A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 

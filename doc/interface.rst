@@ -3,7 +3,7 @@ Clarkston-SDE interface
 
 This is what a user of the block sees at its ports and registers, and it is the reference for verification. The arithmetic behind the outputs is in ``design.rst``.
 
-The passthrough top, ``csd_top``, takes two camera streams and sends one rendered view per eye. The depth top, ``csd_depth_top``, shares every unit up to the paths and replaces the eye outputs by a disparity stream, a path stream and a DRAM copy of the map (not yet built, see ``known_issues.rst``).
+The passthrough top, ``csd_top``, takes two camera streams and sends one rendered view per eye. The depth top, ``csd_depth_top``, shares every unit up to the paths and replaces the eye outputs by a disparity stream, a path stream and a DRAM copy of the map (see `Depth build`_).
 
 Ports
 -----
@@ -176,7 +176,7 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
    * - 0x030
      - MASK_MIN
      - RW
-     - 0
+     - 1
      - lowest textured-block count for the mask, 16 bits
    * - 0x034
      - MASK_MAX
@@ -258,6 +258,28 @@ Where requests meet
      - csd_synth wins and csd_lmatch waits; with ``OUT_DELAY`` inside its limits the two never read the same line
    * - two right-to-left results on one sample
      - the larger disparity stays
+
+Depth build
+-----------
+
+``csd_depth_top`` has the ports of ``csd_top`` without ``eye0_*`` and ``eye1_*``, and adds two AXI4-Stream masters. Both carry ``tuser[0]`` on the first beat of a frame, ``tuser[1]`` from the first line affected by an error, and ``tlast`` on the last beat of each line, and both release line *y* at the time eye line *y* would leave, ``OUT_DELAY`` cycles after camera line *y* entered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - width
+     - beat
+   * - ``disp_tvalid``, ``disp_tready``, ``disp_tdata``, ``disp_tuser``, ``disp_tlast``
+     - 1, 1, 16, 2, 1
+     - one left pixel: ``tdata[7:0]`` disparity, ``tdata[8]`` valid, the rest zero; *W* beats a line
+   * - ``cmd_tvalid``, ``cmd_tready``, ``cmd_tdata``, ``cmd_tuser``, ``cmd_tlast``
+     - 1, 1, 32, 2, 1
+     - 32 path commands, bit *i* of word *k* is command 32k + i, set for MR; (2W - 2 + 31) / 32 beats a line, bits past the last command zero
+
+The disparity of left pixel *x* is read off the line's rounded path. With ``r(x)`` the right coordinate of the last path point whose left coordinate is *x*, it is ``x - r(x) - OFFSET``, and it is valid when the line's path flag of *x* is set and the value lies in [0, D_MAX]. Otherwise the beat carries 0 with valid clear.
+
+When ``CTRL`` map enable is set in the frame's parameter set, every disparity beat is also written to DRAM as 16 bits ``{7'b0, valid, d}``. Frame parity *p* writes buffer ``MAP_BASEp``, line *y* at ``MAP_BASEp + y * MAP_STRIDE`` with ``MAP_STRIDE`` the smallest power of two that holds ``2 * W_MAX`` bytes (4,096 at full size). MAP_DONE is raised when every line of a frame has been written without error. A line that cannot be buffered for DRAM is dropped and counts one overrun, and that frame raises no MAP_DONE.
 
 Resets
 ------

@@ -255,6 +255,17 @@ package csd_pkg;
     logic [LINE_W-1:0] line;
   } csd_path_mark_t;
 
+  // Depth map word for DRAM, eight 16-bit pixels {7'b0, valid, d}
+  localparam int unsigned MAP_PIX = AXI_DATA_W / 16;
+
+  typedef struct packed {
+    logic                  frame;
+    logic [LINE_W-1:0]     line;
+    logic [YCW_W-1:0]      index;
+    logic                  last;
+    logic [AXI_DATA_W-1:0] data;
+  } csd_map_word_t;
+
   // Frame parameter set
   typedef struct packed {
     logic [XW-1:0]                width;

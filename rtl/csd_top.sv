@@ -410,6 +410,8 @@ module csd_top
     .lbuf_all_line             (lbuf_all_line),
     .dense_tstore_prior_valid  (dense_tstore_prior_valid),
     .dense_tstore_prior        (dense_tstore_prior),
+    .depth_tstore_map_valid    (1'b0),
+    .depth_tstore_map          ('0),
     .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
     .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
     .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),

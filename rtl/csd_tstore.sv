@@ -1,5 +1,8 @@
 // Temporal prior store: last frame's grid fields in DRAM, prefetched by row
 //
+// In the depth build the same AXI master also writes the depth map, one line
+// at a time, into the map buffer of the frame's parity.
+//
 // Each frame writes its median-filtered grid fields to the DRAM buffer of its
 // parity and reads the other buffer, row j when the input reaches line 4j-4,
 // into one of eight row slots. A matcher's request is answered from a slot
@@ -24,6 +27,10 @@ module csd_tstore
   // Next frame's prior
   input  logic              dense_tstore_prior_valid,
   input  csd_prior_beat_t   dense_tstore_prior,
+
+  // Depth map words, depth build only
+  input  logic              depth_tstore_map_valid,
+  input  csd_map_word_t     depth_tstore_map,
 
   // Prior rows to the matchers
   input  logic              gmatch_tstore_prior_req,
@@ -83,7 +90,9 @@ module csd_tstore
   localparam int unsigned BEAT_W = $clog2(ROW_BEATS_MAX + 16 + 1);
   localparam int unsigned STRIDE_LOG2 = $clog2(W_MAX / 2);
   localparam int unsigned BURST_MAX = 16;
-  localparam int unsigned TAG_W = 1 + FROW_W + 1;
+  localparam int unsigned TAG_INDEX_W = (LINE_W > FROW_W) ? LINE_W : FROW_W;
+  localparam int unsigned TAG_W = 1 + TAG_INDEX_W + 1;
+  localparam int unsigned MAP_STRIDE_LOG2 = $clog2(2 * W_MAX);
   localparam int unsigned WDATA_DEPTH = 32;
   localparam logic [D_W-1:0] PRIOR_CLAMP = 8'd254;
 
@@ -138,7 +147,15 @@ module csd_tstore
   logic                  wdata_push;
   logic [AXI_DATA_W-1:0] wdata_word;
   logic [5:0]            wdata_count;
+  logic                  mjob_push;
+  logic [ADDR_W-1:0]     mjob_addr;
+  logic [4:0]            mjob_len;
+  logic [TAG_W-1:0]      mjob_tag;
+  logic                  mjob_full;
+  logic                  mdata_push;
+  logic [5:0]            mdata_count;
   logic                  bdone_valid;
+  logic                  bdone_src;
   logic [TAG_W-1:0]      bdone_tag;
   logic                  bdone_err;
 
@@ -564,7 +581,7 @@ module csd_tstore
   assign wjob_push = wdata_push && wburst_end;
   assign wjob_addr = wrow_addr_q | (ADDR_W'(wburst_start_q) << 4);
   assign wjob_len = 5'(wbeat_q - wburst_start_q + 1'b1);
-  assign wjob_tag = {wrow_frame_q, wrow_q, dense_tstore_prior.last};
+  assign wjob_tag = {wrow_frame_q, TAG_INDEX_W'(wrow_q), dense_tstore_prior.last};
 
   // Written rows and failed frames, by buffer
 
@@ -577,11 +594,11 @@ module csd_tstore
         wfail_q[in_frame_q] <= 1'b0;
         written_q[in_frame_q] <= '0;
       end
-      if (bdone_valid) begin
+      if (bdone_valid && !bdone_src) begin
         if (bdone_err) begin
           wfail_q[bdone_tag[TAG_W-1]] <= 1'b1;
         end else if (bdone_tag[0]) begin
-          written_q[bdone_tag[TAG_W-1]][ROWIDX_W'(bdone_tag[FROW_W:1])] <= 1'b1;
+          written_q[bdone_tag[TAG_W-1]][ROWIDX_W'(bdone_tag[TAG_W-2:1])] <= 1'b1;
         end
       end
       if (woverflow) begin
@@ -593,19 +610,105 @@ module csd_tstore
     end
   end
 
+  // Depth map writer: one line of W/8 words, bursts of up to 16 words, each
+  // burst taken or dropped whole at its first word like the prior bursts
+  csd_params_t       map_params;
+  logic [BEAT_W+2:0] mburst_start_q;
+  logic              mburst_ok_q;
+  logic              mburst_first;
+  logic              mburst_room;
+  logic              mburst_ok;
+  logic              mburst_end;
+  logic              mword_in;
+  logic              moverflow;
+  logic [ADDR_W-1:0] mline_addr;
+  logic [1:0]        map_fail_q;
+  logic [1:0][LINE_W-1:0] map_lines_q;
+  logic              map_done;
+  logic              map_done_frame;
+
+  assign map_params = csr_all_params[depth_tstore_map.frame];
+  assign mword_in = depth_tstore_map_valid && map_params.map_en && !axi_quiesce;
+  assign mburst_first = (depth_tstore_map.index == '0) ||
+                        (BEAT_W'(depth_tstore_map.index) == mburst_start_q[BEAT_W-1:0]);
+  assign mburst_room = (mdata_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !mjob_full;
+  assign mburst_ok = mburst_first ? mburst_room : mburst_ok_q;
+  assign mburst_end = depth_tstore_map.last ||
+                      ((BEAT_W+3)'(depth_tstore_map.index) -
+                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) ==
+                       (BEAT_W+3)'(BURST_MAX - 1));
+  assign moverflow = mword_in && mburst_first && !mburst_room;
+  assign mline_addr = (depth_tstore_map.frame ? map_params.map_base1 : map_params.map_base0) +
+                      (ADDR_W'(depth_tstore_map.line) << MAP_STRIDE_LOG2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mburst_start_q <= '0;
+      mburst_ok_q <= 1'b0;
+    end else if (mword_in) begin
+      mburst_ok_q <= mburst_ok;
+      if (depth_tstore_map.last) begin
+        mburst_start_q <= '0;
+      end else if (mburst_end) begin
+        mburst_start_q <= (BEAT_W+3)'(depth_tstore_map.index) + 1'b1;
+      end
+    end
+  end
+
+  assign mdata_push = mword_in && mburst_ok;
+  assign mjob_push = mdata_push && mburst_end;
+  assign mjob_len = 5'((BEAT_W+3)'(depth_tstore_map.index) -
+                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) + 1'b1);
+  assign mjob_addr = mline_addr | (ADDR_W'((depth_tstore_map.index == '0) ? '0 : mburst_start_q) << 4);
+  assign mjob_tag = {depth_tstore_map.frame, TAG_INDEX_W'(depth_tstore_map.line),
+                     depth_tstore_map.last};
+
+  // A frame's map is done when all of its lines came back without error
+  assign map_done_frame = bdone_tag[TAG_W-1];
+  assign map_done = bdone_valid && bdone_src && !bdone_err && bdone_tag[0] &&
+                    !map_fail_q[map_done_frame] &&
+                    (map_lines_q[map_done_frame] + 1'b1 ==
+                     csr_all_params[map_done_frame].height);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_fail_q <= '0;
+      map_lines_q <= '0;
+    end else begin
+      if (mword_in && (depth_tstore_map.line == '0) && (depth_tstore_map.index == '0)) begin
+        map_fail_q[depth_tstore_map.frame] <= 1'b0;
+        map_lines_q[depth_tstore_map.frame] <= '0;
+      end else if (moverflow) begin
+        map_fail_q[depth_tstore_map.frame] <= 1'b1;
+      end
+      if (bdone_valid && bdone_src) begin
+        if (bdone_err) begin
+          map_fail_q[map_done_frame] <= 1'b1;
+        end else if (bdone_tag[0]) begin
+          map_lines_q[map_done_frame] <= map_lines_q[map_done_frame] + 1'b1;
+        end
+      end
+      if (axi_quiesce) begin
+        map_fail_q <= '1;
+      end
+    end
+  end
+
   // Events
   always_comb begin
     tstore_csr_evt = '0;
-    tstore_csr_evt.frame = late_event ? serve_req.frame : dense_tstore_prior.frame;
+    tstore_csr_evt.frame = late_event ? serve_req.frame :
+                           map_done ? map_done_frame : dense_tstore_prior.frame;
     tstore_csr_evt.late_prior = late_event;
-    tstore_csr_evt.overrun = woverflow;
+    tstore_csr_evt.overrun = woverflow || moverflow;
     tstore_csr_evt.dram_err = (rbeat_valid && rbeat_last && rbeat_err) || (bdone_valid && bdone_err);
+    tstore_csr_evt.map_done = map_done;
   end
 
   // Fields of the shared structs that this unit does not use
   logic unused_ok;
   assign unused_ok = &{1'b0, lbuf_all_line, dense_tstore_prior.none, in_params, wr_params,
-                       serve_req.valid, serve_slot.err};
+                       serve_req.valid, serve_slot.err, map_params};
 
   csd_tstore_axi #(
     .SLOT_W (SLOT_W),
@@ -629,15 +732,16 @@ module csd_tstore
     .axi_tstore_rbeat_err     (rbeat_err),
     .axi_tstore_rbeat_last    (rbeat_last),
     .axi_tstore_rbeat_row_end (rbeat_row_end),
-    .tstore_axi_wjob_push     (wjob_push),
-    .tstore_axi_wjob_addr     (wjob_addr),
-    .tstore_axi_wjob_len      (wjob_len),
-    .tstore_axi_wjob_tag      (wjob_tag),
-    .axi_tstore_wjob_full     (wjob_full),
-    .tstore_axi_wdata_push    (wdata_push),
-    .tstore_axi_wdata         (wdata_word),
-    .axi_tstore_wdata_count   (wdata_count),
+    .tstore_axi_wjob_push     ({mjob_push, wjob_push}),
+    .tstore_axi_wjob_addr     ({mjob_addr, wjob_addr}),
+    .tstore_axi_wjob_len      ({mjob_len, wjob_len}),
+    .tstore_axi_wjob_tag      ({mjob_tag, wjob_tag}),
+    .axi_tstore_wjob_full     ({mjob_full, wjob_full}),
+    .tstore_axi_wdata_push    ({mdata_push, wdata_push}),
+    .tstore_axi_wdata         ({depth_tstore_map.data, wdata_word}),
+    .axi_tstore_wdata_count   ({mdata_count, wdata_count}),
     .axi_tstore_bdone_valid   (bdone_valid),
+    .axi_tstore_bdone_src     (bdone_src),
     .axi_tstore_bdone_tag     (bdone_tag),
     .axi_tstore_bdone_err     (bdone_err),
     .axi_awvalid              (axi_awvalid),

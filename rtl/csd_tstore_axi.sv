@@ -11,7 +11,8 @@ module csd_tstore_axi
 #(
   parameter int unsigned SLOT_W = 3,
   parameter int unsigned BEAT_W = 6,
-  parameter int unsigned TAG_W = 8
+  parameter int unsigned TAG_W = 8,
+  localparam int unsigned WSRC = 2
 ) (
   input  logic                    clk,
   input  logic                    aresetn,
@@ -35,18 +36,19 @@ module csd_tstore_axi
   output logic                    axi_tstore_rbeat_last,
   output logic                    axi_tstore_rbeat_row_end,
 
-  // Write jobs and data
-  input  logic                    tstore_axi_wjob_push,
-  input  logic [ADDR_W-1:0]       tstore_axi_wjob_addr,
-  input  logic [4:0]              tstore_axi_wjob_len,
-  input  logic [TAG_W-1:0]        tstore_axi_wjob_tag,
-  output logic                    axi_tstore_wjob_full,
-  input  logic                    tstore_axi_wdata_push,
-  input  logic [AXI_DATA_W-1:0]   tstore_axi_wdata,
-  output logic [5:0]              axi_tstore_wdata_count,
+  // Write jobs and data, source 0 the prior and source 1 the depth map
+  input  logic [WSRC-1:0]                  tstore_axi_wjob_push,
+  input  logic [WSRC-1:0][ADDR_W-1:0]      tstore_axi_wjob_addr,
+  input  logic [WSRC-1:0][4:0]             tstore_axi_wjob_len,
+  input  logic [WSRC-1:0][TAG_W-1:0]       tstore_axi_wjob_tag,
+  output logic [WSRC-1:0]                  axi_tstore_wjob_full,
+  input  logic [WSRC-1:0]                  tstore_axi_wdata_push,
+  input  logic [WSRC-1:0][AXI_DATA_W-1:0]  tstore_axi_wdata,
+  output logic [WSRC-1:0][5:0]             axi_tstore_wdata_count,
 
   // Write completions
   output logic                    axi_tstore_bdone_valid,
+  output logic                    axi_tstore_bdone_src,
   output logic [TAG_W-1:0]        axi_tstore_bdone_tag,
   output logic                    axi_tstore_bdone_err,
 
@@ -92,7 +94,7 @@ module csd_tstore_axi
   localparam int unsigned RJOB_W = ADDR_W + 5 + SLOT_W + BEAT_W + 1;
   localparam int unsigned RPEND_W = SLOT_W + BEAT_W + 1;
   localparam int unsigned WJOB_W = ADDR_W + 5 + TAG_W;
-  localparam int unsigned WPEND_W = 5 + TAG_W;
+  localparam int unsigned WPEND_W = 1 + 5 + TAG_W;
   localparam logic [2:0] AXI_SIZE_16B = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
@@ -119,6 +121,7 @@ module csd_tstore_axi
   } wjob_t;
 
   typedef struct packed {
+    logic             src;
     logic [4:0]       len;
     logic [TAG_W-1:0] tag;
   } wpend_t;
@@ -214,10 +217,15 @@ module csd_tstore_axi
   assign axi_tstore_rbeat_last = axi_rlast;
   assign axi_tstore_rbeat_row_end = axi_rlast && rpend_head.row_end;
 
-  // Write job and data queues
-  wjob_t wjob_head;
-  logic  wjob_empty;
-  logic  wjob_pop;
+  // Write job and data queues, one pair per source
+  wjob_t [WSRC-1:0]                 wjob_head;
+  logic  [WSRC-1:0]                 wjob_empty;
+  logic  [WSRC-1:0]                 wjob_pop;
+  logic  [WSRC-1:0][AXI_DATA_W-1:0] wdata_head;
+  logic  [WSRC-1:0]                 wdata_empty;
+  logic  [WSRC-1:0]                 wdata_full;
+  logic  [WSRC-1:0]                 wdata_pop;
+  logic  [WSRC-1:0][$clog2(JOB_DEPTH+1)-1:0] wjob_count;
   logic  wpend_push;
   logic  wpend_pop;
   logic  wpend_empty;
@@ -227,65 +235,89 @@ module csd_tstore_axi
   logic  bpend_empty;
   logic  bpend_full;
   wpend_t bpend_head;
-  logic [AXI_DATA_W-1:0] wdata_head;
-  logic  wdata_empty;
-  logic  wdata_full;
-  logic  wdata_pop;
-  logic [$clog2(JOB_DEPTH+1)-1:0] wjob_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] wpend_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] bpend_count;
 
-  csd_fifo #(
-    .WIDTH (WJOB_W),
-    .DEPTH (JOB_DEPTH)
-  ) u_wjob_fifo (
-    .clk        (clk),
-    .rst_n      (aresetn),
-    .fifo_push  (tstore_axi_wjob_push && !pipe_quiesce),
-    .fifo_wdata ({tstore_axi_wjob_addr, tstore_axi_wjob_len, tstore_axi_wjob_tag}),
-    .fifo_pop   (wjob_pop),
-    .fifo_rdata (wjob_head),
-    .fifo_empty (wjob_empty),
-    .fifo_full  (axi_tstore_wjob_full),
-    .fifo_count (wjob_count)
-  );
+  for (genvar src = 0; src < WSRC; src++) begin : g_wsrc
+    csd_fifo #(
+      .WIDTH (WJOB_W),
+      .DEPTH (JOB_DEPTH)
+    ) u_wjob_fifo (
+      .clk        (clk),
+      .rst_n      (aresetn),
+      .fifo_push  (tstore_axi_wjob_push[src] && !pipe_quiesce),
+      .fifo_wdata ({tstore_axi_wjob_addr[src], tstore_axi_wjob_len[src], tstore_axi_wjob_tag[src]}),
+      .fifo_pop   (wjob_pop[src]),
+      .fifo_rdata (wjob_head[src]),
+      .fifo_empty (wjob_empty[src]),
+      .fifo_full  (axi_tstore_wjob_full[src]),
+      .fifo_count (wjob_count[src])
+    );
 
-  csd_fifo #(
-    .WIDTH (AXI_DATA_W),
-    .DEPTH (WDATA_DEPTH)
-  ) u_wdata_fifo (
-    .clk        (clk),
-    .rst_n      (aresetn),
-    .fifo_push  (tstore_axi_wdata_push && !pipe_quiesce && !wdata_full),
-    .fifo_wdata (tstore_axi_wdata),
-    .fifo_pop   (wdata_pop),
-    .fifo_rdata (wdata_head),
-    .fifo_empty (wdata_empty),
-    .fifo_full  (wdata_full),
-    .fifo_count (axi_tstore_wdata_count)
-  );
+    csd_fifo #(
+      .WIDTH (AXI_DATA_W),
+      .DEPTH (WDATA_DEPTH)
+    ) u_wdata_fifo (
+      .clk        (clk),
+      .rst_n      (aresetn),
+      .fifo_push  (tstore_axi_wdata_push[src] && !pipe_quiesce && !wdata_full[src]),
+      .fifo_wdata (tstore_axi_wdata[src]),
+      .fifo_pop   (wdata_pop[src]),
+      .fifo_rdata (wdata_head[src]),
+      .fifo_empty (wdata_empty[src]),
+      .fifo_full  (wdata_full[src]),
+      .fifo_count (axi_tstore_wdata_count[src])
+    );
+  end
 
-  // AW issue; the job is pushed only after its data, so W never waits long
+  // AW issue, alternating between sources that have a job. Each job is
+  // pushed only after its data, so W never waits long.
   logic aw_hold_q;
+  logic aw_src_q;
+  logic aw_last_src_q;
+  logic aw_src;
+  logic aw_any;
+
+  always_comb begin
+    if (aw_hold_q) begin
+      aw_src = aw_src_q;
+    end else if (!wjob_empty[0] && !wjob_empty[1]) begin
+      aw_src = !aw_last_src_q;
+    end else begin
+      aw_src = wjob_empty[0];
+    end
+  end
+
+  assign aw_any = !wjob_empty[aw_src];
 
   always_ff @(posedge clk or negedge aresetn) begin
     if (!aresetn) begin
       aw_hold_q <= 1'b0;
+      aw_src_q <= 1'b0;
+      aw_last_src_q <= 1'b1;
     end else begin
       aw_hold_q <= axi_awvalid && !axi_awready;
+      aw_src_q <= aw_src;
+      if (axi_awvalid && axi_awready) begin
+        aw_last_src_q <= aw_src;
+      end
     end
   end
 
-  assign axi_awvalid = !wjob_empty && !wpend_full && (!pipe_quiesce || aw_hold_q);
+  assign axi_awvalid = aw_any && !wpend_full && (!pipe_quiesce || aw_hold_q);
   assign axi_awid = '0;
-  assign axi_awaddr = wjob_head.addr;
-  assign axi_awlen = {3'b000, wjob_head.len} - 8'd1;
+  assign axi_awaddr = wjob_head[aw_src].addr;
+  assign axi_awlen = {3'b000, wjob_head[aw_src].len} - 8'd1;
   assign axi_awsize = AXI_SIZE_16B;
   assign axi_awburst = AXI_BURST_INCR;
   assign axi_awcache = AXI_CACHE_NORMAL;
   assign axi_awprot = '0;
   assign wpend_push = axi_awvalid && axi_awready;
-  assign wjob_pop = wpend_push || (pipe_quiesce && !wjob_empty && !aw_hold_q);
+
+  for (genvar src = 0; src < WSRC; src++) begin : g_wjob_pop
+    assign wjob_pop[src] = (wpend_push && (aw_src == 1'(src))) ||
+                           (pipe_quiesce && !wjob_empty[src] && !(aw_hold_q && (aw_src_q == 1'(src))));
+  end
 
   csd_fifo #(
     .WIDTH (WPEND_W),
@@ -294,7 +326,7 @@ module csd_tstore_axi
     .clk        (clk),
     .rst_n      (aresetn),
     .fifo_push  (wpend_push),
-    .fifo_wdata ({wjob_head.len, wjob_head.tag}),
+    .fifo_wdata ({aw_src, wjob_head[aw_src].len, wjob_head[aw_src].tag}),
     .fifo_pop   (wpend_pop),
     .fifo_rdata (wpend_head),
     .fifo_empty (wpend_empty),
@@ -302,25 +334,31 @@ module csd_tstore_axi
     .fifo_count (wpend_count)
   );
 
-  // W beats. During a pipeline reset an open burst finishes with zero
-  // strobes; a beat already shown keeps its data and strobes until taken.
+  // W beats follow AW order. During a pipeline reset an open burst finishes
+  // with zero strobes; a beat already shown keeps its data and strobes.
   logic [4:0] wbeat_count_q;
   logic       wbeat_last;
   logic       wbeat_fire;
   logic       w_hold_q;
   logic       w_zero_q;
   logic       w_zero;
+  logic       w_src;
 
+  assign w_src = wpend_head.src;
   assign w_zero = w_hold_q ? w_zero_q : pipe_quiesce;
   assign wbeat_last = (wbeat_count_q == wpend_head.len - 5'd1);
-  assign axi_wvalid = !wpend_empty && !bpend_full && (w_zero || !wdata_empty);
-  assign axi_wdata = w_zero ? '0 : wdata_head;
+  assign axi_wvalid = !wpend_empty && !bpend_full && (w_zero || !wdata_empty[w_src]);
+  assign axi_wdata = w_zero ? '0 : wdata_head[w_src];
   assign axi_wstrb = w_zero ? '0 : '1;
   assign axi_wlast = wbeat_last;
   assign wbeat_fire = axi_wvalid && axi_wready;
-  assign wdata_pop = (wbeat_fire && !w_zero) ||
-                     (pipe_quiesce && !wdata_empty && !(w_hold_q && !w_zero_q));
   assign wpend_pop = wbeat_fire && wbeat_last;
+
+  for (genvar src = 0; src < WSRC; src++) begin : g_wdata_pop
+    assign wdata_pop[src] = (wbeat_fire && !w_zero && (w_src == 1'(src))) ||
+                            (pipe_quiesce && !wdata_empty[src] &&
+                             !(w_hold_q && !w_zero_q && (w_src == 1'(src))));
+  end
 
   always_ff @(posedge clk or negedge aresetn) begin
     if (!aresetn) begin
@@ -355,6 +393,7 @@ module csd_tstore_axi
   assign axi_bready = 1'b1;
   assign bpend_pop = axi_bvalid && !bpend_empty;
   assign axi_tstore_bdone_valid = bpend_pop;
+  assign axi_tstore_bdone_src = bpend_head.src;
   assign axi_tstore_bdone_tag = bpend_head.tag;
   assign axi_tstore_bdone_err = (axi_bresp != AXI_RESP_OKAY);
 

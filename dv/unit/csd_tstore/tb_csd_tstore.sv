@@ -39,6 +39,8 @@ module tb_csd_tstore;
   logic            sof_frame = 1'b0;
   logic            line_valid = 1'b0;
   csd_line_meta_t  line_meta = '0;
+  logic            map_valid = 1'b0;
+  csd_map_word_t   map_word = '0;
   logic            dense_valid = 1'b0;
   csd_prior_beat_t dense_beat = '0;
   logic            g_req = 1'b0, l_req = 1'b0;
@@ -72,6 +74,8 @@ module tb_csd_tstore;
     .lbuf_all_line             (line_meta),
     .dense_tstore_prior_valid  (dense_valid),
     .dense_tstore_prior        (dense_beat),
+    .depth_tstore_map_valid    (map_valid),
+    .depth_tstore_map          (map_word),
     .gmatch_tstore_prior_req   (g_req),
     .gmatch_tstore_prior_frame (g_frame),
     .gmatch_tstore_prior_row   (g_row),
@@ -234,6 +238,7 @@ module tb_csd_tstore;
 
   // Answers seen by the matchers
   int g_beats = 0, l_beats = 0, g_none = 0, l_none = 0, late_count = 0, dram_errs = 0;
+  int map_dones = 0;
   csd_prior_beat_t l_got [$];
   csd_prior_beat_t g_got [$];
 
@@ -242,6 +247,7 @@ module tb_csd_tstore;
     if (l_valid) l_got.push_back(l_beat);
     if (evt.late_prior) late_count++;
     if (evt.dram_err) dram_errs++;
+    if (evt.map_done) map_dones++;
   end
 
   task automatic tick(input int n = 1);
@@ -257,6 +263,8 @@ module tb_csd_tstore;
       params[p].prior_en = prior_en;
       params[p].prior_base0 = BASE0 << 4;
       params[p].prior_base1 = BASE1 << 4;
+      params[p].map_base0 = 40'h30_0000_0000;
+      params[p].map_base1 = 40'h40_0000_0000;
     end
   endtask
 
@@ -445,6 +453,52 @@ module tb_csd_tstore;
     if (count(had) != 0) fail("frame written across aresetn was used as a prior");
     run_frame(1'b0, 1'b1, had);
     if (count(had) != ROWS) fail("prior not back after aresetn");
+
+    // Depth map: every line of a frame lands at its place, then MAP_DONE.
+    // The second frame runs beside prior traffic, so the two write sources
+    // share the write channel.
+    for (int p = 0; p < 2; p++) params[p].map_en = 1'b1;
+    for (int frame = 0; frame < 2; frame++) begin
+      logic [AXI_DATA_W-1:0] words [H][W / 8];
+      map_dones = 0;
+      if (frame == 1) begin
+        fork
+          run_frame(1'b1, 1'b1, had);
+        join_none
+      end
+      for (int y = 0; y < H; y++) begin
+        for (int k = 0; k < W / 8; k++) begin
+          words[y][k] = {$urandom, $urandom, $urandom, $urandom};
+          map_word = '0;
+          map_word.frame = 1'(frame);
+          map_word.line = LINE_W'(y);
+          map_word.index = YCW_W'(k);
+          map_word.last = (k == W / 8 - 1);
+          map_word.data = words[y][k];
+          map_valid = 1'b1;
+          tick();
+          map_valid = 1'b0;
+          tick(7);
+        end
+      end
+      tick(500);
+      wait fork;
+      if (frame == 1 && count(had) != ROWS) fail("prior lost beside map traffic");
+      if (map_dones != 1) fail($sformatf("map frame %0d: %0d MAP_DONE events", frame, map_dones));
+      for (int y = 0; y < H; y++) begin
+        for (int k = 0; k < W / 8; k++) begin
+          for (int b = 0; b < 16; b++) begin
+            logic [ADDR_W-1:0] a;
+            a = (frame ? params[0].map_base1 : params[0].map_base0) +
+                ADDR_W'(y * (1 << $clog2(2 * W_MAX)) + 16 * k + b);
+            if (!mem.exists(a) || mem[a] != words[y][k][8*b+:8]) begin
+              fail($sformatf("map frame %0d line %0d word %0d byte %0d wrong", frame, y, k, b));
+              break;
+            end
+          end
+        end
+      end
+    end
 
     if (errors == 0) begin
       $display("PASS test-csd_tstore");
