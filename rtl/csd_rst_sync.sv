@@ -1,13 +1,13 @@
 // Reset synchronizer, both edges, with an early quiesce
 
 module csd_rst_sync #(
-  parameter int unsigned SYNC_STAGES = 2,
-  parameter int unsigned LEAD_CYCLES = 4
+    parameter int unsigned SYNC_STAGES = 2,
+    parameter int unsigned LEAD_CYCLES = 4
 ) (
-  input  logic clk,
-  input  logic raw_rst_n,
-  output logic sync_rst_n,
-  output logic sync_quiesce
+    input  logic clk,
+    input  logic raw_rst_n,
+    output logic sync_rst_n,
+    output logic sync_quiesce
 );
 
   // Assertion is synchronized as well as release, so that a reset of one
@@ -28,6 +28,6 @@ module csd_rst_sync #(
   end
 
   assign sync_quiesce = ~sync_chain_q[SYNC_STAGES-1] | ~lead_chain_q[LEAD_CYCLES-1];
-  assign sync_rst_n = lead_chain_q[LEAD_CYCLES-1];
+  assign sync_rst_n   = lead_chain_q[LEAD_CYCLES-1];
 
 endmodule

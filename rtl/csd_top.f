@@ -11,6 +11,7 @@ rtl/csd_dense.sv
 rtl/csd_path.sv
 rtl/csd_synth.sv
 rtl/csd_tstore_axi.sv
+rtl/csd_tstore_map.sv
 rtl/csd_tstore.sv
 rtl/csd_csr.sv
 rtl/csd_top.sv

@@ -13,73 +13,73 @@
 module csd_tstore
   import csd_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              pipe_quiesce,
-  input  logic              aresetn,
-  input  logic              axi_quiesce,
-  input  csd_params_t       csr_all_params [2],
-  input  logic              in_all_sof_valid,
-  input  logic              in_all_sof_frame,
-  input  logic              lbuf_all_line_valid,
-  input  csd_line_meta_t    lbuf_all_line,
+    input logic           clk,
+    input logic           rst_n,
+    input logic           pipe_quiesce,
+    input logic           aresetn,
+    input logic           axi_quiesce,
+    input csd_params_t    csr_all_params     [2],
+    input logic           in_all_sof_valid,
+    input logic           in_all_sof_frame,
+    input logic           lbuf_all_line_valid,
+    input csd_line_meta_t lbuf_all_line,
 
-  // Next frame's prior
-  input  logic              dense_tstore_prior_valid,
-  input  csd_prior_beat_t   dense_tstore_prior,
+    // Next frame's prior
+    input logic            dense_tstore_prior_valid,
+    input csd_prior_beat_t dense_tstore_prior,
 
-  // Depth map words, depth build only
-  input  logic              depth_tstore_map_valid,
-  input  csd_map_word_t     depth_tstore_map,
+    // Depth map words, depth build only
+    input logic          depth_tstore_map_valid,
+    input csd_map_word_t depth_tstore_map,
 
-  // Prior rows to the matchers
-  input  logic              gmatch_tstore_prior_req,
-  input  logic              gmatch_tstore_prior_frame,
-  input  logic [FROW_W-1:0] gmatch_tstore_prior_row,
-  output logic              tstore_gmatch_prior_valid,
-  output csd_prior_beat_t   tstore_gmatch_prior,
-  input  logic              lmatch_tstore_prior_req,
-  input  logic              lmatch_tstore_prior_frame,
-  input  logic [FROW_W-1:0] lmatch_tstore_prior_row,
-  output logic              tstore_lmatch_prior_valid,
-  output csd_prior_beat_t   tstore_lmatch_prior,
+    // Prior rows to the matchers
+    input  logic                         gmatch_tstore_prior_req,
+    input  logic                         gmatch_tstore_prior_frame,
+    input  logic            [FROW_W-1:0] gmatch_tstore_prior_row,
+    output logic                         tstore_gmatch_prior_valid,
+    output csd_prior_beat_t              tstore_gmatch_prior,
+    input  logic                         lmatch_tstore_prior_req,
+    input  logic                         lmatch_tstore_prior_frame,
+    input  logic            [FROW_W-1:0] lmatch_tstore_prior_row,
+    output logic                         tstore_lmatch_prior_valid,
+    output csd_prior_beat_t              tstore_lmatch_prior,
 
-  // AXI4 master
-  output logic                    axi_awvalid,
-  input  logic                    axi_awready,
-  output logic [0:0]              axi_awid,
-  output logic [ADDR_W-1:0]       axi_awaddr,
-  output logic [7:0]              axi_awlen,
-  output logic [2:0]              axi_awsize,
-  output logic [1:0]              axi_awburst,
-  output logic [3:0]              axi_awcache,
-  output logic [2:0]              axi_awprot,
-  output logic                    axi_wvalid,
-  input  logic                    axi_wready,
-  output logic [AXI_DATA_W-1:0]   axi_wdata,
-  output logic [AXI_DATA_W/8-1:0] axi_wstrb,
-  output logic                    axi_wlast,
-  input  logic                    axi_bvalid,
-  output logic                    axi_bready,
-  input  logic [0:0]              axi_bid,
-  input  logic [1:0]              axi_bresp,
-  output logic                    axi_arvalid,
-  input  logic                    axi_arready,
-  output logic [0:0]              axi_arid,
-  output logic [ADDR_W-1:0]       axi_araddr,
-  output logic [7:0]              axi_arlen,
-  output logic [2:0]              axi_arsize,
-  output logic [1:0]              axi_arburst,
-  output logic [3:0]              axi_arcache,
-  output logic [2:0]              axi_arprot,
-  input  logic                    axi_rvalid,
-  output logic                    axi_rready,
-  input  logic [0:0]              axi_rid,
-  input  logic [AXI_DATA_W-1:0]   axi_rdata,
-  input  logic [1:0]              axi_rresp,
-  input  logic                    axi_rlast,
+    // AXI4 master
+    output logic                    axi_awvalid,
+    input  logic                    axi_awready,
+    output logic [             0:0] axi_awid,
+    output logic [      ADDR_W-1:0] axi_awaddr,
+    output logic [             7:0] axi_awlen,
+    output logic [             2:0] axi_awsize,
+    output logic [             1:0] axi_awburst,
+    output logic [             3:0] axi_awcache,
+    output logic [             2:0] axi_awprot,
+    output logic                    axi_wvalid,
+    input  logic                    axi_wready,
+    output logic [  AXI_DATA_W-1:0] axi_wdata,
+    output logic [AXI_DATA_W/8-1:0] axi_wstrb,
+    output logic                    axi_wlast,
+    input  logic                    axi_bvalid,
+    output logic                    axi_bready,
+    input  logic [             0:0] axi_bid,
+    input  logic [             1:0] axi_bresp,
+    output logic                    axi_arvalid,
+    input  logic                    axi_arready,
+    output logic [             0:0] axi_arid,
+    output logic [      ADDR_W-1:0] axi_araddr,
+    output logic [             7:0] axi_arlen,
+    output logic [             2:0] axi_arsize,
+    output logic [             1:0] axi_arburst,
+    output logic [             3:0] axi_arcache,
+    output logic [             2:0] axi_arprot,
+    input  logic                    axi_rvalid,
+    output logic                    axi_rready,
+    input  logic [             0:0] axi_rid,
+    input  logic [  AXI_DATA_W-1:0] axi_rdata,
+    input  logic [             1:0] axi_rresp,
+    input  logic                    axi_rlast,
 
-  output csd_evt_t          tstore_csr_evt
+    output csd_evt_t tstore_csr_evt
 );
 
   // Sizes
@@ -92,7 +92,6 @@ module csd_tstore
   localparam int unsigned BURST_MAX = 16;
   localparam int unsigned TAG_INDEX_W = (LINE_W > FROW_W) ? LINE_W : FROW_W;
   localparam int unsigned TAG_W = 1 + TAG_INDEX_W + 1;
-  localparam int unsigned MAP_STRIDE_LOG2 = $clog2(2 * W_MAX);
   localparam int unsigned WDATA_DEPTH = 32;
   localparam logic [D_W-1:0] PRIOR_CLAMP = 8'd254;
 
@@ -125,52 +124,52 @@ module csd_tstore
   } serve_state_e;
 
   // AXI side handshakes
-  logic                  rjob_push;
-  logic [ADDR_W-1:0]     rjob_addr;
-  logic [4:0]            rjob_len;
-  logic [SLOT_W-1:0]     rjob_slot;
-  logic [BEAT_W-1:0]     rjob_index;
-  logic                  rjob_row_end;
-  logic                  rjob_full;
-  logic                  rbeat_valid;
-  logic [SLOT_W-1:0]     rbeat_slot;
-  logic [BEAT_W-1:0]     rbeat_index;
-  logic [AXI_DATA_W-1:0] rbeat_data;
-  logic                  rbeat_err;
-  logic                  rbeat_last;
-  logic                  rbeat_row_end;
-  logic                  wjob_push;
-  logic [ADDR_W-1:0]     wjob_addr;
-  logic [4:0]            wjob_len;
-  logic [TAG_W-1:0]      wjob_tag;
-  logic                  wjob_full;
-  logic                  wdata_push;
-  logic [AXI_DATA_W-1:0] wdata_word;
-  logic [5:0]            wdata_count;
-  logic                  mjob_push;
-  logic [ADDR_W-1:0]     mjob_addr;
-  logic [4:0]            mjob_len;
-  logic [TAG_W-1:0]      mjob_tag;
-  logic                  mjob_full;
-  logic                  mdata_push;
-  logic [5:0]            mdata_count;
-  logic                  bdone_valid;
-  logic                  bdone_src;
-  logic [TAG_W-1:0]      bdone_tag;
-  logic                  bdone_err;
+  logic                                        rjob_push;
+  logic        [    ADDR_W-1:0]                rjob_addr;
+  logic        [           4:0]                rjob_len;
+  logic        [    SLOT_W-1:0]                rjob_slot;
+  logic        [    BEAT_W-1:0]                rjob_index;
+  logic                                        rjob_row_end;
+  logic                                        rjob_full;
+  logic                                        rbeat_valid;
+  logic        [    SLOT_W-1:0]                rbeat_slot;
+  logic        [    BEAT_W-1:0]                rbeat_index;
+  logic        [AXI_DATA_W-1:0]                rbeat_data;
+  logic                                        rbeat_err;
+  logic                                        rbeat_last;
+  logic                                        rbeat_row_end;
+  logic                                        wjob_push;
+  logic        [    ADDR_W-1:0]                wjob_addr;
+  logic        [           4:0]                wjob_len;
+  logic        [     TAG_W-1:0]                wjob_tag;
+  logic                                        wjob_full;
+  logic                                        wdata_push;
+  logic        [AXI_DATA_W-1:0]                wdata_word;
+  logic        [           5:0]                wdata_count;
+  logic                                        mjob_push;
+  logic        [    ADDR_W-1:0]                mjob_addr;
+  logic        [           4:0]                mjob_len;
+  logic        [     TAG_W-1:0]                mjob_tag;
+  logic                                        mjob_full;
+  logic                                        mdata_push;
+  logic        [           5:0]                mdata_count;
+  logic                                        bdone_valid;
+  logic                                        bdone_src;
+  logic        [     TAG_W-1:0]                bdone_tag;
+  logic                                        bdone_err;
 
   // Input frame tracking
-  logic              sof_seen_q;
-  logic              in_frame_q;
-  logic              prev_valid_q;
-  logic [XW-1:0]     prev_width_q;
-  logic [LINE_W-1:0] prev_height_q;
-  logic [OFFSET_W-1:0] prev_offset_q;
-  logic              prev_prior_en_q;
-  logic [1:0]        prior_use_q;
-  logic [1:0]        wfail_q;
-  logic [1:0][FROWS_MAX-1:0] written_q;
-  csd_params_t       in_params;
+  logic                                        sof_seen_q;
+  logic                                        in_frame_q;
+  logic                                        prev_valid_q;
+  logic        [        XW-1:0]                prev_width_q;
+  logic        [    LINE_W-1:0]                prev_height_q;
+  logic        [  OFFSET_W-1:0]                prev_offset_q;
+  logic                                        prev_prior_en_q;
+  logic        [           1:0]                prior_use_q;
+  logic        [           1:0]                wfail_q;
+  logic        [           1:0][FROWS_MAX-1:0] written_q;
+  csd_params_t                                 in_params;
 
   assign in_params = csr_all_params[in_frame_q];
 
@@ -232,18 +231,18 @@ module csd_tstore
   end
 
   // Row fetch sequencer, one burst job per cycle
-  logic              fetch_busy_q;
-  logic [FROW_W-1:0] fetch_row_q;
-  logic              fetch_frame_q;
-  logic [BEAT_W-1:0] fetch_beat_q;
-  logic [BEAT_W-1:0] fetch_beats_q;
-  logic [ADDR_W-1:0] fetch_row_addr_q;
-  logic              fetch_start_q;
-  logic              fetch_ok;
-  logic [BEAT_W-1:0] fetch_left;
-  logic              fetch_last_burst;
-  slot_t             slot_q [SLOTS];
-  logic [SLOT_W-1:0] fetch_slot;
+  logic               fetch_busy_q;
+  logic  [FROW_W-1:0] fetch_row_q;
+  logic               fetch_frame_q;
+  logic  [BEAT_W-1:0] fetch_beat_q;
+  logic  [BEAT_W-1:0] fetch_beats_q;
+  logic  [ADDR_W-1:0] fetch_row_addr_q;
+  logic               fetch_start_q;
+  logic               fetch_ok;
+  logic  [BEAT_W-1:0] fetch_left;
+  logic               fetch_last_burst;
+  slot_t              slot_q           [SLOTS];
+  logic  [SLOT_W-1:0] fetch_slot;
 
   assign fetch_slot = fetch_row_q[SLOT_W-1:0];
   assign fetch_ok = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] &&
@@ -290,13 +289,13 @@ module csd_tstore
   assign rjob_row_end = fetch_last_burst;
 
   // Slot RAMs, one per row slot
-  logic [SLOTS-1:0]                   slot_ram_en;
-  logic [SLOTS-1:0]                   slot_ram_we;
-  logic [SLOTS-1:0][BEAT_W-1:0]       slot_ram_addr;
-  logic [SLOTS-1:0][AXI_DATA_W-1:0]   slot_ram_rdata;
-  logic                               serve_rd_en;
-  logic [SLOT_W-1:0]                  serve_slot_q;
-  logic [BEAT_W-1:0]                  serve_word_q;
+  logic [ SLOTS-1:0]                 slot_ram_en;
+  logic [ SLOTS-1:0]                 slot_ram_we;
+  logic [ SLOTS-1:0][    BEAT_W-1:0] slot_ram_addr;
+  logic [ SLOTS-1:0][AXI_DATA_W-1:0] slot_ram_rdata;
+  logic                              serve_rd_en;
+  logic [SLOT_W-1:0]                 serve_slot_q;
+  logic [BEAT_W-1:0]                 serve_word_q;
 
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_ram
     logic slot_write;
@@ -308,36 +307,36 @@ module csd_tstore
     assign slot_ram_addr[slot] = slot_write ? rbeat_index : serve_word_q;
 
     csd_ram_sp #(
-      .WIDTH (AXI_DATA_W),
-      .DEPTH (ROW_BEATS_MAX)
+        .WIDTH(AXI_DATA_W),
+        .DEPTH(ROW_BEATS_MAX)
     ) u_slot_ram (
-      .clk       (clk),
-      .ram_en    (slot_ram_en[slot]),
-      .ram_we    (slot_ram_we[slot]),
-      .ram_addr  ($clog2(ROW_BEATS_MAX)'(slot_ram_addr[slot])),
-      .ram_wdata (rbeat_data),
-      .ram_rdata (slot_ram_rdata[slot])
+        .clk      (clk),
+        .ram_en   (slot_ram_en[slot]),
+        .ram_we   (slot_ram_we[slot]),
+        .ram_addr ($clog2(ROW_BEATS_MAX)'(slot_ram_addr[slot])),
+        .ram_wdata(rbeat_data),
+        .ram_rdata(slot_ram_rdata[slot])
     );
   end
 
   // Requests, one outstanding per matcher
-  request_t     g_req_q;
-  request_t     l_req_q;
-  serve_state_e serve_state_q;
-  logic         serve_lmatch_q;
-  request_t     serve_req;
-  slot_t        serve_slot;
-  logic [FB_W-1:0] serve_col_q;
-  logic [FB_W-1:0] serve_cols_q;
-  logic         serve_word_valid_q;
-  logic         serve_rd_pending_q;
-  logic [AXI_DATA_W-1:0] serve_word_data_q;
-  logic         serve_done;
-  logic         late_event;
-  logic         serve_beat_valid;
-  csd_prior_beat_t serve_beat;
+  request_t                         g_req_q;
+  request_t                         l_req_q;
+  serve_state_e                     serve_state_q;
+  logic                             serve_lmatch_q;
+  request_t                         serve_req;
+  slot_t                            serve_slot;
+  logic            [      FB_W-1:0] serve_col_q;
+  logic            [      FB_W-1:0] serve_cols_q;
+  logic                             serve_word_valid_q;
+  logic                             serve_rd_pending_q;
+  logic            [AXI_DATA_W-1:0] serve_word_data_q;
+  logic                             serve_done;
+  logic                             late_event;
+  logic                             serve_beat_valid;
+  csd_prior_beat_t                  serve_beat;
 
-  assign serve_req = serve_lmatch_q ? l_req_q : g_req_q;
+  assign serve_req  = serve_lmatch_q ? l_req_q : g_req_q;
   assign serve_slot = slot_q[serve_req.row[SLOT_W-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -346,12 +345,20 @@ module csd_tstore
       l_req_q <= '0;
     end else begin
       if (gmatch_tstore_prior_req) begin
-        g_req_q <= '{valid: 1'b1, frame: gmatch_tstore_prior_frame, row: gmatch_tstore_prior_row};
+        g_req_q <= '{
+            valid: 1'b1,
+            frame: gmatch_tstore_prior_frame,
+            row: gmatch_tstore_prior_row
+        };
       end else if (serve_done && !serve_lmatch_q) begin
         g_req_q.valid <= 1'b0;
       end
       if (lmatch_tstore_prior_req) begin
-        l_req_q <= '{valid: 1'b1, frame: lmatch_tstore_prior_frame, row: lmatch_tstore_prior_row};
+        l_req_q <= '{
+            valid: 1'b1,
+            frame: lmatch_tstore_prior_frame,
+            row: lmatch_tstore_prior_row
+        };
       end else if (serve_done && serve_lmatch_q) begin
         l_req_q.valid <= 1'b0;
       end
@@ -389,10 +396,10 @@ module csd_tstore
         SERVE_IDLE: begin
           if (g_req_q.valid && !gmatch_tstore_prior_req) begin
             serve_lmatch_q <= 1'b0;
-            serve_state_q <= SERVE_LOOKUP;
+            serve_state_q  <= SERVE_LOOKUP;
           end else if (l_req_q.valid && !lmatch_tstore_prior_req) begin
             serve_lmatch_q <= 1'b1;
-            serve_state_q <= SERVE_LOOKUP;
+            serve_state_q  <= SERVE_LOOKUP;
           end
         end
         SERVE_LOOKUP: begin
@@ -456,10 +463,10 @@ module csd_tstore
       serve_beat.none = 1'b1;
       serve_beat.last = 1'b1;
     end else begin
-      serve_beat.col = serve_col_q;
+      serve_beat.col  = serve_col_q;
       serve_beat.last = (serve_col_q == serve_cols_q - 1'b1);
-      serve_beat.lr = '{valid: (serve_pair[7:0] != PRIOR_NONE), d: serve_pair[7:0]};
-      serve_beat.rl = '{valid: (serve_pair[15:8] != PRIOR_NONE), d: serve_pair[15:8]};
+      serve_beat.lr   = '{valid: (serve_pair[7:0] != PRIOR_NONE), d: serve_pair[7:0]};
+      serve_beat.rl   = '{valid: (serve_pair[15:8] != PRIOR_NONE), d: serve_pair[15:8]};
     end
   end
 
@@ -485,8 +492,7 @@ module csd_tstore
         slot_q[rbeat_slot].err <= 1'b1;
       end
       if (rbeat_valid && rbeat_row_end && (slot_q[rbeat_slot].state == SLOT_FILLING)) begin
-        slot_q[rbeat_slot].state <= (slot_q[rbeat_slot].err || rbeat_err) ? SLOT_ERROR :
-                                                                            SLOT_READY;
+        slot_q[rbeat_slot].state <= (slot_q[rbeat_slot].err || rbeat_err) ? SLOT_ERROR : SLOT_READY;
       end
 
       if (late_event) begin
@@ -494,8 +500,12 @@ module csd_tstore
       end
 
       if (fetch_start_q) begin
-        slot_q[fetch_slot] <= '{state: SLOT_EMPTY, frame: fetch_frame_q, row: fetch_row_q,
-                                err: 1'b0};
+        slot_q[fetch_slot] <= '{
+            state: SLOT_EMPTY,
+            frame: fetch_frame_q,
+            row: fetch_row_q,
+            err: 1'b0
+        };
       end else if (rjob_push && (fetch_beat_q == '0)) begin
         slot_q[fetch_slot].state <= SLOT_FILLING;
       end
@@ -503,24 +513,24 @@ module csd_tstore
   end
 
   // Write path: pack eight columns a beat, one burst job per 16 beats
-  csd_params_t       wr_params;
-  logic [AXI_DATA_W-1:0] wword_q;
-  logic [BEAT_W-1:0] wbeat_q;
-  logic [BEAT_W-1:0] wburst_start_q;
-  logic [ADDR_W-1:0] wrow_addr_q;
-  logic              wrow_frame_q;
-  logic [FROW_W-1:0] wrow_q;
-  logic [7:0]        wbyte_lr;
-  logic [7:0]        wbyte_rl;
-  logic              wbeat_in;
-  logic              wword_end;
-  logic              wburst_end;
-  logic [AXI_DATA_W-1:0] wword_next;
-  logic              woverflow;
-  logic              wburst_first;
-  logic              wburst_room;
-  logic              wburst_ok_q;
-  logic              wburst_ok;
+  csd_params_t                  wr_params;
+  logic        [AXI_DATA_W-1:0] wword_q;
+  logic        [    BEAT_W-1:0] wbeat_q;
+  logic        [    BEAT_W-1:0] wburst_start_q;
+  logic        [    ADDR_W-1:0] wrow_addr_q;
+  logic                         wrow_frame_q;
+  logic        [    FROW_W-1:0] wrow_q;
+  logic        [           7:0] wbyte_lr;
+  logic        [           7:0] wbyte_rl;
+  logic                         wbeat_in;
+  logic                         wword_end;
+  logic                         wburst_end;
+  logic        [AXI_DATA_W-1:0] wword_next;
+  logic                         woverflow;
+  logic                         wburst_first;
+  logic                         wburst_room;
+  logic                         wburst_ok_q;
+  logic                         wburst_ok;
 
   assign wr_params = csr_all_params[dense_tstore_prior.frame];
   assign wbeat_in = dense_tstore_prior_valid && wr_params.prior_en && !axi_quiesce;
@@ -578,20 +588,20 @@ module csd_tstore
 
   assign wdata_push = wbeat_in && wword_end && wburst_ok;
   assign wdata_word = wword_next;
-  assign wjob_push = wdata_push && wburst_end;
-  assign wjob_addr = wrow_addr_q | (ADDR_W'(wburst_start_q) << 4);
-  assign wjob_len = 5'(wbeat_q - wburst_start_q + 1'b1);
-  assign wjob_tag = {wrow_frame_q, TAG_INDEX_W'(wrow_q), dense_tstore_prior.last};
+  assign wjob_push  = wdata_push && wburst_end;
+  assign wjob_addr  = wrow_addr_q | (ADDR_W'(wburst_start_q) << 4);
+  assign wjob_len   = 5'(wbeat_q - wburst_start_q + 1'b1);
+  assign wjob_tag   = {wrow_frame_q, TAG_INDEX_W'(wrow_q), dense_tstore_prior.last};
 
   // Written rows and failed frames, by buffer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wfail_q <= '0;
+      wfail_q   <= '0;
       written_q <= '0;
     end else begin
       if (sof_seen_q) begin
-        wfail_q[in_frame_q] <= 1'b0;
+        wfail_q[in_frame_q]   <= 1'b0;
         written_q[in_frame_q] <= '0;
       end
       if (bdone_valid && !bdone_src) begin
@@ -610,89 +620,38 @@ module csd_tstore
     end
   end
 
-  // Depth map writer: one line of W/8 words, bursts of up to 16 words, each
-  // burst taken or dropped whole at its first word like the prior bursts
-  csd_params_t       map_params;
-  logic [BEAT_W+2:0] mburst_start_q;
-  logic              mburst_ok_q;
-  logic              mburst_first;
-  logic              mburst_room;
-  logic              mburst_ok;
-  logic              mburst_end;
-  logic              mword_in;
-  logic              moverflow;
-  logic [ADDR_W-1:0] mline_addr;
-  logic [1:0]        map_fail_q;
-  logic [1:0][LINE_W-1:0] map_lines_q;
-  logic              map_done;
-  logic              map_done_frame;
+  // Depth map writer
+  logic moverflow;
+  logic map_done;
+  logic map_done_frame;
 
-  assign map_params = csr_all_params[depth_tstore_map.frame];
-  assign mword_in = depth_tstore_map_valid && map_params.map_en && !axi_quiesce;
-  assign mburst_first = (depth_tstore_map.index == '0) ||
-                        (BEAT_W'(depth_tstore_map.index) == mburst_start_q[BEAT_W-1:0]);
-  assign mburst_room = (mdata_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !mjob_full;
-  assign mburst_ok = mburst_first ? mburst_room : mburst_ok_q;
-  assign mburst_end = depth_tstore_map.last ||
-                      ((BEAT_W+3)'(depth_tstore_map.index) -
-                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) ==
-                       (BEAT_W+3)'(BURST_MAX - 1));
-  assign moverflow = mword_in && mburst_first && !mburst_room;
-  assign mline_addr = (depth_tstore_map.frame ? map_params.map_base1 : map_params.map_base0) +
-                      (ADDR_W'(depth_tstore_map.line) << MAP_STRIDE_LOG2);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mburst_start_q <= '0;
-      mburst_ok_q <= 1'b0;
-    end else if (mword_in) begin
-      mburst_ok_q <= mburst_ok;
-      if (depth_tstore_map.last) begin
-        mburst_start_q <= '0;
-      end else if (mburst_end) begin
-        mburst_start_q <= (BEAT_W+3)'(depth_tstore_map.index) + 1'b1;
-      end
-    end
-  end
-
-  assign mdata_push = mword_in && mburst_ok;
-  assign mjob_push = mdata_push && mburst_end;
-  assign mjob_len = 5'((BEAT_W+3)'(depth_tstore_map.index) -
-                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) + 1'b1);
-  assign mjob_addr = mline_addr | (ADDR_W'((depth_tstore_map.index == '0) ? '0 : mburst_start_q) << 4);
-  assign mjob_tag = {depth_tstore_map.frame, TAG_INDEX_W'(depth_tstore_map.line),
-                     depth_tstore_map.last};
-
-  // A frame's map is done when all of its lines came back without error
-  assign map_done_frame = bdone_tag[TAG_W-1];
-  assign map_done = bdone_valid && bdone_src && !bdone_err && bdone_tag[0] &&
-                    !map_fail_q[map_done_frame] &&
-                    (map_lines_q[map_done_frame] + 1'b1 ==
-                     csr_all_params[map_done_frame].height);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_fail_q <= '0;
-      map_lines_q <= '0;
-    end else begin
-      if (mword_in && (depth_tstore_map.line == '0) && (depth_tstore_map.index == '0)) begin
-        map_fail_q[depth_tstore_map.frame] <= 1'b0;
-        map_lines_q[depth_tstore_map.frame] <= '0;
-      end else if (moverflow) begin
-        map_fail_q[depth_tstore_map.frame] <= 1'b1;
-      end
-      if (bdone_valid && bdone_src) begin
-        if (bdone_err) begin
-          map_fail_q[map_done_frame] <= 1'b1;
-        end else if (bdone_tag[0]) begin
-          map_lines_q[map_done_frame] <= map_lines_q[map_done_frame] + 1'b1;
-        end
-      end
-      if (axi_quiesce) begin
-        map_fail_q <= '1;
-      end
-    end
-  end
+  csd_tstore_map #(
+      .TAG_W      (TAG_W),
+      .TAG_INDEX_W(TAG_INDEX_W),
+      .BEAT_W     (BEAT_W),
+      .BURST_MAX  (BURST_MAX),
+      .WDATA_DEPTH(WDATA_DEPTH)
+  ) u_map (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .axi_quiesce           (axi_quiesce),
+      .csr_all_params        (csr_all_params),
+      .depth_tstore_map_valid(depth_tstore_map_valid),
+      .depth_tstore_map      (depth_tstore_map),
+      .axi_map_data_count    (mdata_count),
+      .axi_map_job_full      (mjob_full),
+      .axi_map_bdone_valid   (bdone_valid && bdone_src),
+      .axi_map_bdone_tag     (bdone_tag),
+      .axi_map_bdone_err     (bdone_err),
+      .map_axi_data_push     (mdata_push),
+      .map_axi_job_push      (mjob_push),
+      .map_axi_job_addr      (mjob_addr),
+      .map_axi_job_len       (mjob_len),
+      .map_axi_job_tag       (mjob_tag),
+      .map_evt_overrun       (moverflow),
+      .map_evt_done          (map_done),
+      .map_evt_frame         (map_done_frame)
+  );
 
   // Events
   always_comb begin
@@ -708,75 +667,75 @@ module csd_tstore
   // Fields of the shared structs that this unit does not use
   logic unused_ok;
   assign unused_ok = &{1'b0, lbuf_all_line, dense_tstore_prior.none, in_params, wr_params,
-                       serve_req.valid, serve_slot.err, map_params};
+                       serve_req.valid, serve_slot.err};
 
   csd_tstore_axi #(
-    .SLOT_W (SLOT_W),
-    .BEAT_W (BEAT_W),
-    .TAG_W  (TAG_W)
+      .SLOT_W(SLOT_W),
+      .BEAT_W(BEAT_W),
+      .TAG_W (TAG_W)
   ) u_axi (
-    .clk                      (clk),
-    .aresetn                  (aresetn),
-    .pipe_quiesce             (pipe_quiesce),
-    .tstore_axi_rjob_push     (rjob_push),
-    .tstore_axi_rjob_addr     (rjob_addr),
-    .tstore_axi_rjob_len      (rjob_len),
-    .tstore_axi_rjob_slot     (rjob_slot),
-    .tstore_axi_rjob_index    (rjob_index),
-    .tstore_axi_rjob_row_end  (rjob_row_end),
-    .axi_tstore_rjob_full     (rjob_full),
-    .axi_tstore_rbeat_valid   (rbeat_valid),
-    .axi_tstore_rbeat_slot    (rbeat_slot),
-    .axi_tstore_rbeat_index   (rbeat_index),
-    .axi_tstore_rbeat_data    (rbeat_data),
-    .axi_tstore_rbeat_err     (rbeat_err),
-    .axi_tstore_rbeat_last    (rbeat_last),
-    .axi_tstore_rbeat_row_end (rbeat_row_end),
-    .tstore_axi_wjob_push     ({mjob_push, wjob_push}),
-    .tstore_axi_wjob_addr     ({mjob_addr, wjob_addr}),
-    .tstore_axi_wjob_len      ({mjob_len, wjob_len}),
-    .tstore_axi_wjob_tag      ({mjob_tag, wjob_tag}),
-    .axi_tstore_wjob_full     ({mjob_full, wjob_full}),
-    .tstore_axi_wdata_push    ({mdata_push, wdata_push}),
-    .tstore_axi_wdata         ({depth_tstore_map.data, wdata_word}),
-    .axi_tstore_wdata_count   ({mdata_count, wdata_count}),
-    .axi_tstore_bdone_valid   (bdone_valid),
-    .axi_tstore_bdone_src     (bdone_src),
-    .axi_tstore_bdone_tag     (bdone_tag),
-    .axi_tstore_bdone_err     (bdone_err),
-    .axi_awvalid              (axi_awvalid),
-    .axi_awready              (axi_awready),
-    .axi_awid                 (axi_awid),
-    .axi_awaddr               (axi_awaddr),
-    .axi_awlen                (axi_awlen),
-    .axi_awsize               (axi_awsize),
-    .axi_awburst              (axi_awburst),
-    .axi_awcache              (axi_awcache),
-    .axi_awprot               (axi_awprot),
-    .axi_wvalid               (axi_wvalid),
-    .axi_wready               (axi_wready),
-    .axi_wdata                (axi_wdata),
-    .axi_wstrb                (axi_wstrb),
-    .axi_wlast                (axi_wlast),
-    .axi_bvalid               (axi_bvalid),
-    .axi_bready               (axi_bready),
-    .axi_bid                  (axi_bid),
-    .axi_bresp                (axi_bresp),
-    .axi_arvalid              (axi_arvalid),
-    .axi_arready              (axi_arready),
-    .axi_arid                 (axi_arid),
-    .axi_araddr               (axi_araddr),
-    .axi_arlen                (axi_arlen),
-    .axi_arsize               (axi_arsize),
-    .axi_arburst              (axi_arburst),
-    .axi_arcache              (axi_arcache),
-    .axi_arprot               (axi_arprot),
-    .axi_rvalid               (axi_rvalid),
-    .axi_rready               (axi_rready),
-    .axi_rid                  (axi_rid),
-    .axi_rdata                (axi_rdata),
-    .axi_rresp                (axi_rresp),
-    .axi_rlast                (axi_rlast)
+      .clk                     (clk),
+      .aresetn                 (aresetn),
+      .pipe_quiesce            (pipe_quiesce),
+      .tstore_axi_rjob_push    (rjob_push),
+      .tstore_axi_rjob_addr    (rjob_addr),
+      .tstore_axi_rjob_len     (rjob_len),
+      .tstore_axi_rjob_slot    (rjob_slot),
+      .tstore_axi_rjob_index   (rjob_index),
+      .tstore_axi_rjob_row_end (rjob_row_end),
+      .axi_tstore_rjob_full    (rjob_full),
+      .axi_tstore_rbeat_valid  (rbeat_valid),
+      .axi_tstore_rbeat_slot   (rbeat_slot),
+      .axi_tstore_rbeat_index  (rbeat_index),
+      .axi_tstore_rbeat_data   (rbeat_data),
+      .axi_tstore_rbeat_err    (rbeat_err),
+      .axi_tstore_rbeat_last   (rbeat_last),
+      .axi_tstore_rbeat_row_end(rbeat_row_end),
+      .tstore_axi_wjob_push    ({mjob_push, wjob_push}),
+      .tstore_axi_wjob_addr    ({mjob_addr, wjob_addr}),
+      .tstore_axi_wjob_len     ({mjob_len, wjob_len}),
+      .tstore_axi_wjob_tag     ({mjob_tag, wjob_tag}),
+      .axi_tstore_wjob_full    ({mjob_full, wjob_full}),
+      .tstore_axi_wdata_push   ({mdata_push, wdata_push}),
+      .tstore_axi_wdata        ({depth_tstore_map.data, wdata_word}),
+      .axi_tstore_wdata_count  ({mdata_count, wdata_count}),
+      .axi_tstore_bdone_valid  (bdone_valid),
+      .axi_tstore_bdone_src    (bdone_src),
+      .axi_tstore_bdone_tag    (bdone_tag),
+      .axi_tstore_bdone_err    (bdone_err),
+      .axi_awvalid             (axi_awvalid),
+      .axi_awready             (axi_awready),
+      .axi_awid                (axi_awid),
+      .axi_awaddr              (axi_awaddr),
+      .axi_awlen               (axi_awlen),
+      .axi_awsize              (axi_awsize),
+      .axi_awburst             (axi_awburst),
+      .axi_awcache             (axi_awcache),
+      .axi_awprot              (axi_awprot),
+      .axi_wvalid              (axi_wvalid),
+      .axi_wready              (axi_wready),
+      .axi_wdata               (axi_wdata),
+      .axi_wstrb               (axi_wstrb),
+      .axi_wlast               (axi_wlast),
+      .axi_bvalid              (axi_bvalid),
+      .axi_bready              (axi_bready),
+      .axi_bid                 (axi_bid),
+      .axi_bresp               (axi_bresp),
+      .axi_arvalid             (axi_arvalid),
+      .axi_arready             (axi_arready),
+      .axi_arid                (axi_arid),
+      .axi_araddr              (axi_araddr),
+      .axi_arlen               (axi_arlen),
+      .axi_arsize              (axi_arsize),
+      .axi_arburst             (axi_arburst),
+      .axi_arcache             (axi_arcache),
+      .axi_arprot              (axi_arprot),
+      .axi_rvalid              (axi_rvalid),
+      .axi_rready              (axi_rready),
+      .axi_rid                 (axi_rid),
+      .axi_rdata               (axi_rdata),
+      .axi_rresp               (axi_rresp),
+      .axi_rlast               (axi_rlast)
   );
 
 endmodule

@@ -9,83 +9,83 @@
 module csd_tstore_axi
   import csd_pkg::*;
 #(
-  parameter int unsigned SLOT_W = 3,
-  parameter int unsigned BEAT_W = 6,
-  parameter int unsigned TAG_W = 8,
-  localparam int unsigned WSRC = 2
+    parameter  int unsigned SLOT_W = 3,
+    parameter  int unsigned BEAT_W = 6,
+    parameter  int unsigned TAG_W  = 8,
+    localparam int unsigned WSRC   = 2
 ) (
-  input  logic                    clk,
-  input  logic                    aresetn,
-  input  logic                    pipe_quiesce,
+    input logic clk,
+    input logic aresetn,
+    input logic pipe_quiesce,
 
-  // Read jobs
-  input  logic                    tstore_axi_rjob_push,
-  input  logic [ADDR_W-1:0]       tstore_axi_rjob_addr,
-  input  logic [4:0]              tstore_axi_rjob_len,
-  input  logic [SLOT_W-1:0]       tstore_axi_rjob_slot,
-  input  logic [BEAT_W-1:0]       tstore_axi_rjob_index,
-  input  logic                    tstore_axi_rjob_row_end,
-  output logic                    axi_tstore_rjob_full,
+    // Read jobs
+    input  logic              tstore_axi_rjob_push,
+    input  logic [ADDR_W-1:0] tstore_axi_rjob_addr,
+    input  logic [       4:0] tstore_axi_rjob_len,
+    input  logic [SLOT_W-1:0] tstore_axi_rjob_slot,
+    input  logic [BEAT_W-1:0] tstore_axi_rjob_index,
+    input  logic              tstore_axi_rjob_row_end,
+    output logic              axi_tstore_rjob_full,
 
-  // Read beats
-  output logic                    axi_tstore_rbeat_valid,
-  output logic [SLOT_W-1:0]       axi_tstore_rbeat_slot,
-  output logic [BEAT_W-1:0]       axi_tstore_rbeat_index,
-  output logic [AXI_DATA_W-1:0]   axi_tstore_rbeat_data,
-  output logic                    axi_tstore_rbeat_err,
-  output logic                    axi_tstore_rbeat_last,
-  output logic                    axi_tstore_rbeat_row_end,
+    // Read beats
+    output logic                  axi_tstore_rbeat_valid,
+    output logic [    SLOT_W-1:0] axi_tstore_rbeat_slot,
+    output logic [    BEAT_W-1:0] axi_tstore_rbeat_index,
+    output logic [AXI_DATA_W-1:0] axi_tstore_rbeat_data,
+    output logic                  axi_tstore_rbeat_err,
+    output logic                  axi_tstore_rbeat_last,
+    output logic                  axi_tstore_rbeat_row_end,
 
-  // Write jobs and data, source 0 the prior and source 1 the depth map
-  input  logic [WSRC-1:0]                  tstore_axi_wjob_push,
-  input  logic [WSRC-1:0][ADDR_W-1:0]      tstore_axi_wjob_addr,
-  input  logic [WSRC-1:0][4:0]             tstore_axi_wjob_len,
-  input  logic [WSRC-1:0][TAG_W-1:0]       tstore_axi_wjob_tag,
-  output logic [WSRC-1:0]                  axi_tstore_wjob_full,
-  input  logic [WSRC-1:0]                  tstore_axi_wdata_push,
-  input  logic [WSRC-1:0][AXI_DATA_W-1:0]  tstore_axi_wdata,
-  output logic [WSRC-1:0][5:0]             axi_tstore_wdata_count,
+    // Write jobs and data, source 0 the prior and source 1 the depth map
+    input  logic [WSRC-1:0]                 tstore_axi_wjob_push,
+    input  logic [WSRC-1:0][    ADDR_W-1:0] tstore_axi_wjob_addr,
+    input  logic [WSRC-1:0][           4:0] tstore_axi_wjob_len,
+    input  logic [WSRC-1:0][     TAG_W-1:0] tstore_axi_wjob_tag,
+    output logic [WSRC-1:0]                 axi_tstore_wjob_full,
+    input  logic [WSRC-1:0]                 tstore_axi_wdata_push,
+    input  logic [WSRC-1:0][AXI_DATA_W-1:0] tstore_axi_wdata,
+    output logic [WSRC-1:0][           5:0] axi_tstore_wdata_count,
 
-  // Write completions
-  output logic                    axi_tstore_bdone_valid,
-  output logic                    axi_tstore_bdone_src,
-  output logic [TAG_W-1:0]        axi_tstore_bdone_tag,
-  output logic                    axi_tstore_bdone_err,
+    // Write completions
+    output logic             axi_tstore_bdone_valid,
+    output logic             axi_tstore_bdone_src,
+    output logic [TAG_W-1:0] axi_tstore_bdone_tag,
+    output logic             axi_tstore_bdone_err,
 
-  // AXI4 master
-  output logic                    axi_awvalid,
-  input  logic                    axi_awready,
-  output logic [0:0]              axi_awid,
-  output logic [ADDR_W-1:0]       axi_awaddr,
-  output logic [7:0]              axi_awlen,
-  output logic [2:0]              axi_awsize,
-  output logic [1:0]              axi_awburst,
-  output logic [3:0]              axi_awcache,
-  output logic [2:0]              axi_awprot,
-  output logic                    axi_wvalid,
-  input  logic                    axi_wready,
-  output logic [AXI_DATA_W-1:0]   axi_wdata,
-  output logic [AXI_DATA_W/8-1:0] axi_wstrb,
-  output logic                    axi_wlast,
-  input  logic                    axi_bvalid,
-  output logic                    axi_bready,
-  input  logic [0:0]              axi_bid,
-  input  logic [1:0]              axi_bresp,
-  output logic                    axi_arvalid,
-  input  logic                    axi_arready,
-  output logic [0:0]              axi_arid,
-  output logic [ADDR_W-1:0]       axi_araddr,
-  output logic [7:0]              axi_arlen,
-  output logic [2:0]              axi_arsize,
-  output logic [1:0]              axi_arburst,
-  output logic [3:0]              axi_arcache,
-  output logic [2:0]              axi_arprot,
-  input  logic                    axi_rvalid,
-  output logic                    axi_rready,
-  input  logic [0:0]              axi_rid,
-  input  logic [AXI_DATA_W-1:0]   axi_rdata,
-  input  logic [1:0]              axi_rresp,
-  input  logic                    axi_rlast
+    // AXI4 master
+    output logic                    axi_awvalid,
+    input  logic                    axi_awready,
+    output logic [             0:0] axi_awid,
+    output logic [      ADDR_W-1:0] axi_awaddr,
+    output logic [             7:0] axi_awlen,
+    output logic [             2:0] axi_awsize,
+    output logic [             1:0] axi_awburst,
+    output logic [             3:0] axi_awcache,
+    output logic [             2:0] axi_awprot,
+    output logic                    axi_wvalid,
+    input  logic                    axi_wready,
+    output logic [  AXI_DATA_W-1:0] axi_wdata,
+    output logic [AXI_DATA_W/8-1:0] axi_wstrb,
+    output logic                    axi_wlast,
+    input  logic                    axi_bvalid,
+    output logic                    axi_bready,
+    input  logic [             0:0] axi_bid,
+    input  logic [             1:0] axi_bresp,
+    output logic                    axi_arvalid,
+    input  logic                    axi_arready,
+    output logic [             0:0] axi_arid,
+    output logic [      ADDR_W-1:0] axi_araddr,
+    output logic [             7:0] axi_arlen,
+    output logic [             2:0] axi_arsize,
+    output logic [             1:0] axi_arburst,
+    output logic [             3:0] axi_arcache,
+    output logic [             2:0] axi_arprot,
+    input  logic                    axi_rvalid,
+    output logic                    axi_rready,
+    input  logic [             0:0] axi_rid,
+    input  logic [  AXI_DATA_W-1:0] axi_rdata,
+    input  logic [             1:0] axi_rresp,
+    input  logic                    axi_rlast
 );
 
   localparam int unsigned JOB_DEPTH = 8;
@@ -128,30 +128,35 @@ module csd_tstore_axi
 
   // Read job queue
   rjob_t rjob_head;
-  logic  rjob_empty;
-  logic  rjob_pop;
-  logic  rpend_push;
-  logic  rpend_pop;
-  logic  rpend_empty;
-  logic  rpend_full;
+  logic rjob_empty;
+  logic rjob_pop;
+  logic rpend_push;
+  logic rpend_pop;
+  logic rpend_empty;
+  logic rpend_full;
   rpend_t rpend_head;
   logic [$clog2(JOB_DEPTH+1)-1:0] rjob_count;
   logic [$clog2(OUT_DEPTH+1)-1:0] rpend_count;
 
   csd_fifo #(
-    .WIDTH (RJOB_W),
-    .DEPTH (JOB_DEPTH)
+      .WIDTH(RJOB_W),
+      .DEPTH(JOB_DEPTH)
   ) u_rjob_fifo (
-    .clk        (clk),
-    .rst_n      (aresetn),
-    .fifo_push  (tstore_axi_rjob_push && !pipe_quiesce),
-    .fifo_wdata ({tstore_axi_rjob_addr, tstore_axi_rjob_len, tstore_axi_rjob_slot,
-                  tstore_axi_rjob_index, tstore_axi_rjob_row_end}),
-    .fifo_pop   (rjob_pop),
-    .fifo_rdata (rjob_head),
-    .fifo_empty (rjob_empty),
-    .fifo_full  (axi_tstore_rjob_full),
-    .fifo_count (rjob_count)
+      .clk(clk),
+      .rst_n(aresetn),
+      .fifo_push(tstore_axi_rjob_push && !pipe_quiesce),
+      .fifo_wdata({
+        tstore_axi_rjob_addr,
+        tstore_axi_rjob_len,
+        tstore_axi_rjob_slot,
+        tstore_axi_rjob_index,
+        tstore_axi_rjob_row_end
+      }),
+      .fifo_pop(rjob_pop),
+      .fifo_rdata(rjob_head),
+      .fifo_empty(rjob_empty),
+      .fifo_full(axi_tstore_rjob_full),
+      .fifo_count(rjob_count)
   );
 
   // AR issue, one burst per job. A request already shown stays until taken,
@@ -178,18 +183,18 @@ module csd_tstore_axi
   assign rjob_pop = rpend_push || (pipe_quiesce && !rjob_empty && !ar_hold_q);
 
   csd_fifo #(
-    .WIDTH (RPEND_W),
-    .DEPTH (OUT_DEPTH)
+      .WIDTH(RPEND_W),
+      .DEPTH(OUT_DEPTH)
   ) u_rpend_fifo (
-    .clk        (clk),
-    .rst_n      (aresetn),
-    .fifo_push  (rpend_push),
-    .fifo_wdata ({rjob_head.slot, rjob_head.index, rjob_head.row_end}),
-    .fifo_pop   (rpend_pop),
-    .fifo_rdata (rpend_head),
-    .fifo_empty (rpend_empty),
-    .fifo_full  (rpend_full),
-    .fifo_count (rpend_count)
+      .clk       (clk),
+      .rst_n     (aresetn),
+      .fifo_push (rpend_push),
+      .fifo_wdata({rjob_head.slot, rjob_head.index, rjob_head.row_end}),
+      .fifo_pop  (rpend_pop),
+      .fifo_rdata(rpend_head),
+      .fifo_empty(rpend_empty),
+      .fifo_full (rpend_full),
+      .fifo_count(rpend_count)
   );
 
   // R beats, always accepted
@@ -197,15 +202,15 @@ module csd_tstore_axi
   logic              rburst_err_q;
 
   assign axi_rready = 1'b1;
-  assign rpend_pop = axi_rvalid && axi_rlast && !rpend_empty;
+  assign rpend_pop  = axi_rvalid && axi_rlast && !rpend_empty;
 
   always_ff @(posedge clk or negedge aresetn) begin
     if (!aresetn) begin
       rbeat_offset_q <= '0;
-      rburst_err_q <= 1'b0;
+      rburst_err_q   <= 1'b0;
     end else if (axi_rvalid) begin
       rbeat_offset_q <= axi_rlast ? '0 : rbeat_offset_q + 1'b1;
-      rburst_err_q <= axi_rlast ? 1'b0 : (rburst_err_q || (axi_rresp != AXI_RESP_OKAY));
+      rburst_err_q   <= axi_rlast ? 1'b0 : (rburst_err_q || (axi_rresp != AXI_RESP_OKAY));
     end
   end
 
@@ -218,55 +223,57 @@ module csd_tstore_axi
   assign axi_tstore_rbeat_row_end = axi_rlast && rpend_head.row_end;
 
   // Write job and data queues, one pair per source
-  wjob_t [WSRC-1:0]                 wjob_head;
-  logic  [WSRC-1:0]                 wjob_empty;
-  logic  [WSRC-1:0]                 wjob_pop;
-  logic  [WSRC-1:0][AXI_DATA_W-1:0] wdata_head;
-  logic  [WSRC-1:0]                 wdata_empty;
-  logic  [WSRC-1:0]                 wdata_full;
-  logic  [WSRC-1:0]                 wdata_pop;
-  logic  [WSRC-1:0][$clog2(JOB_DEPTH+1)-1:0] wjob_count;
-  logic  wpend_push;
-  logic  wpend_pop;
-  logic  wpend_empty;
-  logic  wpend_full;
-  wpend_t wpend_head;
-  logic  bpend_pop;
-  logic  bpend_empty;
-  logic  bpend_full;
-  wpend_t bpend_head;
-  logic [$clog2(OUT_DEPTH+1)-1:0] wpend_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] bpend_count;
+  wjob_t  [               WSRC-1:0]                          wjob_head;
+  logic   [               WSRC-1:0]                          wjob_empty;
+  logic   [               WSRC-1:0]                          wjob_pop;
+  logic   [               WSRC-1:0][         AXI_DATA_W-1:0] wdata_head;
+  logic   [               WSRC-1:0]                          wdata_empty;
+  logic   [               WSRC-1:0]                          wdata_full;
+  logic   [               WSRC-1:0]                          wdata_pop;
+  logic   [               WSRC-1:0][$clog2(JOB_DEPTH+1)-1:0] wjob_count;
+  logic                                                      wpend_push;
+  logic                                                      wpend_pop;
+  logic                                                      wpend_empty;
+  logic                                                      wpend_full;
+  wpend_t                                                    wpend_head;
+  logic                                                      bpend_pop;
+  logic                                                      bpend_empty;
+  logic                                                      bpend_full;
+  wpend_t                                                    bpend_head;
+  logic   [$clog2(OUT_DEPTH+1)-1:0]                          wpend_count;
+  logic   [$clog2(OUT_DEPTH+1)-1:0]                          bpend_count;
 
   for (genvar src = 0; src < WSRC; src++) begin : g_wsrc
     csd_fifo #(
-      .WIDTH (WJOB_W),
-      .DEPTH (JOB_DEPTH)
+        .WIDTH(WJOB_W),
+        .DEPTH(JOB_DEPTH)
     ) u_wjob_fifo (
-      .clk        (clk),
-      .rst_n      (aresetn),
-      .fifo_push  (tstore_axi_wjob_push[src] && !pipe_quiesce),
-      .fifo_wdata ({tstore_axi_wjob_addr[src], tstore_axi_wjob_len[src], tstore_axi_wjob_tag[src]}),
-      .fifo_pop   (wjob_pop[src]),
-      .fifo_rdata (wjob_head[src]),
-      .fifo_empty (wjob_empty[src]),
-      .fifo_full  (axi_tstore_wjob_full[src]),
-      .fifo_count (wjob_count[src])
+        .clk(clk),
+        .rst_n(aresetn),
+        .fifo_push(tstore_axi_wjob_push[src] && !pipe_quiesce),
+        .fifo_wdata({
+          tstore_axi_wjob_addr[src], tstore_axi_wjob_len[src], tstore_axi_wjob_tag[src]
+        }),
+        .fifo_pop(wjob_pop[src]),
+        .fifo_rdata(wjob_head[src]),
+        .fifo_empty(wjob_empty[src]),
+        .fifo_full(axi_tstore_wjob_full[src]),
+        .fifo_count(wjob_count[src])
     );
 
     csd_fifo #(
-      .WIDTH (AXI_DATA_W),
-      .DEPTH (WDATA_DEPTH)
+        .WIDTH(AXI_DATA_W),
+        .DEPTH(WDATA_DEPTH)
     ) u_wdata_fifo (
-      .clk        (clk),
-      .rst_n      (aresetn),
-      .fifo_push  (tstore_axi_wdata_push[src] && !pipe_quiesce && !wdata_full[src]),
-      .fifo_wdata (tstore_axi_wdata[src]),
-      .fifo_pop   (wdata_pop[src]),
-      .fifo_rdata (wdata_head[src]),
-      .fifo_empty (wdata_empty[src]),
-      .fifo_full  (wdata_full[src]),
-      .fifo_count (axi_tstore_wdata_count[src])
+        .clk       (clk),
+        .rst_n     (aresetn),
+        .fifo_push (tstore_axi_wdata_push[src] && !pipe_quiesce && !wdata_full[src]),
+        .fifo_wdata(tstore_axi_wdata[src]),
+        .fifo_pop  (wdata_pop[src]),
+        .fifo_rdata(wdata_head[src]),
+        .fifo_empty(wdata_empty[src]),
+        .fifo_full (wdata_full[src]),
+        .fifo_count(axi_tstore_wdata_count[src])
     );
   end
 
@@ -297,7 +304,7 @@ module csd_tstore_axi
       aw_last_src_q <= 1'b1;
     end else begin
       aw_hold_q <= axi_awvalid && !axi_awready;
-      aw_src_q <= aw_src;
+      aw_src_q  <= aw_src;
       if (axi_awvalid && axi_awready) begin
         aw_last_src_q <= aw_src;
       end
@@ -320,18 +327,18 @@ module csd_tstore_axi
   end
 
   csd_fifo #(
-    .WIDTH (WPEND_W),
-    .DEPTH (OUT_DEPTH)
+      .WIDTH(WPEND_W),
+      .DEPTH(OUT_DEPTH)
   ) u_wpend_fifo (
-    .clk        (clk),
-    .rst_n      (aresetn),
-    .fifo_push  (wpend_push),
-    .fifo_wdata ({aw_src, wjob_head[aw_src].len, wjob_head[aw_src].tag}),
-    .fifo_pop   (wpend_pop),
-    .fifo_rdata (wpend_head),
-    .fifo_empty (wpend_empty),
-    .fifo_full  (wpend_full),
-    .fifo_count (wpend_count)
+      .clk       (clk),
+      .rst_n     (aresetn),
+      .fifo_push (wpend_push),
+      .fifo_wdata({aw_src, wjob_head[aw_src].len, wjob_head[aw_src].tag}),
+      .fifo_pop  (wpend_pop),
+      .fifo_rdata(wpend_head),
+      .fifo_empty(wpend_empty),
+      .fifo_full (wpend_full),
+      .fifo_count(wpend_count)
   );
 
   // W beats follow AW order. During a pipeline reset an open burst finishes
@@ -375,18 +382,18 @@ module csd_tstore_axi
   end
 
   csd_fifo #(
-    .WIDTH (WPEND_W),
-    .DEPTH (OUT_DEPTH)
+      .WIDTH(WPEND_W),
+      .DEPTH(OUT_DEPTH)
   ) u_bpend_fifo (
-    .clk        (clk),
-    .rst_n      (aresetn),
-    .fifo_push  (wpend_pop),
-    .fifo_wdata (wpend_head),
-    .fifo_pop   (bpend_pop),
-    .fifo_rdata (bpend_head),
-    .fifo_empty (bpend_empty),
-    .fifo_full  (bpend_full),
-    .fifo_count (bpend_count)
+      .clk       (clk),
+      .rst_n     (aresetn),
+      .fifo_push (wpend_pop),
+      .fifo_wdata(wpend_head),
+      .fifo_pop  (bpend_pop),
+      .fifo_rdata(bpend_head),
+      .fifo_empty(bpend_empty),
+      .fifo_full (bpend_full),
+      .fifo_count(bpend_count)
   );
 
   // B responses, always accepted

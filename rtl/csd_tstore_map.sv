@@ -1,0 +1,122 @@
+// Depth map writer of csd_tstore: one line of W/8 words in bursts of up to
+// 16 words, each burst taken or dropped whole at its first word so that the
+// AXI side's data and jobs stay paired
+
+module csd_tstore_map
+  import csd_pkg::*;
+#(
+    parameter int unsigned TAG_W = 12,
+    parameter int unsigned TAG_INDEX_W = 10,
+    parameter int unsigned BEAT_W = 6,
+    parameter int unsigned BURST_MAX = 16,
+    parameter int unsigned WDATA_DEPTH = 32
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       axi_quiesce,
+    input  csd_params_t                csr_all_params        [2],
+    input  logic                       depth_tstore_map_valid,
+    input  csd_map_word_t              depth_tstore_map,
+    input  logic          [       5:0] axi_map_data_count,
+    input  logic                       axi_map_job_full,
+    input  logic                       axi_map_bdone_valid,
+    input  logic          [ TAG_W-1:0] axi_map_bdone_tag,
+    input  logic                       axi_map_bdone_err,
+    output logic                       map_axi_data_push,
+    output logic                       map_axi_job_push,
+    output logic          [ADDR_W-1:0] map_axi_job_addr,
+    output logic          [       4:0] map_axi_job_len,
+    output logic          [ TAG_W-1:0] map_axi_job_tag,
+    output logic                       map_evt_overrun,
+    output logic                       map_evt_done,
+    output logic                       map_evt_frame
+);
+
+  localparam int unsigned MAP_STRIDE_LOG2 = $clog2(2 * W_MAX);
+
+  csd_params_t                          map_params;
+  logic        [BEAT_W+2:0]             mburst_start_q;
+  logic                                 mburst_ok_q;
+  logic                                 mburst_first;
+  logic                                 mburst_room;
+  logic                                 mburst_ok;
+  logic                                 mburst_end;
+  logic                                 mword_in;
+  logic        [ADDR_W-1:0]             mline_addr;
+  logic        [       1:0]             map_fail_q;
+  logic        [       1:0][LINE_W-1:0] map_lines_q;
+
+  assign map_params = csr_all_params[depth_tstore_map.frame];
+  assign mword_in = depth_tstore_map_valid && map_params.map_en && !axi_quiesce;
+  assign mburst_first = (depth_tstore_map.index == '0) ||
+                        (BEAT_W'(depth_tstore_map.index) == mburst_start_q[BEAT_W-1:0]);
+  assign mburst_room = (axi_map_data_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !axi_map_job_full;
+  assign mburst_ok = mburst_first ? mburst_room : mburst_ok_q;
+  assign mburst_end = depth_tstore_map.last ||
+                      ((BEAT_W+3)'(depth_tstore_map.index) -
+                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) ==
+                       (BEAT_W+3)'(BURST_MAX - 1));
+  assign map_evt_overrun = mword_in && mburst_first && !mburst_room;
+  assign mline_addr = (depth_tstore_map.frame ? map_params.map_base1 : map_params.map_base0) +
+                      (ADDR_W'(depth_tstore_map.line) << MAP_STRIDE_LOG2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mburst_start_q <= '0;
+      mburst_ok_q <= 1'b0;
+    end else if (mword_in) begin
+      mburst_ok_q <= mburst_ok;
+      if (depth_tstore_map.last) begin
+        mburst_start_q <= '0;
+      end else if (mburst_end) begin
+        mburst_start_q <= (BEAT_W + 3)'(depth_tstore_map.index) + 1'b1;
+      end
+    end
+  end
+
+  assign map_axi_data_push = mword_in && mburst_ok;
+  assign map_axi_job_push = map_axi_data_push && mburst_end;
+  assign map_axi_job_len = 5'((BEAT_W+3)'(depth_tstore_map.index) -
+                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) + 1'b1);
+  assign map_axi_job_addr = mline_addr | (ADDR_W'((depth_tstore_map.index == '0) ? '0 : mburst_start_q) << 4);
+  assign map_axi_job_tag = {
+    depth_tstore_map.frame, TAG_INDEX_W'(depth_tstore_map.line), depth_tstore_map.last
+  };
+
+  // A frame's map is done when all of its lines came back without error
+  assign map_evt_frame = axi_map_bdone_tag[TAG_W-1];
+  assign map_evt_done = axi_map_bdone_valid && !axi_map_bdone_err && axi_map_bdone_tag[0] &&
+                    !map_fail_q[map_evt_frame] &&
+                    (map_lines_q[map_evt_frame] + 1'b1 ==
+                     csr_all_params[map_evt_frame].height);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_fail_q  <= '0;
+      map_lines_q <= '0;
+    end else begin
+      if (mword_in && (depth_tstore_map.line == '0) && (depth_tstore_map.index == '0)) begin
+        map_fail_q[depth_tstore_map.frame]  <= 1'b0;
+        map_lines_q[depth_tstore_map.frame] <= '0;
+      end
+      if (map_evt_overrun) begin
+        map_fail_q[depth_tstore_map.frame] <= 1'b1;
+      end
+      if (axi_map_bdone_valid) begin
+        if (axi_map_bdone_err) begin
+          map_fail_q[map_evt_frame] <= 1'b1;
+        end else if (axi_map_bdone_tag[0]) begin
+          map_lines_q[map_evt_frame] <= map_lines_q[map_evt_frame] + 1'b1;
+        end
+      end
+      if (axi_quiesce) begin
+        map_fail_q <= '1;
+      end
+    end
+  end
+
+  // Fields of the shared structs that this unit does not use
+  logic unused_ok;
+  assign unused_ok = &{1'b0, map_params, depth_tstore_map.data};
+
+endmodule
