@@ -1,0 +1,62 @@
+// Invariant and accuracy checks shared by the model self-test and the harness
+#pragma once
+
+#include <cstdint>
+#include <ostream>
+#include <string>
+#include <vector>
+
+#include "csd_model.h"
+#include "csd_scene.h"
+
+namespace csd {
+
+// A line path as packed words: exactly W - 1 ML and W - 1 MR in the first
+// 2W - 2 bits and zero bits after them. Monotone by construction of the
+// command set, so it ends at (W - 1, W - 1) exactly when both counts hold.
+bool check_path_words(const std::vector<uint32_t>& words, int width, std::string* why);
+
+// Same rule on unpacked commands (1 for MR)
+bool check_path_cmds(const std::vector<uint8_t>& cmds, int width, std::string* why);
+
+// A fused row: r inside [0, W - 1] and never falling
+bool check_fused_row(const std::vector<int>& r, std::string* why);
+
+// A rounded path stays within half a pixel (two quarters) of its exact path
+bool check_interp(const std::vector<uint8_t>& base_a, const std::vector<uint8_t>& base_b, int a,
+                  const std::vector<uint8_t>& rounded, std::string* why);
+
+// Every kept left-to-right pair has a kept right-to-left sample at
+// (x - d - OFFSET) >> 2 that agrees within one pixel or is larger (the
+// larger one stays when pairs meet)
+bool check_sparse_pairs(const std::vector<SparseTx>& sparse, int width, int offset,
+                        std::string* why);
+
+// Transaction-level invariants of one frame: row counts, beat order, last
+// flags, paths and fused rows. Stops at the first failure.
+bool check_frame(const FrameResult& res, int width, int height, int offset, std::string* why,
+                 int lines = -1);
+
+// Model accuracy against ground truth. Sparse figures use the grid points
+// (4b + 2, 4j + 2), dense figures every pixel of the lines 4j + 2.
+struct Accuracy {
+  int kept = 0;           // kept sparse left-to-right samples
+  int kept_close = 0;     // of those, within one pixel of truth
+  int grid_points = 0;    // textured, unoccluded grid points
+  int grid_valid = 0;     // of those, kept
+  int dense_flagged = 0;  // unoccluded fused pixels with the flag set
+  int dense_close = 0;    // of those, within one pixel of truth
+  int pixels = 0;         // textured, unoccluded pixels on the grid lines
+  int pixels_valid = 0;   // of those, fused flag set
+
+  double sparse_accuracy() const { return kept ? double(kept_close) / kept : 0.0; }
+  double sparse_valid() const { return grid_points ? double(grid_valid) / grid_points : 0.0; }
+  double dense_accuracy() const { return dense_flagged ? double(dense_close) / dense_flagged : 0.0; }
+  double dense_valid() const { return pixels ? double(pixels_valid) / pixels : 0.0; }
+};
+
+// Prints up to max_misses misses of each kind to log
+Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_misses,
+                          std::ostream& log);
+
+}  // namespace csd

@@ -1,0 +1,119 @@
+// Stage functions of the reference model, one per step of design.rst
+#pragma once
+
+#include <cstddef>
+#include <cstdint>
+#include <vector>
+
+namespace csd {
+namespace stage {
+
+// 8-bit luma plane of one camera, lines x width
+struct Plane {
+  int width = 0;
+  int lines = 0;
+  std::vector<uint8_t> pix;
+
+  // Edge-clamped read
+  int at(int x, int y) const {
+    x = x < 0 ? 0 : (x >= width ? width - 1 : x);
+    y = y < 0 ? 0 : (y >= lines ? lines - 1 : y);
+    return pix[static_cast<size_t>(y) * width + x];
+  }
+};
+
+// Luma L = Y >> 2 of tdata words
+Plane luma(const std::vector<uint32_t>& words, int width, int lines);
+
+// Dec(x) = (L(2x) + L(2x+1) + 1) >> 1
+Plane decimate(const Plane& luma);
+
+// I(x, y), largest of the four five-pixel line activities
+int interest(const Plane& dec, int x, int y);
+
+struct Peak {
+  int row = 0;
+  int col = 0;
+  int value = 0;
+};
+
+// Peak of block b in block-row g over block rows 4 to 12
+Peak block_peak(const Plane& dec, int g, int b);
+
+// Cleanup of raw classes, blocks x brows row-major
+std::vector<uint8_t> clean_classes(const std::vector<uint8_t>& raw, int blocks, int brows);
+
+// One searched position and its cost
+struct Winner {
+  bool found = false;
+  int pos = 0;
+  int cost = 0;
+};
+
+// Global search around (xp, yp). The reference window is in `ref` at xc and
+// the other window in `other` at xc - sign * (k + offd). Left to right uses
+// sign +1 (ref left), right to left sign -1 (ref right).
+Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offd,
+                     int gcells, int alpha, bool prior_valid, int prior);
+
+// Local positions of a candidate set: one window or two 16-position windows
+std::vector<int> local_positions(int cand_min, int cand_max, int d_max);
+
+// Local search over the given positions, same conventions as global_search
+// with the full offset. Illegal positions are skipped.
+Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offset,
+                    const std::vector<int>& positions, int alpha, bool prior_valid, int prior);
+
+// Number of positions whose window centre xc - sign * (d + offset) is inside the line
+int legal_count(int xc, int sign, int offset, int width, const std::vector<int>& positions);
+
+// R(m) = floor((2^20 + 2m) / (4m))
+int64_t recip(int m);
+
+// One filled row of a field
+struct Field {
+  bool empty = true;
+  std::vector<int> value;  // width entries
+  std::vector<uint8_t> flag;
+};
+
+// Horizontal fill of one sparse row. kept[b] and d[b] are the samples at 4b + 2.
+Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int width, int d_max);
+
+// Vertical median of fine row j over the rows of one field
+Field median_row(const std::vector<Field>& rows, int j);
+
+// Fused row r(x) and its flags
+struct Fused {
+  std::vector<int> r;
+  std::vector<uint8_t> flag;
+};
+
+Fused fuse_row(const Field& ml, const Field& mr, int offset);
+
+// Base path of a fused row, one entry per command, 1 for MR
+std::vector<uint8_t> base_path(const std::vector<int>& r);
+
+// Interpolated path between two bases with a quarters of B
+std::vector<uint8_t> interp_path(const std::vector<uint8_t>& base_a,
+                                 const std::vector<uint8_t>& base_b, int a);
+
+// Pack commands 32 to a word, command t at bit t % 32 of word t / 32
+std::vector<uint32_t> pack_bits(const std::vector<uint8_t>& bits, int words);
+
+// Virtual camera of one eye
+struct Eye {
+  int s = 0;
+  int shift = 0;
+  int wl = 128;
+  int wr = 128;
+};
+
+Eye eye_params(int eye, int eye_x, int eye_dist, int dmax);
+
+// One rendered eye line, W tdata words
+std::vector<uint32_t> render_line(const std::vector<uint8_t>& cmds, const Eye& eye, int dmax,
+                                  const uint32_t* left, const uint32_t* right, int width);
+
+}  // namespace stage
+}  // namespace csd

@@ -1,0 +1,532 @@
+// Self-test of the reference model: hand-computed stage cases, invariants
+// and accuracy on generated scenes, determinism and run time
+
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <iostream>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "csd_check.h"
+#include "csd_model.h"
+#include "csd_scene.h"
+#include "csd_stages.h"
+
+using namespace csd;
+
+namespace {
+
+int g_fail = 0;
+int g_known = 0;
+int g_pass = 0;
+
+void expect(bool ok, const std::string& what) {
+  if (ok) {
+    ++g_pass;
+  } else {
+    ++g_fail;
+    std::cout << "FAIL " << what << "\n";
+  }
+}
+
+template <typename T>
+std::string show(const std::vector<T>& v) {
+  std::ostringstream s;
+  for (size_t i = 0; i < v.size(); ++i) s << (i ? " " : "") << +v[i];
+  return s.str();
+}
+
+template <typename T>
+void expect_eq(const std::vector<T>& got, const std::vector<T>& want, const std::string& what) {
+  expect(got == want, what + ": got [" + show(got) + "], want [" + show(want) + "]");
+}
+
+Build test_build() { return Build{}; }
+
+// Hand-computed stage cases
+
+void case_fill() {
+  // m = 1, R(1) = 262144, samples 10 at x 14 and 20 at x 18
+  std::vector<uint8_t> kept(8, 0);
+  std::vector<int> d(8, 0);
+  kept[3] = 1;
+  d[3] = 10;
+  kept[4] = 1;
+  d[4] = 20;
+  stage::Field f = stage::fill_row(kept, d, 32, 63);
+  expect(stage::recip(1) == 262144, "R(1)");
+  expect(stage::recip(3) == 87381, "R(3)");
+  expect_eq(std::vector<int>(f.value.begin() + 12, f.value.begin() + 21),
+            std::vector<int>{10, 10, 10, 13, 15, 18, 20, 20, 20}, "fill rising over 4 pixels");
+  expect_eq(std::vector<uint8_t>(f.flag.begin() + 12, f.flag.begin() + 21),
+            std::vector<uint8_t>{0, 0, 1, 1, 1, 1, 1, 0, 0}, "fill flags");
+
+  // falling values use the floor of the shift
+  d[3] = 20;
+  d[4] = 10;
+  f = stage::fill_row(kept, d, 32, 63);
+  expect_eq(std::vector<int>(f.value.begin() + 14, f.value.begin() + 19),
+            std::vector<int>{20, 18, 15, 13, 10}, "fill falling over 4 pixels");
+
+  std::vector<uint8_t> none(8, 0);
+  f = stage::fill_row(none, d, 32, 63);
+  expect(f.empty, "fill of a row with no kept sample is empty");
+}
+
+stage::Field const_row(int width, int value, bool flag) {
+  stage::Field f;
+  f.empty = false;
+  f.value.assign(width, value);
+  f.flag.assign(width, flag ? 1 : 0);
+  return f;
+}
+
+void case_median() {
+  const int w = 4;
+  stage::Field empty;
+  empty.value.assign(w, 0);
+  empty.flag.assign(w, 0);
+  // rows 0..7: 5, empty, 9, empty, 1, 7, empty, 3; flags set on rows 2 and 5 only
+  std::vector<stage::Field> rows = {const_row(w, 5, false), empty, const_row(w, 9, true), empty,
+                                    const_row(w, 1, false), const_row(w, 7, true), empty,
+                                    const_row(w, 3, false)};
+  struct Want {
+    int j, value, flag;
+  };
+  // j 3: taps 5 9 9 9 1 7 9 (row 2 replaces), j 0: 5 5 5 5 5 9 5, j 7: 1 7 3 3 3 3 3,
+  // j 6: centre empty, row 5 replaces: 7 1 7 7 3 3 3
+  const Want wants[] = {{3, 9, 1}, {0, 5, 0}, {7, 3, 0}, {6, 3, 1}};
+  for (const Want& want : wants) {
+    const stage::Field m = stage::median_row(rows, want.j);
+    expect(m.value[0] == want.value && m.flag[0] == want.flag,
+           "median at j " + std::to_string(want.j) + ": got " + std::to_string(m.value[0]) + "/" +
+               std::to_string(m.flag[0]));
+  }
+  std::vector<stage::Field> all_empty(8, empty);
+  all_empty[0] = const_row(w, 4, true);
+  const stage::Field m = stage::median_row(all_empty, 7);
+  expect(m.empty && m.value[0] == 0 && m.flag[0] == 0, "median of an empty window is 0, flag 0");
+}
+
+void case_fusion() {
+  stage::Field ml, mr;
+  ml.empty = mr.empty = false;
+  ml.value = {0, 0, 0, 0, 3, 3, 3, 3};
+  ml.flag = {1, 1, 1, 1, 1, 1, 1, 0};
+  mr.value = {0, 0, 0, 0, 3, 3, 3, 3};
+  mr.flag = {1, 1, 1, 0, 1, 1, 1, 1};
+  // right pixels 0..3 land on 0..3, 4..7 all on 7, so 4..6 take the hit at 3
+  const stage::Fused f = stage::fuse_row(ml, mr, 0);
+  expect_eq(f.r, std::vector<int>{0, 1, 2, 3, 3, 3, 3, 4}, "fused r");
+  expect_eq(f.flag, std::vector<uint8_t>{1, 1, 1, 1, 0, 0, 0, 0}, "fused flags");
+
+  // offset moves both projections
+  ml.value.assign(8, 1);
+  mr.value.assign(8, 1);
+  const stage::Fused g = stage::fuse_row(ml, mr, 2);
+  expect_eq(g.r, std::vector<int>{0, 0, 0, 0, 1, 2, 3, 4}, "fused r with OFFSET 2");
+}
+
+void case_path() {
+  const std::vector<uint8_t> cmds = stage::base_path({1, 1, 2, 4, 4, 5});
+  expect_eq(cmds, std::vector<uint8_t>{1, 0, 0, 1, 0, 1, 1, 0, 0, 1}, "base path of a known row");
+  expect(stage::pack_bits(cmds, 1)[0] == 617u, "packed base path");
+  std::string why;
+  expect(check_path_cmds(cmds, 6, &why), "base path invariant " + why);
+
+  // a = 2 between the identity and a path that goes all MR first
+  std::vector<int> id(6), late(6, 5);
+  for (int x = 0; x < 6; ++x) id[x] = x;
+  const std::vector<uint8_t> a = stage::base_path(id);
+  const std::vector<uint8_t> b = stage::base_path(late);
+  const std::vector<uint8_t> half = stage::interp_path(a, b, 2);
+  expect(check_path_cmds(half, 6, &why), "interpolated path invariant " + why);
+  expect(check_interp(a, b, 2, half, &why), "interpolated path stays near the exact one " + why);
+  expect_eq(stage::interp_path(a, b, 0), a, "a = 0 gives base A");
+  // E(t) for t = 1..10: 2 2 4 4 6 8 12 14 18 20, ties go to ML
+  expect_eq(half, std::vector<uint8_t>{0, 1, 1, 1, 0, 1, 0, 0, 0, 1}, "interpolated path a = 2");
+}
+
+void case_eye() {
+  stage::Eye e = stage::eye_params(1, 100, 64, 63);
+  expect(e.s == 128 && e.shift == 32, "eye 1 clamps at the right camera");
+  e = stage::eye_params(0, 100, 64, 63);
+  expect(e.s == 68 && e.shift == 17, "eye 0 at S 68");
+  e = stage::eye_params(0, -50, 64, 63);
+  expect(e.s == -82 && e.shift == -20 && e.wl == 210, "SHIFT floors a negative value");
+
+  // W 8, identity path L R L R ..., S 0, DMAX 2 so the border is one pixel
+  std::vector<int> id(8);
+  for (int x = 0; x < 8; ++x) id[x] = x;
+  const std::vector<uint8_t> path = stage::base_path(id);
+  std::vector<uint32_t> left(8), right(8);
+  for (int x = 0; x < 8; ++x) {
+    left[x] = (uint32_t(500 + x) << 10) | uint32_t(100 + x);
+    right[x] = (uint32_t(300 + x) << 10) | uint32_t(200 + x);
+  }
+  left[3] = (600u << 10) | 400u;
+  right[2] = (520u << 10) | 201u;
+  right[1] = (300u << 10) | 201u;
+  const stage::Eye mid = stage::eye_params(0, 0, 0, 2);
+  const std::vector<uint32_t> out = stage::render_line(path, mid, 2, left.data(), right.data(), 8);
+  // p 3 takes point (3, 2) between ML and MR: Y (128*400 + 128*201 + 128) >> 8 = 301.
+  // Chroma of odd o uses pe 2, point (2, 1), left sample 3 and right sample 1:
+  // (128*600 + 128*300 + 128) >> 8 = 450.
+  expect(out[3] == ((450u << 10) | 301u), "rendered pixel o 3: got " + std::to_string(out[3] & 0x3ff) +
+                                              "/" + std::to_string(out[3] >> 10));
+  expect(out[0] == ((512u << 10) | 64u) && out[7] == ((512u << 10) | 64u), "black borders");
+
+  // inside an ML run the left camera alone is used
+  const std::vector<uint8_t> occl = stage::base_path({0, 0, 0, 0, 4, 5, 6, 7});
+  const stage::Eye right_eye = stage::eye_params(1, 128, 0, 0);
+  const std::vector<uint32_t> o2 = stage::render_line(occl, right_eye, 0, left.data(), right.data(), 8);
+  // S 128 gives wl 0, and p 0 takes the first point of the path
+  expect((o2[0] & 0x3ff) == 200, "S 128 edge pixel from the right camera");
+}
+
+void case_local_range() {
+  auto span = [](int lo, int hi) {
+    std::vector<int> v;
+    for (int d = lo; d <= hi; ++d) v.push_back(d);
+    return v;
+  };
+  expect_eq(stage::local_positions(0, 0, 63), span(0, 4), "range 0 0 moves up");
+  expect_eq(stage::local_positions(61, 63, 63), span(57, 63), "range near D_MAX moves down");
+  std::vector<int> two = span(2, 17);
+  for (int d : span(37, 52)) two.push_back(d);
+  expect_eq(stage::local_positions(4, 50, 63), two, "wide range splits in two windows");
+  std::vector<int> full = span(0, 15);
+  for (int d : span(48, 63)) full.push_back(d);
+  expect_eq(stage::local_positions(0, 63, 63), full, "full range");
+  std::vector<int> split = span(8, 23);
+  for (int d : span(26, 41)) split.push_back(d);
+  expect_eq(stage::local_positions(10, 39, 63), split, "span of 34 splits");
+  expect_eq(stage::local_positions(10, 37, 63), span(8, 39), "span of 32 is one window");
+  expect(stage::legal_count(6, 1, 0, 256, span(0, 4)) == 5 && stage::legal_count(2, 1, 0, 256, span(0, 4)) == 3,
+         "legal positions at the left edge");
+}
+
+void case_search_ties() {
+  stage::Plane flat;
+  flat.width = 64;
+  flat.lines = 16;
+  flat.pix.assign(64 * 16, 100);
+  const std::vector<int> pos = {3, 4, 5, 6, 7};
+  stage::Winner w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 8, false, 0);
+  expect(w.found && w.pos == 3 && w.cost == 0, "local tie goes to the lower d");
+  w = stage::local_search(flat, flat, 30, 8, -1, 0, pos, 8, true, 6);
+  expect(w.found && w.pos == 6 && w.cost == 0, "local prior picks d 6");
+  w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 2, true, 10);
+  expect(w.pos == 7 && w.cost == 6, "local prior cost ALPHA_L * |d - pL|");
+  w = stage::global_search(flat, flat, 20, 8, 1, 0, 32, 16, false, 0);
+  expect(w.found && w.pos == 0, "global tie goes to the lower k");
+  w = stage::global_search(flat, flat, 20, 8, 1, 0, 32, 1, true, 9);
+  expect(w.pos == 4 && w.cost == 1, "global prior cost ALPHA_G * |2k - pL|, tie to lower k");
+  w = stage::global_search(flat, flat, 5, 8, 1, 3, 32, 0, false, 0);
+  expect(w.found && w.pos == 0, "global position legal at the edge");
+  w = stage::global_search(flat, flat, 2, 8, 1, 3, 32, 0, false, 0);
+  expect(!w.found, "no legal global position");
+}
+
+void case_cleanup() {
+  // 3 blocks by 2 rows
+  // row 0: T U T   row 1: U U T
+  const std::vector<uint8_t> raw = {1, 0, 1, 0, 0, 1};
+  const std::vector<uint8_t> got = stage::clean_classes(raw, 3, 2);
+  // (0,0) n 1 t 0 -> U; (0,1) n 2 t 2 -> T; (0,2) n 1 t 0 -> U;
+  // (1,0) n 3 (right, above, above-right) t 1 -> U; (1,1) n 5 t 3 -> U; (1,2) n 3 t 2 -> T
+  expect_eq(got, std::vector<uint8_t>{0, 1, 0, 0, 0, 1}, "cleanup");
+}
+
+// Random rows: every base and interpolated path keeps its invariants, and the
+// fill formula lands exactly on vb at pb, so the segment joins need no rule
+void case_random_rows() {
+  uint32_t state = 12345;
+  auto next = [&state](int n) {
+    state = state * 1664525u + 1013904223u;
+    return static_cast<int>((state >> 8) % static_cast<uint32_t>(n));
+  };
+  int path_bad = 0, interp_bad = 0;
+  std::string why;
+  for (int trial = 0; trial < 300; ++trial) {
+    const int width = 32 * (1 + next(4));
+    std::vector<int> ra(width), rb(width);
+    for (int x = 0; x < width; ++x) {
+      ra[x] = std::max(x ? ra[x - 1] : 0, std::min(width - 1, x + next(40) - 20));
+      rb[x] = std::max(x ? rb[x - 1] : 0, std::min(width - 1, x - next(64)));
+    }
+    const std::vector<uint8_t> a = stage::base_path(ra), b = stage::base_path(rb);
+    if (!check_path_cmds(a, width, &why) || !check_path_cmds(b, width, &why)) ++path_bad;
+    for (int q = 1; q < 4; ++q) {
+      const std::vector<uint8_t> m = stage::interp_path(a, b, q);
+      if (!check_path_cmds(m, width, &why) || !check_interp(a, b, q, m, &why)) ++interp_bad;
+    }
+  }
+  expect(path_bad == 0, "random base paths keep 2W - 2 commands ending at (W - 1, W - 1)");
+  expect(interp_bad == 0, "random interpolated paths stay within half a pixel and end at (W - 1, W - 1)");
+
+  int join_bad = 0;
+  for (int m = 1; m < 480; ++m) {
+    const int64_t r = stage::recip(m);
+    for (int diff = -255; diff <= 255; diff += 17) {
+      const int64_t step = (static_cast<int64_t>(diff) * r * (4 * m) + (int64_t{1} << 19)) >> 20;
+      if (step != diff) ++join_bad;
+    }
+  }
+  expect(join_bad == 0, "fill reaches vb at pb for m up to 479");
+}
+
+// Scene runs
+
+std::string digest(const FrameResult& r) {
+  std::ostringstream s;
+  for (const auto& t : r.peaks) s << t.frame << t.brow << t.block << t.last << t.mask_on << t.textured << t.search << t.row << ',' << t.col << ';';
+  for (const auto& t : r.gres) s << t.lr_kept << t.lr_k << ',' << t.rl_kept << t.rl_k << ';';
+  for (const auto& t : r.sparse) s << t.lr_kept << t.lr_d << ',' << t.rl_kept << t.rl_d << ';';
+  for (const auto& t : r.dense) s << t.lr_valid << t.lr_d << ',' << t.rl_valid << t.rl_d << ';';
+  for (const auto& t : r.fused) s << t.r << t.flag << ';';
+  for (const auto& t : r.paths) s << t.cmds << ';';
+  for (int e = 0; e < 2; ++e) {
+    for (const auto& l : r.eye[e]) {
+      s << l.err;
+      for (uint32_t p : l.pix) s << p << ',';
+    }
+  }
+  const Stats& st = r.stats;
+  s << st.g_search << st.g_keep << st.g_reject << st.l_search << st.l_keep << st.l_reject << st.textured << st.late_prior;
+  return s.str();
+}
+
+std::string base_name(const std::string& path) {
+  const size_t slash = path.find_last_of('/');
+  std::string b = slash == std::string::npos ? path : path.substr(slash + 1);
+  const size_t dot = b.rfind(".scn");
+  return dot == std::string::npos ? b : b.substr(0, dot);
+}
+
+bool starts_with(const std::string& s, const char* p) { return s.rfind(p, 0) == 0; }
+
+// Every interior block of the constant scene is known: d 12, k 6
+void check_const_plane(const Scene& sc, const FrameResult& r, const std::string& tag) {
+  const int d = 12;
+  int bad = 0, checked = 0;
+  for (const SparseTx& t : r.sparse) {
+    const int x = 4 * t.col + 2;
+    if (x - 4 - d < 0) continue;
+    ++checked;
+    const SparseTx& rl = r.sparse[static_cast<size_t>(t.row) * (sc.width / 4) + ((x - d) >> 2)];
+    if (!t.lr_kept || t.lr_d != d || !rl.rl_kept || rl.rl_d != d) ++bad;
+  }
+  expect(checked > 0 && bad == 0, tag + " every interior sparse pair is d 12 (" + std::to_string(bad) +
+                                      " of " + std::to_string(checked) + " differ)");
+  int gbad = 0;
+  for (size_t i = 0; i < r.gres.size(); ++i) {
+    const int xp = 16 * r.peaks[i].block + r.peaks[i].col;
+    if (xp - 8 - 6 < 0) continue;
+    if (!r.gres[i].lr_kept || r.gres[i].lr_k != 6) ++gbad;
+  }
+  expect(gbad == 0, tag + " every interior global result is k 6");
+}
+
+struct Totals {
+  Accuracy acc;
+  void add(const Accuracy& a) {
+    acc.kept += a.kept;
+    acc.kept_close += a.kept_close;
+    acc.grid_points += a.grid_points;
+    acc.grid_valid += a.grid_valid;
+    acc.dense_flagged += a.dense_flagged;
+    acc.dense_close += a.dense_close;
+    acc.pixels += a.pixels;
+    acc.pixels_valid += a.pixels_valid;
+  }
+};
+
+// Accuracy targets of the requirements
+constexpr double kKeptWithinOne = 0.95;
+constexpr double kTexturedValid = 0.80;
+
+void run_scene(const std::string& path, double* worst_ms) {
+  Scene sc;
+  std::string err;
+  if (!read_scene(path, &sc, &err)) {
+    expect(false, "read " + err);
+    return;
+  }
+  const std::string name = base_name(path);
+  Build build = test_build();
+  build.d_max = sc.d_max;
+  Model model(build), again(build);
+  Totals tot;
+  std::ostringstream misses;
+  for (size_t f = 0; f < sc.frames.size(); ++f) {
+    const std::string tag = name + " frame " + std::to_string(f);
+    const auto t0 = std::chrono::steady_clock::now();
+    const FrameResult r = model.run_frame(sc.regs, sc.frames[f], FrameCtl{});
+    const double ms = std::chrono::duration<double, std::milli>(std::chrono::steady_clock::now() - t0).count();
+    if (sc.width == build.w_max && sc.height == build.h_max && ms > *worst_ms) *worst_ms = ms;
+    const FrameResult r2 = again.run_frame(sc.regs, sc.frames[f], FrameCtl{});
+    expect(digest(r) == digest(r2), tag + " deterministic");
+    expect(r.peaks.empty() || r.peaks[0].frame == static_cast<int>(f % 2), tag + " parity");
+
+    std::string why;
+    expect(check_frame(r, sc.width, sc.height, sc.regs.offset, &why), tag + " invariants: " + why);
+    int interp_bad = 0;
+    const int rows = sc.height / 4;
+    for (int y = 3; y < 4 * (rows - 1) + 2; ++y) {
+      const int j = (y - 2) >> 2, a = (y - 2) & 3;
+      if (a == 0) continue;
+      if (!check_interp(r.detail.base[j], r.detail.base[j + 1], a, r.detail.line_cmds[y], &why)) ++interp_bad;
+    }
+    expect(interp_bad == 0, tag + " rounded paths within half a pixel");
+    expect(r.eye[0].size() == static_cast<size_t>(sc.height) && r.eye[1].size() == static_cast<size_t>(sc.height),
+           tag + " eye line counts");
+
+    if (starts_with(name, "const_plane")) check_const_plane(sc, r, tag);
+    if (starts_with(name, "flat")) {
+      expect(r.stats.textured == 0, tag + " flat frame has no textured block");
+      expect(r.detail.mask_on == (f > 0), tag + " mask on after a frame with count 0");
+      expect(f == 0 || r.stats.g_search == 0, tag + " masked flat frame searches nothing");
+    }
+    if (starts_with(name, "mask_mixed")) {
+      expect(r.detail.mask_on == (f > 0), tag + " mask on from the second frame");
+      expect(f == 0 || r.stats.g_search == r.stats.textured, tag + " masked frame searches textured blocks only");
+    }
+    if (starts_with(name, "depth_edge_wide")) {
+      expect(r.detail.split_windows > 0, tag + " a candidate span over 32 occurs");
+    }
+    expect(r.detail.prior_used == (f > 0 && sc.regs.prior_en), tag + " prior use");
+
+    misses << " " << tag << "\n";
+    const Accuracy a = measure_accuracy(r, sc.truth[f], 6, misses);
+    tot.add(a);
+    std::printf("  %-34s kept %4d within 1 px %6.2f%%  grid valid %6.2f%%  dense ok %6.2f%%  dense valid %6.2f%%  "
+                "g %d/%d/%d l %d/%d/%d tex %d split %d\n",
+                tag.c_str(), a.kept, 100 * a.sparse_accuracy(), 100 * a.sparse_valid(), 100 * a.dense_accuracy(),
+                100 * a.dense_valid(), r.stats.g_search, r.stats.g_keep, r.stats.g_reject, r.stats.l_search,
+                r.stats.l_keep, r.stats.l_reject, r.stats.textured, r.detail.split_windows);
+  }
+
+  const Accuracy& a = tot.acc;
+  if (a.pixels == 0) {
+    std::printf("  %-34s no textured unoccluded pixel, accuracy not applicable\n", name.c_str());
+    return;
+  }
+  const bool ok = a.sparse_accuracy() >= kKeptWithinOne && a.dense_valid() >= kTexturedValid;
+  std::printf("  %-34s total kept within 1 px %6.2f%% (target 95%%), textured valid %6.2f%% (target 80%%): %s\n",
+              name.c_str(), 100 * a.sparse_accuracy(), 100 * a.dense_valid(),
+              ok ? "meets" : (sc.accuracy_target ? "FAIL" : "below, known issue"));
+  if (!ok) std::cout << misses.str();
+  if (ok || sc.accuracy_target) {
+    expect(ok, name + " accuracy targets");
+  } else {
+    ++g_known;
+  }
+}
+
+void run_prior_cases(const std::string& path) {
+  Scene sc;
+  std::string err;
+  if (!read_scene(path, &sc, &err)) {
+    expect(false, "read " + err);
+    return;
+  }
+  Build build = test_build();
+  build.d_max = sc.d_max;
+  Regs regs = sc.regs;
+  regs.prior_en = true;
+  const int rows = sc.height / 4;
+
+  // late rows count only when there is a prior
+  {
+    Model m(build);
+    FrameCtl late;
+    late.late_prior_rows = {1, 5, rows + 3};
+    const FrameResult r0 = m.run_frame(regs, sc.frames[0], late);
+    expect(r0.stats.late_prior == 0, "late prior rows without a prior count nothing");
+    const FrameResult r1 = m.run_frame(regs, sc.frames[1 % sc.frames.size()], late);
+    expect(r1.stats.late_prior == 2 && r1.detail.prior_used, "two late prior rows counted");
+  }
+  // a failed prior write, a new OFFSET or a clear enable leaves the next frame without prior
+  {
+    Model m(build);
+    FrameCtl failed;
+    failed.prior_write_failed = true;
+    m.run_frame(regs, sc.frames[0], failed);
+    expect(!m.run_frame(regs, sc.frames[0], FrameCtl{}).detail.prior_used, "failed prior write");
+    expect(m.run_frame(regs, sc.frames[0], FrameCtl{}).detail.prior_used, "prior back after a good frame");
+    Regs moved = regs;
+    moved.offset = regs.offset + 2;
+    expect(!m.run_frame(moved, sc.frames[0], FrameCtl{}).detail.prior_used, "OFFSET change drops the prior");
+    Regs off = regs;
+    off.prior_en = false;
+    expect(!m.run_frame(off, sc.frames[0], FrameCtl{}).detail.prior_used, "prior enable clear");
+    expect(!m.run_frame(regs, sc.frames[0], FrameCtl{}).detail.prior_used,
+           "no prior after a frame that did not write one");
+    FrameCtl errors;
+    errors.prior_error_rows = {0, 2};
+    errors.late_prior_rows = {2, 3};
+    const FrameResult re = m.run_frame(regs, sc.frames[0], errors);
+    expect(re.detail.prior_used && re.stats.dram_err == 1 && re.stats.late_prior == 2,
+           "prior read errors and late rows counted once each");
+    m.reset();
+    const FrameResult r = m.run_frame(regs, sc.frames[0], FrameCtl{});
+    expect(!r.detail.prior_used && r.peaks[0].frame == 0 && !r.detail.mask_on, "reset clears prior, mask and parity");
+  }
+  // a truncated frame is estimated over its complete block-rows and sends eye
+  // lines for its complete lines
+  {
+    Model m(build);
+    Frame shortf = sc.frames[0];
+    shortf.lines = sc.height - 28;
+    const FrameResult r = m.run_frame(regs, shortf, FrameCtl{});
+    std::string why;
+    expect(check_frame(r, sc.width, sc.height, regs.offset, &why, shortf.lines) &&
+               r.eye[0].size() == static_cast<size_t>(shortf.lines) &&
+               r.sparse.size() == static_cast<size_t>(4 * (shortf.lines / 16) * (sc.width / 4)),
+           "truncated frame " + why);
+  }
+  // the bad line sets tuser[1] from that line on
+  {
+    Model m(build);
+    FrameCtl bad;
+    bad.bad = true;
+    bad.bad_line = 9;
+    const FrameResult r = m.run_frame(regs, sc.frames[0], bad);
+    expect(!r.eye[0][8].err && r.eye[0][9].err && r.eye[1].back().err, "tuser[1] from the bad line on");
+  }
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  std::cout << "model stage cases\n";
+  case_fill();
+  case_median();
+  case_fusion();
+  case_path();
+  case_eye();
+  case_local_range();
+  case_search_ties();
+  case_cleanup();
+  case_random_rows();
+
+  double worst_ms = 0;
+  std::string prior_scene;
+  std::cout << "model scenes (figures are the algorithm's, not the RTL's)\n";
+  for (int i = 1; i < argc; ++i) {
+    run_scene(argv[i], &worst_ms);
+    if (base_name(argv[i]) == "occluding_box_256x128") prior_scene = argv[i];
+  }
+  expect(argc > 1, "scene files given");
+  expect(!prior_scene.empty(), "occluding_box_256x128 scene present for the prior cases");
+  if (!prior_scene.empty()) run_prior_cases(prior_scene);
+
+  std::printf("slowest 256x128 frame %.1f ms\n", worst_ms);
+  expect(worst_ms > 0 && worst_ms < 1000.0, "a 256x128 frame runs in under a second");
+  std::printf("%d checks passed, %d failed, %d known accuracy issues\n", g_pass, g_fail, g_known);
+  return g_fail ? 1 : 0;
+}

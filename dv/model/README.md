@@ -1,0 +1,25 @@
+# Reference model
+
+The reference model is a C++17 transaction model of Clarkston-SDE written from `doc/design.rst` and `doc/interface.rst`. It runs one frame at a time and returns every observation point of `interface.rst` as the RTL sends it: block peaks, global rows, sparse rows, dense samples on the grid, fused rows, line path words and both eye streams, with the frame parity in each transaction. The mask decision and the prior carry over from one `run_frame` call to the next, and `reset()` stands for `rst_n`.
+
+| file | contents |
+| --- | --- |
+| `csd_model.h`, `csd_model.cpp` | `Model`, frame sequencing, mask and prior across frames |
+| `csd_stages.h`, `csd_stages.cpp` | the arithmetic of each stage as free functions |
+| `csd_check.h`, `csd_check.cpp` | path, fused-row and pair invariants, frame checks, accuracy against ground truth |
+| `csd_scene.h`, `csd_scene.cpp` | reader of the scene files of `dv/tests/cases/scenes.py` |
+| `test/` | the model's own self-test, `make -f dv/model/test/test.mk test-model` |
+
+A harness builds the four `.cpp` files with `-O2 -std=c++17`, reads a scene with `read_scene`, and calls `run_frame(regs, frame, ctl)` for each frame. `FrameCtl` carries what only the testbench knows: the first bad line for `tuser[1]`, prior rows that arrive late or with a read error, and a failed prior write. A 256 by 128 frame takes a few tens of milliseconds.
+
+## Readings of the specification
+
+The model takes these readings where the specification leaves a choice. The RTL should agree with them or the specification should say otherwise.
+
+- The right-to-left local search uses the positions of the one or two windows, each legal when its left window centre lies in the line. Positions removed from the left-to-right search for their own centre are not removed again.
+- A right-to-left local search with no legal position counts as one `l_reject`.
+- A kept sample that is alone in its row, or the first or last of the row, has its flag set at its own pixel. Pixels strictly before the first and after the last sample have flag 0.
+- An invalid dense sample still carries the median value in `d`.
+- `PeakTx.textured` is the class after cleanup.
+- A frame writes its prior only while its own prior enable is set, and a bad frame still writes it.
+- For a truncated frame, reads below the last complete line return that line, the row and path counts still follow `FRAME_H`, and eye lines are produced only for the complete lines.
