@@ -1,22 +1,579 @@
+// Dense fields: fill, vertical median and fusion of the sparse rows
+//
+// Each sparse row is staged with, for every column, the kept sample before it.
+// Once complete it is filled backwards to full resolution into a ring of eight
+// rows per field, and the median of rows j-3..j+3 runs in x order as soon as
+// row j+3 (or the bottom row) is filled. The median rows go to csd_dense_fuse,
+// which sends the fused row and the prior samples.
+
 module csd_dense
   import csd_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
-  input  csd_params_t     csr_all_params [2],
-  input  logic            in_all_eof_valid,
-  input  csd_frame_end_t  in_all_eof,
+    input logic           clk,
+    input logic           rst_n,
+    input csd_params_t    csr_all_params  [2],
+    input logic           in_all_eof_valid,
+    input csd_frame_end_t in_all_eof,
 
-  // Sparse rows
-  input  logic            lmatch_dense_sparse_valid,
-  input  csd_sparse_row_t lmatch_dense_sparse,
-  output csd_row_mark_t   dense_lmatch_free,
+    // Sparse rows
+    input  logic            lmatch_dense_sparse_valid,
+    input  csd_sparse_row_t lmatch_dense_sparse,
+    output csd_row_mark_t   dense_lmatch_free,
 
-  // Fused rows and next prior
-  output logic            dense_path_fused_valid,
-  output csd_fused_t      dense_path_fused,
-  output logic            dense_tstore_prior_valid,
-  output csd_prior_beat_t dense_tstore_prior,
-  output csd_evt_t        dense_csr_evt
+    // Fused rows and next prior
+    output logic            dense_path_fused_valid,
+    output csd_fused_t      dense_path_fused,
+    output logic            dense_tstore_prior_valid,
+    output csd_prior_beat_t dense_tstore_prior,
+    output csd_evt_t        dense_csr_evt
 );
+
+  localparam int unsigned FIELDS = 2;
+  localparam int unsigned FIELD_LR = 0;
+  localparam int unsigned FIELD_RL = 1;
+  localparam int unsigned STAGE_SLOTS = 2;
+  localparam int unsigned RING_ROWS = 8;
+  localparam int unsigned RING_W = $clog2(RING_ROWS);
+  localparam int unsigned TAPS = 7;
+  localparam int unsigned CENTRE = 3;
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned COL_AW = $clog2(FBLOCKS_MAX);
+  localparam int unsigned ROWC_W = FROW_W + 1;
+  localparam int unsigned TAG_W = XW + 1;
+
+  typedef struct packed {
+    logic            kept;
+    logic [D_W-1:0]  d;
+    logic            has_prev;
+    logic [FB_W-1:0] prev_col;
+    logic [D_W-1:0]  prev_d;
+  } stage_field_t;
+
+  typedef stage_field_t [FIELDS-1:0] stage_word_t;
+
+  typedef struct packed {
+    logic           flag;
+    logic [D_W-1:0] d;
+  } sample_t;
+
+  typedef sample_t [FIELDS-1:0][GROUP-1:0] ring_word_t;
+
+  typedef enum logic [1:0] {
+    MED_IDLE,
+    MED_MAP,
+    MED_PICK,
+    MED_RUN
+  } med_state_e;
+
+  // Frame in work and its size
+  logic                                 cur_frame_q;
+  csd_params_t                          cur_params;
+  logic        [       1:0]             eof_seen_q;
+  logic        [       1:0][LINE_W-1:0] eof_lines_q;
+  logic        [FROW_W-1:0]             rows_total;
+  logic        [  FB_W-1:0]             cols_total;
+  logic                                 frame_switch_d;
+
+  logic                                 unused_inputs;
+
+  assign cur_params = cur_frame_q ? csr_all_params[1] : csr_all_params[0];
+  assign unused_inputs = ^{in_all_eof.bad, cur_params};
+  assign cols_total = FB_W'(cur_params.width >> 2);
+
+  always_comb begin
+    if (eof_seen_q[cur_frame_q]) begin
+      rows_total = FROW_W'({eof_lines_q[cur_frame_q] >> 4, 2'b00});
+    end else begin
+      rows_total = FROW_W'(cur_params.height >> 2);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eof_seen_q <= '0;
+      eof_lines_q[0] <= '0;
+      eof_lines_q[1] <= '0;
+    end else begin
+      for (int f = 0; f < 2; f++) begin
+        if (in_all_eof_valid && in_all_eof.frame == 1'(f)) begin
+          eof_seen_q[f]  <= 1'b1;
+          eof_lines_q[f] <= in_all_eof.lines;
+        end else if (frame_switch_d && cur_frame_q == 1'(f)) begin
+          eof_seen_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Row counters
+  logic            [     FROW_W-1:0]                      fill_next_q;
+  logic            [     FROW_W-1:0]                      med_next_q;
+  logic                                                   fill_done_d;
+
+  // Staging write, with the previous kept sample of every column
+  csd_sparse_row_t                                        sparse;
+  logic                                                   stage_slot;
+  logic            [     FIELDS-1:0]                      prev_valid_q;
+  logic            [       FB_W-1:0]                      prev_col_q     [FIELDS];
+  logic            [        D_W-1:0]                      prev_d_q       [FIELDS];
+  csd_sparse_t                                            sparse_field   [FIELDS];
+  stage_word_t                                            stage_wdata;
+  logic            [     FIELDS-1:0]                      prev_valid_d;
+  logic            [STAGE_SLOTS-1:0]                      stage_full_q;
+  logic            [STAGE_SLOTS-1:0][FROW_W-1:0]          stage_row_q;
+  logic            [STAGE_SLOTS-1:0][FIELDS-1:0]          stage_any_q;
+  logic            [STAGE_SLOTS-1:0][FIELDS-1:0][D_W-1:0] stage_last_d_q;
+  logic                                                   fill_slot_q;
+
+  assign sparse = lmatch_dense_sparse;
+  assign stage_slot = sparse.row[0];
+  assign sparse_field[FIELD_LR] = sparse.lr;
+  assign sparse_field[FIELD_RL] = sparse.rl;
+
+  always_comb begin
+    for (int f = 0; f < FIELDS; f++) begin
+      stage_wdata[f].kept = sparse_field[f].kept;
+      stage_wdata[f].d = sparse_field[f].d;
+      stage_wdata[f].has_prev = prev_valid_q[f] && (sparse.col != '0);
+      stage_wdata[f].prev_col = prev_col_q[f];
+      stage_wdata[f].prev_d = prev_d_q[f];
+      prev_valid_d[f] = stage_wdata[f].has_prev || sparse_field[f].kept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= '0;
+      for (int f = 0; f < FIELDS; f++) begin
+        prev_col_q[f] <= '0;
+        prev_d_q[f]   <= '0;
+      end
+    end else if (lmatch_dense_sparse_valid) begin
+      prev_valid_q <= prev_valid_d;
+      for (int f = 0; f < FIELDS; f++) begin
+        if (sparse_field[f].kept) begin
+          prev_col_q[f] <= sparse.col;
+          prev_d_q[f]   <= sparse_field[f].d;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_full_q <= '0;
+      for (int s = 0; s < STAGE_SLOTS; s++) begin
+        stage_row_q[s] <= '0;
+        stage_any_q[s] <= '0;
+        for (int f = 0; f < FIELDS; f++) begin
+          stage_last_d_q[s][f] <= '0;
+        end
+      end
+    end else begin
+      for (int s = 0; s < STAGE_SLOTS; s++) begin
+        if (lmatch_dense_sparse_valid && sparse.last && stage_slot == 1'(s)) begin
+          stage_full_q[s] <= 1'b1;
+          stage_row_q[s]  <= sparse.row;
+          stage_any_q[s]  <= prev_valid_d;
+          for (int f = 0; f < FIELDS; f++) begin
+            stage_last_d_q[s][f] <= sparse_field[f].kept ? sparse_field[f].d : prev_d_q[f];
+          end
+        end else if ((fill_done_d && fill_slot_q == 1'(s)) || frame_switch_d) begin
+          stage_full_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Writes past the free mark go ahead and are counted
+  logic overrun_d;
+
+  assign overrun_d = lmatch_dense_sparse_valid && sparse.last
+                     && (sparse.frame != cur_frame_q
+                         || ROWC_W'(sparse.row) >= ROWC_W'(fill_next_q) + ROWC_W'(2));
+
+  always_comb begin
+    dense_csr_evt = '0;
+    dense_csr_evt.frame = sparse.frame;
+    dense_csr_evt.overrun = overrun_d;
+  end
+
+  assign dense_lmatch_free = '{valid: 1'b1, frame: cur_frame_q, row: fill_next_q + FROW_W'(2)};
+
+  // Fill sequencing, columns read from the last one down
+  logic              fill_busy_q;
+  logic              fill_read_q;
+  logic [  FB_W-1:0] fill_col_q;
+  logic              fill_first_q;
+  logic [RING_W-1:0] fill_ring_slot_q;
+  logic [FIELDS-1:0] fill_any_q;
+  logic [   D_W-1:0] fill_last_d_q    [FIELDS];
+  logic              fill_start_d;
+  logic              fill_ring_room;
+
+  assign fill_ring_room = ROWC_W'(fill_next_q) < ROWC_W'(med_next_q) + ROWC_W'(5);
+  assign fill_start_d = !fill_busy_q && stage_full_q[fill_next_q[0]]
+                        && stage_row_q[fill_next_q[0]] == fill_next_q
+                        && fill_next_q < rows_total && fill_ring_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_busy_q <= 1'b0;
+      fill_read_q <= 1'b0;
+      fill_col_q <= '0;
+      fill_first_q <= 1'b0;
+      fill_slot_q <= 1'b0;
+      fill_ring_slot_q <= '0;
+      fill_any_q <= '0;
+      fill_last_d_q[0] <= '0;
+      fill_last_d_q[1] <= '0;
+    end else begin
+      if (fill_start_d) begin
+        fill_busy_q <= 1'b1;
+        fill_read_q <= 1'b1;
+        fill_col_q <= cols_total - 1'b1;
+        fill_first_q <= 1'b1;
+        fill_slot_q <= fill_next_q[0];
+        fill_ring_slot_q <= fill_next_q[RING_W-1:0];
+        fill_any_q <= stage_any_q[fill_next_q[0]];
+        for (int f = 0; f < FIELDS; f++) begin
+          fill_last_d_q[f] <= stage_last_d_q[fill_next_q[0]][f];
+        end
+      end else if (fill_read_q) begin
+        fill_first_q <= 1'b0;
+        fill_col_q   <= fill_col_q - 1'b1;
+        if (fill_col_q == '0) begin
+          fill_read_q <= 1'b0;
+        end
+      end
+      if (fill_done_d) begin
+        fill_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Staging RAMs
+  stage_word_t [STAGE_SLOTS-1:0] stage_rdata;
+
+  for (genvar s = 0; s < STAGE_SLOTS; s++) begin : g_stage
+    logic stage_write;
+    logic stage_read;
+
+    assign stage_write = lmatch_dense_sparse_valid && stage_slot == 1'(s);
+    assign stage_read  = fill_read_q && fill_slot_q == 1'(s);
+
+    csd_ram_sp #(
+        .WIDTH($bits(stage_word_t)),
+        .DEPTH(FBLOCKS_MAX)
+    ) u_stage_ram (
+        .clk      (clk),
+        .ram_en   (stage_write || stage_read),
+        .ram_we   (stage_write),
+        .ram_addr (stage_write ? sparse.col[COL_AW-1:0] : fill_col_q[COL_AW-1:0]),
+        .ram_wdata(stage_wdata),
+        .ram_rdata(stage_rdata[s])
+    );
+  end
+
+  // Fill datapaths, one per field
+  logic                   fill_valid_s1;
+  logic                   fill_first_s1;
+  logic        [FB_W-1:0] fill_col_s1;
+  stage_word_t            fill_word_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_s1 <= 1'b0;
+      fill_first_s1 <= 1'b0;
+      fill_col_s1   <= '0;
+    end else begin
+      fill_valid_s1 <= fill_read_q;
+      if (fill_read_q) begin
+        fill_first_s1 <= fill_first_q;
+        fill_col_s1   <= fill_col_q;
+      end
+    end
+  end
+
+  assign fill_word_s1 = stage_rdata[fill_slot_q];
+
+  logic       [FIELDS-1:0]            fill_out_valid;
+  logic       [FIELDS-1:0]            fill_out_last;
+  logic       [  FB_W-1:0]            fill_out_col   [FIELDS];
+  logic       [FIELDS-1:0][GROUP-1:0] fill_out_flag;
+  logic       [ GROUP-1:0][  D_W-1:0] fill_out_d     [FIELDS];
+  ring_word_t                         ring_wdata;
+
+  for (genvar f = 0; f < FIELDS; f++) begin : g_fill
+    csd_dense_fill u_fill (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .stage_fill_valid     (fill_valid_s1),
+        .stage_fill_first     (fill_first_s1),
+        .stage_fill_last      (fill_col_s1 == '0),
+        .stage_fill_col       (fill_col_s1),
+        .stage_fill_kept      (fill_word_s1[f].kept),
+        .stage_fill_d         (fill_word_s1[f].d),
+        .stage_fill_has_prev  (fill_word_s1[f].has_prev),
+        .stage_fill_prev_col  (fill_word_s1[f].prev_col),
+        .stage_fill_prev_d    (fill_word_s1[f].prev_d),
+        .stage_fill_row_any   (fill_any_q[f]),
+        .stage_fill_row_last_d(fill_last_d_q[f]),
+        .fill_ring_valid      (fill_out_valid[f]),
+        .fill_ring_last       (fill_out_last[f]),
+        .fill_ring_col        (fill_out_col[f]),
+        .fill_ring_flag       (fill_out_flag[f]),
+        .fill_ring_d          (fill_out_d[f])
+    );
+
+    for (genvar k = 0; k < GROUP; k++) begin : g_pix
+      assign ring_wdata[f][k] = '{flag: fill_out_flag[f][k], d: fill_out_d[f][k]};
+    end
+  end
+
+  assign fill_done_d = fill_out_valid[FIELD_LR] && fill_out_last[FIELD_LR];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_next_q <= '0;
+    end else if (frame_switch_d) begin
+      fill_next_q <= '0;
+    end else if (fill_done_d) begin
+      fill_next_q <= fill_next_q + 1'b1;
+    end
+  end
+
+  // Empty rows of the ring
+  logic [RING_ROWS-1:0] ring_empty_q[FIELDS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_empty_q[0] <= '1;
+      ring_empty_q[1] <= '1;
+    end else if (fill_done_d) begin
+      for (int f = 0; f < FIELDS; f++) begin
+        ring_empty_q[f][fill_ring_slot_q] <= !fill_any_q[f];
+      end
+    end
+  end
+
+  // Median sequencing
+  med_state_e              med_state_q;
+  logic       [    XW-1:0] med_x_q;
+  logic       [RING_W-1:0] tap_slot_q     [  TAPS];
+  logic       [RING_W-1:0] tap_pick_q     [FIELDS] [TAPS];
+  logic       [FIELDS-1:0] tap_zero_q;
+  logic                    med_start_d;
+  logic                    med_last_d;
+  logic                    med_fuse_ready;
+  logic       [FROW_W-1:0] med_need_row;
+
+  assign med_need_row = (ROWC_W'(med_next_q) + ROWC_W'(3) < ROWC_W'(rows_total))
+                        ? med_next_q + FROW_W'(3) : rows_total - 1'b1;
+  assign med_start_d = med_state_q == MED_IDLE && med_next_q < rows_total
+                       && fill_next_q > med_need_row && med_fuse_ready;
+  assign med_last_d = med_state_q == MED_RUN && med_x_q == cur_params.width - 1'b1;
+  assign frame_switch_d = med_state_q == MED_IDLE && med_next_q >= rows_total && !fill_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_frame_q <= 1'b0;
+    end else if (frame_switch_d) begin
+      cur_frame_q <= !cur_frame_q;
+    end
+  end
+
+  // Tap rows clamped to the frame, then empty rows replaced from the centre out
+  logic [RING_W-1:0] tap_slot_d [  TAPS];
+  logic [RING_W-1:0] tap_pick_d [FIELDS] [TAPS];
+  logic [FIELDS-1:0] tap_zero_d;
+
+  always_comb begin
+    for (int t = 0; t < TAPS; t++) begin
+      logic signed [ROWC_W:0] row_t;
+      row_t = $signed({2'b00, med_next_q}) + (ROWC_W + 1)'(t) - (ROWC_W + 1)'(CENTRE);
+      if (row_t < 0) begin
+        tap_slot_d[t] = '0;
+      end else if (row_t >= $signed({2'b00, rows_total})) begin
+        tap_slot_d[t] = RING_W'(rows_total - 1'b1);
+      end else begin
+        tap_slot_d[t] = RING_W'(row_t);
+      end
+    end
+  end
+
+  localparam int unsigned SEARCH[TAPS] = '{3, 2, 4, 1, 5, 0, 6};
+
+  always_comb begin
+    for (int f = 0; f < FIELDS; f++) begin
+      logic [RING_W-1:0] fallback;
+      logic              found;
+      fallback = '0;
+      found = 1'b0;
+      for (int i = TAPS - 1; i >= 0; i--) begin
+        if (!ring_empty_q[f][tap_slot_q[SEARCH[i]]]) begin
+          fallback = tap_slot_q[SEARCH[i]];
+          found = 1'b1;
+        end
+      end
+      tap_zero_d[f] = !found;
+      for (int t = 0; t < TAPS; t++) begin
+        tap_pick_d[f][t] = ring_empty_q[f][tap_slot_q[t]] ? fallback : tap_slot_q[t];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      med_state_q <= MED_IDLE;
+      med_x_q <= '0;
+      med_next_q <= '0;
+      tap_zero_q <= '0;
+      for (int t = 0; t < TAPS; t++) begin
+        tap_slot_q[t] <= '0;
+        tap_pick_q[0][t] <= '0;
+        tap_pick_q[1][t] <= '0;
+      end
+    end else begin
+      case (med_state_q)
+        MED_IDLE: begin
+          if (med_start_d) begin
+            med_state_q <= MED_MAP;
+          end
+        end
+        MED_MAP: begin
+          tap_slot_q  <= tap_slot_d;
+          med_state_q <= MED_PICK;
+        end
+        MED_PICK: begin
+          tap_pick_q <= tap_pick_d;
+          tap_zero_q <= tap_zero_d;
+          med_x_q <= '0;
+          med_state_q <= MED_RUN;
+        end
+        default: begin
+          med_x_q <= med_x_q + 1'b1;
+          if (med_last_d) begin
+            med_state_q <= MED_IDLE;
+            med_next_q  <= med_next_q + 1'b1;
+          end
+        end
+      endcase
+      if (frame_switch_d) begin
+        med_next_q <= '0;
+      end
+    end
+  end
+
+  // Ring of filled rows, one bank per row slot
+  ring_word_t [RING_ROWS-1:0] ring_rdata;
+  logic                       ring_fill_we;
+
+  assign ring_fill_we = fill_out_valid[FIELD_LR];
+
+  for (genvar r = 0; r < RING_ROWS; r++) begin : g_ring
+    logic ring_write;
+    logic ring_read;
+
+    assign ring_write = ring_fill_we && fill_ring_slot_q == RING_W'(r);
+    assign ring_read  = med_state_q == MED_RUN;
+
+    csd_ram_sp #(
+        .WIDTH($bits(ring_word_t)),
+        .DEPTH(FBLOCKS_MAX)
+    ) u_ring_ram (
+        .clk      (clk),
+        .ram_en   (ring_write || ring_read),
+        .ram_we   (ring_write),
+        .ram_addr (ring_write ? fill_out_col[FIELD_LR][COL_AW-1:0] : med_x_q[COL_AW+1:2]),
+        .ram_wdata(ring_wdata),
+        .ram_rdata(ring_rdata[r])
+    );
+  end
+
+  // Tap gather
+  logic                       med_valid_s1;
+  logic                       med_last_s1;
+  logic [    XW-1:0]          med_x_s1;
+  logic                       tap_valid_s2;
+  logic [ TAG_W-1:0]          tap_tag_s2;
+  logic [  TAPS-1:0][D_W-1:0] tap_d_s2     [FIELDS];
+  logic [FIELDS-1:0]          tap_flag_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      med_valid_s1 <= 1'b0;
+      tap_valid_s2 <= 1'b0;
+    end else begin
+      med_valid_s1 <= med_state_q == MED_RUN;
+      tap_valid_s2 <= med_valid_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (med_state_q == MED_RUN) begin
+      med_last_s1 <= med_last_d;
+      med_x_s1 <= med_x_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (med_valid_s1) begin
+      tap_tag_s2 <= {med_last_s1, med_x_s1};
+      for (int f = 0; f < FIELDS; f++) begin
+        for (int t = 0; t < TAPS; t++) begin
+          tap_d_s2[f][t] <= tap_zero_q[f] ? '0 : ring_rdata[tap_pick_q[f][t]][f][med_x_s1[1:0]].d;
+        end
+        tap_flag_s2[f] <= !tap_zero_q[f]
+                          && ring_rdata[tap_pick_q[f][CENTRE]][f][med_x_s1[1:0]].flag;
+      end
+    end
+  end
+
+  // Median per field
+  logic [FIELDS-1:0] median_valid;
+  logic [TAG_W-1:0]  median_tag [FIELDS];
+  logic [D_W-1:0]    median_d [FIELDS];
+  logic [FIELDS-1:0] median_flag;
+
+  for (genvar f = 0; f < FIELDS; f++) begin : g_median
+    csd_dense_median #(
+        .TAG_W(TAG_W)
+    ) u_median (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .tap_median_valid (tap_valid_s2),
+        .tap_median_tag   (tap_tag_s2),
+        .tap_median_d     (tap_d_s2[f]),
+        .tap_median_flag  (tap_flag_s2[f]),
+        .median_fuse_valid(median_valid[f]),
+        .median_fuse_tag  (median_tag[f]),
+        .median_fuse_d    (median_d[f]),
+        .median_fuse_flag (median_flag[f])
+    );
+  end
+
+  // Fusion
+  csd_dense_fuse u_fuse (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .median_fuse_start       (med_state_q == MED_PICK),
+      .median_fuse_frame       (cur_frame_q),
+      .median_fuse_row         (med_next_q),
+      .median_fuse_width       (cur_params.width),
+      .median_fuse_offset      (cur_params.offset),
+      .median_fuse_valid       (median_valid[FIELD_LR]),
+      .median_fuse_x           (median_tag[FIELD_LR][XW-1:0]),
+      .median_fuse_last        (median_tag[FIELD_LR][XW]),
+      .median_fuse_ml          (median_d[FIELD_LR]),
+      .median_fuse_fl          (median_flag[FIELD_LR]),
+      .median_fuse_mr          (median_d[FIELD_RL]),
+      .median_fuse_fr          (median_flag[FIELD_RL]),
+      .fuse_median_ready       (med_fuse_ready),
+      .dense_path_fused_valid  (dense_path_fused_valid),
+      .dense_path_fused        (dense_path_fused),
+      .dense_tstore_prior_valid(dense_tstore_prior_valid),
+      .dense_tstore_prior      (dense_tstore_prior)
+  );
+
 endmodule

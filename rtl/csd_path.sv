@@ -1,26 +1,538 @@
+// Disparity paths: base paths per fused row, line paths per interval
+//
+// Fused rows become base paths in a ring of BASE_SLOTS slots. An interval is
+// the four lines 4i-2 .. 4i+1 between bases i-1 and i, and four interpolator
+// lanes (a = 0, 1/4, 1/2, 3/4) build them together into a two-interval
+// buffer as soon as both bases exist and the renderer has let go of the
+// buffer slot. Lines above base 0 and below the last base copy it.
+
 module csd_path
   import csd_pkg::*;
 (
-  input  logic           clk,
-  input  logic           rst_n,
-  input  csd_params_t    csr_all_params [2],
-  input  logic           in_all_eof_valid,
-  input  csd_frame_end_t in_all_eof,
+    input logic           clk,
+    input logic           rst_n,
+    input csd_params_t    csr_all_params  [2],
+    input logic           in_all_eof_valid,
+    input csd_frame_end_t in_all_eof,
 
-  // Fused rows
-  input  logic           dense_path_fused_valid,
-  input  csd_fused_t     dense_path_fused,
+    // Fused rows
+    input logic       dense_path_fused_valid,
+    input csd_fused_t dense_path_fused,
 
-  // Built line paths, observation point
-  output logic           path_mon_word_valid,
-  output csd_path_word_t path_mon_word,
+    // Built line paths, observation point
+    output logic           path_mon_word_valid,
+    output csd_path_word_t path_mon_word,
 
-  // Renderer read port
-  input  logic           [EYES-1:0] synth_path_rd_en,
-  input  csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
-  output csd_path_data_t [EYES-1:0] path_synth_rd_data,
-  output csd_path_mark_t path_synth_avail,
-  input  csd_path_mark_t synth_path_hold,
-  output csd_evt_t       path_csr_evt
+    // Renderer read port
+    input  logic           [EYES-1:0] synth_path_rd_en,
+    input  csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
+    output csd_path_data_t [EYES-1:0] path_synth_rd_data,
+    output csd_path_mark_t            path_synth_avail,
+    input  csd_path_mark_t            synth_path_hold,
+    output csd_evt_t                  path_csr_evt
 );
+
+  // The Y/C ring keeps at most 50 lines in flight, which is about 13 fine
+  // rows. Three more slots of margin give a power of two.
+  localparam int unsigned BASE_SLOTS = 16;
+  localparam int unsigned SLOT_W = $clog2(BASE_SLOTS);
+  localparam int unsigned LANES_I = 4;
+  localparam int unsigned LANE_W = $clog2(LANES_I);
+  localparam int unsigned STEPS = 4;
+  localparam int unsigned STEPS_PER_WORD = CMD_WORD / STEPS;
+  localparam int unsigned STEP_W = $clog2(STEPS_PER_WORD);
+  localparam int unsigned ROWC_W = FROW_W + 1;
+  localparam int unsigned INT_ID_W = FROW_W + 1;
+  localparam int unsigned CNT_W_I = PWORD_W + STEP_W + 1;
+  // W is a multiple of 32, so the last of the W/16 words holds 30 commands
+  localparam logic [CMD_WORD-1:0] LAST_WORD_MASK = 32'h3FFF_FFFF;
+
+  // Frame sizes, from the parameter set or the end of a truncated frame
+  logic [1:0]             eof_seen_q;
+  logic [1:0][LINE_W-1:0] eof_lines_q;
+  logic                   frame_finish_d;
+  logic                   build_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eof_seen_q <= '0;
+      eof_lines_q[0] <= '0;
+      eof_lines_q[1] <= '0;
+    end else begin
+      for (int f = 0; f < 2; f++) begin
+        if (in_all_eof_valid && in_all_eof.frame == 1'(f)) begin
+          eof_seen_q[f]  <= 1'b1;
+          eof_lines_q[f] <= in_all_eof.lines;
+        end else if (frame_finish_d && build_frame_q == 1'(f)) begin
+          eof_seen_q[f] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Base builder and ring
+  logic                start_valid;
+  logic                start_frame;
+  logic [  FROW_W-1:0] start_row;
+  logic [  SLOT_W-1:0] start_slot;
+  logic                done_valid;
+  logic                done_frame;
+  logic [  FROW_W-1:0] done_row;
+  logic                ring_rd_en;
+  logic [  SLOT_W-1:0] ring_slot_a;
+  logic [  SLOT_W-1:0] ring_slot_b;
+  logic [ PWORD_W-1:0] ring_index;
+  logic [CMD_WORD-1:0] ring_cmds_a;
+  logic [CMD_WORD-1:0] ring_cmds_b;
+  logic [CMD_WORD-1:0] ring_flags_a;
+  logic [CMD_WORD-1:0] ring_flags_b;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                base_word_valid;
+  logic [ PWORD_W-1:0] base_word_index;
+  logic [CMD_WORD-1:0] base_word;
+  // verilator lint_on UNUSEDSIGNAL
+
+  csd_path_base #(
+      .SLOTS(BASE_SLOTS)
+  ) u_base (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .dense_path_fused_valid(dense_path_fused_valid),
+      .dense_path_fused      (dense_path_fused),
+      .base_ctrl_start_valid (start_valid),
+      .base_ctrl_start_frame (start_frame),
+      .base_ctrl_start_row   (start_row),
+      .base_ctrl_start_slot  (start_slot),
+      .base_ctrl_done_valid  (done_valid),
+      .base_ctrl_done_frame  (done_frame),
+      .base_ctrl_done_row    (done_row),
+      .ctrl_base_rd_en       (ring_rd_en),
+      .ctrl_base_rd_slot_a   (ring_slot_a),
+      .ctrl_base_rd_slot_b   (ring_slot_b),
+      .ctrl_base_rd_index    (ring_index),
+      .base_ctrl_cmds_a      (ring_cmds_a),
+      .base_ctrl_cmds_b      (ring_cmds_b),
+      .base_ctrl_flags_a     (ring_flags_a),
+      .base_ctrl_flags_b     (ring_flags_b),
+      .base_chk_word_valid   (base_word_valid),
+      .base_chk_word_index   (base_word_index),
+      .base_chk_word         (base_word)
+  );
+
+  // Bases per frame parity
+  logic [1:0]             active_q;
+  logic [1:0][SLOT_W-1:0] first_slot_q;
+  logic [1:0][ROWC_W-1:0] bases_done_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+      for (int f = 0; f < 2; f++) begin
+        first_slot_q[f] <= '0;
+        bases_done_q[f] <= '0;
+      end
+    end else begin
+      for (int f = 0; f < 2; f++) begin
+        if (start_valid && start_frame == 1'(f) && start_row == '0) begin
+          active_q[f] <= 1'b1;
+          first_slot_q[f] <= start_slot;
+          bases_done_q[f] <= '0;
+        end else if (frame_finish_d && build_frame_q == 1'(f)) begin
+          active_q[f] <= 1'b0;
+        end
+        if (done_valid && done_frame == 1'(f)) begin
+          bases_done_q[f] <= ROWC_W'(done_row) + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Interval selection
+  csd_params_t                build_params;
+  logic        [  LINE_W-1:0] build_lines;
+  logic        [  FROW_W-1:0] build_rows;
+  logic        [INT_ID_W-1:0] int_id_q;
+  logic        [INT_ID_W-1:0] int_last;
+  logic        [ PWORD_W-1:0] build_words;
+  logic                       int_interp;
+  logic        [  FROW_W-1:0] row_a;
+  logic        [  FROW_W-1:0] row_b;
+  logic                       build_busy_q;
+  logic                       slot_free;
+  logic                       build_start_d;
+  logic                       build_done_d;
+
+  logic                       unused_inputs;
+
+  assign build_params  = build_frame_q ? csr_all_params[1] : csr_all_params[0];
+  assign unused_inputs = ^{in_all_eof.bad, build_params};
+  assign build_words   = PWORD_W'(build_params.width >> 4);
+
+  always_comb begin
+    if (eof_seen_q[build_frame_q]) begin
+      build_lines = eof_lines_q[build_frame_q];
+      build_rows  = FROW_W'({eof_lines_q[build_frame_q] >> 4, 2'b00});
+    end else begin
+      build_lines = build_params.height;
+      build_rows  = FROW_W'(build_params.height >> 2);
+    end
+  end
+
+  assign int_last   = INT_ID_W'((build_lines + 1'b1) >> 2);
+  assign int_interp = int_id_q != '0 && int_id_q < INT_ID_W'(build_rows);
+
+  always_comb begin
+    if (int_id_q == '0) begin
+      row_a = '0;
+    end else if (int_id_q > INT_ID_W'(build_rows)) begin
+      row_a = build_rows - 1'b1;
+    end else begin
+      row_a = FROW_W'(int_id_q - 1'b1);
+    end
+    row_b = int_interp ? FROW_W'(int_id_q) : row_a;
+  end
+
+  // Renderer hold on the buffer slots
+  typedef struct packed {
+    logic              valid;
+    logic              frame;
+    logic [LINE_W-1:0] last_line;
+  } ibuf_tag_t;
+
+  ibuf_tag_t [         1:0] ibuf_tag_q;
+  ibuf_tag_t                target_tag;
+  logic                     mon_busy_q;
+  logic                     mon_slot_q;
+  logic      [  LANE_W-1:0] mon_lane_q;
+  logic      [ PWORD_W-1:0] mon_index_q;
+  logic      [CMD_WORD-1:0] mon_cmds;
+
+  // The renderer is never more than one frame behind the builder, so a slot of
+  // another frame than the hold is free exactly when it is older than the build.
+  // Without a hold (after reset) the renderer is taken to wait for line 0 of the
+  // frame being built.
+  logic                     slot_released;
+  logic                     renderer_caught_up;
+
+  assign target_tag = ibuf_tag_q[int_id_q[0]];
+
+  always_comb begin
+    if (!target_tag.valid) begin
+      slot_released = 1'b1;
+    end else if (!synth_path_hold.valid) begin
+      slot_released = target_tag.frame != build_frame_q;
+    end else if (synth_path_hold.frame == target_tag.frame) begin
+      slot_released = synth_path_hold.line > target_tag.last_line;
+    end else begin
+      slot_released = target_tag.frame != build_frame_q;
+    end
+  end
+
+  assign slot_free = slot_released && !(mon_busy_q && mon_slot_q == int_id_q[0]);
+  assign renderer_caught_up = !synth_path_hold.valid || synth_path_hold.frame == build_frame_q;
+
+  assign build_start_d = !build_busy_q && active_q[build_frame_q] && int_id_q <= int_last
+                         && build_rows != '0 && bases_done_q[build_frame_q] > ROWC_W'(row_b)
+                         && slot_free;
+  assign frame_finish_d = !build_busy_q
+                          && ((active_q[build_frame_q] && (int_id_q > int_last || build_rows == '0)
+                               && renderer_caught_up)
+                              || (!active_q[build_frame_q] && active_q[!build_frame_q]));
+
+  // Word k is fetched at cycle 8k, captured at 8k + 1 and stepped from 8k + 2
+  logic [CNT_W_I-1:0] cnt_q;
+  logic [PWORD_W-1:0] fetch_word;
+  logic [ STEP_W-1:0] fetch_phase;
+  logic [CNT_W_I-1:0] step_cnt;
+  logic [PWORD_W-1:0] step_word;
+  logic [ STEP_W-1:0] step_phase;
+  logic               fetch_d;
+  logic               capture_d;
+  logic               step_d;
+  logic [ SLOT_W-1:0] slot_a_q;
+  logic [ SLOT_W-1:0] slot_b_q;
+  logic               interp_q;
+  logic [PWORD_W-1:0] words_q;
+  logic               frame_q;
+  logic [ LINE_W-1:0] lines_q;
+
+  assign fetch_word = PWORD_W'(cnt_q >> STEP_W);
+  assign fetch_phase = cnt_q[STEP_W-1:0];
+  assign step_cnt = cnt_q - CNT_W_I'(2);
+  assign step_word = PWORD_W'(step_cnt >> STEP_W);
+  assign step_phase = step_cnt[STEP_W-1:0];
+  assign fetch_d = build_busy_q && fetch_phase == '0 && fetch_word < words_q;
+  assign capture_d = build_busy_q && fetch_phase == STEP_W'(1) && fetch_word < words_q;
+  assign step_d = build_busy_q && cnt_q >= CNT_W_I'(2) && step_word < words_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_busy_q <= 1'b0;
+      build_frame_q <= 1'b0;
+      int_id_q <= '0;
+      cnt_q <= '0;
+      slot_a_q <= '0;
+      slot_b_q <= '0;
+      interp_q <= 1'b0;
+      words_q <= '0;
+      frame_q <= 1'b0;
+      lines_q <= '0;
+    end else begin
+      if (build_start_d) begin
+        build_busy_q <= 1'b1;
+        cnt_q <= '0;
+        slot_a_q <= first_slot_q[build_frame_q] + SLOT_W'(row_a);
+        slot_b_q <= first_slot_q[build_frame_q] + SLOT_W'(row_b);
+        interp_q <= int_interp;
+        words_q <= build_words;
+        frame_q <= build_frame_q;
+        lines_q <= build_lines;
+      end else if (build_busy_q) begin
+        cnt_q <= cnt_q + 1'b1;
+      end
+      if (build_done_d) begin
+        build_busy_q <= 1'b0;
+        int_id_q <= int_id_q + 1'b1;
+      end
+      if (frame_finish_d) begin
+        build_frame_q <= !build_frame_q;
+        int_id_q <= '0;
+      end
+    end
+  end
+
+  assign ring_rd_en  = fetch_d;
+  assign ring_slot_a = slot_a_q;
+  assign ring_slot_b = slot_b_q;
+  assign ring_index  = fetch_word;
+
+  // Captured base words
+  logic [CMD_WORD-1:0] cmds_a_q;
+  logic [CMD_WORD-1:0] cmds_b_q;
+  logic [CMD_WORD-1:0] flags_a_q;
+  logic [CMD_WORD-1:0] flags_b_q;
+  logic                flags_live_q;
+
+  always_ff @(posedge clk) begin
+    if (capture_d) begin
+      cmds_a_q <= ring_cmds_a;
+      cmds_b_q <= ring_cmds_b;
+      flags_a_q <= ring_flags_a;
+      flags_b_q <= ring_flags_b;
+      flags_live_q <= fetch_word < PWORD_W'(words_q >> 1);
+    end
+  end
+
+  // Interpolator lanes
+  // Step outputs and lanes 1 to 3 word strobes are read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [LANES_I-1:0]               lane_step_valid;
+  logic        [  STEPS-1:0]               lane_step_cmd   [LANES_I];
+  logic signed [        2:0]               lane_dev        [LANES_I];
+  logic        [LANES_I-1:0]               lane_word_valid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic        [LANES_I-1:0][CMD_WORD-1:0] lane_word;
+  logic        [  STEPS-1:0]               step_cmd_a;
+  logic        [  STEPS-1:0]               step_cmd_b;
+  logic        [        1:0]               lane_frac       [LANES_I];
+
+  assign step_cmd_a = cmds_a_q[step_phase*STEPS+:STEPS];
+  assign step_cmd_b = cmds_b_q[step_phase*STEPS+:STEPS];
+
+  for (genvar a = 0; a < LANES_I; a++) begin : g_lane
+    assign lane_frac[a] = interp_q ? 2'(a) : 2'd0;
+
+    csd_path_interp #(
+        .STEPS(STEPS)
+    ) u_interp (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .ctrl_interp_valid     (step_d),
+        .ctrl_interp_first     (step_cnt == '0),
+        .ctrl_interp_word_end  (step_phase == '1),
+        .ctrl_interp_frac      (lane_frac[a]),
+        .ctrl_interp_cmd_a     (step_cmd_a),
+        .ctrl_interp_cmd_b     (step_cmd_b),
+        .interp_ctrl_step_valid(lane_step_valid[a]),
+        .interp_ctrl_step_cmd  (lane_step_cmd[a]),
+        .interp_ctrl_dev       (lane_dev[a]),
+        .interp_ctrl_word_valid(lane_word_valid[a]),
+        .interp_ctrl_word      (lane_word[a])
+    );
+  end
+
+  // Line flags and buffer write
+  logic [CMD_WORD-1:0]               flags_a_out_q;
+  logic [CMD_WORD-1:0]               flags_ab_out_q;
+  logic [ PWORD_W-1:0]               out_word_q;
+  logic [ LANES_I-1:0][CMD_WORD-1:0] ibuf_cmds;
+  logic [ LANES_I-1:0][CMD_WORD-1:0] ibuf_flags;
+  logic [CMD_WORD-1:0]               out_mask;
+
+  always_ff @(posedge clk) begin
+    if (step_d && step_phase == '1) begin
+      out_word_q <= step_word;
+      flags_a_out_q <= flags_live_q ? flags_a_q : '0;
+      flags_ab_out_q <= flags_live_q ? (interp_q ? flags_a_q & flags_b_q : flags_a_q) : '0;
+    end
+  end
+
+  assign out_mask = (out_word_q == words_q - 1'b1) ? LAST_WORD_MASK : '1;
+
+  for (genvar a = 0; a < LANES_I; a++) begin : g_out
+    assign ibuf_cmds[a]  = lane_word[a] & out_mask;
+    assign ibuf_flags[a] = (a == 0) ? flags_a_out_q : flags_ab_out_q;
+  end
+
+  assign build_done_d = lane_word_valid[0] && out_word_q == words_q - 1'b1;
+
+  // Buffer tags and availability
+  logic [LINE_W+1:0] int_end_line;
+  logic [LINE_W-1:0] avail_line_d;
+
+  assign int_end_line = (LINE_W + 2)'({int_id_q, 2'b10});
+  assign avail_line_d = (int_end_line >= (LINE_W + 2)'(lines_q)) ? lines_q : LINE_W'(int_end_line);
+
+  // A finished frame stays reported while the renderer still holds it, so the
+  // renderer never mistakes the next frame's progress for its own.
+  csd_path_mark_t built_q;
+  csd_path_mark_t finished_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ibuf_tag_q[0] <= '0;
+      ibuf_tag_q[1] <= '0;
+      built_q <= '0;
+      finished_q <= '0;
+      path_synth_avail <= '0;
+    end else begin
+      if (build_done_d) begin
+        ibuf_tag_q[int_id_q[0]] <= '{
+            valid: 1'b1,
+            frame: frame_q,
+            last_line: avail_line_d - 1'b1
+        };
+        built_q <= '{valid: 1'b1, frame: frame_q, line: avail_line_d};
+      end
+      if (frame_finish_d && active_q[build_frame_q]) begin
+        finished_q <= '{valid: 1'b1, frame: build_frame_q, line: build_lines};
+      end
+      if (finished_q.valid && synth_path_hold.valid
+          && synth_path_hold.frame == finished_q.frame) begin
+        path_synth_avail <= finished_q;
+      end else begin
+        path_synth_avail <= built_q;
+      end
+    end
+  end
+
+  csd_path_ibuf #(
+      .LANES_I(LANES_I)
+  ) u_ibuf (
+      .clk                (clk),
+      .ctrl_ibuf_we       (lane_word_valid[0]),
+      .ctrl_ibuf_slot     (int_id_q[0]),
+      .ctrl_ibuf_index    (out_word_q),
+      .ctrl_ibuf_cmds     (ibuf_cmds),
+      .ctrl_ibuf_flags    (ibuf_flags),
+      .synth_path_rd_en   (synth_path_rd_en),
+      .synth_path_rd_addr (synth_path_rd_addr),
+      .path_synth_rd_data (path_synth_rd_data),
+      .ctrl_ibuf_mon_en   (mon_busy_q),
+      .ctrl_ibuf_mon_slot (mon_slot_q),
+      .ctrl_ibuf_mon_lane (mon_lane_q),
+      .ctrl_ibuf_mon_index(mon_index_q),
+      .ibuf_ctrl_mon_cmds (mon_cmds)
+  );
+
+  // Monitor readout, lines of the interval in order
+  logic [PWORD_W-1:0] mon_words_q;
+  logic               mon_frame_q;
+  logic [ LINE_W-1:0] mon_first_q;
+  logic [ LINE_W-1:0] mon_lines_q;
+  logic [ LINE_W+1:0] mon_line_d;
+  logic               mon_line_ok_d;
+  logic               mon_word_last_d;
+  logic               mon_valid_s1;
+  logic [ LINE_W-1:0] mon_line_s1;
+  logic [PWORD_W-1:0] mon_index_s1;
+  logic               mon_last_s1;
+  logic               mon_frame_s1;
+
+  assign mon_line_d = (LINE_W + 2)'(mon_first_q) + (LINE_W + 2)'(mon_lane_q);
+  assign mon_line_ok_d = mon_line_d >= (LINE_W + 2)'(2)
+                         && mon_line_d < (LINE_W + 2)'(mon_lines_q) + (LINE_W + 2)'(2);
+  assign mon_word_last_d = mon_index_q == mon_words_q - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mon_busy_q   <= 1'b0;
+      mon_slot_q   <= 1'b0;
+      mon_lane_q   <= '0;
+      mon_index_q  <= '0;
+      mon_words_q  <= '0;
+      mon_frame_q  <= 1'b0;
+      mon_first_q  <= '0;
+      mon_lines_q  <= '0;
+      mon_valid_s1 <= 1'b0;
+    end else begin
+      mon_valid_s1 <= mon_busy_q && mon_line_ok_d;
+      if (build_done_d) begin
+        mon_busy_q  <= 1'b1;
+        mon_slot_q  <= int_id_q[0];
+        mon_lane_q  <= '0;
+        mon_index_q <= '0;
+        mon_words_q <= words_q;
+        mon_frame_q <= frame_q;
+        mon_first_q <= LINE_W'({int_id_q, 2'b00});
+        mon_lines_q <= lines_q;
+      end else if (mon_busy_q) begin
+        if (mon_word_last_d) begin
+          mon_index_q <= '0;
+          mon_lane_q  <= mon_lane_q + 1'b1;
+          if (mon_lane_q == '1) begin
+            mon_busy_q <= 1'b0;
+          end
+        end else begin
+          mon_index_q <= mon_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (mon_busy_q) begin
+      mon_line_s1  <= LINE_W'(mon_line_d - (LINE_W + 2)'(2));
+      mon_index_s1 <= mon_index_q;
+      mon_last_s1  <= mon_word_last_d;
+      mon_frame_s1 <= mon_frame_q;
+    end
+  end
+
+  assign path_mon_word_valid = mon_valid_s1;
+  assign path_mon_word = '{
+          frame: mon_frame_s1,
+          line: mon_line_s1,
+          index: mon_index_s1,
+          last: mon_last_s1,
+          cmds: mon_cmds
+      };
+
+  // Ring overrun: a new base lands on the oldest base still to be used
+  logic [SLOT_W-1:0] oldest_slot;
+  logic              oldest_live;
+  logic              overrun_d;
+
+  assign oldest_slot = first_slot_q[build_frame_q] + SLOT_W'(row_a);
+  assign oldest_live = active_q[build_frame_q] && int_id_q <= int_last;
+  assign overrun_d = start_valid && oldest_live && start_slot == oldest_slot
+                     && (start_frame != build_frame_q || start_row != row_a);
+
+  always_comb begin
+    path_csr_evt = '0;
+    path_csr_evt.frame = start_frame;
+    path_csr_evt.overrun = overrun_d;
+  end
+
 endmodule

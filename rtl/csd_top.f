@@ -7,7 +7,13 @@ rtl/csd_lbuf.sv
 rtl/csd_interest.sv
 rtl/csd_gmatch.sv
 rtl/csd_lmatch.sv
+rtl/csd_dense_fill.sv
+rtl/csd_dense_median.sv
+rtl/csd_dense_fuse.sv
 rtl/csd_dense.sv
+rtl/csd_path_interp.sv
+rtl/csd_path_base.sv
+rtl/csd_path_ibuf.sv
 rtl/csd_path.sv
 rtl/csd_synth.sv
 rtl/csd_tstore_axi.sv

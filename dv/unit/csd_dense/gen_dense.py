@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Stimulus and expected fused rows and prior samples for the csd_dense unit test,
+written from design.rst (dense fields, fusion, prior)."""
+
+import argparse
+import random
+
+D_MAX = 63
+W_MAX = 256
+
+
+def recip(m):
+    return ((1 << 20) + 2 * m) // (4 * m)
+
+
+def clamp(v, lo, hi):
+    return max(lo, min(hi, v))
+
+
+def fill(samples, width):
+    """Horizontal fill of one sparse field; samples is a list of (kept, d) per column."""
+    kept = [(4 * c + 2, d) for c, (k, d) in enumerate(samples) if k]
+    if not kept:
+        return None
+    value = [0] * width
+    flag = [0] * width
+    first_p, first_v = kept[0]
+    last_p, last_v = kept[-1]
+    for x in range(width):
+        if x < first_p:
+            value[x], flag[x] = first_v, 0
+        elif x > last_p:
+            value[x], flag[x] = last_v, 0
+        elif x == last_p:
+            value[x], flag[x] = last_v, 1
+    for (pa, va), (pb, vb) in zip(kept, kept[1:]):
+        m = (pb - pa) // 4
+        for x in range(pa, pb):
+            f = va + (((vb - va) * recip(m) * (x - pa) + (1 << 19)) >> 20)
+            value[x] = clamp(f, 0, D_MAX)
+            flag[x] = 1
+    return value, flag
+
+
+def median_field(filled, j, rows, width):
+    """Vertical seven-tap median at fine row j; filled[r] is None for an empty row."""
+    taps = [clamp(j - 3 + t, 0, rows - 1) for t in range(7)]
+    order = [clamp(j + o, 0, rows - 1) for o in (0, -1, 1, -2, 2, -3, 3)]
+    fallback = next((r for r in order if filled[r] is not None), None)
+    if fallback is None:
+        return [0] * width, [0] * width
+    rows_used = [r if filled[r] is not None else fallback for r in taps]
+    value = []
+    flag = []
+    for x in range(width):
+        vals = sorted(filled[r][0][x] for r in rows_used)
+        value.append(vals[3])
+        flag.append(filled[rows_used[3]][1][x])
+    return value, flag
+
+
+def fuse(ml, fl, mr, fr, width, offset):
+    hit = [None] * width
+    for xp in range(width):
+        xl = clamp(xp + mr[xp] + offset, 0, width - 1)
+        if hit[xl] is None:
+            hit[xl] = (xp, fr[xp])
+    out = []
+    held = None
+    prev = None
+    for x in range(width):
+        rl = clamp(x - ml[x] - offset, 0, width - 1)
+        if hit[x] is not None:
+            cand, flag = rl, fl[x]
+            held = hit[x]
+        elif held is not None:
+            cand, flag = held
+        else:
+            cand, flag = rl, fl[x]
+        r = cand if x == 0 else max(prev, cand)
+        prev = r
+        out.append((r, flag))
+    return out
+
+
+def sparse_row(rng, cols, style, base):
+    row = []
+    if style == "empty":
+        return [(0, 0)] * cols
+    if style == "single":
+        c = rng.randrange(cols)
+        return [(1, rng.randrange(D_MAX + 1)) if i == c else (0, 0) for i in range(cols)]
+    keep = {"dense": 0.9, "sparse": 0.25, "edge": 0.6}[style]
+    for c in range(cols):
+        if rng.random() < keep:
+            if style == "edge":
+                d = rng.choice((0, D_MAX, rng.randrange(D_MAX + 1)))
+            else:
+                d = clamp(base + rng.randrange(-6, 7), 0, D_MAX)
+            row.append((1, d))
+        else:
+            row.append((0, rng.randrange(D_MAX + 1)))
+    return row
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    # (width, height, offset, eof lines or None, empty-row probability, rows sent before
+    # a reset in mid-frame or None)
+    frames = [
+        (W_MAX, 128, 0, None, 0.1, None),
+        (64, 64, -20, 37, 0.5, None),
+        (96, 32, 17, None, 0.9, None),
+        (128, 64, 5, None, 0.1, 9),
+        (32, 16, 3, None, 0.2, None),
+        (128, 48, -100, None, 0.3, None),
+    ]
+    styles = ["dense", "dense", "sparse", "edge", "single"]
+
+    script = []
+    fused = []
+    prior = []
+    parity = 1
+    done = 0
+    for n, (width, height, offset, eof_lines, p_empty, reset_after) in enumerate(frames):
+        parity ^= 1
+        lines = eof_lines if eof_lines is not None else height
+        rows = 4 * (lines // 16) if eof_lines is not None else height // 4
+        cols = width // 4
+        if reset_after is not None:
+            # Outputs of this frame are dropped; the next frame after the reset has parity 0
+            script.append(f"D {done}")
+            script.append(f"P {parity} {width} {height} {offset}")
+            script.append("I")
+            for j in range(reset_after):
+                script.append(f"S {parity} {j} {cols} 0")
+                for c in range(cols):
+                    script.append(f"1 {rng.randrange(D_MAX + 1):x} {rng.randrange(2)} {rng.randrange(D_MAX + 1):x}")
+            script.append(f"Z {rng.randrange(10, 400)}")
+            parity = 1
+            continue
+        if done >= 2:
+            script.append(f"D {done - 1}")
+        done += 1
+        script.append(f"P {parity} {width} {height} {offset}")
+        script.append(f"F {parity} {rows} {width}")
+        if eof_lines is not None or rng.random() < 0.5:
+            script.append(f"E {parity} {lines}")
+        sparse = {0: [], 1: []}
+        base = rng.randrange(D_MAX + 1)
+        for j in range(rows):
+            script.append(f"S {parity} {j} {cols} {rng.randrange(3)}")
+            fields = []
+            for field in range(2):
+                style = "empty" if rng.random() < p_empty else rng.choice(styles)
+                fields.append(sparse_row(rng, cols, style, base))
+            for c in range(cols):
+                (lk, ld), (rk, rd) = fields[0][c], fields[1][c]
+                script.append(f"{lk} {ld:x} {rk} {rd:x}")
+            sparse[0].append(fields[0])
+            sparse[1].append(fields[1])
+        filled = [[fill(r, width) for r in sparse[field]] for field in range(2)]
+        for j in range(rows):
+            ml, fl = median_field(filled[0], j, rows, width)
+            mr, fr = median_field(filled[1], j, rows, width)
+            for x, (r, flag) in enumerate(fuse(ml, fl, mr, fr, width, offset)):
+                fused.append(f"{parity} {j:x} {x:x} {int(x == width - 1)} {r:x} {flag}")
+            for b in range(cols):
+                x = 4 * b + 2
+                prior.append(f"{parity} {j:x} {b:x} {int(b == cols - 1)} {fl[x]} {ml[x]:x} {fr[x]} {mr[x]:x}")
+    script.append(f"D {done}")
+    script.append("X")
+
+    with open(f"{args.out}/dense_script.txt", "w") as fh:
+        fh.write("\n".join(script) + "\n")
+    with open(f"{args.out}/dense_fused.txt", "w") as fh:
+        fh.write("\n".join(fused) + "\n")
+    with open(f"{args.out}/dense_prior.txt", "w") as fh:
+        fh.write("\n".join(prior) + "\n")
+
+
+if __name__ == "__main__":
+    main()

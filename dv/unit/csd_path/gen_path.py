@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+"""Stimulus and expected line paths for the csd_path unit test, written from design.rst."""
+
+import argparse
+import random
+
+D_MAX = 63
+W_MAX = 256
+
+
+def base_path(r, width):
+    """Base path commands of a fused row, 1 for MR."""
+    cmds = [1] * r[0]
+    for x in range(1, width):
+        cmds.append(0)
+        cmds.extend([1] * (r[x] - r[x - 1]))
+    cmds.extend([1] * (width - 1 - r[width - 1]))
+    assert len(cmds) == 2 * width - 2
+    return cmds
+
+
+def interpolate(cmds_a, cmds_b, a):
+    """Rounded path between two bases at a quarters, with the exact path tracked."""
+    la = lb = lr = 0
+    out = []
+    for t in range(len(cmds_a)):
+        la += 1 - cmds_a[t]
+        lb += 1 - cmds_b[t]
+        exact = (4 - a) * la + a * lb
+        e = exact - 4 * lr
+        if e >= 2:
+            out.append(0)
+            lr += 1
+        else:
+            out.append(1)
+        assert abs(exact - 4 * lr) <= 2
+    return out
+
+
+def line_path(y, bases, flags, rows):
+    """Commands and flags of line y."""
+    if y < 2:
+        return bases[0], flags[0]
+    if y >= 4 * (rows - 1) + 2:
+        return bases[rows - 1], flags[rows - 1]
+    j = (y - 2) >> 2
+    a = (y - 2) & 3
+    if a == 0:
+        return bases[j], flags[j]
+    cmds = interpolate(bases[j], bases[j + 1], a)
+    return cmds, [fa & fb for fa, fb in zip(flags[j], flags[j + 1])]
+
+
+def pack(bits, words):
+    out = []
+    for w in range(words):
+        value = 0
+        for i in range(32):
+            t = 32 * w + i
+            if t < len(bits) and bits[t]:
+                value |= 1 << i
+        out.append(value)
+    return out
+
+
+def random_row(rng, width, style):
+    if style == "zero":
+        return [0] * width
+    if style == "full":
+        return [width - 1] * width
+    if style == "ident":
+        return list(range(width))
+    if style == "jump":
+        cut = rng.randrange(width)
+        high = rng.randrange(width)
+        return [0 if x < cut else high for x in range(width)]
+    r = []
+    cur = rng.randrange(width // 2)
+    for _ in range(width):
+        roll = rng.random()
+        if roll < 0.05:
+            cur += rng.randrange(40)
+        elif roll < 0.55:
+            cur += 1
+        elif roll < 0.8:
+            cur += rng.randrange(3)
+        cur = min(cur, width - 1)
+        r.append(cur)
+    return r
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    rng = random.Random(args.seed)
+
+    # frame list: (width, height, eof lines or None, rows sent before a reset in
+    # mid-frame or None)
+    frames = [
+        (W_MAX, 128, None, None),
+        (64, 48, 37, None),
+        (96, 32, 32, None),
+        (128, 64, None, 7),
+        (32, 16, None, None),
+        (128, 64, 50, None),
+        (64, 48, None, None),
+    ]
+
+    script = []
+    expect_mon = []
+    expect_lines = []
+    parity = 1
+    done = 0
+    for width, height, eof_lines, reset_after in frames:
+        parity ^= 1
+        lines = eof_lines if eof_lines is not None else height
+        rows = 4 * (lines // 16) if eof_lines is not None else height // 4
+        words = (2 * width - 2 + 31) // 32
+        if reset_after is not None:
+            # Nothing of this frame is checked; the frame after the reset has parity 0
+            script.append(f"D {done}")
+            script.append(f"P {parity} {width} {height}")
+            script.append("I")
+            for j in range(reset_after):
+                r = random_row(rng, width, "walk")
+                script.append(f"R {parity} {j} {width} {rng.randrange(80)} 0")
+                for x in range(width):
+                    script.append(f"{r[x]:x} 1")
+            script.append(f"Z {rng.randrange(10, 2000)}")
+            parity = 1
+            continue
+        if done >= 2:
+            script.append(f"D {done - 1}")
+        done += 1
+        script.append(f"P {parity} {width} {height}")
+        script.append(f"H {parity} {lines} {words}")
+        if eof_lines is not None or rng.random() < 0.5:
+            script.append(f"E {parity} {lines}")
+        bases = []
+        flags = []
+        styles = ["walk"] * 6 + ["zero", "full", "ident", "jump"]
+        for j in range(rows):
+            r = random_row(rng, width, rng.choice(styles))
+            f = [rng.randrange(2) if rng.random() < 0.5 else 1 for _ in range(width)]
+            bases.append(base_path(r, width))
+            flags.append(f)
+            script.append(f"R {parity} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
+            for x in range(width):
+                script.append(f"{r[x]:x} {f[x]}")
+        for y in range(lines):
+            cmds, fl = line_path(y, bases, flags, rows)
+            cw = pack(cmds, words)
+            fw = pack(fl, words)
+            for i in range(words):
+                expect_mon.append(f"{parity} {y:x} {i:x} {int(i == words - 1)} {cw[i]:08x}")
+                expect_lines.append(f"{parity} {y:x} {i:x} {cw[i]:08x} {fw[i]:08x}")
+    script.append(f"D {done}")
+    script.append("X")
+
+    with open(f"{args.out}/path_script.txt", "w") as fh:
+        fh.write("\n".join(script) + "\n")
+    with open(f"{args.out}/path_mon.txt", "w") as fh:
+        fh.write("\n".join(expect_mon) + "\n")
+    with open(f"{args.out}/path_lines.txt", "w") as fh:
+        fh.write("\n".join(expect_lines) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,318 @@
+// Unit testbench for csd_path: scripted fused rows, a renderer model on the read port,
+// and the monitor stream compared with the expected line paths
+
+module tb_csd_path;
+  import csd_pkg::*;
+
+  localparam int unsigned WATCHDOG = 4_000_000;
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  csd_params_t               params             [2];
+  logic                      eof_valid = 1'b0;
+  csd_frame_end_t            eof = '0;
+  logic                      fused_valid = 1'b0;
+  csd_fused_t                fused = '0;
+  logic                      mon_valid;
+  csd_path_word_t            mon_word;
+  logic           [EYES-1:0] rd_en = '0;
+  csd_path_addr_t [EYES-1:0] rd_addr = '0;
+  csd_path_data_t [EYES-1:0] rd_data;
+  csd_path_mark_t            avail;
+  csd_path_mark_t            hold = '0;
+  csd_evt_t                  evt;
+
+  always #1 clk = !clk;
+
+  csd_path u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .csr_all_params        (params),
+      .in_all_eof_valid      (eof_valid),
+      .in_all_eof            (eof),
+      .dense_path_fused_valid(fused_valid),
+      .dense_path_fused      (fused),
+      .path_mon_word_valid   (mon_valid),
+      .path_mon_word         (mon_word),
+      .synth_path_rd_en      (rd_en),
+      .synth_path_rd_addr    (rd_addr),
+      .path_synth_rd_data    (rd_data),
+      .path_synth_avail      (avail),
+      .synth_path_hold       (hold),
+      .path_csr_evt          (evt)
+  );
+
+  int errors = 0;
+  int mon_seen = 0;
+  int words_read = 0;
+  int frames_rendered = 0;
+  int render_line = 0;
+  int rows_sent = 0;
+  int frame_first_row[int];
+  int frame_index = -1;
+  int overruns = 0;
+  string dir;
+
+  // Frame sizes handed from the driver to the renderer
+  int fq_parity[$];
+  int fq_lines[$];
+  int fq_words[$];
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR %0t: %s", $time, msg);
+    end
+  endtask
+
+  // Monitor stream against the expected file, not checked for a frame cut by a reset
+  int   mon_fd;
+  logic discard = 1'b0;
+  int   resets = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mon_valid && !discard) begin
+      int p, y, i, l;
+      int unsigned c;
+      if ($fscanf(mon_fd, "%d %h %h %d %h\n", p, y, i, l, c) != 5) begin
+        fail("monitor word past the expected stream");
+      end else if (mon_word.frame != 1'(p) || mon_word.line != LINE_W'(y) || mon_word.index != PWORD_W'(i)
+                   || mon_word.last != 1'(l) || mon_word.cmds != c) begin
+        fail($sformatf(
+             "monitor frame %0d line %0d word %0d last %0d cmds %08x, expected %0d %0d %0d %0d %08x",
+             mon_word.frame,
+             mon_word.line,
+             mon_word.index,
+             mon_word.last,
+             mon_word.cmds,
+             p,
+             y,
+             i,
+             l,
+             c
+             ));
+      end
+      mon_seen++;
+    end
+    if (rst_n && evt.overrun) begin
+      overruns++;
+    end
+  end
+
+  // Renderer model: reads every line once it is available, both eyes in one cycle
+  int lines_fd;
+
+  initial begin : renderer
+    int parity, lines, words, delay;
+    wait (rst_n);
+    forever begin
+      while (fq_parity.size() == 0) begin
+        @(posedge clk);
+      end
+      parity = fq_parity[0];
+      lines  = fq_lines[0];
+      words  = fq_words[0];
+      for (int y = 0; y < lines; y++) begin
+        render_line = y;
+        hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+        while (!(avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)) begin
+          @(posedge clk);
+        end
+        for (int i = 0; i < words; i++) begin
+          int p, ly, li;
+          int unsigned c, f;
+          @(posedge clk);
+          rd_en <= '1;
+          rd_addr[0] <= '{line: LINE_W'(y), index: PWORD_W'(i)};
+          rd_addr[1] <= '{line: LINE_W'(y), index: PWORD_W'(i)};
+          @(posedge clk);
+          rd_en <= '0;
+          @(negedge clk);
+          void'($fscanf(lines_fd, "%d %h %h %h %h\n", p, ly, li, c, f));
+          for (int e = 0; e < EYES; e++) begin
+            if (rd_data[e].cmds != c || rd_data[e].flags != f || ly != y || li != i) begin
+              fail($sformatf(
+                   "eye %0d line %0d word %0d read %08x/%08x, expected line %0d word %0d %08x/%08x (render frame %0d, build frame %0d interval %0d busy %0d)",
+                   e,
+                   y,
+                   i,
+                   rd_data[e].cmds,
+                   rd_data[e].flags,
+                   ly,
+                   li,
+                   c,
+                   f,
+                   frames_rendered,
+                   u_dut.build_frame_q,
+                   u_dut.int_id_q,
+                   u_dut.build_busy_q
+                   ));
+            end
+          end
+          words_read++;
+        end
+        delay = ($urandom % 4 == 0) ? $urandom % 600 : 0;
+        repeat (delay) @(posedge clk);
+      end
+      hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(lines)};
+      @(posedge clk);
+      void'(fq_parity.pop_front());
+      void'(fq_lines.pop_front());
+      void'(fq_words.pop_front());
+      render_line = 0;
+      frames_rendered++;
+    end
+  end
+
+  // Oldest base the renderer may still need, as a count of rows sent; the driver keeps
+  // the ring of sixteen bases from overflowing, as the line-locked schedule does
+  function automatic int oldest_needed();
+    int ahead;
+    if (!frame_first_row.exists(frames_rendered)) begin
+      return rows_sent;
+    end
+    ahead = ((render_line + 2) >> 2) - 1;
+    return frame_first_row[frames_rendered] + ((ahead > 0) ? ahead : 0);
+  endfunction
+
+  // Driver
+  initial begin : driver
+    int fd, code;
+    string op;
+    if (!$value$plusargs("dir=%s", dir)) begin
+      dir = ".";
+    end
+    fd = $fopen({dir, "/path_script.txt"}, "r");
+    mon_fd = $fopen({dir, "/path_mon.txt"}, "r");
+    lines_fd = $fopen({dir, "/path_lines.txt"}, "r");
+    if (fd == 0 || mon_fd == 0 || lines_fd == 0) begin
+      $display("FAIL test-csd_path: missing input files in %s", dir);
+      $finish;
+    end
+    for (int f = 0; f < 2; f++) begin
+      params[f] = '0;
+      params[f].width = XW'(W_MAX);
+      params[f].height = LINE_W'(H_MAX);
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    forever begin
+      code = $fscanf(fd, "%s", op);
+      if (code != 1 || op == "X") begin
+        break;
+      end
+      if (op == "P") begin
+        int p, w, h;
+        void'($fscanf(fd, "%d %d %d\n", p, w, h));
+        params[p].width  = XW'(w);
+        params[p].height = LINE_W'(h);
+      end else if (op == "H") begin
+        int p, l, w;
+        void'($fscanf(fd, "%d %d %d\n", p, l, w));
+        fq_parity.push_back(p);
+        fq_lines.push_back(l);
+        fq_words.push_back(w);
+      end else if (op == "E") begin
+        int p, l;
+        void'($fscanf(fd, "%d %d\n", p, l));
+        @(posedge clk);
+        eof_valid <= 1'b1;
+        eof <= '{frame: 1'(p), lines: LINE_W'(l), bad: 1'b0};
+        @(posedge clk);
+        eof_valid <= 1'b0;
+      end else if (op == "I") begin
+        discard = 1'b1;
+      end else if (op == "Z") begin
+        int n;
+        void'($fscanf(fd, "%d\n", n));
+        repeat (n) @(posedge clk);
+        rst_n <= 1'b0;
+        fused_valid <= 1'b0;
+        hold <= '0;
+        repeat (8) @(posedge clk);
+        rst_n <= 1'b1;
+        @(posedge clk);
+        discard = 1'b0;
+        resets++;
+      end else if (op == "D") begin
+        int n;
+        void'($fscanf(fd, "%d\n", n));
+        while (frames_rendered < n) begin
+          @(posedge clk);
+        end
+      end else if (op == "R") begin
+        int p, j, w, gap, final_row;
+        void'($fscanf(fd, "%d %d %d %d %d\n", p, j, w, gap, final_row));
+        if (j == 0 && !discard) begin
+          frame_index++;
+          frame_first_row[frame_index] = rows_sent;
+        end
+        while (rows_sent >= oldest_needed() + 14) begin
+          @(posedge clk);
+        end
+        // A frame's last row never comes before the renderer has finished the frame before it
+        while (final_row != 0 && frames_rendered < frame_index - 1) begin
+          @(posedge clk);
+        end
+        repeat (gap) @(posedge clk);
+        for (int x = 0; x < w; x++) begin
+          int unsigned r, f;
+          void'($fscanf(fd, "%h %d\n", r, f));
+          @(posedge clk);
+          fused_valid <= 1'b1;
+          fused <= '{
+              frame: 1'(p),
+              row: FROW_W'(j),
+              x: XW'(x),
+              last: x == w - 1,
+              r: XW'(r),
+              flag: 1'(f)
+          };
+        end
+        @(posedge clk);
+        fused_valid <= 1'b0;
+        rows_sent++;
+      end else begin
+        fail({"unknown script op ", op});
+        break;
+      end
+    end
+    repeat (2000) @(posedge clk);
+    begin
+      int p;
+      if ($fscanf(mon_fd, "%d", p) == 1) begin
+        fail("monitor stream ended early");
+      end
+    end
+    if (overruns != 0) begin
+      fail($sformatf("%0d overruns counted", overruns));
+    end
+    $display(
+        "csd_path: %0d monitor words, %0d words read per eye, %0d frames, %0d resets in mid-frame",
+        mon_seen, words_read, frames_rendered, resets);
+    if (errors == 0 && mon_seen > 0 && resets > 0) begin
+      $display("PASS test-csd_path");
+    end else begin
+      $display("FAIL test-csd_path");
+    end
+    $finish;
+  end
+
+
+  // Cycle watchdog
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display(
+        "ERROR: watchdog after %0d cycles, %0d frames rendered, line %0d, %0d rows sent, %0d monitor words",
+        WATCHDOG, frames_rendered, render_line, rows_sent, mon_seen);
+    $display("dut: build frame %0d interval %0d busy %0d active %b bases %0d/%0d avail %p eof %b",
+             u_dut.build_frame_q, u_dut.int_id_q, u_dut.build_busy_q, u_dut.active_q,
+             u_dut.bases_done_q[0], u_dut.bases_done_q[1], avail, u_dut.eof_seen_q);
+    $display("hold %p built %p finished %p free %0d mon %0d", hold, u_dut.built_q,
+             u_dut.finished_q, u_dut.slot_free, u_dut.mon_busy_q);
+    $display("FAIL test-csd_path");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,17 @@
+# csd_path formal proof, run from the repository root
+PATH_FORMAL_BUILD := build/dense_path/formal_csd_path
+FORMAL_TARGETS += formal-csd_path
+
+.PHONY: formal-csd_path
+
+formal-csd_path:
+	@rm -rf $(PATH_FORMAL_BUILD)
+	@mkdir -p $(PATH_FORMAL_BUILD)
+	@status=0; \
+	(cd formal/csd_path && TMPDIR=/tmp sby -f --prefix $(CURDIR)/$(PATH_FORMAL_BUILD)/run csd_path.sby) \
+	  > $(PATH_FORMAL_BUILD)/sby.log 2>&1 || status=1; \
+	for task in bmc prove; do \
+	  grep -q 'DONE (PASS' $(PATH_FORMAL_BUILD)/run_$$task/logfile.txt 2> /dev/null || status=1; \
+	  echo "$$task: $$(grep -h 'DONE' $(PATH_FORMAL_BUILD)/run_$$task/logfile.txt 2> /dev/null | tail -1)"; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS formal-csd_path"; else echo "FAIL formal-csd_path"; exit 1; fi

@@ -1,0 +1,150 @@
+// Checker for csd_dense
+
+// The checker takes whole transactions and uses only some of their fields
+// verilator lint_off UNUSEDSIGNAL
+module csd_dense_chk
+  import csd_pkg::*;
+#(
+    parameter int unsigned RING_ROWS = 8,
+    parameter int unsigned TAPS = 7
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input csd_params_t csr_all_params[2],
+
+    // Sparse rows under the free mark
+    input logic            lmatch_dense_sparse_valid,
+    input csd_sparse_row_t lmatch_dense_sparse,
+    input csd_row_mark_t   dense_lmatch_free,
+
+    // Outputs
+    input logic            dense_path_fused_valid,
+    input csd_fused_t      dense_path_fused,
+    input logic            dense_tstore_prior_valid,
+    input csd_prior_beat_t dense_tstore_prior,
+
+    // Ring use
+    input logic                         ring_write,
+    input logic [$clog2(RING_ROWS)-1:0] ring_write_slot,
+    input logic                         ring_read,
+    input logic [$clog2(RING_ROWS)-1:0] tap_pick       [2][TAPS],
+    input logic                         fill_start,
+    input logic                         fill_busy,
+    input logic                         median_start,
+    input logic                         fuse_ready
+);
+
+  // Sparse beats only where the mark allows, in column order
+  logic [FB_W-1:0] sparse_col_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sparse_col_q <= '0;
+    end else if (lmatch_dense_sparse_valid) begin
+      sparse_col_q <= lmatch_dense_sparse.last ? '0 : lmatch_dense_sparse.col + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid |-> dense_lmatch_free.valid
+                                  && lmatch_dense_sparse.frame == dense_lmatch_free.frame
+                                  && lmatch_dense_sparse.row < dense_lmatch_free.row)
+  else $error("csd_dense: sparse row sent past the free mark");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid |-> lmatch_dense_sparse.col == sparse_col_q)
+  else $error("csd_dense: sparse beats out of column order");
+
+  // Fused rows: x in order, last at W - 1, r monotone inside [0, W - 1]
+  logic [XW-1:0] fused_x_q;
+  logic [XW-1:0] fused_r_q;
+  logic [XW-1:0] fused_width;
+
+  assign fused_width = csr_all_params[dense_path_fused.frame].width;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fused_x_q <= '0;
+      fused_r_q <= '0;
+    end else if (dense_path_fused_valid) begin
+      fused_x_q <= dense_path_fused.last ? '0 : dense_path_fused.x + 1'b1;
+      fused_r_q <= dense_path_fused.r;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dense_path_fused_valid |-> dense_path_fused.x == fused_x_q
+                               && dense_path_fused.last
+                                  == (dense_path_fused.x == fused_width - 1'b1))
+  else $error("csd_dense: fused beats out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dense_path_fused_valid |-> dense_path_fused.r < fused_width
+                               && (dense_path_fused.x == '0 || dense_path_fused.r >= fused_r_q))
+  else $error("csd_dense: fused row not monotone");
+
+  // Prior beats: columns in order, last at W/4 - 1
+  logic [FB_W-1:0] prior_col_q;
+  logic [  XW-1:0] prior_width;
+
+  assign prior_width = csr_all_params[dense_tstore_prior.frame].width;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_col_q <= '0;
+    end else if (dense_tstore_prior_valid) begin
+      prior_col_q <= dense_tstore_prior.last ? '0 : dense_tstore_prior.col + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dense_tstore_prior_valid |-> dense_tstore_prior.col == prior_col_q && !dense_tstore_prior.none
+                                 && dense_tstore_prior.last
+                                    == (dense_tstore_prior.col == FB_W'(prior_width >> 2) - 1'b1))
+  else $error("csd_dense: prior beats out of order");
+
+  // The fill never writes a row that the running median reads
+  logic ring_clash;
+
+  always_comb begin
+    ring_clash = 1'b0;
+    for (int f = 0; f < 2; f++) begin
+      for (int t = 0; t < TAPS; t++) begin
+        if (tap_pick[f][t] == ring_write_slot) begin
+          ring_clash = 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) ring_write && ring_read |-> !ring_clash)
+  else $error("csd_dense: fill writes a ring row that the median reads");
+  assert property (@(posedge clk) disable iff (!rst_n) fill_start |-> !fill_busy)
+  else $error("csd_dense: fill started while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) median_start |-> fuse_ready)
+  else $error("csd_dense: median started without a free fusion buffer");
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind csd_dense csd_dense_chk #(
+    .RING_ROWS(RING_ROWS),
+    .TAPS     (TAPS)
+) u_csd_dense_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .csr_all_params           (csr_all_params),
+    .lmatch_dense_sparse_valid(lmatch_dense_sparse_valid),
+    .lmatch_dense_sparse      (lmatch_dense_sparse),
+    .dense_lmatch_free        (dense_lmatch_free),
+    .dense_path_fused_valid   (dense_path_fused_valid),
+    .dense_path_fused         (dense_path_fused),
+    .dense_tstore_prior_valid (dense_tstore_prior_valid),
+    .dense_tstore_prior       (dense_tstore_prior),
+    .ring_write               (ring_fill_we),
+    .ring_write_slot          (fill_ring_slot_q),
+    .ring_read                (med_state_q == MED_RUN),
+    .tap_pick                 (tap_pick_q),
+    .fill_start               (fill_start_d),
+    .fill_busy                (fill_busy_q),
+    .median_start             (med_start_d),
+    .fuse_ready               (med_fuse_ready)
+);
