@@ -71,7 +71,7 @@ Camera and eye pixels carry Y in ``tdata[9:0]`` and C in ``tdata[19:10]``, Cb on
 
 Camera ``tready`` is high whenever ``rst_n`` is released, so the cameras are never stalled. The two cameras may be skewed by up to 64 pixels. Each line is timestamped in the cycle its first left pixel is accepted.
 
-The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``. Both eye streams run independently under their own ``tready``. A line whose path is not ready at its release time leaves on time as black pixels with ``tuser[1]`` set and counts one late line.
+The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``. Both eye streams run independently under their own ``tready``. A line whose path is not available by the renderer's lead before its release time (287 cycles at full size, 191 in the test build) leaves on time as black pixels with ``tuser[1]`` set and counts one late line. The lead lets the walker run ahead of the output, so that a long run of one command kind never starves it.
 
 Line period and output delay
 ----------------------------

@@ -1,4 +1,5 @@
 rtl/csd_pkg.sv
+rtl/csd_synth_pkg.sv
 rtl/csd_rst_sync.sv
 rtl/csd_ram_sp.sv
 rtl/csd_fifo.sv
@@ -15,6 +16,11 @@ rtl/csd_path_interp.sv
 rtl/csd_path_base.sv
 rtl/csd_path_ibuf.sv
 rtl/csd_path.sv
+rtl/csd_synth_walk.sv
+rtl/csd_synth_recq.sv
+rtl/csd_synth_fetch.sv
+rtl/csd_synth_out.sv
+rtl/csd_synth_eye.sv
 rtl/csd_synth.sv
 rtl/csd_tstore_axi.sv
 rtl/csd_tstore_map.sv

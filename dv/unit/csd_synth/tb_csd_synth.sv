@@ -1,0 +1,797 @@
+// Unit testbench for csd_synth
+
+module tb_csd_synth;
+
+  import csd_pkg::*;
+
+  localparam int unsigned WORDS_MAX = PATH_WORDS_MAX;
+  localparam int unsigned LEAD = csd_synth_pkg::LEAD_CYCLES;
+
+  typedef bit [19:0] camline_t[W_MAX];
+  typedef bit [31:0] pathline_t[WORDS_MAX];
+  typedef bit [19:0] eyeline_t[W_MAX];
+
+  // One camera line and what each eye must show for it
+  typedef struct {
+    longint    g;
+    int        fnum;
+    int        line;
+    bit [15:0] seq;
+    longint    ts;
+    bit        err;
+    bit        last;
+    bit        late;
+    longint    avail_at;
+    int        width;
+    longint    release_at;
+    eyeline_t  exp_pix[2];
+    bit [1:0]  exp_user[2];
+    pathline_t cmds;
+  } line_t;
+
+  // Software register copy per frame
+  typedef struct {
+    int width;
+    int eye_x;
+    int eye_dist;
+    int dmax;
+    int out_delay;
+  } regs_t;
+
+  // Scenario knobs
+  typedef struct {
+    int frames;
+    int lines;
+    int first_line;
+    int period;
+    int blank;
+    int ready_pct;
+    int gnt_pct;
+    int path_mode;
+    int late_line;
+    int err_line;
+    int xmid_value;
+    bit reset_mid;
+    bit gapless;
+  } phase_t;
+
+  // DUT
+  logic                                clk = 1'b0;
+  logic                                rst_n = 1'b0;
+  csd_params_t                         params       [2];
+  logic           [TS_W-1:0]           now;
+  logic                                meta_valid;
+  csd_line_meta_t                      meta;
+  logic                                meta_pop;
+  logic           [EYES-1:0][CAMS-1:0] rd_req;
+  csd_ycrd_addr_t [EYES-1:0][CAMS-1:0] rd_addr;
+  logic           [EYES-1:0][CAMS-1:0] rd_gnt;
+  logic           [EYES-1:0][CAMS-1:0] rd_rvalid;
+  csd_ycword_t    [EYES-1:0][CAMS-1:0] rd_data;
+  csd_hold_t                           lbuf_hold;
+  logic           [EYES-1:0]           path_rd_en;
+  csd_path_addr_t [EYES-1:0]           path_rd_addr;
+  csd_path_data_t [EYES-1:0]           path_rd_data;
+  csd_path_mark_t                      path_avail;
+  csd_path_mark_t                      path_hold;
+  logic           [EYES-1:0]           tvalid;
+  logic           [EYES-1:0]           tready;
+  logic           [EYES-1:0][    23:0] tdata;
+  logic           [EYES-1:0][     1:0] tuser;
+  logic           [EYES-1:0]           tlast;
+  csd_evt_t                            evt;
+
+  csd_synth u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .csr_all_params       (params),
+      .in_all_now           (now),
+      .lbuf_synth_meta_valid(meta_valid),
+      .lbuf_synth_meta      (meta),
+      .synth_lbuf_meta_pop  (meta_pop),
+      .synth_lbuf_rd_req    (rd_req),
+      .synth_lbuf_rd_addr   (rd_addr),
+      .lbuf_synth_rd_gnt    (rd_gnt),
+      .lbuf_synth_rd_rvalid (rd_rvalid),
+      .lbuf_synth_rd_data   (rd_data),
+      .synth_lbuf_hold      (lbuf_hold),
+      .synth_path_rd_en     (path_rd_en),
+      .synth_path_rd_addr   (path_rd_addr),
+      .path_synth_rd_data   (path_rd_data),
+      .path_synth_avail     (path_avail),
+      .synth_path_hold      (path_hold),
+      .eye0_tvalid          (tvalid[0]),
+      .eye0_tready          (tready[0]),
+      .eye0_tdata           (tdata[0]),
+      .eye0_tuser           (tuser[0]),
+      .eye0_tlast           (tlast[0]),
+      .eye1_tvalid          (tvalid[1]),
+      .eye1_tready          (tready[1]),
+      .eye1_tdata           (tdata[1]),
+      .eye1_tuser           (tuser[1]),
+      .eye1_tlast           (tlast[1]),
+      .synth_csr_evt        (evt)
+  );
+
+  always #1 clk = ~clk;
+
+  // State
+  longint                           tcyc = 0;
+  longint                           now_base = 0;
+  int                               errors = 0;
+  int                               checked_pix = 0;
+  int                               checked_lines = 0;
+  int                               timed_lines = 0;
+  int                               late_seen = 0;
+  int                               late_expected = 0;
+  int                               fdone_seen = 0;
+  int                               fdone_expected = 0;
+  int                               clipped_lines = 0;
+  int                               gap_cycles = 0;
+  int                               resets_mid = 0;
+
+  line_t                            lines               [    $];
+  longint                           next_g = 0;
+  int                               next_fnum = 0;
+  bit          [    15:0]           next_seq = 16'hfff0;
+  camline_t                         cam_mem             [int];
+  pathline_t                        path_slot           [H_MAX];
+  bit          [     1:0]           bad_frame           [    2];
+  bit                               first_after_reset;
+  regs_t                            sw;
+  regs_t                            frame_regs          [    2];
+  phase_t                           ph;
+  int                               ready_pct;
+  int                               gnt_pct;
+
+  line_t                            meta_q              [    $];
+  longint                           avail_q             [    $];
+  int                               avail_frame;
+  int                               avail_line;
+  bit                               avail_valid;
+
+  // per eye monitor
+  longint                           mon_idx             [    2];
+  int                               mon_pix             [    2];
+  longint                           mon_prev_end        [    2];
+  bit                               mon_prev_valid      [    2];
+  bit                               mon_in_line         [    2];
+  longint                           done_g              [    2];
+
+  // lbuf read pipeline
+  csd_ycword_t [EYES-1:0][CAMS-1:0] rd_pipe0;
+  csd_ycword_t [EYES-1:0][CAMS-1:0] rd_pipe1;
+  logic        [EYES-1:0][CAMS-1:0] rv_pipe0;
+  logic        [EYES-1:0][CAMS-1:0] rv_pipe1;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 20 || $test$plusargs("allerr")) $display("ERROR t=%0d: %s", tcyc, msg);
+  endfunction
+
+  function automatic longint rel_of(longint g);
+    foreach (lines[i]) if (lines[i].g == g) return lines[i].release_at;
+    return -1;
+  endfunction
+
+  // Model
+  // Straight from the rendering rules: every path point, a scan for the
+  // first point at or past each pixel's left edge, then the output columns.
+  function automatic void model_line(input regs_t rg, input int eye, input pathline_t cmds,
+                                     input camline_t yl, input camline_t yr, output eyeline_t pix,
+                                     output bit clipped);
+    int w;
+    int s_raw;
+    int s;
+    int shift;
+    int wl;
+    int wr;
+    int npts;
+    int pl[];
+    int pr[];
+    int pv[];
+    int cin[];
+    int ptl[];
+    int ptr_[];
+    int pwl[];
+    int k;
+    int half;
+    w = rg.width;
+    half = rg.eye_dist >> 1;
+    s_raw = (eye == 0) ? rg.eye_x - half : rg.eye_x + half;
+    s = (s_raw < -128) ? -128 : ((s_raw > 128) ? 128 : s_raw);
+    clipped = (s != s_raw);
+    shift = (rg.dmax * s + 128) >>> 8;
+    wl = 128 - s;
+    wr = 128 + s;
+    npts = 2 * w - 1;
+    pl = new[npts];
+    pr = new[npts];
+    pv = new[npts];
+    cin = new[npts];
+    pl[0] = 0;
+    pr[0] = 0;
+    cin[0] = -1;
+    for (int t = 0; t < npts - 1; t++) begin
+      bit mr;
+      mr = cmds[t/32][t%32];
+      pl[t+1] = pl[t] + (mr ? 0 : 1);
+      pr[t+1] = pr[t] + (mr ? 1 : 0);
+      cin[t+1] = mr;
+    end
+    for (int t = 0; t < npts; t++) pv[t] = pl[t] * wl + pr[t] * wr;
+    ptl = new[w];
+    ptr_ = new[w];
+    pwl = new[w];
+    k = 0;
+    for (int p = 0; p < w; p++) begin
+      int cout;
+      while (pv[k] < 256 * p - 128) k++;
+      ptl[p] = pl[k];
+      ptr_[p] = pr[k];
+      cout = (k == npts - 1) ? -1 : int'(cmds[k/32][k%32]);
+      if (cin[k] == 0 && cout == 0) pwl[p] = 256;
+      else if (cin[k] == 1 && cout == 1) pwl[p] = 0;
+      else pwl[p] = wl;
+    end
+    for (int o = 0; o < w; o++) begin
+      int p;
+      int pe;
+      int y;
+      int c;
+      int cl;
+      int cr;
+      p = o - shift;
+      if (o < (rg.dmax >> 1) || o >= w - (rg.dmax >> 1) || p < 0 || p > w - 1) begin
+        pix[o] = {10'd512, 10'd64};
+      end else begin
+        y  = (pwl[p] * int'(yl[ptl[p]][9:0]) + (256 - pwl[p]) * int'(yr[ptr_[p]][9:0]) + 128) >> 8;
+        pe = p - (o & 1);
+        if (pe < 0) pe = 0;
+        cl = int'(yl[2*(ptl[pe]>>1)+(o&1)][19:10]);
+        cr = int'(yr[2*(ptr_[pe]>>1)+(o&1)][19:10]);
+        c = (pwl[pe] * cl + (256 - pwl[pe]) * cr + 128) >> 8;
+        pix[o] = {10'(c), 10'(y)};
+      end
+    end
+  endfunction
+
+  // Paths
+  // Fused row r(x) in one of several shapes, then its command string
+  function automatic void make_path(input int w, input int mode, output pathline_t cmds);
+    int r[];
+    int d;
+    int t;
+    int run;
+    r   = new[w];
+    d   = $urandom_range(0, 40);
+    run = (D_MAX + 255 < w / 2 - 28) ? D_MAX + 255 : w / 2 - 28;
+    for (int x = 0; x < w; x++) begin
+      int cand;
+      case (mode)
+        1: begin  // long left runs: right coordinate parks
+          if ($urandom_range(0, 99) < 6) d = $urandom_range(0, 127);
+          cand = x - d;
+        end
+        2: begin  // long right runs: big jumps of r
+          if ($urandom_range(0, 99) < 4) d = -$urandom_range(0, 90);
+          else if (d < 0 && $urandom_range(0, 9) == 0) d = $urandom_range(0, 20);
+          cand = x - d;
+        end
+        3: begin  // longest runs, D_MAX + 255 commands or half the line
+          if (x <= run) cand = 0;
+          else if (x > w / 2 && x <= w / 2 + run) cand = w / 2 - 27;
+          else cand = x - 27;
+        end
+        default: begin
+          d = d + $urandom_range(0, 2) - 1;
+          if (d < 0) d = 0;
+          if (d > 63) d = 63;
+          cand = x - d - $urandom_range(0, 1);
+        end
+      endcase
+      if (cand < 0) cand = 0;
+      if (cand > w - 1) cand = w - 1;
+      r[x] = (x == 0) ? cand : ((cand > r[x-1]) ? cand : r[x-1]);
+    end
+    foreach (cmds[i]) cmds[i] = '0;
+    t = 0;
+    for (int i = 0; i < r[0]; i++) begin
+      cmds[t/32][t%32] = 1'b1;
+      t++;
+    end
+    for (int x = 1; x < w; x++) begin
+      t++;
+      for (int i = 0; i < r[x] - r[x-1]; i++) begin
+        cmds[t/32][t%32] = 1'b1;
+        t++;
+      end
+    end
+    for (int i = 0; i < w - 1 - r[w-1]; i++) begin
+      cmds[t/32][t%32] = 1'b1;
+      t++;
+    end
+    if (t != 2 * w - 2) $fatal(1, "path length %0d", t);
+  endfunction
+
+  // Lines
+  function automatic void new_line(input int fnum, input int line, input bit last_line);
+    line_t    ln;
+    camline_t cl;
+    camline_t cr;
+    regs_t    rg;
+    bit       clip;
+    rg = frame_regs[fnum&1];
+    ln.g = next_g++;
+    ln.fnum = fnum;
+    ln.line = line;
+    ln.seq = next_seq++;
+    ln.ts = tcyc;
+    ln.err = (ph.err_line == line) && (fnum % 2 == 1);
+    ln.last = last_line;
+    ln.late = (ph.late_line == line) && (fnum % 2 == 0);
+    ln.width = rg.width;
+    ln.release_at = tcyc + rg.out_delay;
+    if (ln.late) ln.avail_at = ln.release_at + 40;
+    else ln.avail_at = tcyc + rg.width + $urandom_range(1, 120);
+    foreach (cl[i]) begin
+      cl[i] = 20'($urandom());
+      cr[i] = 20'($urandom());
+    end
+    cam_mem[{16'd0, ln.seq, 1'b0}] = cl;
+    cam_mem[{16'd0, ln.seq, 1'b1}] = cr;
+    make_path(rg.width, (ph.path_mode == 4) ? int'($urandom_range(0, 3)) : ph.path_mode, ln.cmds);
+    for (int e = 0; e < 2; e++) begin
+      bit new_frame;
+      if (ln.late) begin
+        foreach (ln.exp_pix[e][i]) ln.exp_pix[e][i] = {10'd512, 10'd64};
+      end else begin
+        model_line(rg, e, ln.cmds, cl, cr, ln.exp_pix[e], clip);
+        if (clip) clipped_lines++;
+      end
+      new_frame = first_after_reset || (line == 0);
+      if (new_frame) bad_frame[e] = 0;
+      if (ln.err || ln.late) bad_frame[e] = 1;
+      ln.exp_user[e] = {bad_frame[e][0], new_frame};
+    end
+    first_after_reset = 1'b0;
+    if (ln.late) late_expected++;
+    if (last_line) fdone_expected++;
+    lines.push_back(ln);
+    meta_q.push_back(ln);
+    avail_q.push_back(ln.g);
+  endfunction
+
+  // Drivers
+  assign now = TS_W'(tcyc - now_base);
+
+  // Meta FIFO, filled when a line is complete in the line buffer
+  int meta_ready_n;
+  always_comb begin
+    meta_valid = 1'b0;
+    meta = '0;
+    if (meta_ready_n > 0) begin
+      meta_valid = 1'b1;
+      meta.frame = meta_q[0].fnum[0];
+      meta.line = LINE_W'(meta_q[0].line);
+      meta.seq = meta_q[0].seq;
+      meta.ts = TS_W'(meta_q[0].ts - now_base);
+      meta.err = meta_q[0].err;
+      meta.last = meta_q[0].last;
+    end
+  end
+
+  // Camera word ports
+  always_comb begin
+    for (int e = 0; e < EYES; e++) begin
+      for (int c = 0; c < CAMS; c++) begin
+        rd_gnt[e][c] = rd_req[e][c] && gnt_bit[e][c];
+        rd_rvalid[e][c] = rv_pipe1[e][c];
+        rd_data[e][c] = rd_pipe1[e][c];
+      end
+    end
+  end
+
+  logic [EYES-1:0][CAMS-1:0] gnt_bit;
+  logic [EYES-1:0]           ready_bit;
+  assign tready = ready_bit;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < EYES; e++) begin
+      ready_bit[e] <= ($urandom_range(0, 99) < ready_pct);
+      for (int c = 0; c < CAMS; c++) begin
+        gnt_bit[e][c] <= ($urandom_range(0, 99) < gnt_pct);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rv_pipe1 <= rv_pipe0;
+    rd_pipe1 <= rd_pipe0;
+    for (int e = 0; e < EYES; e++) begin
+      for (int c = 0; c < CAMS; c++) begin
+        rv_pipe0[e][c] <= rst_n && rd_gnt[e][c];
+        rd_pipe0[e][c] <= 'x;
+        if (rst_n && rd_gnt[e][c]) begin
+          int key;
+          key = {16'd0, rd_addr[e][c].seq, 1'(c)};
+          if (!cam_mem.exists(key)) begin
+            fail($sformatf(
+                 "eye %0d cam %0d reads line seq %0d that is not held", e, c, rd_addr[e][c].seq));
+          end else begin
+            for (int i = 0; i < WORD_PIX; i++) begin
+              rd_pipe0[e][c][i] <= cam_mem[key][8*rd_addr[e][c].word+i];
+            end
+          end
+          if (lbuf_hold.valid && $signed(16'(rd_addr[e][c].seq - lbuf_hold.seq)) < 0)
+            fail("camera read below the hold");
+        end
+      end
+    end
+  end
+
+  // Path read port, one cycle
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < EYES; e++) begin
+      if (path_rd_en[e]) begin
+        path_rd_data[e].cmds  <= path_slot[path_rd_addr[e].line][path_rd_addr[e].index];
+        path_rd_data[e].flags <= 32'($urandom());
+      end else begin
+        path_rd_data[e] <= 'x;
+      end
+    end
+  end
+
+  assign path_avail = '{valid: avail_valid, frame: avail_frame[0], line: LINE_W'(avail_line)};
+
+  // Monitors
+  always @(posedge clk) begin
+    if (!rst_n && tvalid != '0) fail("tvalid high in reset");
+    if (rst_n) begin
+      for (int e = 0; e < EYES; e++) begin
+        if (!mon_in_line[e] && tvalid[e]) begin
+          longint want;
+          int     li;
+          li = -1;
+          foreach (lines[i]) if (lines[i].g == mon_idx[e]) li = i;
+          if (li < 0) begin
+            fail($sformatf("eye %0d sends a line that was never queued", e));
+          end else begin
+            want = lines[li].release_at;
+            if (mon_prev_valid[e] && mon_prev_end[e] + 1 > want) want = mon_prev_end[e] + 1;
+            if (tcyc != want)
+              fail($sformatf(
+                   "eye %0d line g=%0d first pixel at %0d, expected %0d (release %0d)",
+                   e,
+                   mon_idx[e],
+                   tcyc,
+                   want,
+                   lines[li].release_at
+                   ));
+            else timed_lines++;
+          end
+          mon_in_line[e] = 1'b1;
+          mon_pix[e] = 0;
+        end
+        if (mon_in_line[e] && !tvalid[e] && ph.gapless) gap_cycles++;
+        if (tvalid[e] && tready[e]) begin
+          int li;
+          li = -1;
+          foreach (lines[i]) if (lines[i].g == mon_idx[e]) li = i;
+          if (li >= 0) begin
+            bit [19:0] want_pix;
+            bit [ 1:0] want_user;
+            want_pix  = lines[li].exp_pix[e][mon_pix[e]];
+            want_user = {lines[li].exp_user[e][1], lines[li].exp_user[e][0] && (mon_pix[e] == 0)};
+            if (tdata[e] != {4'b0, want_pix})
+              fail($sformatf(
+                   "eye %0d g=%0d line %0d o=%0d: got Y %0d C %0d, expected Y %0d C %0d",
+                   e,
+                   mon_idx[e],
+                   lines[li].line,
+                   mon_pix[e],
+                   tdata[e][9:0],
+                   tdata[e][19:10],
+                   want_pix[9:0],
+                   want_pix[19:10]
+                   ));
+            if (tuser[e] != want_user)
+              fail($sformatf(
+                   "eye %0d g=%0d o=%0d: tuser %b, expected %b",
+                   e,
+                   mon_idx[e],
+                   mon_pix[e],
+                   tuser[e],
+                   want_user
+                   ));
+            if (tlast[e] != (mon_pix[e] == lines[li].width - 1))
+              fail($sformatf("eye %0d g=%0d o=%0d: tlast %b", e, mon_idx[e], mon_pix[e], tlast[e]));
+            checked_pix++;
+            mon_pix[e]++;
+            if (mon_pix[e] == lines[li].width) begin
+              mon_in_line[e] = 1'b0;
+              mon_prev_end[e] = tcyc;
+              mon_prev_valid[e] = 1'b1;
+              done_g[e] = mon_idx[e];
+              mon_idx[e]++;
+              checked_lines++;
+            end
+          end
+        end
+      end
+      if (evt.late_line) late_seen++;
+      if (evt.frame_done) fdone_seen++;
+    end
+  end
+
+  // Holds
+  // Lines behind the hold are dropped at once, so a read of one is caught;
+  // a line that has left both eyes must be behind both holds.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (lbuf_hold.valid) begin
+        foreach (lines[i]) begin
+          if ($signed(16'(lines[i].seq - lbuf_hold.seq)) < 0) begin
+            cam_mem.delete({16'd0, lines[i].seq, 1'b0});
+            cam_mem.delete({16'd0, lines[i].seq, 1'b1});
+          end
+        end
+      end
+      while (lines.size() > 0 && mon_idx[0] > lines[0].g && mon_idx[1] > lines[0].g) begin
+        if (!lbuf_hold.valid || $signed(16'(lines[0].seq - lbuf_hold.seq)) >= 0)
+          fail($sformatf(
+               "line seq %0d has left both eyes but the line buffer hold is %0d",
+               lines[0].seq,
+               lbuf_hold.seq
+               ));
+        if (!path_hold.valid || (path_hold.frame == lines[0].fnum[0] && int'(path_hold.line) <= lines[0].line))
+          fail($sformatf(
+               "line %0d has left both eyes but the path hold is %0d/%0d",
+               lines[0].line,
+               path_hold.frame,
+               path_hold.line
+               ));
+        for (int i = 0; i < WORDS_MAX; i++) path_slot[lines[0].line][i] = 32'($urandom());
+        cam_mem.delete({16'd0, lines[0].seq, 1'b0});
+        cam_mem.delete({16'd0, lines[0].seq, 1'b1});
+        lines.pop_front();
+      end
+    end
+  end
+
+  // Scheduler
+  // Makes metas and paths visible at their times
+  logic pop_seen;
+
+  always_ff @(posedge clk) begin
+    tcyc <= tcyc + 1;
+    pop_seen <= rst_n && meta_valid && meta_pop;
+  end
+
+  always @(negedge clk) begin
+    if (pop_seen) void'(meta_q.pop_front());
+    meta_ready_n = 0;
+    foreach (meta_q[i]) if (meta_q[i].ts + meta_q[i].width <= tcyc) meta_ready_n++;
+    while (avail_q.size() > 0) begin
+      int li;
+      li = -1;
+      foreach (lines[i]) if (lines[i].g == avail_q[0]) li = i;
+      if (li < 0) begin
+        void'(avail_q.pop_front());
+      end else if (lines[li].avail_at <= tcyc) begin
+        path_slot[lines[li].line] = lines[li].cmds;
+        avail_valid = 1'b1;
+        avail_frame = lines[li].fnum;
+        avail_line = lines[li].line + 1;
+        void'(avail_q.pop_front());
+      end else begin
+        break;
+      end
+    end
+  end
+
+  // Phases
+  task automatic run_phase(input phase_t p);
+    ph = p;
+    ready_pct = p.ready_pct;
+    gnt_pct = p.gnt_pct;
+    for (int f = 0; f < p.frames; f++) begin
+      int fnum;
+      fnum = next_fnum++;
+      frame_regs[fnum&1] = sw;
+      params[fnum&1].width = XW'(sw.width);
+      params[fnum&1].eye_x = EYEPOS_W'(sw.eye_x);
+      params[fnum&1].eye_dist = EYEPOS_W'(sw.eye_dist);
+      params[fnum&1].dmax = D_W'(sw.dmax);
+      params[fnum&1].out_delay = DLY_W'(sw.out_delay);
+      for (int y = p.first_line; y < p.lines; y++) begin
+        new_line(fnum, y, y == p.lines - 1);
+        for (int c = 0; c < p.period; c++) begin
+          @(negedge clk);
+          if (p.reset_mid && f == 1 && y == 2 && c == 400) begin
+            do_reset();
+            return;
+          end
+          if (c == p.period / 2 && y == p.lines / 2 && p.xmid_value != 0) sw.eye_x = p.xmid_value;
+        end
+      end
+      repeat (p.blank * p.period) @(negedge clk);
+    end
+    wait_drain();
+  endtask
+
+  task automatic wait_drain();
+    int guard;
+    guard = 0;
+    while ((lines.size() > 0 && (mon_idx[0] < next_g || mon_idx[1] < next_g)) && guard < 200000) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (guard >= 200000) fail("watchdog: lines did not leave both eyes");
+    repeat (20) @(negedge clk);
+  endtask
+
+  task automatic do_reset();
+    if (!mon_in_line[0] && !mon_in_line[1]) fail("reset did not land in mid-line");
+    resets_mid++;
+    rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    lines.delete();
+    meta_q.delete();
+    avail_q.delete();
+    meta_ready_n = 0;
+    cam_mem.delete();
+    avail_valid = 1'b0;
+    avail_frame = 0;
+    avail_line = 0;
+    mon_idx[0] = next_g;
+    mon_idx[1] = next_g;
+    mon_in_line = '{0, 0};
+    mon_prev_valid = '{0, 0};
+    first_after_reset = 1'b1;
+    next_fnum = 0;
+    late_expected = late_seen;
+    fdone_expected = fdone_seen;
+    now_base = tcyc + 1;
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+  endtask
+
+  function automatic phase_t base_phase();
+    phase_t p;
+    p.frames = 3;
+    p.lines = 8;
+    p.first_line = 0;
+    p.period = W_MAX + 64;
+    p.blank = 3;
+    p.ready_pct = 100;
+    p.gnt_pct = 100;
+    p.path_mode = 0;
+    p.late_line = -1;
+    p.err_line = -1;
+    p.xmid_value = 0;
+    p.reset_mid = 1'b0;
+    p.gapless = 1'b1;
+    return p;
+  endfunction
+
+  initial begin
+    phase_t p;
+    mon_idx = '{0, 0};
+    mon_pix = '{0, 0};
+    mon_in_line = '{0, 0};
+    mon_prev_valid = '{0, 0};
+    done_g = '{-1, -1};
+    meta_ready_n = 0;
+    avail_valid = 1'b0;
+    avail_frame = 0;
+    avail_line = 0;
+    first_after_reset = 1'b1;
+    bad_frame = '{0, 0};
+    ready_pct = 100;
+    gnt_pct = 100;
+    for (int i = 0; i < 2; i++) begin
+      params[i] = '0;
+      params[i].width = XW'(W_MAX);
+      params[i].dmax = D_W'(D_MAX);
+      params[i].eye_dist = EYE_DIST_RESET;
+      params[i].out_delay = OUT_DELAY_RESET;
+    end
+    // The cycle count starts close to its wrap so that every time compare crosses it
+    now_base = -64'(32'hffff_f000);
+    sw = '{width: W_MAX, eye_x: 0, eye_dist: 64, dmax: D_MAX, out_delay: W_MAX + LEAD + 400};
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (5) @(negedge clk);
+
+    // Phase 1: shortest line period, sink always ready, error lines
+    p = base_phase();
+    p.err_line = 3;
+    run_phase(p);
+    $display("phase 1 done: %0d lines, %0d errors", checked_lines, errors);
+
+    // Phase 2: random backpressure and grants, every path shape, eye past the cameras,
+    // EYE_X written mid-frame, narrower frame
+    p = base_phase();
+    p.frames = 4;
+    p.period = 2 * W_MAX;
+    p.ready_pct = 75;
+    p.gnt_pct = 60;
+    p.path_mode = 4;
+    p.gapless = 1'b0;
+    p.xmid_value = 150;
+    sw.eye_dist = 200;
+    sw.dmax = 40;
+    run_phase(p);
+    sw.eye_x = -300;
+    sw.width = 128;
+    sw.dmax = 17;
+    p.xmid_value = -77;
+    p.frames = 2;
+    run_phase(p);
+    $display("phase 2 done: %0d lines, %0d errors", checked_lines, errors);
+
+    // Phase 3: worst path shapes at S = +-1/2, shortest period, always ready, half the
+    // grants as when both eyes read one camera line
+    sw = '{width: W_MAX, eye_x: 0, eye_dist: 256, dmax: D_MAX, out_delay: W_MAX + LEAD + 400};
+    p = base_phase();
+    p.path_mode = 3;
+    p.gnt_pct = 50;
+    run_phase(p);
+    p.path_mode = 1;
+    run_phase(p);
+    p.path_mode = 2;
+    p.gnt_pct   = 100;
+    run_phase(p);
+    $display("phase 3 done: %0d lines, %0d errors, %0d gap cycles", checked_lines, errors,
+             gap_cycles);
+
+    // Phase 4: a late path
+    sw = '{width: W_MAX, eye_x: 30, eye_dist: 90, dmax: 50, out_delay: W_MAX + LEAD + 400};
+    p = base_phase();
+    p.period = 2 * W_MAX;
+    p.late_line = 4;
+    p.path_mode = 4;
+    run_phase(p);
+    $display("phase 4 done: %0d lines, %0d errors, late %0d/%0d", checked_lines, errors, late_seen,
+             late_expected);
+
+    // Phase 5: reset in mid-line, then frames that start at line 2
+    p = base_phase();
+    p.period = 2 * W_MAX;
+    p.reset_mid = 1'b1;
+    p.ready_pct = 90;
+    p.gapless = 1'b0;
+    run_phase(p);
+    p = base_phase();
+    p.first_line = 2;
+    p.frames = 1;
+    run_phase(p);
+    $display("phase 5 done: %0d lines, %0d errors", checked_lines, errors);
+
+    if (late_seen != late_expected)
+      fail($sformatf("late_line events %0d, expected %0d", late_seen, late_expected));
+    if (fdone_seen != fdone_expected)
+      fail($sformatf("frame_done events %0d, expected %0d", fdone_seen, fdone_expected));
+    if (clipped_lines == 0) fail("no line had S clipped");
+    if (resets_mid != 1) fail("the mid-line reset did not run");
+    if (late_expected == 0) fail("no late line was scheduled");
+    if (gap_cycles != 0)
+      fail($sformatf("%0d cycles without a pixel inside lines at full rate", gap_cycles));
+    $display("checked %0d pixels in %0d lines, %0d release times, %0d clipped-S eye lines",
+             checked_pix, checked_lines, timed_lines, clipped_lines);
+    if (errors == 0 && checked_lines > 100) $display("TB PASS");
+    else $display("TB FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (tcyc > 64'd3_000_000) begin
+      $display("TB FAIL watchdog");
+      $finish;
+    end
+  end
+
+endmodule

@@ -1,0 +1,138 @@
+// Checker for csd_synth
+
+module csd_synth_chk
+  import csd_pkg::*;
+  import csd_synth_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic [EYES-1:0] eye_tvalid,
+    input logic [EYES-1:0] eye_tready,
+    input logic [EYES-1:0][23:0] eye_tdata,
+    input logic [EYES-1:0][1:0] eye_tuser,
+    input logic [EYES-1:0] eye_tlast,
+    input logic [EYES-1:0][XW-1:0] eye_width,
+    input logic [EYES-1:0][CAMS-1:0] rd_req,
+    input csd_ycrd_addr_t [EYES-1:0][CAMS-1:0] rd_addr,
+    input logic [EYES-1:0][CAMS-1:0] rd_gnt,
+    input logic [EYES-1:0][CAMS-1:0] rd_rvalid,
+    input csd_hold_t lbuf_hold,
+    input logic [EYES-1:0] path_rd_en,
+    input csd_path_addr_t [EYES-1:0] path_rd_addr,
+    input logic [EYES-1:0][CAMS-1:0] wordq_full,
+    input logic [EYES-1:0][CAMS-1:0][$clog2(WORDQ_DEPTH+1)-1:0] wordq_room,
+    input logic [EYES-1:0][$clog2(REC_WORDS+1)-1:0] recq_words,
+    input logic [EYES-1:0] pixq_full,
+    input logic [EYES-1:0] pixq_push,
+    input logic [$clog2(LINEQ_DEPTH):0] lineq_used
+);
+
+  logic [EYES-1:0][XW-1:0] count_q;
+  logic [EYES-1:0]         hs;
+
+  // Pixels of the current line per eye
+  for (genvar e = 0; e < EYES; e++) begin : g_eye
+    assign hs[e] = eye_tvalid[e] && eye_tready[e];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[e] <= '0;
+      end else if (hs[e]) begin
+        count_q[e] <= eye_tlast[e] ? '0 : count_q[e] + 1'b1;
+      end
+    end
+
+    // AXI4-Stream: a presented pixel waits, unchanged, for tready
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_tvalid[e] && !eye_tready[e] |=> eye_tvalid[e])
+    else $error("csd_synth: eye %0d dropped tvalid before tready", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_tvalid[e] && !eye_tready[e]
+      |=> $stable(
+        eye_tdata[e]
+    ) && $stable(
+        eye_tuser[e]
+    ) && $stable(
+        eye_tlast[e]
+    ))
+    else $error("csd_synth: eye %0d changed data while waiting", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_tvalid[e] |-> (eye_tdata[e][23:20] == 4'h0))
+    else $error("csd_synth: eye %0d tdata[23:20] not zero", e);
+
+    // Exactly W pixels per line, tlast on the last, tuser[0] only on the first
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_tvalid[e] |-> (eye_tlast[e] == (count_q[e] == eye_width[e] - 1'b1)))
+    else $error("csd_synth: eye %0d tlast at pixel %0d of %0d", e, count_q[e], eye_width[e]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_tvalid[e] && eye_tuser[e][0] |-> (count_q[e] == '0))
+    else $error("csd_synth: eye %0d tuser[0] inside a line", e);
+
+    // Path reads stay inside a line's words
+    assert property (@(posedge clk) disable iff (!rst_n)
+      path_rd_en[e] |-> (32'(path_rd_addr[e].index) < PATH_WORDS_MAX))
+    else $error("csd_synth: eye %0d path read past the line", e);
+
+    // Record queue and pixel queue bounds
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(recq_words[e]) <= REC_WORDS)
+    else $error("csd_synth: eye %0d record queue overflow", e);
+    assert property (@(posedge clk) disable iff (!rst_n) pixq_push[e] |-> !pixq_full[e])
+    else $error("csd_synth: eye %0d pixel queue overflow", e);
+
+    for (genvar c = 0; c < CAMS; c++) begin : g_cam
+      // Word reads: data exactly LBUF_RD_LAT cycles after each grant, never otherwise
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[e][c] && rd_gnt[e][c] |-> ##LBUF_RD_LAT rd_rvalid[e][c])
+      else $error("csd_synth: eye %0d cam %0d grant without data", e, c);
+      assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid[e][c] |-> $past(
+          rd_req[e][c] && rd_gnt[e][c], LBUF_RD_LAT
+      ))
+      else $error("csd_synth: eye %0d cam %0d data without grant", e, c);
+
+      // Reads stay at or after the hold
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[e][c] && lbuf_hold.valid |-> ($signed(
+          rd_addr[e][c].seq - lbuf_hold.seq
+      ) >= 0))
+      else $error("csd_synth: eye %0d cam %0d reads below its hold", e, c);
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[e][c] |-> (32'(rd_addr[e][c].word) < YC_WORDS_MAX))
+      else $error("csd_synth: eye %0d cam %0d word past the line", e, c);
+
+      // Prefetch FIFOs: returned words always find room
+      assert property (@(posedge clk) disable iff (!rst_n) rd_rvalid[e][c] |-> !wordq_full[e][c])
+      else $error("csd_synth: eye %0d cam %0d word FIFO overflow", e, c);
+      assert property (@(posedge clk) disable iff (!rst_n) 32'(wordq_room[e][c]) <= WORDQ_DEPTH)
+      else $error("csd_synth: eye %0d cam %0d word credit past depth", e, c);
+    end
+  end
+
+  // Line queue
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lineq_used) <= LINEQ_DEPTH)
+  else $error("csd_synth: line queue overflow");
+
+endmodule
+
+bind csd_synth csd_synth_chk u_csd_synth_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .eye_tvalid  ({eye1_tvalid, eye0_tvalid}),
+    .eye_tready  ({eye1_tready, eye0_tready}),
+    .eye_tdata   ({eye1_tdata, eye0_tdata}),
+    .eye_tuser   ({eye1_tuser, eye0_tuser}),
+    .eye_tlast   ({eye1_tlast, eye0_tlast}),
+    .eye_width   (eye_width),
+    .rd_req      (synth_lbuf_rd_req),
+    .rd_addr     (synth_lbuf_rd_addr),
+    .rd_gnt      (lbuf_synth_rd_gnt),
+    .rd_rvalid   (lbuf_synth_rd_rvalid),
+    .lbuf_hold   (synth_lbuf_hold),
+    .path_rd_en  (synth_path_rd_en),
+    .path_rd_addr(synth_path_rd_addr),
+    .wordq_full  ({g_eye[1].u_eye.u_fetch.wq_full, g_eye[0].u_eye.u_fetch.wq_full}),
+    .wordq_room  ({g_eye[1].u_eye.u_fetch.room_q, g_eye[0].u_eye.u_fetch.room_q}),
+    .recq_words  ({g_eye[1].u_eye.u_recq.ram_cnt_q, g_eye[0].u_eye.u_recq.ram_cnt_q}),
+    .pixq_full   ({g_eye[1].u_eye.u_out.pq_full, g_eye[0].u_eye.u_out.pq_full}),
+    .pixq_push   ({g_eye[1].u_eye.u_out.b3_valid_q, g_eye[0].u_eye.u_out.b3_valid_q}),
+    .lineq_used  (wr_ptr_q - rt_ptr_q)
+);

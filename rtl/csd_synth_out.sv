@@ -1,0 +1,251 @@
+// Blend and release stage of one eye generator.
+// Each column is blended as (WL * left + (256 - WL) * right + 128) >> 8 for Y,
+// Cb and Cr, with the products in their own stage, and queued as a finished
+// pixel. A line starts when its release time has come and the previous line
+// has left; the release compare is registered one cycle ahead, so the first
+// pixel is presented exactly at the release time.
+
+module csd_synth_out
+  import csd_pkg::*;
+  import csd_synth_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] in_all_now,
+
+    // Samples from the fetch
+    input  logic            fetch_out_valid,
+    input  csd_synth_samp_t fetch_out_samp,
+    output logic            out_fetch_ready,
+
+    // Release descriptors
+    input  logic           desc_out_valid,
+    input  csd_synth_out_t desc_out,
+    output logic           out_desc_pop,
+
+    // Eye stream
+    output logic        eye_tvalid,
+    input  logic        eye_tready,
+    output logic [23:0] eye_tdata,
+    output logic [ 1:0] eye_tuser,
+    output logic        eye_tlast,
+
+    // Line has left
+    output logic          out_eye_line_done,
+    output logic [XW-1:0] out_eye_width
+);
+
+  localparam int unsigned PQ_C = $clog2(PIXQ_DEPTH + 1);
+  localparam int unsigned SUM_W = PROD_W + 1;
+  localparam logic [SUM_W-1:0] ROUND = SUM_W'(S_HALF);
+
+  // Product stage
+  logic                                 b1_valid_q;
+  logic                                 b1_rec_q;
+  logic                                 b1_black_q;
+  logic                                 b1_odd_q;
+  logic                                 b1_own_cr_q;
+  logic           [         PROD_W-1:0] b1_yl_q;
+  logic           [         PROD_W-1:0] b1_yr_q;
+  logic           [         PROD_W-1:0] b1_cbl_q;
+  logic           [         PROD_W-1:0] b1_cbr_q;
+  logic           [         PROD_W-1:0] b1_crl_q;
+  logic           [         PROD_W-1:0] b1_crr_q;
+
+  // Sum stage
+  logic                                 b2_valid_q;
+  logic                                 b2_rec_q;
+  logic                                 b2_black_q;
+  logic                                 b2_odd_q;
+  logic                                 b2_own_cr_q;
+  logic           [          PIX_W-1:0] b2_y_q;
+  logic           [          PIX_W-1:0] b2_cb_q;
+  logic           [          PIX_W-1:0] b2_cr_q;
+  // The top bits of a sum are zero and the low byte is dropped
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [          SUM_W-1:0] sum_y;
+  logic           [          SUM_W-1:0] sum_cb;
+  logic           [          SUM_W-1:0] sum_cr;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Select stage
+  logic                                 b3_valid_q;
+  csd_yc_t                              b3_pix_q;
+  logic           [          PIX_W-1:0] cr_prev_q;
+  logic           [          PIX_W-1:0] sel_c;
+
+  // Pixel queue
+  logic           [$bits(csd_yc_t)-1:0] pq_rdata;
+  logic                                 pq_empty;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                 pq_full;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [           PQ_C-1:0] pq_count;
+  logic                                 pq_pop;
+  logic           [                2:0] inflight;
+
+  // Release
+  logic                                 rel_ready_q;
+  logic                                 active_q;
+  // verilator lint_off UNUSEDSIGNAL
+  csd_synth_out_t                       line_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic           [             XW-1:0] count_q;
+  logic                                 take;
+  logic                                 start;
+  logic                                 load;
+  logic                                 load_last;
+  logic                                 tvalid_q;
+  logic           [               23:0] tdata_q;
+  logic           [                1:0] tuser_q;
+  logic                                 tlast_q;
+  logic           [           TS_W-1:0] rel_diff;
+
+  // Credit for the pixel queue
+  assign inflight = 3'(fetch_out_valid) + 3'(b1_valid_q) + 3'(b2_valid_q) + 3'(b3_valid_q);
+  assign out_fetch_ready = (32'(pq_count) + 32'(inflight)) < PIXQ_DEPTH;
+
+  // Products
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+      b3_valid_q <= 1'b0;
+    end else begin
+      b1_valid_q <= fetch_out_valid;
+      b2_valid_q <= b1_valid_q;
+      b3_valid_q <= b2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_out_valid) begin
+      b1_rec_q <= fetch_out_samp.rec;
+      b1_black_q <= fetch_out_samp.black;
+      b1_odd_q <= fetch_out_samp.odd;
+      b1_own_cr_q <= fetch_out_samp.own_cr;
+      b1_yl_q <= fetch_out_samp.wgt * fetch_out_samp.y_l;
+      b1_yr_q <= fetch_out_samp.wgt_r * fetch_out_samp.y_r;
+      b1_cbl_q <= fetch_out_samp.wgt * fetch_out_samp.cb_l;
+      b1_cbr_q <= fetch_out_samp.wgt_r * fetch_out_samp.cb_r;
+      b1_crl_q <= fetch_out_samp.wgt * fetch_out_samp.cr_l;
+      b1_crr_q <= fetch_out_samp.wgt_r * fetch_out_samp.cr_r;
+    end
+  end
+
+  // Sums and rounding
+  assign sum_y  = SUM_W'(b1_yl_q) + SUM_W'(b1_yr_q) + ROUND;
+  assign sum_cb = SUM_W'(b1_cbl_q) + SUM_W'(b1_cbr_q) + ROUND;
+  assign sum_cr = SUM_W'(b1_crl_q) + SUM_W'(b1_crr_q) + ROUND;
+
+  always_ff @(posedge clk) begin
+    if (b1_valid_q) begin
+      b2_rec_q <= b1_rec_q;
+      b2_black_q <= b1_black_q;
+      b2_odd_q <= b1_odd_q;
+      b2_own_cr_q <= b1_own_cr_q;
+      b2_y_q <= sum_y[PIX_W+7:8];
+      b2_cb_q <= sum_cb[PIX_W+7:8];
+      b2_cr_q <= sum_cr[PIX_W+7:8];
+    end
+  end
+
+  // Chroma partner and black
+  always_comb begin
+    if (!b2_odd_q) begin
+      sel_c = b2_cb_q;
+    end else if (b2_own_cr_q) begin
+      sel_c = b2_cr_q;
+    end else begin
+      sel_c = cr_prev_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b2_valid_q) begin
+      if (b2_black_q) begin
+        b3_pix_q <= '{c: BLACK_C, y: BLACK_Y};
+      end else begin
+        b3_pix_q <= '{c: sel_c, y: b2_y_q};
+      end
+      if (b2_rec_q) begin
+        cr_prev_q <= b2_cr_q;
+      end
+    end
+  end
+
+  csd_fifo #(
+      .WIDTH($bits(csd_yc_t)),
+      .DEPTH(PIXQ_DEPTH)
+  ) u_pixq (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (b3_valid_q),
+      .fifo_wdata(b3_pix_q),
+      .fifo_pop  (pq_pop),
+      .fifo_rdata(pq_rdata),
+      .fifo_empty(pq_empty),
+      .fifo_full (pq_full),
+      .fifo_count(pq_count)
+  );
+
+  // Release time reached by the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rel_ready_q <= 1'b0;
+    end else begin
+      rel_ready_q <= desc_out_valid && !start && !rel_diff[TS_W-1];
+    end
+  end
+
+  assign rel_diff = in_all_now - desc_out.release_m2;
+
+  // Line start and pixel loads
+  assign take = !tvalid_q || eye_tready;
+  assign start = !active_q && rel_ready_q && !pq_empty && take;
+  assign load = active_q && !pq_empty && take;
+  assign load_last = (count_q == line_q.width - 1'b1);
+  assign pq_pop = start || load;
+  assign out_desc_pop = start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+      tvalid_q <= 1'b0;
+    end else begin
+      if (start) begin
+        active_q <= 1'b1;
+      end else if (load && load_last) begin
+        active_q <= 1'b0;
+      end
+      if (start || load) begin
+        tvalid_q <= 1'b1;
+      end else if (eye_tready) begin
+        tvalid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      line_q  <= desc_out;
+      count_q <= XW'(1);
+      tdata_q <= {4'b0000, pq_rdata};
+      tuser_q <= {desc_out.bad, desc_out.sof};
+      tlast_q <= 1'b0;
+    end else if (load) begin
+      count_q <= count_q + 1'b1;
+      tdata_q <= {4'b0000, pq_rdata};
+      tuser_q <= {line_q.bad, 1'b0};
+      tlast_q <= load_last;
+    end
+  end
+
+  assign eye_tvalid = tvalid_q;
+  assign eye_tdata = tdata_q;
+  assign eye_tuser = tuser_q;
+  assign eye_tlast = tlast_q;
+  assign out_eye_line_done = tvalid_q && eye_tready && tlast_q;
+  assign out_eye_width = line_q.width;
+
+endmodule
