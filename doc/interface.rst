@@ -279,6 +279,8 @@ Depth build
 
 The disparity of left pixel *x* is read off the line's rounded path. With ``r(x)`` the right coordinate of the last path point whose left coordinate is *x*, it is ``x - r(x) - OFFSET``, and it is valid when the line's path flag of *x* is set and the value lies in [0, D_MAX]. Otherwise the beat carries 0 with valid clear.
 
+A line whose path is not available W/2 + 64 cycles before its release time, the lead of the disparity walker, leaves on time with every beat zero and ``tuser[1]`` set, and counts one late line.
+
 When ``CTRL`` map enable is set in the frame's parameter set, every disparity beat is also written to DRAM as 16 bits ``{7'b0, valid, d}``. Frame parity *p* writes buffer ``MAP_BASEp``, line *y* at ``MAP_BASEp + y * MAP_STRIDE`` with ``MAP_STRIDE`` the smallest power of two that holds ``2 * W_MAX`` bytes (4,096 at full size). MAP_DONE is raised when every line of a frame has been written without error. A line that cannot be buffered for DRAM is dropped and counts one overrun, and that frame raises no MAP_DONE.
 
 Resets

@@ -1,0 +1,726 @@
+// Unit testbench for csd_depth_out
+
+module tb_csd_depth_out;
+
+  import csd_pkg::*;
+
+  localparam int unsigned LEAD_BASE = csd_depth_out_pkg::LEAD_BASE;
+  localparam int unsigned WORDS_MAX = PATH_WORDS_MAX;
+  localparam int unsigned FWORDS_MAX = W_MAX / 32;
+  localparam int unsigned MAX_LINES = 512;
+  localparam longint NOW_BASE = 64'h0000_0000_FFFF_E000;
+  localparam longint WATCHDOG = 2_000_000;
+
+  // One camera line with its path and what each output must carry
+  typedef struct {
+    int        fnum;
+    bit        frame;
+    int        line;
+    bit [15:0] seq;
+    longint    ts;
+    longint    meta_at;
+    longint    release_at;
+    longint    avail_plan;
+    longint    avail_at;
+    bit        err;
+    bit        last;
+    int        width;
+    int        offset;
+    bit        map_en;
+    bit        late;
+    bit        sof;
+    bit        bad;
+    bit [31:0] cmds[WORDS_MAX];
+    bit [31:0] flags[FWORDS_MAX];
+    bit [15:0] disp[W_MAX];
+  } line_t;
+
+  // Scenario knobs
+  typedef struct {
+    string name;
+    int    frames;
+    int    lines;
+    int    short_lines;
+    int    width;
+    int    offset;
+    bit    map_en;
+    int    ready_pct [2];
+    int    path_mode;
+    int    late_pct;
+    int    err_line;
+    bit    serial;
+    bit    gapless;
+  } phase_t;
+
+  // ---------------------------------------------------------------- DUT
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+  csd_params_t               params       [2];
+  logic           [TS_W-1:0] now;
+  logic                      meta_valid;
+  csd_line_meta_t            meta;
+  logic                      meta_pop;
+  csd_hold_t                 lbuf_hold;
+  logic           [EYES-1:0] path_rd_en;
+  csd_path_addr_t [EYES-1:0] path_rd_addr;
+  csd_path_data_t [EYES-1:0] path_rd_data;
+  csd_path_mark_t            path_avail;
+  csd_path_mark_t            path_hold;
+  logic                      disp_tvalid;
+  logic                      disp_tready;
+  logic           [    15:0] disp_tdata;
+  logic           [     1:0] disp_tuser;
+  logic                      disp_tlast;
+  logic                      cmd_tvalid;
+  logic                      cmd_tready;
+  logic           [    31:0] cmd_tdata;
+  logic           [     1:0] cmd_tuser;
+  logic                      cmd_tlast;
+  logic                      map_valid;
+  csd_map_word_t             map_word;
+  csd_evt_t                  evt;
+
+  csd_depth_out u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .csr_all_params        (params),
+      .in_all_now            (now),
+      .lbuf_synth_meta_valid (meta_valid),
+      .lbuf_synth_meta       (meta),
+      .synth_lbuf_meta_pop   (meta_pop),
+      .synth_lbuf_hold       (lbuf_hold),
+      .synth_path_rd_en      (path_rd_en),
+      .synth_path_rd_addr    (path_rd_addr),
+      .path_synth_rd_data    (path_rd_data),
+      .path_synth_avail      (path_avail),
+      .synth_path_hold       (path_hold),
+      .disp_tvalid           (disp_tvalid),
+      .disp_tready           (disp_tready),
+      .disp_tdata            (disp_tdata),
+      .disp_tuser            (disp_tuser),
+      .disp_tlast            (disp_tlast),
+      .cmd_tvalid            (cmd_tvalid),
+      .cmd_tready            (cmd_tready),
+      .cmd_tdata             (cmd_tdata),
+      .cmd_tuser             (cmd_tuser),
+      .cmd_tlast             (cmd_tlast),
+      .depth_tstore_map_valid(map_valid),
+      .depth_tstore_map      (map_word),
+      .depth_csr_evt         (evt)
+  );
+
+  always #1 clk = !clk;
+
+  // ---------------------------------------------------------------- state
+  line_t          lines                  [MAX_LINES];
+  int             n_lines = 0;
+  longint         cyc = 0;
+  int             errors = 0;
+  int             frames_done = 0;
+  int             late_total = 0;
+  int             lines_checked          [        2] = '{0, 0};
+  int             map_checked = 0;
+  int             exact_releases         [        2] = '{0, 0};
+  int             delayed_releases       [        2] = '{0, 0};
+  phase_t         ph;
+  bit             ph_gapless = 1'b0;
+  bit             ready_mode_full = 1'b1;
+
+  // Meta FIFO towards the DUT and the next line to push
+  csd_line_meta_t meta_q                 [        $];
+  int             meta_next = 0;
+
+  // Path availability: lines below avail_g are readable
+  int             avail_g = 0;
+  int             avail_next = 0;
+  int             hold_g = 0;
+
+  // Output progress per stream: line, beat, last handshake, presentation
+  int             out_g                  [        2] = '{0, 0};
+  int             out_beat               [        2] = '{0, 0};
+  longint         last_hs                [        2] = '{-1000000, -1000000};
+  bit             presented              [        2] = '{0, 0};
+  longint         prev_valid_cyc         [        2] = '{0, 0};
+
+  // Map progress, late and frame-end events
+  int             map_g = 0;
+  int             map_idx = 0;
+  int             late_ev_g = 0;
+  int             oldest_out = 0;
+  int             oldest_out_hist        [        4] = '{0, 0, 0, 0};
+  int             fdone_ev_g = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("ERROR @%0d: %s", cyc, msg);
+  endfunction
+
+  // A line is decided on time or late this many cycles before its release
+  function automatic int lead_of(int w);
+    return w / 2 + LEAD_BASE;
+  endfunction
+
+  function automatic int words_of(int w);
+    return w / 16;
+  endfunction
+
+  // ---------------------------------------------------------------- model
+  // Commands from a monotone row r(x), as a base path is built
+  function automatic void make_cmds(int g, int r_row[]);
+    int w = lines[g].width;
+    int t = 0;
+    for (int k = 0; k < WORDS_MAX; k++) lines[g].cmds[k] = '0;
+    for (int k = 0; k < r_row[0]; k++) begin
+      lines[g].cmds[t/32][t%32] = 1'b1;
+      t++;
+    end
+    for (int x = 1; x < w; x++) begin
+      t++;
+      for (int k = 0; k < r_row[x] - r_row[x-1]; k++) begin
+        lines[g].cmds[t/32][t%32] = 1'b1;
+        t++;
+      end
+    end
+    for (int k = 0; k < w - 1 - r_row[w-1]; k++) begin
+      lines[g].cmds[t/32][t%32] = 1'b1;
+      t++;
+    end
+    if (t != 2 * w - 2) $fatal(1, "TB: %0d commands for width %0d", t, w);
+    // Bits past the last command carry junk, which the command stream clears
+    lines[g].cmds[words_of(w)-1][31:30] = 2'($urandom);
+  endfunction
+
+  function automatic void make_path(int g, int mode);
+    int w = lines[g].width;
+    int r_row[] = new[w];
+    int d = $urandom_range(0, D_MAX);
+    int run = 0;
+    for (int x = 0; x < w; x++) begin
+      int cand;
+      case (mode)
+        0: begin
+          // Smooth disparities with steps, clamped and made monotone
+          if ($urandom_range(0, 15) == 0) d = $urandom_range(0, D_MAX + 8);
+          else if ($urandom_range(0, 3) == 0) d = d + $urandom_range(0, 2) - 1;
+          cand = x - d - lines[g].offset;
+        end
+        1: cand = $urandom_range(0, w - 1);
+        2: cand = w - 1;
+        3: cand = 0;
+        default: begin
+          if (run == 0) begin
+            run = $urandom_range(1, 40);
+            d   = $urandom_range(0, 1) ? w - 1 : 0;
+          end
+          run--;
+          cand = (d == 0) ? x / 2 : x + $urandom_range(0, 60);
+        end
+      endcase
+      if (cand < 0) cand = 0;
+      if (cand > w - 1) cand = w - 1;
+      if (x > 0 && cand < r_row[x-1]) cand = r_row[x-1];
+      r_row[x] = cand;
+    end
+    make_cmds(g, r_row);
+    for (int k = 0; k < FWORDS_MAX; k++) begin
+      lines[g].flags[k] = '0;
+      if (k < w / 32) begin
+        for (int b = 0; b < 32; b++) lines[g].flags[k][b] = ($urandom_range(0, 9) < 8);
+      end
+    end
+  endfunction
+
+  // Disparities read off the path as interface.rst gives them
+  function automatic void model_disp(int g);
+    int w = lines[g].width;
+    int rr[] = new[w];
+    int l = 0;
+    int r = 0;
+    rr[0] = 0;
+    for (int t = 0; t < 2 * w - 2; t++) begin
+      if (lines[g].cmds[t/32][t%32]) r++;
+      else l++;
+      rr[l] = r;
+    end
+    for (int x = 0; x < W_MAX; x++) lines[g].disp[x] = '0;
+    for (int x = 0; x < w; x++) begin
+      int dv = x - rr[x] - lines[g].offset;
+      bit fl = lines[g].flags[x/32][x%32];
+      if (!lines[g].late && fl && dv >= 0 && dv <= D_MAX) begin
+        lines[g].disp[x] = {7'b0, 1'b1, 8'(dv)};
+      end
+    end
+  endfunction
+
+  function automatic bit [31:0] model_cmd(int g, int k);
+    bit [31:0] word = lines[g].cmds[k];
+    if (lines[g].late) return '0;
+    if (k == words_of(lines[g].width) - 1) word[31:30] = 2'b00;
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------- stimulus
+  int fnum_next = 0;
+  bit [15:0] seq_next = 16'hFFF0;
+  longint last_release = 0;
+  int prev_frame_last_g = -1;
+
+  task automatic run_phase(phase_t p);
+    int period;
+    int delay;
+    ph = p;
+    $display("phase %s: W %0d, offset %0d, map %0d, tready %0d%%/%0d%%", p.name, p.width, p.offset,
+             p.map_en, p.ready_pct[0], p.ready_pct[1]);
+    for (int f = 0; f < p.frames; f++) begin
+      int fnum = fnum_next++;
+      int nl = (f == p.frames - 1 && p.short_lines != 0) ? p.short_lines : p.lines;
+      longint t0;
+      period = p.width + 64 + $urandom_range(0, 40);
+      delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
+      // Parameter set of this parity is free once frame fnum - 2 has left
+      while (frames_done < fnum - 1 || (p.serial && frames_done < fnum)) @(posedge clk);
+      params[fnum&1].width <= XW'(p.width);
+      params[fnum&1].offset <= OFFSET_W'(p.offset);
+      params[fnum&1].out_delay <= DLY_W'(delay);
+      params[fnum&1].map_en <= p.map_en;
+      t0 = cyc + 4;
+      // At most two frames in flight: a frame starts four line periods after
+      // the previous frame's last line is due out, whatever that frame's delay
+      if (last_release + 4 * period > t0) t0 = last_release + 4 * period;
+      for (int y = 0; y < nl; y++) begin
+        int g = n_lines++;
+        if (g >= MAX_LINES) $fatal(1, "TB: too many lines");
+        lines[g].fnum = fnum;
+        lines[g].frame = fnum[0];
+        lines[g].line = y;
+        lines[g].seq = seq_next++;
+        lines[g].ts = t0 + y * period;
+        lines[g].meta_at = lines[g].ts + p.width + $urandom_range(0, 20);
+        lines[g].release_at = lines[g].ts + delay;
+        lines[g].err = (y == p.err_line);
+        lines[g].last = (y == nl - 1);
+        lines[g].width = p.width;
+        lines[g].offset = p.offset;
+        lines[g].map_en = p.map_en;
+        lines[g].avail_at = -1;
+        make_path(g, (p.path_mode >= 0) ? p.path_mode : $urandom_range(0, 4));
+        last_release = lines[g].release_at;
+      end
+      // Availability by intervals, lines 0-1, 2-5, 6-9 and so on
+      for (int y0 = 0; y0 < nl;) begin
+        int y1 = (y0 == 0) ? 2 : y0 + 4;
+        int g0 = n_lines - nl + y0;
+        longint plan;
+        if (y1 > nl) y1 = nl;
+        if ($urandom_range(0, 99) < p.late_pct) begin
+          plan = lines[g0].release_at - lead_of(p.width) + 1 + $urandom_range(0, 40);
+        end else begin
+          plan = lines[g0].release_at - lead_of(p.width) - 10 - $urandom_range(0, period);
+        end
+        for (int y = y0; y < y1; y++) lines[n_lines-nl+y].avail_plan = plan;
+        y0 = y1;
+      end
+      prev_frame_last_g = n_lines - 1;
+      // Let the frame get going before the next one is scheduled
+      while (cyc < lines[n_lines-nl].ts) @(posedge clk);
+    end
+  endtask
+
+  // ---------------------------------------------------------------- drivers
+  assign now = TS_W'(cyc + NOW_BASE);
+
+  function automatic int find_g(bit frame, int line, int from);
+    for (int g = from; g < n_lines; g++) begin
+      if (lines[g].frame == frame && lines[g].line == line) return g;
+    end
+    return n_lines;
+  endfunction
+
+  function automatic int find_read_g(int line);
+    for (int g = hold_g; g < avail_g; g++) begin
+      if (lines[g].line == line) return g;
+    end
+    return -1;
+  endfunction
+
+  task automatic drive_cycle();
+    // Meta FIFO: pop what the DUT took, then push lines that have been written
+    if (rst_n && meta_pop) begin
+      if (meta_q.size() == 0) fail("meta popped while empty");
+      else void'(meta_q.pop_front());
+    end
+    while (meta_next < n_lines && lines[meta_next].meta_at <= cyc) begin
+      csd_line_meta_t m;
+      m.frame = lines[meta_next].frame;
+      m.line = LINE_W'(lines[meta_next].line);
+      m.seq = lines[meta_next].seq;
+      m.ts = TS_W'(lines[meta_next].ts + NOW_BASE);
+      m.err = lines[meta_next].err;
+      m.last = lines[meta_next].last;
+      meta_q.push_back(m);
+      meta_next++;
+    end
+    meta_valid <= (meta_q.size() != 0);
+    if (meta_q.size() != 0) meta <= meta_q[0];
+
+    // Path hold, as a line index, never moving back
+    if (path_hold.valid) begin
+      hold_g = find_g(path_hold.frame, int'(path_hold.line), hold_g);
+    end
+
+    // Availability: a later frame only once the DUT has let go of the earlier one
+    while (avail_next < n_lines && lines[avail_next].avail_plan <= cyc
+           && (lines[avail_next].line != 0 || avail_next == 0 || hold_g >= avail_next)) begin
+      lines[avail_next].avail_at = cyc + 1;
+      avail_next++;
+    end
+    if (avail_next != avail_g) begin
+      int last_g = avail_next - 1;
+      avail_g = avail_next;
+      path_avail <= '{
+          valid: 1'b1,
+          frame: lines[last_g].frame,
+          line: LINE_W'(lines[last_g].line + 1)
+      };
+    end
+
+    // Read ports, one cycle of latency, junk when idle
+    for (int p = 0; p < EYES; p++) begin
+      path_rd_data[p] <= {$urandom, $urandom};
+      if (rst_n && path_rd_en[p]) begin
+        int g = find_read_g(int'(path_rd_addr[p].line));
+        int k = int'(path_rd_addr[p].index);
+        if (g < 0) begin
+          fail($sformatf(
+               "port %0d reads line %0d, not available or below the hold", p, path_rd_addr[p].line
+               ));
+        end else if (k >= words_of(lines[g].width)) begin
+          fail($sformatf(
+               "port %0d reads word %0d of a %0d-word line", p, k, words_of(lines[g].width)));
+        end else if (lines[g].late) begin
+          fail($sformatf("port %0d reads the path of late line %0d", p, g));
+        end else begin
+          path_rd_data[p].cmds  <= lines[g].cmds[k];
+          path_rd_data[p].flags <= (k < lines[g].width / 32) ? lines[g].flags[k] : '0;
+        end
+      end
+    end
+
+    // Random tready
+    disp_tready <= ($urandom_range(0, 99) < ph.ready_pct[0]);
+    cmd_tready  <= ($urandom_range(0, 99) < ph.ready_pct[1]);
+  endtask
+
+  // Late lines follow from when each path arrived
+  function automatic void settle_line(int g);
+    longint deadline = lines[g].release_at - lead_of(lines[g].width);
+    bit prev_bad;
+    lines[g].late = (lines[g].avail_at < 0) || (lines[g].avail_at > deadline);
+    prev_bad = (g > 0 && lines[g-1].fnum == lines[g].fnum && lines[g].line != 0) ? lines[g-1].bad
+                                                                                    : 1'b0;
+    lines[g].sof = (g == 0) || (lines[g].line == 0);
+    lines[g].bad = prev_bad || lines[g].err || lines[g].late;
+    if (lines[g].late) late_total++;
+    model_disp(g);
+  endfunction
+
+  // ---------------------------------------------------------------- monitors
+  int settled = 0;
+
+  task automatic monitor_cycle();
+    begin
+      // A line's outcome is fixed once its path is here or its deadline has passed
+      while (settled < n_lines
+             && ((lines[settled].avail_at >= 0
+                  && lines[settled].avail_at <= lines[settled].release_at - lead_of(
+          lines[settled].width
+      )) || (cyc > lines[settled].release_at - lead_of(
+          lines[settled].width
+      ) + 2))) begin
+        settle_line(settled);
+        settled++;
+      end
+      for (int s = 0; s < 2; s++) begin
+        bit tv = s ? cmd_tvalid : disp_tvalid;
+        bit tr = s ? cmd_tready : disp_tready;
+        bit tl = s ? cmd_tlast : disp_tlast;
+        bit [1:0] tu = s ? cmd_tuser : disp_tuser;
+        bit [31:0] td = s ? cmd_tdata : {16'h0, disp_tdata};
+        if (tv) begin
+          int g = out_g[s];
+          if (g >= settled) begin
+            fail($sformatf("stream %0d beat for line %0d before its outcome is known", s, g));
+          end else begin
+            int beats = s ? words_of(lines[g].width) : lines[g].width;
+            bit [31:0] exp = s ? model_cmd(g, out_beat[s]) : {16'h0, lines[g].disp[out_beat[s]]};
+            if (out_beat[s] == 0 && !presented[s]) begin
+              longint r = lines[g].release_at;
+              presented[s] = 1'b1;
+              if (last_hs[s] < r) begin
+                if (cyc != r) begin
+                  fail($sformatf(
+                       "stream %0d line %0d (frame %0d line %0d) presented at %0d, release %0d",
+                       s,
+                       g,
+                       lines[g].fnum,
+                       lines[g].line,
+                       cyc,
+                       r
+                       ));
+                end
+                exact_releases[s]++;
+              end else begin
+                if (cyc <= last_hs[s]) fail($sformatf("stream %0d line %0d overlaps", s, g));
+                delayed_releases[s]++;
+              end
+            end else if (ph_gapless && out_beat[s] != 0 && prev_valid_cyc[s] != cyc - 1) begin
+              fail($sformatf("stream %0d line %0d has a gap before beat %0d", s, g, out_beat[s]));
+            end
+            prev_valid_cyc[s] = cyc;
+            if (tr) begin
+              if (td != exp) begin
+                fail($sformatf(
+                     "stream %0d line %0d (frame %0d line %0d) beat %0d: got %h expected %h",
+                     s,
+                     g,
+                     lines[g].fnum,
+                     lines[g].line,
+                     out_beat[s],
+                     td,
+                     exp
+                     ));
+              end
+              if (tu != {lines[g].bad, lines[g].sof && out_beat[s] == 0}) begin
+                fail($sformatf(
+                     "stream %0d line %0d beat %0d: tuser %b expected %b",
+                     s,
+                     g,
+                     out_beat[s],
+                     tu,
+                     {
+                       lines[g].bad, lines[g].sof && out_beat[s] == 0
+                     }
+                     ));
+              end
+              if (tl != (out_beat[s] == beats - 1)) begin
+                fail($sformatf("stream %0d line %0d beat %0d: tlast %0d", s, g, out_beat[s], tl));
+              end
+              if (out_beat[s] == beats - 1) begin
+                out_beat[s] = 0;
+                out_g[s]++;
+                presented[s] = 1'b0;
+                last_hs[s]   = cyc;
+                lines_checked[s]++;
+              end else begin
+                out_beat[s]++;
+              end
+            end
+          end
+        end
+      end
+
+      // Map words, in line order, only for lines of map-enabled frames
+      if (map_valid) begin
+        while (map_g < n_lines && !lines[map_g].map_en) map_g++;
+        if (map_g >= settled) begin
+          fail($sformatf("map word for line %0d before its outcome is known", map_g));
+        end else begin
+          bit [127:0] exp;
+          int nw = lines[map_g].width / 8;
+          for (int i = 0; i < 8; i++) exp[16*i+:16] = lines[map_g].disp[8*map_idx+i];
+          if (map_word.frame != lines[map_g].frame || int'(map_word.line) != lines[map_g].line
+              || int'(map_word.index) != map_idx || map_word.last != (map_idx == nw - 1)
+              || map_word.data != exp) begin
+            fail($sformatf(
+                 "map word: got f%0d l%0d i%0d last %0d %h, expected f%0d l%0d i%0d %h",
+                 map_word.frame,
+                 map_word.line,
+                 map_word.index,
+                 map_word.last,
+                 map_word.data,
+                 lines[map_g].frame,
+                 lines[map_g].line,
+                 map_idx,
+                 exp
+                 ));
+          end
+          map_checked++;
+          if (map_idx == nw - 1) begin
+            map_idx = 0;
+            map_g++;
+          end else begin
+            map_idx++;
+          end
+        end
+      end
+
+      // Events: late lines and frame ends once the line has left both streams
+      if (evt.late_line) begin
+        while (late_ev_g < settled && !lines[late_ev_g].late) late_ev_g++;
+        if (late_ev_g >= settled) begin
+          fail("late_line event without a late line");
+        end else begin
+          if (evt.frame != lines[late_ev_g].frame) fail("late_line event frame");
+          if (out_g[0] <= late_ev_g || out_g[1] <= late_ev_g) begin
+            fail($sformatf("late_line for line %0d before it left", late_ev_g));
+          end
+          late_ev_g++;
+        end
+      end
+      if (evt.frame_done) begin
+        while (fdone_ev_g < n_lines && !lines[fdone_ev_g].last) fdone_ev_g++;
+        if (fdone_ev_g >= n_lines) begin
+          fail("frame_done event without a frame");
+        end else begin
+          if (evt.frame != lines[fdone_ev_g].frame) fail("frame_done event frame");
+          if (out_g[0] <= fdone_ev_g || out_g[1] <= fdone_ev_g) begin
+            fail($sformatf("frame_done for line %0d before it left", fdone_ev_g));
+          end
+          fdone_ev_g++;
+          frames_done++;
+        end
+      end
+      if (evt.overrun || evt.line_err || evt.dram_err || evt.map_done) begin
+        fail("unexpected event bit");
+      end
+
+      // The lbuf hold never passes a line that has not left both streams, and
+      // both holds let go of a line a few cycles after it has left
+      oldest_out = (out_g[0] < out_g[1]) ? out_g[0] : out_g[1];
+      if (meta_next > 0 && oldest_out < meta_next && lbuf_hold.valid) begin
+        bit [15:0] diff = lines[oldest_out].seq - lbuf_hold.seq;
+        if (diff[15]) fail($sformatf("lbuf hold %0d past line %0d", lbuf_hold.seq, oldest_out));
+      end
+      if (oldest_out_hist[3] > 0 && oldest_out_hist[3] < n_lines) begin
+        bit [15:0] diff = lbuf_hold.seq - lines[oldest_out_hist[3]].seq;
+        if (!lbuf_hold.valid || diff[15]) begin
+          fail($sformatf("lbuf hold %0d still behind line %0d", lbuf_hold.seq, oldest_out_hist[3]));
+        end
+        if (!path_hold.valid || hold_g < oldest_out_hist[3]) begin
+          fail($sformatf(
+               "path hold still on line %0d after line %0d left", hold_g, oldest_out_hist[3] - 1));
+        end
+      end
+      for (int i = 3; i > 0; i--) oldest_out_hist[i] = oldest_out_hist[i-1];
+      oldest_out_hist[0] = oldest_out;
+
+      if (cyc > WATCHDOG) begin
+        $display("ERROR: cycle watchdog at %0d", cyc);
+        $display("TB FAIL");
+        $finish;
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      monitor_cycle();
+    end
+    drive_cycle();
+    if (rst_n) begin
+      cyc <= cyc + 1;
+    end
+  end
+
+  // ---------------------------------------------------------------- phases
+  function automatic phase_t mk(string name, int frames, int lines_n, int width, int offset,
+                                bit map_en, int r0, int r1, int mode);
+    phase_t p;
+    p.name = name;
+    p.frames = frames;
+    p.lines = lines_n;
+    p.short_lines = 0;
+    p.width = width;
+    p.offset = offset;
+    p.map_en = map_en;
+    p.ready_pct[0] = r0;
+    p.ready_pct[1] = r1;
+    p.path_mode = mode;
+    p.late_pct = 0;
+    p.err_line = -1;
+    p.serial = 1'b0;
+    p.gapless = (r0 == 100) && (r1 == 100);
+    return p;
+  endfunction
+
+  task automatic drain();
+    while ((out_g[0] < n_lines || out_g[1] < n_lines) && cyc < WATCHDOG) @(posedge clk);
+  endtask
+
+  initial begin
+    phase_t p;
+    params[0] = '0;
+    params[1] = '0;
+    path_avail = '0;
+    meta_valid = 1'b0;
+    meta = '0;
+    disp_tready = 1'b1;
+    cmd_tready = 1'b1;
+    ph = mk("reset", 0, 0, 32, 0, 0, 100, 100, 0);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Full rate, realistic paths, map on
+    p = mk("basic", 3, 8, 256, 0, 1'b1, 100, 100, 0);
+    ph_gapless = p.gapless;
+    run_phase(p);
+
+    // Worst-case command runs at full rate: no gaps and exact releases
+    p = mk("runs", 2, 6, 256, -5, 1'b1, 100, 100, -1);
+    ph_gapless = p.gapless;
+    run_phase(p);
+    p = mk("mr-first", 1, 4, W_MAX, 3, 1'b1, 100, 100, 2);
+    run_phase(p);
+    p = mk("ml-first", 1, 4, W_MAX, -3, 1'b1, 100, 100, 3);
+    run_phase(p);
+
+    // Late paths, an error line and a truncated frame
+    p = mk("late", 4, 12, 96, 11, 1'b1, 100, 100, 0);
+    p.late_pct = 50;
+    p.err_line = 5;
+    p.short_lines = 7;
+    ph_gapless = p.gapless;
+    run_phase(p);
+    drain();
+
+    // Backpressure, positive offset
+    p = mk("backpressure", 3, 8, 128, 7, 1'b1, 60, 45, -1);
+    p.serial = 1'b1;
+    ph_gapless = 1'b0;
+    run_phase(p);
+    drain();
+
+    // Negative offset with the map off
+    p = mk("negative", 2, 8, 256, -40, 1'b0, 85, 70, 0);
+    p.serial = 1'b1;
+    run_phase(p);
+    drain();
+
+    // Heavy backpressure on narrow lines, map back on, large offset
+    p = mk("heavy", 2, 6, 64, -120, 1'b1, 15, 25, -1);
+    p.serial = 1'b1;
+    run_phase(p);
+    drain();
+
+    repeat (200) @(posedge clk);
+
+    if (map_g != n_lines) begin
+      while (map_g < n_lines && !lines[map_g].map_en) map_g++;
+    end
+    if (out_g[0] != n_lines || out_g[1] != n_lines) fail("not every line left both streams");
+    if (map_g != n_lines || map_idx != 0) fail($sformatf("map words missing from line %0d", map_g));
+    while (late_ev_g < n_lines && !lines[late_ev_g].late) late_ev_g++;
+    if (late_ev_g != n_lines) fail("late_line events missing");
+    if (frames_done != fnum_next)
+      fail($sformatf("%0d frame_done events for %0d frames", frames_done, fnum_next));
+    if (late_total == 0) fail("no late line was exercised");
+    $display("lines %0d, disparity lines %0d, command lines %0d, map words %0d, late lines %0d",
+             n_lines, lines_checked[0], lines_checked[1], map_checked, late_total);
+    $display("exact releases %0d/%0d, delayed after a slow previous line %0d/%0d",
+             exact_releases[0], exact_releases[1], delayed_releases[0], delayed_releases[1]);
+    if (errors == 0) $display("TB PASS");
+    else $display("TB FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

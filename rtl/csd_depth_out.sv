@@ -1,0 +1,558 @@
+// Depth output: disparity stream, command stream and the DRAM map copy.
+// Line metadata is popped from csd_lbuf into a small queue. Each line gets its
+// release time and, W / 2 + LEAD_BASE cycles before it, is handed on time or
+// late to the walker and the command reader, which read its path ahead of the
+// release. An entry retires once its line has left both streams, which is when
+// late lines and frame ends are counted.
+
+module csd_depth_out
+  import csd_pkg::*;
+  import csd_depth_out_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input csd_params_t            csr_all_params[2],
+    input logic        [TS_W-1:0] in_all_now,
+
+    // Line metadata
+    input  logic           lbuf_synth_meta_valid,
+    input  csd_line_meta_t lbuf_synth_meta,
+    output logic           synth_lbuf_meta_pop,
+    output csd_hold_t      synth_lbuf_hold,
+
+    // Line paths, port 0 for disparities and port 1 for commands
+    output logic           [EYES-1:0] synth_path_rd_en,
+    output csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
+    input  csd_path_data_t [EYES-1:0] path_synth_rd_data,
+    input  csd_path_mark_t            path_synth_avail,
+    output csd_path_mark_t            synth_path_hold,
+
+    // Disparity stream
+    output logic        disp_tvalid,
+    input  logic        disp_tready,
+    output logic [15:0] disp_tdata,
+    output logic [ 1:0] disp_tuser,
+    output logic        disp_tlast,
+
+    // Command stream
+    output logic        cmd_tvalid,
+    input  logic        cmd_tready,
+    output logic [31:0] cmd_tdata,
+    output logic [ 1:0] cmd_tuser,
+    output logic        cmd_tlast,
+
+    // Map copy
+    output logic          depth_tstore_map_valid,
+    output csd_map_word_t depth_tstore_map,
+
+    output csd_evt_t depth_csr_evt
+);
+
+  typedef enum logic [2:0] {
+    CTL_IDLE,
+    CTL_RELEASE,
+    CTL_DEADLINE,
+    CTL_SETTLE,
+    CTL_WAIT
+  } ctl_state_e;
+
+  localparam int unsigned QA_W = $clog2(LINEQ_DEPTH);
+  localparam int unsigned QP_W = QA_W + 1;
+  localparam int unsigned STREAMS = 2;
+  localparam int unsigned S_DISP = 0;
+  localparam int unsigned S_CMD = 1;
+  localparam int unsigned PIX_W_OUT = $bits(csd_depth_pix_t);
+
+  // Line queue
+  csd_line_meta_t                                queue_meta_q       [LINEQ_DEPTH];
+  logic            [            LINEQ_DEPTH-1:0] queue_late_q;
+  logic            [                   QP_W-1:0] wr_ptr_q;
+  logic            [                   QP_W-1:0] rt_ptr_q;
+  logic            [                   QP_W-1:0] ctl_ptr_q;
+  logic            [                   QP_W-1:0] done_ptr_q         [    STREAMS];
+  logic                                          push;
+  logic                                          retire;
+  logic                                          seen_q;
+  logic                                          rt_frame;
+  logic                                          rt_last;
+  logic            [                 LSEQ_W-1:0] rt_seq;
+  logic            [                STREAMS-1:0] line_done;
+
+  // Line control
+  ctl_state_e                                    state_q;
+  ctl_state_e                                    state_d;
+  logic            [                     XW-1:0] ctl_width;
+  logic signed     [               OFFSET_W-1:0] ctl_offset;
+  logic                                          ctl_map_en;
+  logic            [                  DLY_W-1:0] ctl_delay;
+  csd_line_meta_t                                line_q;
+  logic                                          ctl_frame;
+  logic            [                     XW-1:0] width_q;
+  logic signed     [               OFFSET_W-1:0] offset_q;
+  logic                                          map_en_q;
+  logic            [                  DLY_W-1:0] delay_q;
+  logic            [                   TS_W-1:0] release_q;
+  logic            [                   TS_W-1:0] lead_q;
+  logic            [                   TS_W-1:0] deadline_q;
+  logic            [                   TS_W-1:0] dead_diff;
+  logic                                          avail_q;
+  logic                                          dead_q;
+  logic                                          issue;
+  logic                                          late;
+  logic                                          new_frame;
+  logic                                          bad_line;
+  logic                                          bad_q;
+  logic                                          first_q;
+  logic                                          prev_frame_q;
+
+  // Descriptors
+  csd_depth_walk_t                               walk_d;
+  csd_depth_read_t                               read_d;
+  csd_depth_rel_t                                disp_rel_d;
+  csd_depth_rel_t                                cmd_rel_d;
+  logic            [$bits(csd_depth_walk_t)-1:0] walk_q_rdata;
+  logic            [$bits(csd_depth_read_t)-1:0] read_q_rdata;
+  logic            [ $bits(csd_depth_rel_t)-1:0] disp_q_rdata;
+  logic            [ $bits(csd_depth_rel_t)-1:0] cmd_q_rdata;
+  logic                                          walk_q_empty;
+  logic                                          read_q_empty;
+  logic                                          disp_q_empty;
+  logic                                          cmd_q_empty;
+  logic                                          walk_q_full;
+  logic                                          read_q_full;
+  logic                                          disp_q_full;
+  logic                                          cmd_q_full;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0] walk_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0] read_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0] disp_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0] cmd_q_count;
+  logic                                          walk_pop;
+  logic                                          read_pop;
+  logic                                          disp_pop;
+  logic                                          cmd_pop;
+
+  // Stage links
+  logic            [                 WQ_C_W-1:0] disp_walk_held;
+  logic                                          walk_disp_push;
+  csd_depth_word_t                               walk_disp_word;
+  logic                                          disp_rel_valid;
+  csd_depth_pix_t                                disp_rel_pix;
+  logic                                          rel_disp_pop;
+  logic                                          cmd_rel_valid;
+  logic            [               CMD_WORD-1:0] cmd_rel_word;
+  logic                                          rel_cmd_pop;
+  logic                                          walk_top_done;
+  csd_depth_walk_t                               walk_top_done_desc;
+  logic                                          cmd_top_done;
+  csd_depth_read_t                               cmd_top_done_desc;
+  logic            [              PIX_W_OUT-1:0] disp_tdata_pix;
+  logic            [                     XW-1:0] disp_beats;
+  logic            [                     XW-1:0] cmd_beats;
+
+  // Holds
+  csd_depth_need_t                               walk_need_q;
+  csd_depth_need_t                               cmd_need_q;
+  logic            [                 LSEQ_W-1:0] need_diff;
+  csd_depth_need_t                               need_old;
+  logic            [                 LSEQ_W-1:0] lbuf_seq_q;
+  csd_path_mark_t                                path_hold_q;
+  csd_hold_t                                     lbuf_hold_q;
+  csd_evt_t                                      evt_q;
+
+  // Checker taps and spare descriptor fields
+  logic                                          unused_ok;
+
+  // Queue fill and retire
+  assign push = lbuf_synth_meta_valid && ((wr_ptr_q - rt_ptr_q) != QP_W'(LINEQ_DEPTH));
+  assign synth_lbuf_meta_pop = push;
+  assign retire = (rt_ptr_q != done_ptr_q[S_DISP]) && (rt_ptr_q != done_ptr_q[S_CMD]);
+  assign rt_frame = queue_meta_q[rt_ptr_q[QA_W-1:0]].frame;
+  assign rt_last = queue_meta_q[rt_ptr_q[QA_W-1:0]].last;
+  assign rt_seq = queue_meta_q[rt_ptr_q[QA_W-1:0]].seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ptr_q <= '0;
+      rt_ptr_q <= '0;
+      ctl_ptr_q <= '0;
+      seen_q <= 1'b0;
+      queue_late_q <= '0;
+      for (int s = 0; s < STREAMS; s++) begin
+        done_ptr_q[s] <= '0;
+      end
+    end else begin
+      if (push) begin
+        wr_ptr_q <= wr_ptr_q + 1'b1;
+        seen_q   <= 1'b1;
+      end
+      if (retire) begin
+        rt_ptr_q <= rt_ptr_q + 1'b1;
+      end
+      if (issue) begin
+        ctl_ptr_q <= ctl_ptr_q + 1'b1;
+        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late;
+      end
+      for (int s = 0; s < STREAMS; s++) begin
+        if (line_done[s]) begin
+          done_ptr_q[s] <= done_ptr_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
+    end
+  end
+
+  // Line control, a few cycles per line
+  assign ctl_frame  = queue_meta_q[ctl_ptr_q[QA_W-1:0]].frame;
+  assign ctl_width  = ctl_frame ? csr_all_params[1].width : csr_all_params[0].width;
+  assign ctl_offset = ctl_frame ? csr_all_params[1].offset : csr_all_params[0].offset;
+  assign ctl_map_en = ctl_frame ? csr_all_params[1].map_en : csr_all_params[0].map_en;
+  assign ctl_delay  = ctl_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      CTL_IDLE: state_d = (ctl_ptr_q != wr_ptr_q) ? CTL_RELEASE : CTL_IDLE;
+      CTL_RELEASE: state_d = CTL_DEADLINE;
+      CTL_DEADLINE: state_d = CTL_SETTLE;
+      CTL_SETTLE: state_d = CTL_WAIT;
+      CTL_WAIT: state_d = issue ? CTL_IDLE : CTL_WAIT;
+      default: state_d = CTL_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CTL_IDLE;
+    end else begin
+      state_q <= state_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case (state_q)
+      CTL_IDLE: begin
+        line_q   <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
+        width_q  <= ctl_width;
+        offset_q <= ctl_offset;
+        map_en_q <= ctl_map_en;
+        delay_q  <= ctl_delay;
+        lead_q   <= TS_W'(ctl_width >> 1) + TS_W'(LEAD_BASE);
+      end
+      CTL_RELEASE: begin
+        release_q <= line_q.ts + TS_W'(delay_q);
+      end
+      CTL_DEADLINE: begin
+        deadline_q <= release_q - lead_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Path check and deadline, registered every cycle
+  assign dead_diff = in_all_now - deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      avail_q <= 1'b0;
+      dead_q  <= 1'b0;
+    end else begin
+      avail_q <= path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
+              && (line_q.line < path_synth_avail.line);
+      dead_q <= !dead_diff[TS_W-1];
+    end
+  end
+
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q)
+              && !walk_q_full && !read_q_full && !disp_q_full && !cmd_q_full;
+  assign late = !avail_q;
+
+  // Error flag for the rest of the frame
+  assign new_frame = first_q || (line_q.line == '0) || (line_q.frame != prev_frame_q);
+  assign bad_line = (!new_frame && bad_q) || line_q.err || late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_q <= 1'b1;
+      bad_q <= 1'b0;
+      prev_frame_q <= 1'b0;
+    end else if (issue) begin
+      first_q <= 1'b0;
+      bad_q <= bad_line;
+      prev_frame_q <= line_q.frame;
+    end
+  end
+
+  // Descriptors
+  assign walk_d = '{
+          late: late,
+          seq: line_q.seq,
+          frame: line_q.frame,
+          line: line_q.line,
+          last: line_q.last,
+          map_en: map_en_q,
+          width: width_q,
+          offset: offset_q
+      };
+
+  assign read_d = '{
+          late: late,
+          seq: line_q.seq,
+          frame: line_q.frame,
+          line: line_q.line,
+          last: line_q.last,
+          words: PWORD_W'(width_q >> 4)
+      };
+
+  assign disp_rel_d = '{
+          release_m2: release_q - TS_W'(2),
+          beats: width_q,
+          sof: first_q || (line_q.line == '0),
+          bad: bad_line
+      };
+
+  assign cmd_rel_d = '{
+          release_m2: release_q - TS_W'(2),
+          beats: width_q >> 4,
+          sof: first_q || (line_q.line == '0),
+          bad: bad_line
+      };
+
+  csd_fifo #(
+      .WIDTH($bits(csd_depth_walk_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_walk_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (issue),
+      .fifo_wdata(walk_d),
+      .fifo_pop  (walk_pop),
+      .fifo_rdata(walk_q_rdata),
+      .fifo_empty(walk_q_empty),
+      .fifo_full (walk_q_full),
+      .fifo_count(walk_q_count)
+  );
+
+  csd_fifo #(
+      .WIDTH($bits(csd_depth_read_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_read_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (issue),
+      .fifo_wdata(read_d),
+      .fifo_pop  (read_pop),
+      .fifo_rdata(read_q_rdata),
+      .fifo_empty(read_q_empty),
+      .fifo_full (read_q_full),
+      .fifo_count(read_q_count)
+  );
+
+  csd_fifo #(
+      .WIDTH($bits(csd_depth_rel_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_disp_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (issue),
+      .fifo_wdata(disp_rel_d),
+      .fifo_pop  (disp_pop),
+      .fifo_rdata(disp_q_rdata),
+      .fifo_empty(disp_q_empty),
+      .fifo_full (disp_q_full),
+      .fifo_count(disp_q_count)
+  );
+
+  csd_fifo #(
+      .WIDTH($bits(csd_depth_rel_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_cmd_desc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (issue),
+      .fifo_wdata(cmd_rel_d),
+      .fifo_pop  (cmd_pop),
+      .fifo_rdata(cmd_q_rdata),
+      .fifo_empty(cmd_q_empty),
+      .fifo_full (cmd_q_full),
+      .fifo_count(cmd_q_count)
+  );
+
+  // Disparities
+  csd_depth_out_walk u_walk (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .desc_walk_valid       (!walk_q_empty),
+      .desc_walk             (walk_q_rdata),
+      .walk_desc_pop         (walk_pop),
+      .walk_path_rd_en       (synth_path_rd_en[S_DISP]),
+      .walk_path_rd_addr     (synth_path_rd_addr[S_DISP]),
+      .path_walk_rd_data     (path_synth_rd_data[S_DISP]),
+      .disp_walk_held        (disp_walk_held),
+      .walk_disp_push        (walk_disp_push),
+      .walk_disp_word        (walk_disp_word),
+      .depth_tstore_map_valid(depth_tstore_map_valid),
+      .depth_tstore_map      (depth_tstore_map),
+      .walk_top_done         (walk_top_done),
+      .walk_top_done_desc    (walk_top_done_desc)
+  );
+
+  csd_depth_out_disp u_disp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .walk_disp_push(walk_disp_push),
+      .walk_disp_word(walk_disp_word),
+      .disp_walk_held(disp_walk_held),
+      .disp_rel_valid(disp_rel_valid),
+      .disp_rel_pix  (disp_rel_pix),
+      .rel_disp_pop  (rel_disp_pop)
+  );
+
+  csd_depth_out_rel #(
+      .DATA_W(PIX_W_OUT)
+  ) u_disp_rel (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_all_now       (in_all_now),
+      .desc_rel_valid   (!disp_q_empty),
+      .desc_rel         (disp_q_rdata),
+      .rel_desc_pop     (disp_pop),
+      .src_rel_valid    (disp_rel_valid),
+      .src_rel_data     (disp_rel_pix),
+      .rel_src_pop      (rel_disp_pop),
+      .rel_tvalid       (disp_tvalid),
+      .rel_tready       (disp_tready),
+      .rel_tdata        (disp_tdata_pix),
+      .rel_tuser        (disp_tuser),
+      .rel_tlast        (disp_tlast),
+      .rel_top_line_done(line_done[S_DISP]),
+      .rel_chk_beats    (disp_beats)
+  );
+
+  assign disp_tdata = {(16 - PIX_W_OUT)'(0), disp_tdata_pix};
+
+  // Commands
+  csd_depth_out_cmd u_cmd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .desc_cmd_valid   (!read_q_empty),
+      .desc_cmd         (read_q_rdata),
+      .cmd_desc_pop     (read_pop),
+      .cmd_path_rd_en   (synth_path_rd_en[S_CMD]),
+      .cmd_path_rd_addr (synth_path_rd_addr[S_CMD]),
+      .path_cmd_rd_data (path_synth_rd_data[S_CMD]),
+      .cmd_rel_valid    (cmd_rel_valid),
+      .cmd_rel_word     (cmd_rel_word),
+      .rel_cmd_pop      (rel_cmd_pop),
+      .cmd_top_done     (cmd_top_done),
+      .cmd_top_done_desc(cmd_top_done_desc)
+  );
+
+  csd_depth_out_rel #(
+      .DATA_W(CMD_WORD)
+  ) u_cmd_rel (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_all_now       (in_all_now),
+      .desc_rel_valid   (!cmd_q_empty),
+      .desc_rel         (cmd_q_rdata),
+      .rel_desc_pop     (cmd_pop),
+      .src_rel_valid    (cmd_rel_valid),
+      .src_rel_data     (cmd_rel_word),
+      .rel_src_pop      (rel_cmd_pop),
+      .rel_tvalid       (cmd_tvalid),
+      .rel_tready       (cmd_tready),
+      .rel_tdata        (cmd_tdata),
+      .rel_tuser        (cmd_tuser),
+      .rel_tlast        (cmd_tlast),
+      .rel_top_line_done(line_done[S_CMD]),
+      .rel_chk_beats    (cmd_beats)
+  );
+
+  // Next line each reader still needs
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_need_q <= '0;
+      cmd_need_q  <= '0;
+      lbuf_seq_q  <= '0;
+    end else if (push && !seen_q) begin
+      walk_need_q <= '{
+          valid: 1'b1,
+          seq: lbuf_synth_meta.seq,
+          frame: lbuf_synth_meta.frame,
+          line: lbuf_synth_meta.line
+      };
+      cmd_need_q <= '{
+          valid: 1'b1,
+          seq: lbuf_synth_meta.seq,
+          frame: lbuf_synth_meta.frame,
+          line: lbuf_synth_meta.line
+      };
+      lbuf_seq_q <= lbuf_synth_meta.seq;
+    end else begin
+      if (walk_top_done) begin
+        walk_need_q.seq   <= walk_top_done_desc.seq + 1'b1;
+        walk_need_q.frame <= walk_top_done_desc.frame ^ walk_top_done_desc.last;
+        walk_need_q.line  <= walk_top_done_desc.last ? '0 : walk_top_done_desc.line + 1'b1;
+      end
+      if (cmd_top_done) begin
+        cmd_need_q.seq   <= cmd_top_done_desc.seq + 1'b1;
+        cmd_need_q.frame <= cmd_top_done_desc.frame ^ cmd_top_done_desc.last;
+        cmd_need_q.line  <= cmd_top_done_desc.last ? '0 : cmd_top_done_desc.line + 1'b1;
+      end
+      if (retire) begin
+        lbuf_seq_q <= rt_seq + 1'b1;
+      end
+    end
+  end
+
+  // Holds of the reader further behind
+  assign need_diff = walk_need_q.seq - cmd_need_q.seq;
+  assign need_old  = need_diff[LSEQ_W-1] ? walk_need_q : cmd_need_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      path_hold_q <= '0;
+      lbuf_hold_q <= '0;
+    end else if (seen_q) begin
+      path_hold_q <= '{valid: 1'b1, frame: need_old.frame, line: need_old.line};
+      lbuf_hold_q <= '{valid: 1'b1, seq: lbuf_seq_q};
+    end else begin
+      path_hold_q <= '{
+          valid: lbuf_synth_meta_valid,
+          frame: lbuf_synth_meta.frame,
+          line: lbuf_synth_meta.line
+      };
+      lbuf_hold_q <= '{valid: lbuf_synth_meta_valid, seq: lbuf_synth_meta.seq};
+    end
+  end
+
+  assign synth_path_hold = path_hold_q;
+  assign synth_lbuf_hold = lbuf_hold_q;
+
+  // Events, counted when a line has left both streams
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_q <= '0;
+    end else begin
+      evt_q <= '0;
+      if (retire) begin
+        evt_q.frame <= rt_frame;
+        evt_q.late_line <= queue_late_q[rt_ptr_q[QA_W-1:0]];
+        evt_q.frame_done <= rt_last;
+      end
+    end
+  end
+
+  assign depth_csr_evt = evt_q;
+
+  assign unused_ok = ^{walk_q_count, read_q_count, disp_q_count, cmd_q_count, disp_beats,
+                       cmd_beats, walk_top_done_desc, cmd_top_done_desc, need_old.seq,
+                       need_old.valid};
+
+endmodule

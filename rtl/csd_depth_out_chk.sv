@@ -1,0 +1,165 @@
+// Checker for csd_depth_out
+
+module csd_depth_out_chk
+  import csd_pkg::*;
+  import csd_depth_out_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Streams, disparity first
+    input logic [1:0]         str_tvalid,
+    input logic [1:0]         str_tready,
+    input logic [1:0][  31:0] str_tdata,
+    input logic [1:0][   1:0] str_tuser,
+    input logic [1:0]         str_tlast,
+    input logic [1:0][XW-1:0] str_beats,
+
+    // Path reads, walker on port 0 and command reader on port 1
+    input logic           [EYES-1:0] path_rd_en,
+    input csd_path_addr_t [EYES-1:0] path_rd_addr,
+    input logic                      walk_pend,
+    input logic                      cmd_pend,
+    input logic                      cmd_pend_late,
+
+    // Walker and word FIFO
+    input logic [WQ_C_W-1:0] words_held,
+    input logic              word_push,
+    input logic              flag_word_needed,
+    input logic              flag_word_here,
+
+    // Map copy
+    input logic          map_valid,
+    input csd_map_word_t map_word,
+
+    // Holds and queue
+    input csd_hold_t                         lbuf_hold,
+    input logic      [$clog2(LINEQ_DEPTH):0] lineq_used
+);
+
+  logic [       1:0][XW-1:0] count_q;
+  logic [       1:0]         hs;
+  logic                      lbuf_seen_q;
+  logic [LSEQ_W-1:0]         lbuf_seq_q;
+  logic [LSEQ_W-1:0]         lbuf_step;
+
+  // Beats of the current line per stream
+  for (genvar s = 0; s < 2; s++) begin : g_str
+    assign hs[s] = str_tvalid[s] && str_tready[s];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_q[s] <= '0;
+      end else if (hs[s]) begin
+        count_q[s] <= str_tlast[s] ? '0 : count_q[s] + 1'b1;
+      end
+    end
+
+    // AXI4-Stream: a presented beat waits, unchanged, for tready
+    assert property (@(posedge clk) disable iff (!rst_n)
+      str_tvalid[s] && !str_tready[s] |=> str_tvalid[s])
+    else $error("csd_depth_out: stream %0d dropped tvalid before tready", s);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      str_tvalid[s] && !str_tready[s]
+      |=> $stable(
+        str_tdata[s]
+    ) && $stable(
+        str_tuser[s]
+    ) && $stable(
+        str_tlast[s]
+    ))
+    else $error("csd_depth_out: stream %0d changed a waiting beat", s);
+
+    // Exact beats per line, tuser[0] only on a first beat
+    assert property (@(posedge clk) disable iff (!rst_n)
+      str_tvalid[s] |-> (str_tlast[s] == (count_q[s] == str_beats[s] - 1'b1)))
+    else $error("csd_depth_out: stream %0d tlast at beat %0d of %0d", s, count_q[s], str_beats[s]);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      str_tvalid[s] && str_tuser[s][0] |-> (count_q[s] == '0))
+    else $error("csd_depth_out: stream %0d tuser[0] inside a line", s);
+  end
+
+  // Disparity beats: reserved bits zero, zero value when not valid
+  assert property (@(posedge clk) disable iff (!rst_n)
+    str_tvalid[0] |-> (str_tdata[0][31:9] == '0) && (str_tdata[0][8] || (str_tdata[0][7:0] == '0)))
+  else $error("csd_depth_out: disparity beat %h has stray bits", str_tdata[0][15:0]);
+
+  // Path reads: data taken exactly PATH_RD_LAT cycles after each read, never otherwise
+  assert property (@(posedge clk) disable iff (!rst_n) path_rd_en[0] |-> ##PATH_RD_LAT walk_pend)
+  else $error("csd_depth_out: walker read without capture");
+  assert property (@(posedge clk) disable iff (!rst_n) walk_pend |-> $past(
+      path_rd_en[0], PATH_RD_LAT
+  ))
+  else $error("csd_depth_out: walker capture without read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    path_rd_en[1] |-> ##PATH_RD_LAT (cmd_pend && !cmd_pend_late))
+  else $error("csd_depth_out: command read without capture");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_pend && !cmd_pend_late |-> $past(
+      path_rd_en[1], PATH_RD_LAT
+  ))
+  else $error("csd_depth_out: command capture without read");
+
+  for (genvar p = 0; p < EYES; p++) begin : g_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+      path_rd_en[p] |-> (32'(path_rd_addr[p].index) < PATH_WORDS_MAX))
+    else $error("csd_depth_out: port %0d reads word %0d", p, path_rd_addr[p].index);
+  end
+
+  // Word FIFO: bounded, and written at most one cycle in four
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(words_held) <= WORDQ_WORDS)
+  else $error("csd_depth_out: word FIFO past %0d words", WORDQ_WORDS);
+  assert property (@(posedge clk) disable iff (!rst_n) word_push |=> !word_push [* 3])
+  else $error("csd_depth_out: word FIFO written in consecutive slots");
+  assert property (@(posedge clk) disable iff (!rst_n) flag_word_needed |-> flag_word_here)
+  else $error("csd_depth_out: path flags not fetched in time");
+
+  // Map words inside the line
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_valid |-> (32'(map_word.index) < YC_WORDS_MAX))
+  else $error("csd_depth_out: map word index %0d", map_word.index);
+
+  // Line queue and the lbuf hold, which never moves back
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lineq_used) <= LINEQ_DEPTH)
+  else $error("csd_depth_out: line queue overflow");
+
+  assign lbuf_step = lbuf_hold.seq - lbuf_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbuf_seen_q <= 1'b0;
+      lbuf_seq_q  <= '0;
+    end else if (lbuf_hold.valid) begin
+      lbuf_seen_q <= 1'b1;
+      lbuf_seq_q  <= lbuf_hold.seq;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lbuf_seen_q |-> lbuf_hold.valid && !lbuf_step[LSEQ_W-1])
+  else $error("csd_depth_out: lbuf hold moved back or dropped");
+
+endmodule
+
+bind csd_depth_out csd_depth_out_chk u_csd_depth_out_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .str_tvalid      ({cmd_tvalid, disp_tvalid}),
+    .str_tready      ({cmd_tready, disp_tready}),
+    .str_tdata       ({cmd_tdata, 16'h0000, disp_tdata}),
+    .str_tuser       ({cmd_tuser, disp_tuser}),
+    .str_tlast       ({cmd_tlast, disp_tlast}),
+    .str_beats       ({cmd_beats, disp_beats}),
+    .path_rd_en      (synth_path_rd_en),
+    .path_rd_addr    (synth_path_rd_addr),
+    .walk_pend       (u_walk.pend_q),
+    .cmd_pend        (u_cmd.pend_q),
+    .cmd_pend_late   (u_cmd.pend_late_q),
+    .words_held      (disp_walk_held),
+    .word_push       (walk_disp_push),
+    .flag_word_needed(u_walk.s3_valid && !u_walk.s3_line.late),
+    .flag_word_here  (!u_walk.flagq_empty),
+    .map_valid       (depth_tstore_map_valid),
+    .map_word        (depth_tstore_map),
+    .lbuf_hold       (synth_lbuf_hold),
+    .lineq_used      (wr_ptr_q - rt_ptr_q)
+);

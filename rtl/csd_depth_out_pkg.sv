@@ -1,0 +1,84 @@
+// Depth output sizes and the descriptors passed between its stages
+
+package csd_depth_out_pkg;
+
+  import csd_pkg::*;
+
+  // Disparity word FIFO and walker lead. A path may open with W - 1 MR
+  // commands, which the walker needs (W - 1) / 2 cycles to cross before the
+  // first pixel, so a line is decided and handed to the walker W / 2 +
+  // LEAD_BASE cycles before its release. The FIFO holds the longest lead in
+  // pixels on top of the words still in flight. We keep the lead below one line
+  // period, because a lead of several periods would fill the descriptor FIFOs
+  // with narrow lines and delay the late decision past its deadline.
+  localparam int unsigned WALK_SLACK = 4;
+  localparam int unsigned LEAD_BASE = 64;
+  localparam int unsigned WORDQ_WORDS = W_MAX / (2 * MAP_PIX) + LEAD_BASE / MAP_PIX + WALK_SLACK;
+
+  // Queues
+  localparam int unsigned LINEQ_DEPTH = 8;
+  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned CMDQ_DEPTH = 4;
+  localparam int unsigned PATHQ_DEPTH = 2;
+
+  // Widths
+  localparam int unsigned Q_W = XW + 2;
+  localparam int unsigned WQ_C_W = $clog2(WORDQ_WORDS + 1);
+  localparam int unsigned CMD_MASK_BITS = CMD_WORD - 2;
+
+  // One disparity, d zero when not valid
+  typedef struct packed {
+    logic           valid;
+    logic [D_W-1:0] d;
+  } csd_depth_pix_t;
+
+  typedef csd_depth_pix_t [MAP_PIX-1:0] csd_depth_word_t;
+
+  // Walker line descriptor
+  typedef struct packed {
+    logic                       late;
+    logic [LSEQ_W-1:0]          seq;
+    logic                       frame;
+    logic [LINE_W-1:0]          line;
+    logic                       last;
+    logic                       map_en;
+    logic [XW-1:0]              width;
+    logic signed [OFFSET_W-1:0] offset;
+  } csd_depth_walk_t;
+
+  // Command reader line descriptor
+  typedef struct packed {
+    logic               late;
+    logic [LSEQ_W-1:0]  seq;
+    logic               frame;
+    logic [LINE_W-1:0]  line;
+    logic               last;
+    logic [PWORD_W-1:0] words;
+  } csd_depth_read_t;
+
+  // Release descriptor of one stream
+  typedef struct packed {
+    logic [TS_W-1:0] release_m2;
+    logic [XW-1:0]   beats;
+    logic            sof;
+    logic            bad;
+  } csd_depth_rel_t;
+
+  // Line info carried down the walker pipeline
+  typedef struct packed {
+    logic              late;
+    logic              frame;
+    logic [LINE_W-1:0] line;
+    logic              map_en;
+    logic [YCW_W-1:0]  last_word;
+  } csd_depth_wline_t;
+
+  // Oldest line a consumer still needs
+  typedef struct packed {
+    logic              valid;
+    logic [LSEQ_W-1:0] seq;
+    logic              frame;
+    logic [LINE_W-1:0] line;
+  } csd_depth_need_t;
+
+endpackage

@@ -1,0 +1,28 @@
+rtl/csd_pkg.sv
+rtl/csd_rst_sync.sv
+rtl/csd_ram_sp.sv
+rtl/csd_fifo.sv
+rtl/csd_in.sv
+rtl/csd_lbuf.sv
+rtl/csd_interest.sv
+rtl/csd_gmatch.sv
+rtl/csd_lmatch.sv
+rtl/csd_dense_fill.sv
+rtl/csd_dense_median.sv
+rtl/csd_dense_fuse.sv
+rtl/csd_dense.sv
+rtl/csd_path_interp.sv
+rtl/csd_path_base.sv
+rtl/csd_path_ibuf.sv
+rtl/csd_path.sv
+rtl/csd_depth_out_pkg.sv
+rtl/csd_depth_out_walk.sv
+rtl/csd_depth_out_disp.sv
+rtl/csd_depth_out_rel.sv
+rtl/csd_depth_out_cmd.sv
+rtl/csd_depth_out.sv
+rtl/csd_tstore_axi.sv
+rtl/csd_tstore_map.sv
+rtl/csd_tstore.sv
+rtl/csd_csr.sv
+rtl/csd_depth_top.sv
