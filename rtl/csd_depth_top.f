@@ -1,4 +1,5 @@
 rtl/csd_pkg.sv
+rtl/csd_lmatch_pkg.sv
 rtl/csd_rst_sync.sv
 rtl/csd_ram_sp.sv
 rtl/csd_fifo.sv
@@ -6,6 +7,12 @@ rtl/csd_in.sv
 rtl/csd_lbuf.sv
 rtl/csd_interest.sv
 rtl/csd_gmatch.sv
+rtl/csd_lmatch_cells.sv
+rtl/csd_lmatch_lane.sv
+rtl/csd_lmatch_tile.sv
+rtl/csd_lmatch_prior.sv
+rtl/csd_lmatch_disp.sv
+rtl/csd_lmatch_rowbuf.sv
 rtl/csd_lmatch.sv
 rtl/csd_dense_fill.sv
 rtl/csd_dense_median.sv

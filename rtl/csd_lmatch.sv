@@ -1,39 +1,482 @@
+// Local matcher.
+// Fine rows are matched one at a time, each block on the 4x4 grid searched
+// left to right and then right to left by one of LANES lanes. A row starts
+// only when its global row, its camera lines, its prior row and a free sparse
+// slot are all there, and it leaves in column order once every block is done.
+// The next row's prior is fetched and its blocks dispatched while the
+// previous row is still being sent.
+
 module csd_lmatch
   import csd_pkg::*;
+  import csd_lmatch_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  csd_params_t       csr_all_params [2],
-  input  logic              in_all_sof_valid,
-  input  logic              in_all_sof_frame,
-  input  logic              in_all_eof_valid,
-  input  csd_frame_end_t    in_all_eof,
-  input  logic              lbuf_all_line_valid,
-  input  csd_line_meta_t    lbuf_all_line,
+    input logic           clk,
+    input logic           rst_n,
+    input csd_params_t    csr_all_params     [2],
+    input logic           in_all_sof_valid,
+    input logic           in_all_sof_frame,
+    input logic           in_all_eof_valid,
+    input csd_frame_end_t in_all_eof,
+    input logic           lbuf_all_line_valid,
+    input csd_line_meta_t lbuf_all_line,
 
-  // Global rows
-  input  logic              gmatch_lmatch_gres_valid,
-  input  csd_gres_row_t     gmatch_lmatch_gres,
+    // Global rows
+    input logic          gmatch_lmatch_gres_valid,
+    input csd_gres_row_t gmatch_lmatch_gres,
 
-  // Luma tiles
-  output logic              lmatch_lbuf_tile_req,
-  output csd_ltile_addr_t   lmatch_lbuf_tile_addr,
-  input  logic              lbuf_lmatch_tile_gnt,
-  input  logic              lbuf_lmatch_tile_rvalid,
-  input  csd_ltile_t        lbuf_lmatch_tile,
-  output csd_hold_t         lmatch_lbuf_hold,
+    // Luma tiles
+    output logic            lmatch_lbuf_tile_req,
+    output csd_ltile_addr_t lmatch_lbuf_tile_addr,
+    input  logic            lbuf_lmatch_tile_gnt,
+    input  logic            lbuf_lmatch_tile_rvalid,
+    input  csd_ltile_t      lbuf_lmatch_tile,
+    output csd_hold_t       lmatch_lbuf_hold,
 
-  // Prior rows
-  output logic              lmatch_tstore_prior_req,
-  output logic              lmatch_tstore_prior_frame,
-  output logic [FROW_W-1:0] lmatch_tstore_prior_row,
-  input  logic              tstore_lmatch_prior_valid,
-  input  csd_prior_beat_t   tstore_lmatch_prior,
+    // Prior rows
+    output logic                         lmatch_tstore_prior_req,
+    output logic                         lmatch_tstore_prior_frame,
+    output logic            [FROW_W-1:0] lmatch_tstore_prior_row,
+    input  logic                         tstore_lmatch_prior_valid,
+    input  csd_prior_beat_t              tstore_lmatch_prior,
 
-  // Sparse rows
-  input  csd_row_mark_t     dense_lmatch_free,
-  output logic              lmatch_dense_sparse_valid,
-  output csd_sparse_row_t   lmatch_dense_sparse,
-  output csd_evt_t          lmatch_csr_evt
+    // Sparse rows
+    input  csd_row_mark_t   dense_lmatch_free,
+    output logic            lmatch_dense_sparse_valid,
+    output csd_sparse_row_t lmatch_dense_sparse,
+    output csd_evt_t        lmatch_csr_evt
 );
+
+  typedef enum logic [1:0] {
+    C_IDLE,
+    C_CLEAR,
+    C_RUN,
+    C_DRAIN
+  } ctrl_state_t;
+
+  localparam int unsigned ROWLINE_W = FROW_W + 2;
+
+  // Line tracking per frame parity
+  logic              [          1:0]             sof_pend_q;
+  logic                                          last_sof_q;
+  logic              [          1:0][LSEQ_W-1:0] seq0_q;
+  logic              [          1:0]             seq0_ok_q;
+  logic              [          1:0][LINE_W-1:0] lines_q;
+  logic              [          1:0]             eof_q;
+  logic              [          1:0][LINE_W-1:0] eof_lines_q;
+  logic              [   LSEQ_W-1:0]             next_seq_q;
+
+  // Frame and row control
+  ctrl_state_t                                   state_q;
+  logic                                          frame_q;
+  logic              [       XW-1:0]             width_q;
+  logic signed       [ OFFSET_W-1:0]             offset_q;
+  logic              [  ALPHA_W-1:0]             alpha_q;
+  logic              [   LINE_W-1:0]             height_q;
+  logic              [     FB_W-1:0]             blocks_q;
+  logic              [   FROW_W-1:0]             rows_q;
+  logic              [   FROW_W-1:0]             next_row_q;
+  logic              [   FROW_W-1:0]             done_row_q;
+  logic              [   FROW_W-1:0]             sent_row_q;
+  logic                                          row_run_q;
+  logic                                          sending_q;
+  logic                                          row_bank_q;
+  csd_lmatch_ctx_t                               ctx_q;
+  csd_hold_t                                     hold_q;
+
+  logic              [   LINE_W-1:0]             total_lines;
+  logic              [   LINE_W-1:0]             last_line;
+  logic                                          abort;
+  logic                                          frame_go;
+  logic                                          pick_frame;
+  logic                                          row_go;
+  logic                                          row_free;
+  logic                                          row_lines_ok;
+  logic                                          row_gres_ok;
+  logic                                          row_prior_ok;
+  logic                                          send_go;
+  logic                                          send_permit;
+  logic                                          prior_go;
+  logic                                          prior_lines_ok;
+  logic                                          all_idle;
+  logic              [ROWLINE_W-1:0]             row_first_line;
+  logic              [ROWLINE_W-1:0]             tile_line_d;
+  logic              [ROWLINE_W-1:0]             window_line_d        [WIN_ROWS];
+  logic                                          row_started_q;
+
+  // Unit wiring
+  logic              [          1:0]             gres_done;
+  logic              [          1:0]             gres_frame;
+  logic              [          1:0][BROW_W-1:0] gres_brow;
+  logic                                          disp_busy;
+  logic                                          disp_cand_en;
+  logic              [     FB_W-1:0]             disp_cand_col;
+  csd_sparse_t                                   rowbuf_disp_cand;
+  logic                                          disp_prior_en;
+  logic              [     FB_W-1:0]             disp_prior_col;
+  csd_prior_t                                    prior_disp_sample;
+  logic              [    LANES-1:0]             lane_free;
+  logic              [    LANES-1:0]             lane_idle;
+  logic              [    LANES-1:0]             job_valid;
+  csd_lmatch_job_t                               job;
+  logic              [    LANES-1:0]             lane_tile_req;
+  csd_lmatch_fetch_t [    LANES-1:0]             lane_tile_fetch;
+  logic              [    LANES-1:0]             tile_lane_ack;
+  logic              [    LANES-1:0]             tile_lane_fill_valid;
+  csd_lmatch_fill_t                              tile_lane_fill;
+  logic                                          tile_idle;
+  logic              [   LANE_W-1:0]             tile_owner;
+  logic                                          tile_burst_end;
+  logic              [    LANES-1:0]             lane_prior_req;
+  logic              [     FB_W-1:0]             lane_prior_col       [   LANES];
+  logic              [    LANES-1:0]             prior_lane_ack;
+  logic              [    LANES-1:0]             prior_lane_valid;
+  csd_prior_t                                    prior_lane_sample;
+  logic              [   FROW_W-1:0]             prior_next_row;
+  logic              [          1:0]             prior_done;
+  logic              [          1:0][FROW_W-1:0] prior_row;
+  logic              [      LANES:0]             src_valid;
+  csd_lmatch_res_t                               src_res              [ LANES+1];
+  logic              [      LANES:0]             src_ack;
+  logic                                          rowbuf_clear_busy;
+  logic                                          rowbuf_row_done;
+  logic                                          rowbuf_idle;
+  logic                                          rowbuf_send_busy;
+
+  function automatic logic [LINE_W-1:0] lines_needed(input logic [FROW_W-1:0] row,
+                                                     input logic [LINE_W-1:0] total);
+    logic [ROWLINE_W:0] need;
+    need = (ROWLINE_W + 1)'({row, 2'b00}) + (ROWLINE_W + 1)'(WIN_ROWS);
+    return (need > (ROWLINE_W + 1)'(total)) ? total : LINE_W'(need);
+  endfunction
+
+  // Lines readable per frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sof_pend_q <= '0;
+      last_sof_q <= 1'b0;
+      seq0_q <= '0;
+      seq0_ok_q <= '0;
+      lines_q <= '0;
+      eof_q <= '0;
+      eof_lines_q <= '0;
+      next_seq_q <= '0;
+    end else begin
+      if (in_all_sof_valid) begin
+        sof_pend_q[in_all_sof_frame] <= 1'b1;
+        last_sof_q <= in_all_sof_frame;
+        seq0_ok_q[in_all_sof_frame] <= 1'b0;
+        lines_q[in_all_sof_frame] <= '0;
+        eof_q[in_all_sof_frame] <= 1'b0;
+      end
+      if (frame_go) begin
+        sof_pend_q <= '0;
+      end
+      if (lbuf_all_line_valid) begin
+        seq0_q[lbuf_all_line.frame] <= lbuf_all_line.seq - LSEQ_W'(lbuf_all_line.line);
+        seq0_ok_q[lbuf_all_line.frame] <= 1'b1;
+        lines_q[lbuf_all_line.frame] <= lbuf_all_line.line + 1'b1;
+        next_seq_q <= lbuf_all_line.seq + 1'b1;
+      end
+      if (in_all_eof_valid) begin
+        eof_q[in_all_eof.frame] <= 1'b1;
+        eof_lines_q[in_all_eof.frame] <= in_all_eof.lines;
+      end
+    end
+  end
+
+  // A start of frame for the parity still being matched means we are two frames behind
+  assign abort = in_all_sof_valid && (in_all_sof_frame == frame_q)
+              && ((state_q == C_CLEAR) || (state_q == C_RUN));
+  assign pick_frame = last_sof_q;
+  assign frame_go = (state_q == C_IDLE) && sof_pend_q[pick_frame] && !in_all_sof_valid;
+  assign all_idle = (lane_idle == '1) && tile_idle && rowbuf_idle && !disp_busy
+                 && !rowbuf_send_busy;
+
+  assign total_lines = eof_q[frame_q] ? eof_lines_q[frame_q] : height_q;
+  assign last_line = total_lines - 1'b1;
+
+  // Row start conditions
+  assign row_free = dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
+                 && (next_row_q < dense_lmatch_free.row);
+  assign row_lines_ok = seq0_ok_q[frame_q] && (lines_q[frame_q] >= lines_needed(
+      next_row_q, total_lines
+  ));
+  assign row_gres_ok = gres_done[next_row_q[2]] && (gres_frame[next_row_q[2]] == frame_q)
+                    && (gres_brow[next_row_q[2]] == BROW_W'(next_row_q >> 2));
+  assign row_prior_ok = prior_done[next_row_q[0]] && (prior_row[next_row_q[0]] == next_row_q);
+  assign row_go = (state_q == C_RUN) && !abort && !row_run_q && (next_row_q < rows_q)
+               && (FROW_W'(next_row_q - sent_row_q) <= FROW_W'(1)) && !disp_busy
+               && row_free && row_lines_ok && row_gres_ok && row_prior_ok;
+
+  assign send_permit = dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
+                    && (sent_row_q < dense_lmatch_free.row);
+  assign send_go = (state_q == C_RUN) && !abort && !sending_q && (sent_row_q < done_row_q)
+                && send_permit;
+
+  assign prior_lines_ok = seq0_ok_q[frame_q] && (lines_q[frame_q] >= lines_needed(
+      prior_next_row, total_lines
+  ));
+  assign prior_go = (state_q == C_RUN) && !abort && (prior_next_row < rows_q)
+                 && (prior_next_row <= next_row_q) && prior_lines_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= C_IDLE;
+      frame_q <= 1'b0;
+      width_q <= '0;
+      offset_q <= '0;
+      alpha_q <= '0;
+      height_q <= '0;
+      blocks_q <= '0;
+      rows_q <= '0;
+      next_row_q <= '0;
+      done_row_q <= '0;
+      sent_row_q <= '0;
+      row_run_q <= 1'b0;
+      sending_q <= 1'b0;
+      row_bank_q <= 1'b0;
+    end else begin
+      unique case (state_q)
+        C_IDLE: begin
+          if (frame_go) begin
+            state_q <= C_CLEAR;
+            frame_q <= pick_frame;
+            width_q <= csr_all_params[pick_frame].width;
+            offset_q <= csr_all_params[pick_frame].offset;
+            alpha_q <= csr_all_params[pick_frame].alpha_l;
+            height_q <= csr_all_params[pick_frame].height;
+            blocks_q <= FB_W'(csr_all_params[pick_frame].width >> 2);
+            rows_q <= FROW_W'(csr_all_params[pick_frame].height >> 2);
+            next_row_q <= '0;
+            done_row_q <= '0;
+            sent_row_q <= '0;
+            row_run_q <= 1'b0;
+            sending_q <= 1'b0;
+          end
+        end
+        C_CLEAR: begin
+          if (abort) begin
+            state_q <= C_DRAIN;
+          end else if (!rowbuf_clear_busy) begin
+            state_q <= C_RUN;
+          end
+        end
+        C_RUN: begin
+          if (abort) begin
+            state_q <= C_DRAIN;
+          end else if (sent_row_q == rows_q) begin
+            state_q <= C_IDLE;
+          end
+        end
+        C_DRAIN: begin
+          if (all_idle) begin
+            state_q <= C_IDLE;
+          end
+        end
+        default: state_q <= C_IDLE;
+      endcase
+
+      if (row_go) begin
+        next_row_q <= next_row_q + 1'b1;
+        row_run_q  <= 1'b1;
+        row_bank_q <= next_row_q[0];
+      end else if (row_run_q && rowbuf_row_done && !disp_busy) begin
+        row_run_q  <= 1'b0;
+        done_row_q <= done_row_q + 1'b1;
+      end
+
+      if (send_go) begin
+        sending_q <= 1'b1;
+      end else if (sending_q && !rowbuf_send_busy) begin
+        sending_q  <= 1'b0;
+        sent_row_q <= sent_row_q + 1'b1;
+      end
+    end
+  end
+
+  // Row context: tile rows start at line 4j, rows below the last line repeat it
+  assign row_first_line = ROWLINE_W'({next_row_q, 2'b00});
+
+  always_comb begin
+    tile_line_d = (row_first_line > ROWLINE_W'(last_line)) ? ROWLINE_W'(last_line) : row_first_line;
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      window_line_d[r] = row_first_line + ROWLINE_W'(r);
+      if (window_line_d[r] > ROWLINE_W'(last_line)) begin
+        window_line_d[r] = ROWLINE_W'(last_line);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+    end else begin
+      ctx_q.width  <= width_q;
+      ctx_q.offset <= offset_q;
+      ctx_q.alpha  <= alpha_q;
+      if (row_go) begin
+        ctx_q.tile_seq0 <= seq0_q[frame_q] + LSEQ_W'(tile_line_d);
+        for (int r = 0; r < WIN_ROWS; r++) begin
+          ctx_q.row_map[r] <= RROW_W'(window_line_d[r] - tile_line_d);
+        end
+      end
+    end
+  end
+
+  // Oldest line still read: the first tile line of the latest row, or the first line of the frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+      row_started_q <= 1'b0;
+    end else begin
+      hold_q.valid <= 1'b1;
+      if (frame_go) begin
+        row_started_q <= 1'b0;
+      end else if (row_go) begin
+        row_started_q <= 1'b1;
+      end
+      if ((state_q != C_IDLE) && row_started_q) begin
+        hold_q.seq <= ctx_q.tile_seq0;
+      end else if ((state_q != C_IDLE) && seq0_ok_q[frame_q]) begin
+        hold_q.seq <= seq0_q[frame_q];
+      end else if ((state_q == C_IDLE) && sof_pend_q[last_sof_q] && seq0_ok_q[last_sof_q]) begin
+        hold_q.seq <= seq0_q[last_sof_q];
+      end else begin
+        hold_q.seq <= next_seq_q;
+      end
+    end
+  end
+
+  assign lmatch_lbuf_hold = hold_q;
+
+  csd_lmatch_prior u_prior (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_prior_start         (frame_go),
+      .ctrl_prior_frame         (frame_q),
+      .ctrl_prior_go            (prior_go),
+      .ctrl_prior_bank          (row_bank_q),
+      .prior_ctrl_next_row      (prior_next_row),
+      .prior_ctrl_done          (prior_done),
+      .prior_ctrl_row           (prior_row),
+      .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
+      .lmatch_tstore_prior_frame(lmatch_tstore_prior_frame),
+      .lmatch_tstore_prior_row  (lmatch_tstore_prior_row),
+      .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
+      .tstore_lmatch_prior      (tstore_lmatch_prior),
+      .disp_prior_en            (disp_prior_en),
+      .disp_prior_col           (disp_prior_col),
+      .prior_disp_sample        (prior_disp_sample),
+      .lane_prior_req           (lane_prior_req),
+      .lane_prior_col           (lane_prior_col),
+      .prior_lane_ack           (prior_lane_ack),
+      .prior_lane_valid         (prior_lane_valid),
+      .prior_lane_sample        (prior_lane_sample)
+  );
+
+  csd_lmatch_disp u_disp (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .in_all_sof_valid        (in_all_sof_valid),
+      .in_all_sof_frame        (in_all_sof_frame),
+      .gmatch_lmatch_gres_valid(gmatch_lmatch_gres_valid),
+      .gmatch_lmatch_gres      (gmatch_lmatch_gres),
+      .disp_ctrl_gres_done     (gres_done),
+      .disp_ctrl_gres_frame    (gres_frame),
+      .disp_ctrl_gres_brow     (gres_brow),
+      .ctrl_row_start          (row_go),
+      .ctrl_row                (next_row_q),
+      .ctrl_blocks             (blocks_q),
+      .ctx                     (ctx_q),
+      .ctrl_abort              (abort || (state_q == C_DRAIN)),
+      .disp_ctrl_busy          (disp_busy),
+      .disp_cand_en            (disp_cand_en),
+      .disp_cand_col           (disp_cand_col),
+      .rowbuf_disp_cand        (rowbuf_disp_cand),
+      .disp_prior_en           (disp_prior_en),
+      .disp_prior_col          (disp_prior_col),
+      .prior_disp_sample       (prior_disp_sample),
+      .lane_disp_free          (lane_free),
+      .disp_lane_job_valid     (job_valid),
+      .disp_lane_job           (job),
+      .disp_rowbuf_valid       (src_valid[LANES]),
+      .disp_rowbuf_res         (src_res[LANES]),
+      .rowbuf_disp_ack         (src_ack[LANES])
+  );
+
+  csd_lmatch_tile u_tile (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ctx                    (ctx_q),
+      .lane_tile_req          (lane_tile_req),
+      .lane_tile_fetch        (lane_tile_fetch),
+      .tile_lane_ack          (tile_lane_ack),
+      .tile_lane_fill_valid   (tile_lane_fill_valid),
+      .tile_lane_fill         (tile_lane_fill),
+      .lmatch_lbuf_tile_req   (lmatch_lbuf_tile_req),
+      .lmatch_lbuf_tile_addr  (lmatch_lbuf_tile_addr),
+      .lbuf_lmatch_tile_gnt   (lbuf_lmatch_tile_gnt),
+      .lbuf_lmatch_tile_rvalid(lbuf_lmatch_tile_rvalid),
+      .lbuf_lmatch_tile       (lbuf_lmatch_tile),
+      .tile_ctrl_idle         (tile_idle),
+      .tile_burst_owner       (tile_owner),
+      .tile_burst_end         (tile_burst_end)
+  );
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    csd_lmatch_lane u_lane (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .ctx                 (ctx_q),
+        .disp_lane_job_valid (job_valid[lane]),
+        .disp_lane_job       (job),
+        .lane_disp_free      (lane_free[lane]),
+        .lane_ctrl_idle      (lane_idle[lane]),
+        .lane_tile_req       (lane_tile_req[lane]),
+        .lane_tile_fetch     (lane_tile_fetch[lane]),
+        .tile_lane_ack       (tile_lane_ack[lane]),
+        .tile_lane_fill_valid(tile_lane_fill_valid[lane]),
+        .tile_lane_fill      (tile_lane_fill),
+        .lane_prior_req      (lane_prior_req[lane]),
+        .lane_prior_col      (lane_prior_col[lane]),
+        .prior_lane_ack      (prior_lane_ack[lane]),
+        .prior_lane_valid    (prior_lane_valid[lane]),
+        .prior_lane_sample   (prior_lane_sample),
+        .lane_rowbuf_valid   (src_valid[lane]),
+        .lane_rowbuf_res     (src_res[lane]),
+        .rowbuf_lane_ack     (src_ack[lane])
+    );
+  end
+
+  csd_lmatch_rowbuf u_rowbuf (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ctrl_frame               (frame_q),
+      .ctrl_blocks              (blocks_q),
+      .ctrl_clear_start         (frame_go),
+      .ctrl_row_start           (row_go),
+      .ctrl_row_bank            (next_row_q[0]),
+      .ctrl_abort               (abort || (state_q == C_DRAIN)),
+      .rowbuf_ctrl_clear_busy   (rowbuf_clear_busy),
+      .rowbuf_ctrl_row_done     (rowbuf_row_done),
+      .rowbuf_ctrl_idle         (rowbuf_idle),
+      .src_rowbuf_valid         (src_valid),
+      .src_rowbuf_res           (src_res),
+      .rowbuf_src_ack           (src_ack),
+      .disp_cand_en             (disp_cand_en),
+      .disp_cand_col            (disp_cand_col),
+      .rowbuf_disp_cand         (rowbuf_disp_cand),
+      .ctrl_send_start          (send_go),
+      .ctrl_send_row            (sent_row_q),
+      .ctrl_send_permit         (send_permit),
+      .rowbuf_ctrl_send_busy    (rowbuf_send_busy),
+      .lmatch_dense_sparse_valid(lmatch_dense_sparse_valid),
+      .lmatch_dense_sparse      (lmatch_dense_sparse),
+      .lmatch_csr_evt           (lmatch_csr_evt)
+  );
+
+  // Frame quality, line timestamps and metadata flags are for other units
+  logic unused_top;
+  assign unused_top = ^{in_all_eof.bad, lbuf_all_line.ts, lbuf_all_line.err, lbuf_all_line.last};
+
 endmodule

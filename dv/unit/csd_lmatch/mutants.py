@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs for the csd_lmatch testbench.
+
+Each bug below is applied to a copy of rtl/ under build/lmatch/mut/<name>/, never to the
+product. The copy is built and run with the unit testbench at the test size, and the bug
+counts as caught when the run fails (a mismatch, a coverage error or a checker assertion).
+
+| name                | deliberate test bug                                      |
+|---------------------|----------------------------------------------------------|
+| tie_to_higher       | equal costs go to the higher disparity                   |
+| no_move_up          | a range below zero is clamped instead of moved           |
+| rl_keep_smaller     | two right-to-left samples meeting keep the smaller one   |
+| no_edge_replication | words left of the image keep their own pixels            |
+| no_row_replacement  | rows below the last line are not replaced                |
+| three_legal_enough  | three legal positions are enough for a search            |
+| no_prior_penalty    | the prior penalty is never added                         |
+| free_mark_ignored   | a row starts whatever the free mark says                 |
+"""
+
+import os
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), '..', '..', '..'))
+OUT = os.path.join(ROOT, 'build', 'lmatch', 'mut')
+TB = os.path.join(ROOT, 'dv', 'unit', 'csd_lmatch')
+
+BUGS = {
+    'tie_to_higher': ('csd_lmatch_cells.sv', '(upper.cost < lower.cost)', '(upper.cost <= lower.cost)'),
+    'no_move_up': ('csd_lmatch_disp.sv', 'flow_next[3].hi = flow_q[2].hi - flow_q[2].lo;',
+                   'flow_next[3].hi = flow_q[2].hi;'),
+    'rl_keep_smaller': ('csd_lmatch_rowbuf.sv', '(rl_old.d >= w1_d_q)', '(rl_old.d <= w1_d_q)'),
+    'no_edge_replication': ('csd_lmatch_tile.sv', 'word[r][e] = row[0];', 'word[r][e] = row[e];'),
+    'no_row_replacement': ('csd_lmatch_tile.sv', "if (row_map[r] == RROW_W'(t)) begin", 'if (r == t) begin'),
+    'three_legal_enough': ('csd_lmatch_disp.sv', ">= col_t'(4)", ">= col_t'(3)"),
+    'no_prior_penalty': ('csd_lmatch_cells.sv', "pen_q[k] <= cfg_q.prior.valid ? ramp_a_pen_q : '0;",
+                         "pen_q[k] <= '0;"),
+    'free_mark_ignored': ('csd_lmatch.sv', '(next_row_q < dense_lmatch_free.row);', "1'b1;"),
+}
+
+RTL = ['csd_pkg.sv', 'csd_lmatch_pkg.sv', 'csd_ram_sp.sv', 'csd_lmatch_cells.sv', 'csd_lmatch_lane.sv',
+       'csd_lmatch_tile.sv', 'csd_lmatch_prior.sv', 'csd_lmatch_disp.sv', 'csd_lmatch_rowbuf.sv',
+       'csd_lmatch.sv', 'csd_lmatch_chk.sv']
+
+
+def run(name):
+    path, old, new = BUGS[name]
+    work = os.path.join(OUT, name)
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, 'rtl'), os.path.join(work, 'rtl'))
+    target = os.path.join(work, 'rtl', path)
+    with open(target) as f:
+        text = f.read()
+    if old not in text:
+        return name, 'not applied: pattern missing'
+    with open(target, 'w') as f:
+        f.write(text.replace(old, new, 1))
+    cmd = ['verilator', '--cc', '--exe', '--build', '-j', '2', '--assert', '--top-module', 'tb_lmatch',
+           '-Wno-fatal', '-CFLAGS', '-O1', '--x-assign', 'unique', '--x-initial', 'unique',
+           '+define+CSD_CFG_TEST', '-CFLAGS', '-DCSD_CFG_TEST', '--Mdir', os.path.join(work, 'obj'),
+           '-o', 'Vtb_lmatch'] + [os.path.join(work, 'rtl', f) for f in RTL] + \
+          [os.path.join(TB, 'tb_lmatch.sv'), os.path.join(TB, 'tb_lmatch.cpp')]
+    with open(os.path.join(work, 'build.log'), 'w') as log:
+        if subprocess.call(cmd, stdout=log, stderr=subprocess.STDOUT) != 0:
+            return name, 'not applied: build failed'
+    with open(os.path.join(work, 'sim.log'), 'w') as log:
+        try:
+            rc = subprocess.call([os.path.join(work, 'obj', 'Vtb_lmatch')], stdout=log,
+                                 stderr=subprocess.STDOUT, timeout=600)
+        except subprocess.TimeoutExpired:
+            return name, 'not decided: wall-clock time-out'
+    return name, 'caught' if rc != 0 else 'MISSED'
+
+
+def main():
+    os.makedirs(OUT, exist_ok=True)
+    with ThreadPoolExecutor(max_workers=2) as pool:
+        results = list(pool.map(run, BUGS))
+    for name, verdict in results:
+        print(f'{name:20s} {verdict}')
+    ok = all(v == 'caught' for _, v in results)
+    print('PASS mutants-lmatch' if ok else 'FAIL mutants-lmatch')
+    return 0 if ok else 1
+
+
+if __name__ == '__main__':
+    sys.exit(main())

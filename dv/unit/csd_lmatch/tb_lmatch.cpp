@@ -1,0 +1,810 @@
+// Unit testbench for csd_lmatch: behavioural line buffer, global rows, prior
+// responder and free mark around the DUT, with an independent model of the
+// local matcher written from doc/design.rst ("Local matching", "Prior").
+
+#include <verilated.h>
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vtb_lmatch.h"
+
+#ifdef CSD_CFG_TEST
+static const int W_MAX = 256, H_MAX = 128, D_MAX = 63, LANES = 4;
+#else
+static const int W_MAX = 1920, H_MAX = 1440, D_MAX = 255, LANES = 8;
+#endif
+static const int GCELLS = D_MAX / 2 + 1;
+static int bits_for(int n) { int b = 0; while ((1 << b) < n) b++; return b; }
+static const int XW = bits_for(W_MAX + 1), LINE_W = bits_for(H_MAX + 1);
+static const int BUDGET = 180;  // cycles per block per lane, design.rst "Schedule and budgets"
+
+static int clampi(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v); }
+
+// ---------------------------------------------------------------------------
+// Stimulus description
+
+struct Gres {
+  bool kept;
+  int k;
+};
+
+struct PriorRow {
+  bool none = true;
+  std::vector<int> lr_v, lr_d, rl_v, rl_d;
+};
+
+struct Frame {
+  std::string name;
+  int w = 256, h = 64, off = 0, alpha = 8;
+  int lines = 0;               // complete lines, eof value
+  int free_mode = 0;           // 0 open, 1 one row ahead, 2 hold a row back
+  int hold_row = 0, hold_cycles = 0;
+  int line_gap = 0;            // cycles between line events
+  double gnt_prob = 1.0;
+  int prior_delay = 20;
+  double prior_gap_prob = 0.0;
+  bool timing = false;
+  int abort_row = -1;          // start of frame of the same parity once this row is out
+  std::vector<uint8_t> L, R;   // h x w luma
+  std::vector<std::vector<Gres>> gres;  // [brow][gblock]
+  std::vector<PriorRow> prior;          // [fine row]
+};
+
+// ---------------------------------------------------------------------------
+// Reference model
+
+struct Beat {
+  bool lrk;
+  int lrd;
+  bool rlk;
+  int rld;
+};
+
+struct ModelStats {
+  int search = 0, keep = 0, reject = 0;
+  int split = 0, few_legal = 0, no_cand = 0, meetings = 0, rl_none = 0;
+  int range_zero = 0, range_dmax = 0;
+  int prior_none_rows = 0, prior_lr_used = 0, prior_rl_used = 0;
+};
+
+struct Model {
+  std::vector<std::vector<Beat>> rows;
+  ModelStats st;
+};
+
+static Model run_model(const Frame& f) {
+  Model m;
+  const int W = f.w, J = f.h / 4, NB = W / 4, NG = W / 32;
+  const int last = f.lines - 1;
+  auto lum = [&](const std::vector<uint8_t>& img, int x, int y) {
+    return (int)img[clampi(y, 0, last) * W + clampi(x, 0, W - 1)];
+  };
+  std::vector<Beat> prev(NB, Beat{false, 0, false, 0});
+  for (int j = 0; j < J; j++) {
+    const int y = 4 * j + 2;
+    std::vector<Beat> row(NB, Beat{false, 0, false, 0});
+    const PriorRow& pr = f.prior[j];
+    if (pr.none) m.st.prior_none_rows++;
+    for (int b = 0; b < NB; b++) {
+      const int x = 4 * b + 2;
+      std::vector<int> cands;
+      for (int gb = (b >> 3) - 1; gb <= (b >> 3) + 1; gb++)
+        if (gb >= 0 && gb < NG && f.gres[j >> 2][gb].kept) cands.push_back(2 * f.gres[j >> 2][gb].k);
+      if (j > 0)
+        for (int bb = b - 1; bb <= b + 1; bb++)
+          if (bb >= 0 && bb < NB && prev[bb].lrk) cands.push_back(prev[bb].lrd);
+      bool pl_valid = !pr.none && pr.lr_v[b];
+      int pl = pl_valid ? pr.lr_d[b] : 0;
+      if (pl_valid) cands.push_back(pl);
+      if (cands.empty()) {
+        m.st.no_cand++;
+        continue;
+      }
+      int mn = *std::min_element(cands.begin(), cands.end());
+      int mx = *std::max_element(cands.begin(), cands.end());
+      int lo = mn - 2, hi = mx + 2;
+      if (lo < 0) { hi += -lo; lo = 0; }
+      if (hi > D_MAX) { lo -= hi - D_MAX; hi = D_MAX; if (lo < 0) lo = 0; }
+      std::vector<int> pos;
+      if (hi - lo + 1 <= 32) {
+        for (int d = lo; d <= hi; d++) pos.push_back(d);
+      } else {
+        for (int d = lo; d <= lo + 15; d++) pos.push_back(d);
+        for (int d = hi - 15; d <= hi; d++) pos.push_back(d);
+      }
+      std::vector<int> legal;
+      for (int d : pos)
+        if (x - d - f.off >= 0 && x - d - f.off <= W - 1) legal.push_back(d);
+      if ((int)legal.size() < 4) {
+        m.st.few_legal++;
+        continue;
+      }
+      m.st.search++;
+      if (pl_valid) m.st.prior_lr_used++;
+      if (hi - lo + 1 > 32) m.st.split++;
+      if (lo == 0 && hi == 4) m.st.range_zero++;
+      if (hi == D_MAX) m.st.range_dmax++;
+      // left to right
+      int d1 = -1;
+      long best = 0;
+      for (int d : legal) {
+        long sad = 0;
+        for (int r = -2; r <= 2; r++)
+          for (int i = -4; i <= 4; i++)
+            sad += std::abs(lum(f.L, x + i, y + r) - lum(f.R, x + i - d - f.off, y + r));
+        long cost = sad + (pl_valid ? (long)f.alpha * std::abs(d - pl) : 0);
+        if (d1 < 0 || cost < best) { best = cost; d1 = d; }
+      }
+      // right to left over the same positions
+      const int xr = x - d1 - f.off;
+      bool pr_valid = !pr.none && pr.rl_v[xr >> 2];
+      int prd = pr_valid ? pr.rl_d[xr >> 2] : 0;
+      if (pr_valid) m.st.prior_rl_used++;
+      int d2 = -1;
+      best = 0;
+      for (int d : pos) {
+        if (xr + d + f.off < 0 || xr + d + f.off > W - 1) continue;
+        long sad = 0;
+        for (int r = -2; r <= 2; r++)
+          for (int i = -4; i <= 4; i++)
+            sad += std::abs(lum(f.R, xr + i, y + r) - lum(f.L, xr + i + d + f.off, y + r));
+        long cost = sad + (pr_valid ? (long)f.alpha * std::abs(d - prd) : 0);
+        if (d2 < 0 || cost < best) { best = cost; d2 = d; }
+      }
+      if (d2 < 0) m.st.rl_none++;
+      bool kept = d2 >= 0 && std::abs(d1 - d2) <= 1;
+      if (kept) {
+        m.st.keep++;
+        row[b].lrk = true;
+        row[b].lrd = d1;
+        Beat& s = row[xr >> 2];
+        if (s.rlk) m.st.meetings++;
+        if (!s.rlk || d2 > s.rld) { s.rlk = true; s.rld = d2; }
+      } else {
+        m.st.reject++;
+      }
+    }
+    m.rows.push_back(row);
+    prev = row;
+  }
+  return m;
+}
+
+// ---------------------------------------------------------------------------
+// Scene generation
+
+static std::mt19937 rng(12345);
+static int urand(int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); }
+static double frand() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
+
+// Left texture, right image shifted by a disparity that depends on the column band
+static void make_images(Frame& f, const std::vector<int>& band_d, int noise) {
+  const int W = f.w, H = f.h;
+  f.L.assign(W * H, 0);
+  f.R.assign(W * H, 0);
+  std::vector<int> raw(W * H);
+  for (auto& v : raw) v = urand(0, 255);
+  for (int y = 0; y < H; y++)
+    for (int x = 0; x < W; x++) {
+      int s = 0, n = 0;
+      for (int dx = -1; dx <= 1; dx++) {
+        s += raw[y * W + clampi(x + dx, 0, W - 1)];
+        n++;
+      }
+      f.L[y * W + x] = (uint8_t)(s / n);
+    }
+  const int bands = (int)band_d.size();
+  for (int y = 0; y < H; y++)
+    for (int x = 0; x < W; x++) {
+      int d = band_d[std::min(bands - 1, x * bands / W)];
+      int v = f.L[y * W + clampi(x + d + f.off, 0, W - 1)] + urand(-noise, noise);
+      f.R[y * W + x] = (uint8_t)clampi(v, 0, 255);
+    }
+}
+
+static void make_gres(Frame& f, const std::vector<int>& band_d, double keep_prob, int jitter) {
+  const int G = f.h / 16, NG = f.w / 32, bands = (int)band_d.size();
+  f.gres.assign(G, std::vector<Gres>(NG));
+  for (int g = 0; g < G; g++)
+    for (int b = 0; b < NG; b++) {
+      int d = band_d[std::min(bands - 1, (32 * b + 16) * bands / f.w)];
+      int k = clampi(d / 2 + urand(-jitter, jitter), 0, GCELLS - 1);
+      f.gres[g][b] = Gres{frand() < keep_prob, k};
+    }
+}
+
+static void make_prior(Frame& f, double none_prob, double valid_prob, int jitter,
+                       const std::vector<int>& band_d) {
+  const int J = f.h / 4, NB = f.w / 4, bands = (int)band_d.size();
+  f.prior.assign(J, PriorRow());
+  for (int j = 0; j < J; j++) {
+    PriorRow& p = f.prior[j];
+    p.none = frand() < none_prob;
+    p.lr_v.assign(NB, 0);
+    p.lr_d.assign(NB, 0);
+    p.rl_v.assign(NB, 0);
+    p.rl_d.assign(NB, 0);
+    for (int b = 0; b < NB; b++) {
+      int d = band_d[std::min(bands - 1, (4 * b + 2) * bands / f.w)];
+      p.lr_v[b] = frand() < valid_prob;
+      p.lr_d[b] = clampi(d + urand(-jitter, jitter), 0, D_MAX);
+      p.rl_v[b] = frand() < valid_prob;
+      p.rl_d[b] = clampi(d + urand(-jitter, jitter), 0, D_MAX);
+    }
+  }
+}
+
+// ---------------------------------------------------------------------------
+// Simulation
+
+struct Tb {
+  Vtb_lmatch* top;
+  uint64_t cycle = 0;
+  int errors = 0;
+  uint16_t seq = 0;
+  int parity = 0;
+  bool sof_done = false;  // the last abort already sent this frame's start
+
+  explicit Tb(Vtb_lmatch* t) : top(t) {}
+
+  void error(const char* msg) {
+    if (errors < 20) std::printf("ERROR @%llu: %s\n", (unsigned long long)cycle, msg);
+    errors++;
+  }
+
+  void tick() {
+    top->clk = 1;
+    top->eval();
+    cycle++;
+    top->clk = 0;
+    top->eval();
+  }
+
+  void clear_inputs() {
+    top->sof_valid = 0;
+    top->eof_valid = 0;
+    top->line_valid = 0;
+    top->gres_valid = 0;
+    top->tile_gnt = 0;
+    top->tile_rvalid = 0;
+    top->prior_valid = 0;
+  }
+
+  void reset() {
+    clear_inputs();
+    top->rst_n = 0;
+    top->free_valid = 0;
+    for (int i = 0; i < 8; i++) tick();
+    top->rst_n = 1;
+    for (int i = 0; i < 4; i++) tick();
+  }
+
+  struct TileReq {
+    uint64_t due;
+    uint16_t seq0;
+    int wl, wr;
+  };
+
+  // Runs one frame; returns false on a watchdog time-out
+  bool run_frame(Frame& f, const Frame* next, Model& m, int& out_of_order,
+                 std::vector<uint64_t>& row_start_cycle, uint64_t& hold_release_cycle,
+                 uint64_t& held_row_first_beat) {
+    const int W = f.w, J = f.h / 4, NB = W / 4, G = f.h / 16, NG = W / 32;
+    const int p = parity;
+    auto set_params = [this, p](const Frame& fr) {
+      auto set_field = [p](auto& port, int bits, int value) {
+        uint32_t mask = ((1u << bits) - 1u) << (p * bits);
+        port = (port & ~mask) | (((uint32_t)value << (p * bits)) & mask);
+      };
+      set_field(top->prm_width, XW, fr.w);
+      set_field(top->prm_height, LINE_W, fr.h);
+      set_field(top->prm_offset, 9, fr.off & 0x1FF);
+      set_field(top->prm_alpha, 8, fr.alpha);
+    };
+    if (!sof_done) {
+      set_params(f);
+      // start of frame, registers visible from the next cycle
+      clear_inputs();
+      top->sof_valid = 1;
+      top->sof_frame = p;
+      tick();
+      clear_inputs();
+      tick();
+    }
+    sof_done = false;
+    bool aborting = false;
+    uint64_t abort_end = 0;
+
+    const uint16_t seq0 = seq;
+    int lines_sent = 0;
+    uint64_t next_line_cycle = cycle + 4;
+    bool eof_sent = false;
+    std::vector<int> gres_sent(G, 0);
+    int gres_row = -1, gres_col = 0;
+    std::deque<TileReq> tiles;
+    // prior responder
+    bool prior_out = false;
+    int prior_expect = 0, prior_row = 0, prior_col = 0;
+    uint64_t prior_due = 0;
+    // sparse collection
+    int rows_done = 0, exp_col = 0;
+    int ev_search = 0, ev_keep = 0, ev_reject = 0;
+    int last_write_block = -1;
+    uint64_t free_update = 0;
+    int free_row = (f.free_mode == 1) ? 1 : J;
+    uint64_t hold_until = cycle + f.hold_cycles;
+    bool held = (f.free_mode == 2);
+    const uint64_t watchdog = cycle + 400000ull + (uint64_t)J * NB * 400;
+    row_start_cycle.assign(J, 0);
+
+    while (rows_done < J && !(aborting && cycle >= abort_end && !prior_out)) {
+      if (cycle > watchdog) {
+        std::printf("ERROR: watchdog in frame '%s' at row %d col %d\n", f.name.c_str(), rows_done,
+                    exp_col);
+        errors++;
+        return false;
+      }
+      clear_inputs();
+
+      // start of the next frame of the same parity, as if the unit had fallen two frames behind
+      if (!aborting && f.abort_row >= 0 && rows_done == f.abort_row && gres_row < 0 && next) {
+        set_params(*next);
+        top->sof_valid = 1;
+        top->sof_frame = p;
+        aborting = true;
+        abort_end = cycle + 3000;
+      }
+
+      // lines
+      if (aborting) {
+      } else if (lines_sent < f.lines && cycle >= next_line_cycle) {
+        top->line_valid = 1;
+        top->line_frame = p;
+        top->line_line = lines_sent;
+        top->line_seq = (uint16_t)(seq0 + lines_sent);
+        lines_sent++;
+        next_line_cycle = cycle + 1 + f.line_gap;
+      } else if (lines_sent == f.lines && !eof_sent) {
+        top->eof_valid = 1;
+        top->eof_frame = p;
+        top->eof_lines = f.lines;
+        eof_sent = true;
+      }
+
+      // global rows, one block-row ahead of the rows still being matched
+      if (gres_row < 0 && !aborting) {
+        for (int g = 0; g < G; g++)
+          if (!gres_sent[g] && (g < 2 || rows_done >= 4 * (g - 2) + 4)) {
+            gres_row = g;
+            gres_col = 0;
+            break;
+          }
+      }
+      if (gres_row >= 0) {
+        top->gres_valid = 1;
+        top->gres_frame = p;
+        top->gres_brow = gres_row;
+        top->gres_block = gres_col;
+        top->gres_last = gres_col == NG - 1;
+        top->gres_kept = f.gres[gres_row][gres_col].kept;
+        top->gres_k = f.gres[gres_row][gres_col].k;
+        if (++gres_col == NG) {
+          gres_sent[gres_row] = 1;
+          gres_row = -1;
+        }
+      }
+
+      // prior beats
+      // beats may have gaps
+      if (prior_out && cycle >= prior_due && frand() >= f.prior_gap_prob) {
+        const PriorRow& pr = f.prior[prior_row];
+        top->prior_valid = 1;
+        top->prior_frame = p;
+        top->prior_row = prior_row;
+        top->prior_none = pr.none;
+        if (pr.none) {
+          top->prior_col = 0;
+          top->prior_last = 1;
+          top->prior_lr_valid = 0;
+          top->prior_rl_valid = 0;
+          prior_out = false;
+        } else {
+          top->prior_col = prior_col;
+          top->prior_last = prior_col == NB - 1;
+          top->prior_lr_valid = pr.lr_v[prior_col];
+          top->prior_lr_d = pr.lr_d[prior_col];
+          top->prior_rl_valid = pr.rl_v[prior_col];
+          top->prior_rl_d = pr.rl_d[prior_col];
+          if (++prior_col == NB) prior_out = false;
+        }
+      }
+
+      // free mark
+      if (f.free_mode == 2 && held && cycle >= hold_until) {
+        held = false;
+        hold_release_cycle = cycle;
+      }
+      if (f.free_mode == 1 && free_update && cycle >= free_update) {
+        free_row = std::min(J, rows_done + 1);
+        free_update = 0;
+      }
+      int mark = (f.free_mode == 2 && held) ? f.hold_row : free_row;
+      top->free_valid = 1;
+      top->free_frame = p;
+      top->free_row = mark;
+
+      // tile data
+      if (!tiles.empty() && tiles.front().due == cycle) {
+        TileReq t = tiles.front();
+        tiles.pop_front();
+        top->tile_rvalid = 1;
+        for (int i = 0; i < (int)(sizeof(top->tile_data) / 4); i++) top->tile_data[i] = 0;
+        for (int cam = 0; cam < 2; cam++)
+          for (int r = 0; r < 5; r++)
+            for (int e = 0; e < 8; e++) {
+              int line = (uint16_t)(t.seq0 + r - seq0);
+              int word = cam == 0 ? t.wl : t.wr;
+              int v;
+              if (line < lines_sent && line < f.lines)
+                v = (cam == 0 ? f.L : f.R)[line * W + word * 8 + e];
+              else
+                v = urand(0, 255);
+              int bit = ((cam * 5 + r) * 8 + e) * 8;
+              top->tile_data[bit / 32] |= (uint32_t)v << (bit % 32);
+            }
+      }
+
+      top->eval();
+
+      // tile requests: grant answers in the same cycle
+      if (top->tile_req) {
+        bool g = frand() < f.gnt_prob;
+        top->tile_gnt = g;
+        if (g) {
+          if ((int)top->tile_word_l >= W / 8 || (int)top->tile_word_r >= W / 8)
+            error("tile word outside the line");
+          uint16_t ahead = (uint16_t)(top->tile_seq0 - top->hold_seq);
+          if (!top->hold_valid || ahead >= 0x8000) error("tile read before the hold");
+          if (f.free_mode == 2 && held &&
+              top->tile_seq0 == (uint16_t)(seq0 + 4 * f.hold_row))
+            error("held row started before the free mark released it");
+          tiles.push_back(TileReq{cycle + 2, (uint16_t)top->tile_seq0, (int)top->tile_word_l,
+                                  (int)top->tile_word_r});
+        }
+        top->eval();
+      }
+
+      // prior requests
+      if (top->prior_req) {
+        if (prior_out) error("second prior request outstanding");
+        if ((int)top->prior_req_row != prior_expect || (int)top->prior_req_frame != p)
+          error("prior request for an unexpected row");
+        prior_row = top->prior_req_row;
+        prior_expect++;
+        prior_col = 0;
+        prior_out = true;
+        prior_due = cycle + 1 + urand(0, f.prior_delay);
+      }
+
+      // events
+      if (top->evt_search || top->evt_keep || top->evt_reject) {
+        if ((int)top->evt_frame != p) error("event tagged with the wrong frame");
+        ev_search += top->evt_search;
+        ev_keep += top->evt_keep;
+        ev_reject += top->evt_reject;
+      }
+      if (top->evt_other) error("unexpected event bit");
+
+      // result writes inside the unit
+      if (top->mon_write_valid) {
+        int blk = top->mon_write_block;
+        if (blk < last_write_block) out_of_order++;
+        last_write_block = blk;
+      }
+
+      // sparse beats
+      if (top->sp_valid) {
+        if (aborting) {
+          error("sparse beat after the frame was abandoned");
+        } else if (rows_done >= J) {
+          error("beat after the last row");
+        } else {
+          if ((int)top->sp_frame != p) error("sparse beat of the wrong frame");
+          if ((int)top->sp_row != rows_done) error("sparse row out of order");
+          if ((int)top->sp_col != exp_col) error("sparse column out of order");
+          if ((bool)top->sp_last != (exp_col == NB - 1)) error("sparse last misplaced");
+          if ((int)top->sp_row >= mark) error("sparse row sent above the free mark");
+          const Beat& e = m.rows[rows_done][exp_col];
+          bool ok = (bool)top->sp_lr_kept == e.lrk && (int)top->sp_lr_d == e.lrd &&
+                    (bool)top->sp_rl_kept == e.rlk && (int)top->sp_rl_d == e.rld;
+          if (!ok) {
+            char buf[200];
+            std::snprintf(buf, sizeof buf,
+                          "%s row %d col %d: got lr {%d,%d} rl {%d,%d}, expected lr {%d,%d} rl {%d,%d}",
+                          f.name.c_str(), rows_done, exp_col, top->sp_lr_kept, top->sp_lr_d,
+                          top->sp_rl_kept, top->sp_rl_d, e.lrk, e.lrd, e.rlk, e.rld);
+            error(buf);
+          }
+          if (exp_col == 0) {
+            row_start_cycle[rows_done] = cycle;
+            if (f.free_mode == 2 && rows_done == f.hold_row) held_row_first_beat = cycle;
+          }
+          if (++exp_col == NB) {
+            exp_col = 0;
+            rows_done++;
+            last_write_block = -1;
+            if (f.free_mode == 1) free_update = cycle + 1 + urand(0, 40);
+          }
+        }
+      }
+
+      tick();
+    }
+    // a few idle cycles, nothing more may come out
+    for (int i = 0; i < 50; i++) {
+      clear_inputs();
+      top->eval();
+      if (top->sp_valid) error("beat after the frame");
+      tick();
+    }
+    if (aborting) {
+      seq = (uint16_t)(seq0 + lines_sent);
+      sof_done = true;
+      return true;
+    }
+    seq = (uint16_t)(seq0 + f.lines);
+    parity ^= 1;
+    if (ev_search != m.st.search || ev_keep != m.st.keep || ev_reject != m.st.reject) {
+      char buf[200];
+      std::snprintf(buf, sizeof buf, "%s events search/keep/reject %d/%d/%d, expected %d/%d/%d",
+                    f.name.c_str(), ev_search, ev_keep, ev_reject, m.st.search, m.st.keep,
+                    m.st.reject);
+      error(buf);
+    }
+    return true;
+  }
+};
+
+static Frame base_frame(const std::string& name, int w, int h, int off) {
+  Frame f;
+  f.name = name;
+  f.w = w;
+  f.h = h;
+  f.off = off;
+  f.lines = h;
+  return f;
+}
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Vtb_lmatch* top = new Vtb_lmatch;
+  Tb tb(top);
+  top->clk = 0;
+  tb.reset();
+
+  bool full_size = (W_MAX > 256);
+  std::vector<Frame> frames;
+  const int WT = full_size ? 1920 : 256;
+
+  if (!full_size) {
+    {  // depth bands, prior valid and invalid, free mark one row ahead, slow lines
+      Frame f = base_frame("random", 256, 64, 0);
+      std::vector<int> bands = {4, 12, 20, 9, 30, 16, 40, 6};
+      make_images(f, bands, 3);
+      make_gres(f, bands, 0.8, 1);
+      make_prior(f, 0.25, 0.6, 1, bands);
+      f.free_mode = 1;
+      f.line_gap = 30;
+      f.gnt_prob = 0.8;
+      f.prior_gap_prob = 0.3;
+      frames.push_back(f);
+    }
+    {  // depth edge, candidate span over 32: two windows
+      Frame f = base_frame("depth_edge", 256, 32, 0);
+      std::vector<int> bands = {2, 58, 2, 58, 2, 58, 2, 58};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 1.0, 0);
+      make_prior(f, 1.0, 0.0, 0, bands);
+      f.gnt_prob = 0.7;
+      frames.push_back(f);
+    }
+    {  // d = 0 on the left half, d = D_MAX on the right half
+      Frame f = base_frame("d0_dmax", 256, 32, 0);
+      std::vector<int> bands = {0, 0, D_MAX, D_MAX};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 1.0, 0);
+      for (auto& row : f.gres)
+        for (int b = 0; b < (int)row.size(); b++)
+          if (b >= (int)row.size() / 2) row[b].kept = false;
+      make_prior(f, 0.0, 1.0, 0, bands);
+      frames.push_back(f);
+    }
+    {  // positive offset, searches past the left edge
+      Frame f = base_frame("offset_pos", 256, 32, 40);
+      std::vector<int> bands = {3, 10, 25, 5};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.3, 0.5, 2, bands);
+      f.gnt_prob = 0.9;
+      frames.push_back(f);
+    }
+    {  // negative offset, searches past the right edge
+      Frame f = base_frame("offset_neg", 256, 32, -50);
+      std::vector<int> bands = {20, 35, 8, 50};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.3, 0.5, 2, bands);
+      frames.push_back(f);
+    }
+    {  // sparse candidates: blocks with none, prior answered with none
+      Frame f = base_frame("no_candidate", 256, 32, 0);
+      std::vector<int> bands = {10, 20};
+      make_images(f, bands, 40);
+      make_gres(f, bands, 0.1, 0);
+      make_prior(f, 1.0, 0.0, 0, bands);
+      frames.push_back(f);
+    }
+    {  // free mark holds row 3 back
+      Frame f = base_frame("free_hold", 128, 32, 6);
+      std::vector<int> bands = {6, 14, 3};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.0, 0.7, 1, bands);
+      f.free_mode = 2;
+      f.hold_row = 3;
+      f.hold_cycles = 20000;
+      frames.push_back(f);
+    }
+    {  // two frames behind: the same parity starts again at row 5
+      Frame f = base_frame("abandoned", 256, 64, 12);
+      std::vector<int> bands = {5, 18, 9, 30};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      f.abort_row = 5;
+      f.gnt_prob = 0.8;
+      f.prior_gap_prob = 0.2;
+      frames.push_back(f);
+    }
+    {  // the frame that replaced it
+      Frame f = base_frame("after_abandon", 192, 32, -7);
+      std::vector<int> bands = {11, 3, 22};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      frames.push_back(f);
+    }
+    {  // truncated frame: rows below the last line repeat it
+      Frame f = base_frame("truncated", 256, 48, 0);
+      std::vector<int> bands = {8, 16, 12};
+      make_images(f, bands, 2);
+      f.lines = 37;
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.0, 0.5, 1, bands);
+      frames.push_back(f);
+    }
+  } else {
+    Frame f = base_frame("random_full", 1920, 16, -20);
+    std::vector<int> bands = {4, 60, 20, 200, 90, 30, 150, 8};
+    make_images(f, bands, 3);
+    make_gres(f, bands, 0.8, 1);
+    make_prior(f, 0.25, 0.6, 1, bands);
+    f.gnt_prob = 0.9;
+    frames.push_back(f);
+  }
+  {  // worst case: two windows both ways on every block
+    Frame f = base_frame("timing_split", WT, 32, 0);
+    std::vector<int> bands = {0};
+    make_images(f, bands, 2);
+    f.gres.assign(f.h / 16, std::vector<Gres>(WT / 32));
+    for (auto& row : f.gres)
+      for (int b = 0; b < (int)row.size(); b++) row[b] = Gres{true, (b & 1) ? GCELLS - 1 : 0};
+    make_prior(f, 0.0, 0.0, 0, bands);
+    f.prior_delay = 2;
+    f.timing = true;
+    frames.push_back(f);
+  }
+  if (full_size) {  // two windows with the tile port refused one request in ten
+    Frame f = base_frame("timing_contended", WT, 32, 0);
+    std::vector<int> bands = {0};
+    make_images(f, bands, 2);
+    f.gres.assign(f.h / 16, std::vector<Gres>(WT / 32));
+    for (auto& row : f.gres)
+      for (int b = 0; b < (int)row.size(); b++) row[b] = Gres{true, (b & 1) ? GCELLS - 1 : 0};
+    make_prior(f, 0.0, 0.0, 0, bands);
+    f.prior_delay = 2;
+    f.gnt_prob = 0.9;
+    f.timing = true;
+    frames.push_back(f);
+  }
+  {  // widest single window: candidates 2 and 29 give 32 positions on every block
+    Frame f = base_frame("timing_single", WT, 32, 0);
+    std::vector<int> bands = {10};
+    make_images(f, bands, 2);
+    f.gres.assign(f.h / 16, std::vector<Gres>(WT / 32));
+    for (auto& row : f.gres)
+      for (auto& g : row) g = Gres{true, 1};
+    make_prior(f, 0.0, 1.0, 0, std::vector<int>{29});
+    for (auto& pr : f.prior) std::fill(pr.rl_v.begin(), pr.rl_v.end(), 0);
+    f.alpha = 0;
+    f.prior_delay = 2;
+    f.timing = true;
+    frames.push_back(f);
+  }
+  ModelStats total;
+  int ooo_total = 0;
+  bool timing_ok = true;
+  for (size_t n = 0; n < frames.size(); n++) {
+    Frame& f = frames[n];
+    const Frame* next = n + 1 < frames.size() ? &frames[n + 1] : nullptr;
+    Model m = run_model(f);
+    int ooo = 0;
+    std::vector<uint64_t> starts;
+    uint64_t release = 0, held_first = 0;
+    uint64_t t0 = tb.cycle;
+    int err0 = tb.errors;
+    bool done = tb.run_frame(f, next, m, ooo, starts, release, held_first);
+    std::printf("frame %-14s W %4d H %3d OFFSET %4d: %5llu cycles, search %d keep %d reject %d, "
+                "split %d, few-legal %d, no-candidate %d, meetings %d, out-of-order writes %d, %s\n",
+                f.name.c_str(), f.w, f.h, f.off, (unsigned long long)(tb.cycle - t0), m.st.search,
+                m.st.keep, m.st.reject, m.st.split, m.st.few_legal, m.st.no_cand, m.st.meetings, ooo,
+                tb.errors != err0 ? "MISMATCH" : (f.abort_row >= 0 ? "ok, abandoned" : "ok"));
+    if (f.abort_row >= 0) std::printf("  abandoned after row %d, counts above are for the whole frame\n",
+                                      f.abort_row - 1);
+    total.split += m.st.split;
+    total.few_legal += m.st.few_legal;
+    total.no_cand += m.st.no_cand;
+    total.meetings += m.st.meetings;
+    total.range_zero += m.st.range_zero;
+    total.range_dmax += m.st.range_dmax;
+    total.rl_none += m.st.rl_none;
+    total.prior_none_rows += m.st.prior_none_rows;
+    total.prior_lr_used += m.st.prior_lr_used;
+    total.prior_rl_used += m.st.prior_rl_used;
+    ooo_total += ooo;
+    if (!done) break;
+    if (f.free_mode == 2) {
+      if (!release || held_first < release) {
+        tb.error("free mark did not hold the row back");
+      } else {
+        std::printf("  row %d released at cycle %llu, first beat at %llu\n", f.hold_row,
+                    (unsigned long long)release, (unsigned long long)held_first);
+      }
+    }
+    if (f.timing) {
+      // steady rows: first beat to first beat
+      uint64_t worst = 0;
+      for (int j = 1; j + 1 < (int)starts.size(); j++) worst = std::max(worst, starts[j + 1] - starts[j]);
+      double per_block = (double)worst / ((double)(f.w / 4) / LANES);
+      std::printf("  %s: worst row period %llu cycles, %.1f cycles per block per lane (budget %d)\n",
+                  f.name.c_str(), (unsigned long long)worst, per_block, BUDGET);
+      if (per_block > BUDGET) timing_ok = false;
+    }
+  }
+
+  // Every listed case must have happened
+  if (!full_size) {
+    if (total.split == 0) tb.error("no block searched with two windows");
+    if (total.few_legal == 0) tb.error("no block with fewer than four legal positions");
+    if (total.no_cand == 0) tb.error("no block without a candidate");
+    if (total.meetings == 0) tb.error("no right-to-left meeting");
+    if (total.range_zero == 0) tb.error("no range at d = 0");
+    if (total.range_dmax == 0) tb.error("no range at d = D_MAX");
+    if (ooo_total == 0) tb.error("lanes never finished out of order");
+    if (total.prior_none_rows == 0) tb.error("no prior row answered with none");
+    if (total.prior_lr_used == 0) tb.error("no valid left-to-right prior sample used");
+    if (total.prior_rl_used == 0) tb.error("no valid right-to-left prior sample used");
+  }
+  if (!timing_ok) tb.error("worst-case row over its budget");
+
+  delete top;
+  std::printf("%d errors\n", tb.errors);
+  return tb.errors ? 1 : 0;
+}

@@ -1,0 +1,178 @@
+// Checker for csd_lmatch
+
+// The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use
+// verilator lint_off SYNCASYNCNET
+
+module csd_lmatch_chk
+  import csd_pkg::*;
+  import csd_lmatch_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic [    XW-1:0] width_q,
+    input logic [  FB_W-1:0] blocks_q,
+    input logic              frame_q,
+    input logic              row_go,
+    input logic [FROW_W-1:0] next_row_q,
+
+    // Tile arbiter
+    input logic            [ LANES-1:0] tile_lane_ack,
+    input logic                         lmatch_lbuf_tile_req,
+    input csd_ltile_addr_t              lmatch_lbuf_tile_addr,
+    input logic                         lbuf_lmatch_tile_gnt,
+    input logic                         lbuf_lmatch_tile_rvalid,
+    input logic            [LANE_W-1:0] tile_owner,
+    input logic                         tile_burst_end,
+    input logic            [ LANES-1:0] tile_lane_fill_valid,
+    input csd_hold_t                    lmatch_lbuf_hold,
+
+    // Jobs and prior port
+    input logic [LANES-1:0] job_valid,
+    input logic [LANES-1:0] lane_free,
+    input logic [LANES-1:0] prior_lane_ack,
+
+    // Prior rows
+    input logic            lmatch_tstore_prior_req,
+    input logic            tstore_lmatch_prior_valid,
+    input csd_prior_beat_t tstore_lmatch_prior,
+
+    // Sparse rows
+    input csd_row_mark_t   dense_lmatch_free,
+    input logic            lmatch_dense_sparse_valid,
+    input csd_sparse_row_t lmatch_dense_sparse,
+    input csd_evt_t        lmatch_csr_evt
+);
+
+  logic              prior_open_q;
+  logic [  FB_W-1:0] next_col_q;
+  logic [FROW_W-1:0] last_row_q;
+
+  // Reference state for the framing checks
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_open_q <= 1'b0;
+      next_col_q   <= '0;
+      last_row_q   <= '0;
+    end else begin
+      if (lmatch_tstore_prior_req) begin
+        prior_open_q <= 1'b1;
+      end else if (tstore_lmatch_prior_valid && tstore_lmatch_prior.last) begin
+        prior_open_q <= 1'b0;
+      end
+      if (lmatch_dense_sparse_valid) begin
+        next_col_q <= lmatch_dense_sparse.last ? '0 : lmatch_dense_sparse.col + 1'b1;
+        if (lmatch_dense_sparse.last) begin
+          last_row_q <= lmatch_dense_sparse.row;
+        end
+      end
+    end
+  end
+
+  // Tile arbiter: one lane at a time, and a burst runs to its end
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tile_lane_ack))
+  else $error("csd_lmatch: two lanes given the tile port");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_lbuf_tile_req && !tile_burst_end |=> lmatch_lbuf_tile_req && $stable(
+      tile_owner
+  ))
+  else $error("csd_lmatch: tile burst interrupted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_lbuf_tile_req |-> (lmatch_lbuf_tile_addr.word_l < YCW_W'(width_q >> 3))
+                          && (lmatch_lbuf_tile_addr.word_r < YCW_W'(width_q >> 3)))
+  else $error("csd_lmatch: tile word outside the line");
+  assert property (@(posedge clk) disable iff (!rst_n) lbuf_lmatch_tile_rvalid |-> $past(
+      lmatch_lbuf_tile_req && lbuf_lmatch_tile_gnt, LBUF_RD_LAT
+  ))
+  else $error("csd_lmatch: tile data without a granted request");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(tile_lane_fill_valid))
+  else $error("csd_lmatch: tile word written into two lanes");
+  assert property (@(posedge clk) disable iff (!rst_n) lmatch_lbuf_hold.valid && $past(
+      lmatch_lbuf_hold.valid
+  ) |-> ((lmatch_lbuf_hold.seq - $past(
+      lmatch_lbuf_hold.seq
+  )) < LSEQ_W'(1 << (LSEQ_W - 1))))
+  else $error("csd_lmatch: hold moved backwards");
+
+  // Jobs go to one free lane, prior samples to one lane per cycle
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(job_valid))
+  else $error("csd_lmatch: job sent to two lanes");
+  assert property (@(posedge clk) disable iff (!rst_n) (job_valid & ~lane_free) == '0)
+  else $error("csd_lmatch: job sent to a busy lane");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(prior_lane_ack))
+  else $error("csd_lmatch: two prior reads in one cycle");
+
+  // One prior request outstanding
+  assert property (@(posedge clk) disable iff (!rst_n) lmatch_tstore_prior_req |-> !prior_open_q)
+  else $error("csd_lmatch: second prior request outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) tstore_lmatch_prior_valid |-> prior_open_q)
+  else $error("csd_lmatch: prior beat without a request");
+
+  // Sparse rows: columns in order, last on the final column, only under the free mark
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid |-> (lmatch_dense_sparse.col == next_col_q))
+  else $error("csd_lmatch: sparse column out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid |-> (lmatch_dense_sparse.last
+                                   == (lmatch_dense_sparse.col == blocks_q - 1'b1)))
+  else $error("csd_lmatch: sparse last misplaced");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid && (lmatch_dense_sparse.col == '0) && (lmatch_dense_sparse.row != '0)
+      |-> (lmatch_dense_sparse.row == last_row_q + 1'b1))
+  else $error("csd_lmatch: sparse rows out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid |-> dense_lmatch_free.valid
+                                  && (dense_lmatch_free.frame == lmatch_dense_sparse.frame)
+                                  && (lmatch_dense_sparse.row < dense_lmatch_free.row))
+  else $error("csd_lmatch: sparse row sent above the free mark");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid && !lmatch_dense_sparse.lr.kept |-> (lmatch_dense_sparse.lr.d == '0))
+  else $error("csd_lmatch: rejected block carries a disparity");
+
+  // A row starts only when it could be sent
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_go |-> dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
+               && (next_row_q < dense_lmatch_free.row))
+  else $error("csd_lmatch: row started above the free mark");
+
+  // Events
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lmatch_csr_evt.l_keep || lmatch_csr_evt.l_reject) |-> lmatch_csr_evt.l_search)
+  else $error("csd_lmatch: keep or reject without a search");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(lmatch_csr_evt.l_keep && lmatch_csr_evt.l_reject))
+  else $error("csd_lmatch: block both kept and rejected");
+
+  logic unused_chk;
+  assign unused_chk = ^{lmatch_lbuf_tile_addr.seq0, tstore_lmatch_prior, lmatch_dense_sparse,
+                        lmatch_csr_evt};
+
+endmodule
+
+bind csd_lmatch csd_lmatch_chk u_csd_lmatch_chk (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .width_q                  (width_q),
+    .blocks_q                 (blocks_q),
+    .frame_q                  (frame_q),
+    .row_go                   (row_go),
+    .next_row_q               (next_row_q),
+    .tile_lane_ack            (tile_lane_ack),
+    .lmatch_lbuf_tile_req     (lmatch_lbuf_tile_req),
+    .lmatch_lbuf_tile_addr    (lmatch_lbuf_tile_addr),
+    .lbuf_lmatch_tile_gnt     (lbuf_lmatch_tile_gnt),
+    .lbuf_lmatch_tile_rvalid  (lbuf_lmatch_tile_rvalid),
+    .tile_owner               (tile_owner),
+    .tile_burst_end           (tile_burst_end),
+    .tile_lane_fill_valid     (tile_lane_fill_valid),
+    .lmatch_lbuf_hold         (lmatch_lbuf_hold),
+    .job_valid                (job_valid),
+    .lane_free                (lane_free),
+    .prior_lane_ack           (prior_lane_ack),
+    .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
+    .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
+    .tstore_lmatch_prior      (tstore_lmatch_prior),
+    .dense_lmatch_free        (dense_lmatch_free),
+    .lmatch_dense_sparse_valid(lmatch_dense_sparse_valid),
+    .lmatch_dense_sparse      (lmatch_dense_sparse),
+    .lmatch_csr_evt           (lmatch_csr_evt)
+);

@@ -1,0 +1,528 @@
+// One local-matcher lane.
+// A lane holds two blocks at once: one in its left-to-right slot and one in
+// its right-to-left slot. Each slot fetches its windows into its own buffer,
+// so the next block's left-to-right fetch overlaps the current block's
+// right-to-left search. Both slots share one cell array, and a pass streams
+// its strip out of the buffer one column per cycle.
+
+module csd_lmatch_lane
+  import csd_pkg::*;
+  import csd_lmatch_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input csd_lmatch_ctx_t ctx,
+
+    // Jobs
+    input  logic            disp_lane_job_valid,
+    input  csd_lmatch_job_t disp_lane_job,
+    output logic            lane_disp_free,
+    output logic            lane_ctrl_idle,
+
+    // Window fetches
+    output logic              lane_tile_req,
+    output csd_lmatch_fetch_t lane_tile_fetch,
+    input  logic              tile_lane_ack,
+    input  logic              tile_lane_fill_valid,
+    input  csd_lmatch_fill_t  tile_lane_fill,
+
+    // Right-to-left prior samples
+    output logic                  lane_prior_req,
+    output logic       [FB_W-1:0] lane_prior_col,
+    input  logic                  prior_lane_ack,
+    input  logic                  prior_lane_valid,
+    input  csd_prior_t            prior_lane_sample,
+
+    // Results
+    output logic            lane_rowbuf_valid,
+    output csd_lmatch_res_t lane_rowbuf_res,
+    input  logic            rowbuf_lane_ack
+);
+
+  typedef enum logic [2:0] {
+    L_EMPTY,
+    L_SETUP1,
+    L_SETUP2,
+    L_FETCH,
+    L_FILL,
+    L_READY,
+    L_RUN,
+    L_DONE
+  } lr_state_t;
+
+  typedef enum logic [2:0] {
+    R_EMPTY,
+    R_SETUP1,
+    R_SETUP2,
+    R_FETCH,
+    R_FILL,
+    R_READY,
+    R_RUN,
+    R_OUT
+  } rl_state_t;
+
+  // Stream geometry of a pass
+  typedef struct packed {
+    logic              rl;
+    logic              split;
+    logic [SPAN_W-1:0] span;
+    logic [2:0]        off_a;
+    logic [2:0]        off_b;
+    logic [2:0]        off_ref;
+  } stream_cfg_t;
+
+  localparam int unsigned T_W = $clog2(LCELLS + PASS_EXTRA);
+
+  function automatic logic signed [COL_W-1:0] to_col(input logic [XW-1:0] value);
+    return COL_W'($signed({1'b0, value}));
+  endfunction
+
+  function automatic logic signed [COL_W-1:0] pos_col(input logic [D_W-1:0] value);
+    return COL_W'($signed({1'b0, value}));
+  endfunction
+
+  function automatic logic [BURST_W-1:0] words_of(input logic [2:0] first,
+                                                  input logic [SPAN_W-1:0] span);
+    logic [SPAN_W+1:0] last_col;
+    last_col = (SPAN_W + 2)'(first) + (SPAN_W + 2)'(span) + (SPAN_W + 2)'(PASS_EXTRA);
+    return BURST_W'(last_col >> 3) + 1'b1;
+  endfunction
+
+  // Left-to-right slot
+  lr_state_t                          lr_state_q;
+  csd_lmatch_job_t                    lr_job_q;
+  logic             [         XW-1:0] lr_x_q;
+  logic             [     SPAN_W-1:0] lr_span_q;
+  logic signed      [      COL_W-1:0] lr_xo_q;
+  logic signed      [      COL_W-1:0] lr_strip_a_q;
+  logic signed      [      COL_W-1:0] lr_strip_b_q;
+  logic signed      [      COL_W-1:0] lr_ref_q;
+  logic signed      [      COL_W-1:0] lr_legal_lo_q;
+  logic             [        D_W-1:0] lr_d1_q;
+
+  // Right-to-left slot
+  rl_state_t                          rl_state_q;
+  csd_lmatch_job_t                    rl_job_q;
+  logic             [         XW-1:0] rl_x_q;
+  logic             [     SPAN_W-1:0] rl_span_q;
+  logic signed      [      COL_W-1:0] rl_xo_q;
+  logic             [        D_W-1:0] rl_d1_q;
+  logic signed      [      COL_W-1:0] rl_xr_q;
+  logic signed      [      COL_W-1:0] rl_xd_q;
+  logic signed      [      COL_W-1:0] rl_strip_a_q;
+  logic signed      [      COL_W-1:0] rl_strip_b_q;
+  logic signed      [      COL_W-1:0] rl_ref_q;
+  logic signed      [      COL_W-1:0] rl_legal_lo_q;
+  logic signed      [      COL_W-1:0] rl_legal_hi_q;
+  logic                               rl_prior_req_q;
+  logic                               rl_prior_done_q;
+  csd_prior_t                         rl_prior_q;
+  csd_lmatch_res_t                    rl_res_q;
+
+  // Buffers, index 0 for left-to-right passes and 1 for right-to-left
+  csd_lmatch_word_t [STRIP_WORDS-1:0] strip_q         [2];
+  csd_lmatch_word_t [  REF_WORDS-1:0] refbuf_q        [2];
+
+  // Pass issue
+  logic                               lr_pass_req;
+  logic                               rl_pass_req;
+  logic                               pass_go;
+  logic                               pass_rl;
+  csd_lmatch_pass_t                   pass_cfg;
+  stream_cfg_t                        pass_stream;
+  logic             [     SPAN_W-1:0] lr_s;
+
+  // Stream generator
+  logic                               st_on_q;
+  logic                               st_rl_q;
+  logic                               st_split_q;
+  logic             [        T_W-1:0] st_t_q;
+  logic             [        T_W-1:0] st_first_t_q;
+  logic             [        T_W-1:0] st_last_t_q;
+  logic             [     SCOL_W-1:0] st_index_a_q;
+  logic             [     SCOL_W-1:0] st_index_b_q;
+  logic             [     RCOL_W-1:0] st_index_ref_q;
+  logic                               st_ref_on;
+  logic                               st_last;
+  logic                               st_free;
+
+  // Column read stage
+  logic                               col_valid_s1;
+  logic                               col_split_s1;
+  csd_lmatch_col_t                    col_a_s1;
+  csd_lmatch_col_t                    col_b_s1;
+  csd_lmatch_col_t                    col_ref_s1;
+  logic                               col_ref_on_s1;
+  logic                               col_first_s1;
+  logic                               col_last_s1;
+
+  // Cell results
+  logic                               cells_res_valid;
+  logic                               cells_res_rl;
+  logic                               cells_res_found;
+  logic             [        D_W-1:0] cells_res_d;
+
+  logic                               fill_lr_last;
+  logic                               fill_rl_last;
+  logic                               lr_to_rl;
+  logic                               close_enough;
+
+  assign fill_lr_last = tile_lane_fill_valid && tile_lane_fill.last && !tile_lane_fill.rl;
+  assign fill_rl_last = tile_lane_fill_valid && tile_lane_fill.last && tile_lane_fill.rl;
+  assign lr_to_rl = (lr_state_q == L_DONE) && (rl_state_q == R_EMPTY);
+  assign lr_s = lr_job_q.split ? SPAN_W'(HALF_CELLS) : lr_job_q.span;
+
+  // Left-to-right slot control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lr_state_q <= L_EMPTY;
+    end else begin
+      unique case (lr_state_q)
+        L_EMPTY: begin
+          if (disp_lane_job_valid) begin
+            lr_state_q <= L_SETUP1;
+          end
+        end
+        L_SETUP1: lr_state_q <= L_SETUP2;
+        L_SETUP2: lr_state_q <= L_FETCH;
+        L_FETCH: begin
+          if (tile_lane_ack && !lane_tile_fetch.rl) begin
+            lr_state_q <= L_FILL;
+          end
+        end
+        L_FILL: begin
+          if (fill_lr_last) begin
+            lr_state_q <= L_READY;
+          end
+        end
+        L_READY: begin
+          if (pass_go && !pass_rl) begin
+            lr_state_q <= L_RUN;
+          end
+        end
+        L_RUN: begin
+          if (cells_res_valid && !cells_res_rl) begin
+            lr_state_q <= L_DONE;
+          end
+        end
+        L_DONE: begin
+          if (lr_to_rl) begin
+            lr_state_q <= L_EMPTY;
+          end
+        end
+        default:  lr_state_q <= L_EMPTY;
+      endcase
+    end
+  end
+
+  // Left-to-right geometry: strips of the right image, reference in the left
+  always_ff @(posedge clk) begin
+    unique case (lr_state_q)
+      L_EMPTY: begin
+        if (disp_lane_job_valid) begin
+          lr_job_q <= disp_lane_job;
+          lr_x_q   <= XW'({disp_lane_job.block, 2'b10});
+        end
+      end
+      L_SETUP1: begin
+        lr_xo_q   <= to_col(lr_x_q) - COL_W'(ctx.offset);
+        lr_span_q <= lr_s;
+        lr_ref_q  <= to_col(lr_x_q) - COL_W'(4);
+      end
+      L_SETUP2: begin
+        lr_strip_a_q  <= lr_xo_q - pos_col(lr_job_q.base_a) - COL_W'(lr_span_q) - COL_W'(3);
+        lr_strip_b_q  <= lr_xo_q - pos_col(lr_job_q.base_b) - COL_W'(HALF_CELLS + 3);
+        lr_legal_lo_q <= lr_xo_q - to_col(ctx.width) + COL_W'(1);
+      end
+      L_RUN: begin
+        if (cells_res_valid && !cells_res_rl) begin
+          lr_d1_q <= cells_res_d;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Right-to-left slot control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rl_state_q <= R_EMPTY;
+      rl_prior_req_q <= 1'b0;
+      rl_prior_done_q <= 1'b0;
+    end else begin
+      unique case (rl_state_q)
+        R_EMPTY: begin
+          if (lr_to_rl) begin
+            rl_state_q <= R_SETUP1;
+          end
+        end
+        R_SETUP1: rl_state_q <= R_SETUP2;
+        R_SETUP2: rl_state_q <= R_FETCH;
+        R_FETCH: begin
+          if (tile_lane_ack && lane_tile_fetch.rl) begin
+            rl_state_q <= R_FILL;
+          end
+        end
+        R_FILL: begin
+          if (fill_rl_last) begin
+            rl_state_q <= R_READY;
+          end
+        end
+        R_READY: begin
+          if (pass_go && pass_rl) begin
+            rl_state_q <= R_RUN;
+          end
+        end
+        R_RUN: begin
+          if (cells_res_valid && cells_res_rl) begin
+            rl_state_q <= R_OUT;
+          end
+        end
+        R_OUT: begin
+          if (rowbuf_lane_ack) begin
+            rl_state_q <= R_EMPTY;
+          end
+        end
+        default:  rl_state_q <= R_EMPTY;
+      endcase
+
+      // Prior sample at the right-to-left column
+      if (rl_state_q == R_SETUP2) begin
+        rl_prior_req_q  <= 1'b1;
+        rl_prior_done_q <= 1'b0;
+      end else if (prior_lane_ack) begin
+        rl_prior_req_q <= 1'b0;
+      end
+      if (prior_lane_valid) begin
+        rl_prior_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // Right-to-left geometry: strips of the left image, reference in the right
+  always_ff @(posedge clk) begin
+    if (prior_lane_valid) begin
+      rl_prior_q <= prior_lane_sample;
+    end
+    unique case (rl_state_q)
+      R_EMPTY: begin
+        if (lr_to_rl) begin
+          rl_job_q <= lr_job_q;
+          rl_x_q <= lr_x_q;
+          rl_span_q <= lr_span_q;
+          rl_xo_q <= lr_xo_q;
+          rl_d1_q <= lr_d1_q;
+        end
+      end
+      R_SETUP1: begin
+        rl_xr_q <= rl_xo_q - pos_col(rl_d1_q);
+        rl_xd_q <= to_col(rl_x_q) - pos_col(rl_d1_q);
+      end
+      R_SETUP2: begin
+        rl_strip_a_q <= rl_xd_q + pos_col(rl_job_q.base_a) - COL_W'(4);
+        rl_strip_b_q <= rl_xd_q + pos_col(rl_job_q.base_b) - COL_W'(4);
+        rl_ref_q <= rl_xr_q - COL_W'(4);
+        rl_legal_lo_q <= -rl_xd_q;
+        rl_legal_hi_q <= to_col(ctx.width) - COL_W'(1) - rl_xd_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // Pair check and result
+  assign close_enough = (cells_res_d == rl_d1_q)
+                     || ({1'b0, cells_res_d} == {1'b0, rl_d1_q} + 1'b1)
+                     || ({1'b0, rl_d1_q} == {1'b0, cells_res_d} + 1'b1);
+
+  always_ff @(posedge clk) begin
+    if ((rl_state_q == R_RUN) && cells_res_valid && cells_res_rl) begin
+      rl_res_q.block <= rl_job_q.block;
+      rl_res_q.searched <= 1'b1;
+      rl_res_q.lr.kept <= cells_res_found && close_enough;
+      rl_res_q.lr.d <= (cells_res_found && close_enough) ? rl_d1_q : '0;
+      rl_res_q.rl_col <= FB_W'(rl_xr_q[COL_W-1:2]);
+      rl_res_q.rl_d <= cells_res_d;
+    end
+  end
+
+  assign lane_rowbuf_valid = (rl_state_q == R_OUT);
+  assign lane_rowbuf_res = rl_res_q;
+
+  assign lane_disp_free = (lr_state_q == L_EMPTY);
+  assign lane_ctrl_idle = (lr_state_q == L_EMPTY) && (rl_state_q == R_EMPTY);
+
+  // Fetch requests, right-to-left first because it holds up the result
+  always_comb begin
+    lane_tile_req   = (rl_state_q == R_FETCH) || (lr_state_q == L_FETCH);
+    lane_tile_fetch = '0;
+    if (rl_state_q == R_FETCH) begin
+      lane_tile_fetch.rl = 1'b1;
+      lane_tile_fetch.split = rl_job_q.split;
+      lane_tile_fetch.words = rl_job_q.split ? BURST_W'(STRIP_WORDS) :
+          words_of(rl_strip_a_q[2:0], rl_span_q);
+      lane_tile_fetch.strip_a = WORD_W'(rl_strip_a_q >>> 3);
+      lane_tile_fetch.strip_b = WORD_W'(rl_strip_b_q >>> 3);
+      lane_tile_fetch.ref_word = WORD_W'(rl_ref_q >>> 3);
+    end else begin
+      lane_tile_fetch.rl = 1'b0;
+      lane_tile_fetch.split = lr_job_q.split;
+      lane_tile_fetch.words = lr_job_q.split ? BURST_W'(STRIP_WORDS) :
+          words_of(lr_strip_a_q[2:0], lr_span_q);
+      lane_tile_fetch.strip_a = WORD_W'(lr_strip_a_q >>> 3);
+      lane_tile_fetch.strip_b = WORD_W'(lr_strip_b_q >>> 3);
+      lane_tile_fetch.ref_word = WORD_W'(lr_ref_q >>> 3);
+    end
+  end
+
+  assign lane_prior_req = rl_prior_req_q;
+  assign lane_prior_col = FB_W'(rl_xr_q[COL_W-1:2]);
+
+  // Buffer fill
+  always_ff @(posedge clk) begin
+    if (tile_lane_fill_valid) begin
+      strip_q[tile_lane_fill.rl][tile_lane_fill.slot] <= tile_lane_fill.strip;
+      if (tile_lane_fill.ref_en) begin
+        refbuf_q[tile_lane_fill.rl][tile_lane_fill.slot[0]] <= tile_lane_fill.refw;
+      end
+    end
+  end
+
+  // Pass issue, right-to-left first
+  assign lr_pass_req = (lr_state_q == L_READY);
+  assign rl_pass_req = (rl_state_q == R_READY) && rl_prior_done_q;
+  assign pass_go = st_free && (lr_pass_req || rl_pass_req);
+  assign pass_rl = rl_pass_req;
+
+  always_comb begin
+    pass_cfg = '0;
+    pass_stream = '0;
+    if (rl_pass_req) begin
+      pass_cfg.rl = 1'b1;
+      pass_cfg.split = rl_job_q.split;
+      pass_cfg.span = rl_span_q;
+      pass_cfg.base_a = rl_job_q.base_a;
+      pass_cfg.base_b = rl_job_q.base_b;
+      pass_cfg.legal_lo = rl_legal_lo_q;
+      pass_cfg.legal_hi = rl_legal_hi_q;
+      pass_cfg.prior = rl_prior_q;
+      pass_stream.rl = 1'b1;
+      pass_stream.split = rl_job_q.split;
+      pass_stream.span = rl_span_q;
+      pass_stream.off_a = rl_strip_a_q[2:0];
+      pass_stream.off_b = rl_strip_b_q[2:0];
+      pass_stream.off_ref = rl_ref_q[2:0];
+    end else begin
+      pass_cfg.rl = 1'b0;
+      pass_cfg.split = lr_job_q.split;
+      pass_cfg.span = lr_span_q;
+      pass_cfg.base_a = lr_job_q.base_a;
+      pass_cfg.base_b = lr_job_q.base_b;
+      pass_cfg.legal_lo = lr_legal_lo_q;
+      pass_cfg.legal_hi = lr_xo_q;
+      pass_cfg.prior = lr_job_q.prior;
+      pass_stream.rl = 1'b0;
+      pass_stream.split = lr_job_q.split;
+      pass_stream.span = lr_span_q;
+      pass_stream.off_a = lr_strip_a_q[2:0];
+      pass_stream.off_b = lr_strip_b_q[2:0];
+      pass_stream.off_ref = lr_ref_q[2:0];
+    end
+  end
+
+  // Stream generator: ascending columns left to right, descending right to left
+  assign st_ref_on = (st_t_q >= st_first_t_q);
+  assign st_last   = st_on_q && (st_t_q == st_last_t_q);
+  assign st_free   = !st_on_q || st_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      st_on_q <= 1'b0;
+    end else if (pass_go) begin
+      st_on_q <= 1'b1;
+    end else if (st_last) begin
+      st_on_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pass_go) begin
+      st_rl_q <= pass_stream.rl;
+      st_split_q <= pass_stream.split;
+      st_t_q <= '0;
+      st_first_t_q <= T_W'(pass_stream.span) - 1'b1;
+      st_last_t_q <= T_W'(pass_stream.span) + T_W'(PASS_EXTRA - 1);
+      if (pass_stream.rl) begin
+        st_index_a_q <= SCOL_W'(pass_stream.off_a) + SCOL_W'(pass_stream.span)
+                      + SCOL_W'(PASS_EXTRA - 1);
+        st_index_b_q <= SCOL_W'(pass_stream.off_b) + SCOL_W'(4 * WORD_PIX + HALF_CELLS
+                                                            + PASS_EXTRA - 1);
+        st_index_ref_q <= RCOL_W'(pass_stream.off_ref) + RCOL_W'(PASS_EXTRA);
+      end else begin
+        st_index_a_q   <= SCOL_W'(pass_stream.off_a);
+        st_index_b_q   <= SCOL_W'(pass_stream.off_b) + SCOL_W'(4 * WORD_PIX);
+        st_index_ref_q <= RCOL_W'(pass_stream.off_ref);
+      end
+    end else if (st_on_q) begin
+      st_t_q <= st_t_q + 1'b1;
+      st_index_a_q <= st_rl_q ? st_index_a_q - 1'b1 : st_index_a_q + 1'b1;
+      st_index_b_q <= st_rl_q ? st_index_b_q - 1'b1 : st_index_b_q + 1'b1;
+      if (st_ref_on) begin
+        st_index_ref_q <= st_rl_q ? st_index_ref_q - 1'b1 : st_index_ref_q + 1'b1;
+      end
+    end
+  end
+
+  // Column read from the active buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_valid_s1  <= 1'b0;
+      col_ref_on_s1 <= 1'b0;
+      col_first_s1  <= 1'b0;
+      col_last_s1   <= 1'b0;
+    end else begin
+      col_valid_s1  <= st_on_q;
+      col_ref_on_s1 <= st_on_q && st_ref_on;
+      col_first_s1  <= st_on_q && (st_t_q == st_first_t_q);
+      col_last_s1   <= st_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (st_on_q) begin
+      col_split_s1 <= st_split_q;
+      for (int r = 0; r < WIN_ROWS; r++) begin
+        col_a_s1[r]   <= strip_q[st_rl_q][st_index_a_q[SCOL_W-1:3]][r][st_index_a_q[2:0]];
+        col_b_s1[r]   <= strip_q[st_rl_q][st_index_b_q[SCOL_W-1:3]][r][st_index_b_q[2:0]];
+        col_ref_s1[r] <= refbuf_q[st_rl_q][st_index_ref_q[RCOL_W-1:3]][r][st_index_ref_q[2:0]];
+      end
+    end
+  end
+
+  csd_lmatch_cells u_cells (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pass_start      (pass_go),
+      .pass_cfg        (pass_cfg),
+      .pass_alpha      (ctx.alpha),
+      .stream_valid_s1 (col_valid_s1),
+      .stream_split_s1 (col_split_s1),
+      .stream_col_a_s1 (col_a_s1),
+      .stream_col_b_s1 (col_b_s1),
+      .stream_ref_s1   (col_ref_s1),
+      .stream_ref_on_s1(col_ref_on_s1),
+      .stream_first_s1 (col_first_s1),
+      .stream_last_s1  (col_last_s1),
+      .cells_res_valid (cells_res_valid),
+      .cells_res_rl    (cells_res_rl),
+      .cells_res_found (cells_res_found),
+      .cells_res_d     (cells_res_d)
+  );
+
+  // The right-to-left slot takes its prior from the store, and the tile fields are for csd_lmatch_tile
+  logic unused_lane;
+  assign unused_lane = ^{rl_job_q.prior, rl_job_q.span, ctx.tile_seq0, ctx.row_map,
+                         tile_lane_fill.lane};
+
+endmodule

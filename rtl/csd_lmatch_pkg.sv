@@ -1,0 +1,101 @@
+// Internal types of the local matcher
+
+package csd_lmatch_pkg;
+  import csd_pkg::*;
+
+  // Sizes
+  localparam int unsigned LANE_W = (LANES > 1) ? $clog2(LANES) : 1;
+  localparam int unsigned HALF_CELLS = LCELLS / 2;
+  localparam int unsigned CELL_W = $clog2(LCELLS);
+  localparam int unsigned SPAN_W = $clog2(LCELLS + 1);
+  localparam int unsigned STRIP_WORDS = 8;
+  localparam int unsigned STRIP_COLS = STRIP_WORDS * WORD_PIX;
+  localparam int unsigned REF_WORDS = 2;
+  localparam int unsigned REF_COLS = REF_WORDS * WORD_PIX;
+  localparam int unsigned SLOT_W = $clog2(STRIP_WORDS);
+  localparam int unsigned BURST_W = $clog2(STRIP_WORDS + 1);
+  localparam int unsigned SCOL_W = $clog2(STRIP_COLS);
+  localparam int unsigned RCOL_W = $clog2(REF_COLS);
+  localparam int unsigned WIN_ROWS = 5;
+  localparam int unsigned WIN_COLS = 9;
+  localparam int unsigned RROW_W = 3;
+
+  // Signed column and word arithmetic, wide enough for strips past either edge
+  localparam int unsigned COL_W = XW + 2;
+  localparam int unsigned WORD_W = COL_W - 3;
+  localparam int unsigned POS_W = D_W + 2;
+
+  // Cost arithmetic
+  localparam int unsigned DIFF_W = LUMA_W;
+  localparam int unsigned COLSAD_W = $clog2(WIN_ROWS * 255 + 1);
+  localparam int unsigned PEN_W = ALPHA_W + D_W;
+  localparam int unsigned COST_W = PEN_W + 1;
+
+  // Stream length of a pass is the span plus the window width less one
+  localparam int unsigned PASS_EXTRA = WIN_COLS - 1;
+
+  typedef logic [WIN_ROWS-1:0][LUMA_W-1:0] csd_lmatch_col_t;
+  typedef logic [WIN_ROWS-1:0][WORD_PIX-1:0][LUMA_W-1:0] csd_lmatch_word_t;
+
+  // One block handed to a lane
+  typedef struct packed {
+    logic [FB_W-1:0]   block;
+    logic              split;
+    logic [SPAN_W-1:0] span;
+    logic [D_W-1:0]    base_a;
+    logic [D_W-1:0]    base_b;
+    csd_prior_t        prior;
+  } csd_lmatch_job_t;
+
+  // Finished block, right-to-left sample valid when lr.kept
+  typedef struct packed {
+    logic [FB_W-1:0] block;
+    logic            searched;
+    csd_sparse_t     lr;
+    logic [FB_W-1:0] rl_col;
+    logic [D_W-1:0]  rl_d;
+  } csd_lmatch_res_t;
+
+  // Window fetch of one pass, word indices before clamping
+  typedef struct packed {
+    logic                     rl;
+    logic                     split;
+    logic [BURST_W-1:0]       words;
+    logic signed [WORD_W-1:0] strip_a;
+    logic signed [WORD_W-1:0] strip_b;
+    logic signed [WORD_W-1:0] ref_word;
+  } csd_lmatch_fetch_t;
+
+  // Tile word on its way into a lane buffer
+  typedef struct packed {
+    logic [LANE_W-1:0] lane;
+    logic              rl;
+    logic [SLOT_W-1:0] slot;
+    logic              ref_en;
+    logic              last;
+    csd_lmatch_word_t  strip;
+    csd_lmatch_word_t  refw;
+  } csd_lmatch_fill_t;
+
+  // Parameters of one pass through the cell array
+  typedef struct packed {
+    logic                    rl;
+    logic                    split;
+    logic [SPAN_W-1:0]       span;
+    logic [D_W-1:0]          base_a;
+    logic [D_W-1:0]          base_b;
+    logic signed [COL_W-1:0] legal_lo;
+    logic signed [COL_W-1:0] legal_hi;
+    csd_prior_t              prior;
+  } csd_lmatch_pass_t;
+
+  // Row context shared by every lane
+  typedef struct packed {
+    logic [XW-1:0]                   width;
+    logic signed [OFFSET_W-1:0]      offset;
+    logic [ALPHA_W-1:0]              alpha;
+    logic [LSEQ_W-1:0]               tile_seq0;
+    logic [WIN_ROWS-1:0][RROW_W-1:0] row_map;
+  } csd_lmatch_ctx_t;
+
+endpackage

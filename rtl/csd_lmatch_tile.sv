@@ -1,0 +1,250 @@
+// Luma tile port of the local matcher.
+// Lanes post one window fetch each, and a round-robin arbiter hands the port
+// to one lane for its whole burst. The burst engine clamps every word to the
+// line, and returning words get their edge pixels replicated and rows below
+// the frame's last line replaced before they are written into the lane.
+
+module csd_lmatch_tile
+  import csd_pkg::*;
+  import csd_lmatch_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input csd_lmatch_ctx_t ctx,
+
+    // Lane fetches
+    input  logic              [LANES-1:0] lane_tile_req,
+    input  csd_lmatch_fetch_t [LANES-1:0] lane_tile_fetch,
+    output logic              [LANES-1:0] tile_lane_ack,
+    output logic              [LANES-1:0] tile_lane_fill_valid,
+    output csd_lmatch_fill_t              tile_lane_fill,
+
+    // Luma tile port
+    output logic            lmatch_lbuf_tile_req,
+    output csd_ltile_addr_t lmatch_lbuf_tile_addr,
+    input  logic            lbuf_lmatch_tile_gnt,
+    input  logic            lbuf_lmatch_tile_rvalid,
+    input  csd_ltile_t      lbuf_lmatch_tile,
+
+    output logic              tile_ctrl_idle,
+    output logic [LANE_W-1:0] tile_burst_owner,
+    output logic              tile_burst_end
+);
+
+  typedef struct packed {
+    logic [LANE_W-1:0] lane;
+    logic              rl;
+    logic [SLOT_W-1:0] slot;
+    logic              strip_lo;
+    logic              strip_hi;
+    logic              ref_en;
+    logic              ref_lo;
+    logic              ref_hi;
+    logic              last;
+  } tag_t;
+
+  localparam int unsigned CAM_LEFT = 0;
+  localparam int unsigned CAM_RIGHT = 1;
+
+  function automatic logic [YCW_W-1:0] clamp_word(input logic signed [WORD_W-1:0] word,
+                                                  input logic signed [WORD_W-1:0] last_word);
+    logic [YCW_W-1:0] clamped;
+    clamped = YCW_W'(word);
+    if (word < 0) begin
+      clamped = '0;
+    end else if (word > last_word) begin
+      clamped = YCW_W'(last_word);
+    end
+    return clamped;
+  endfunction
+
+  function automatic csd_lmatch_word_t shape(
+      input logic [WIN_ROWS-1:0][WORD_PIX-1:0][LUMA_W-1:0] tile_rows,
+      input logic [WIN_ROWS-1:0][RROW_W-1:0] row_map, input logic below, input logic above);
+    csd_lmatch_word_t word;
+    logic [WORD_PIX-1:0][LUMA_W-1:0] row;
+    for (int r = 0; r < WIN_ROWS; r++) begin
+      row = tile_rows[WIN_ROWS-1];
+      for (int t = 0; t < WIN_ROWS - 1; t++) begin
+        if (row_map[r] == RROW_W'(t)) begin
+          row = tile_rows[t];
+        end
+      end
+      for (int e = 0; e < WORD_PIX; e++) begin
+        if (below) begin
+          word[r][e] = row[0];
+        end else if (above) begin
+          word[r][e] = row[WORD_PIX-1];
+        end else begin
+          word[r][e] = row[e];
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  // Burst state
+  logic                                                                  busy_q;
+  logic        [     LANE_W-1:0]                                         owner_q;
+  logic                                                                  rl_q;
+  logic                                                                  split_q;
+  logic        [    BURST_W-1:0]                                         words_q;
+  logic        [    BURST_W-1:0]                                         count_q;
+  logic signed [     WORD_W-1:0]                                         strip_word_q;
+  logic signed [     WORD_W-1:0]                                         strip_b_q;
+  logic signed [     WORD_W-1:0]                                         ref_word_q;
+  logic        [     LANE_W-1:0]                                         rr_q;
+  logic signed [     WORD_W-1:0]                                         last_word;
+  logic                                                                  granted;
+  logic                                                                  burst_end;
+  logic                                                                  load;
+  logic                                                                  pick_valid;
+  logic        [     LANE_W-1:0]                                         pick_lane;
+  logic        [      YCW_W-1:0]                                         strip_addr;
+  logic        [      YCW_W-1:0]                                         ref_addr;
+
+  // Return path
+  tag_t                                                                  tag_q        [LBUF_RD_LAT];
+  logic        [LBUF_RD_LAT-1:0]                                         tag_valid_q;
+  tag_t                                                                  ret_tag;
+  logic        [       CAMS-1:0][WIN_ROWS-1:0][WORD_PIX-1:0][LUMA_W-1:0] ret_rows;
+
+  assign last_word = WORD_W'(ctx.width >> 3) - WORD_W'(1);
+  assign granted = busy_q && lbuf_lmatch_tile_gnt;
+  assign burst_end = granted && (count_q == words_q - 1'b1);
+  assign load = (!busy_q || burst_end) && pick_valid;
+
+  // Round-robin pick, the first request at or after the pointer
+  always_comb begin
+    logic [2**LANE_W-1:0] req_pad;
+    logic [LANE_W:0] index;
+    req_pad = '0;
+    req_pad[LANES-1:0] = lane_tile_req;
+    pick_valid = 1'b0;
+    pick_lane = '0;
+    for (int n = LANES - 1; n >= 0; n--) begin
+      index = {1'b0, rr_q} + (LANE_W + 1)'(n);
+      if (index >= (LANE_W + 1)'(LANES)) begin
+        index = index - (LANE_W + 1)'(LANES);
+      end
+      if (req_pad[index[LANE_W-1:0]]) begin
+        pick_valid = 1'b1;
+        pick_lane  = index[LANE_W-1:0];
+      end
+    end
+  end
+
+  always_comb begin
+    tile_lane_ack = '0;
+    if (load) begin
+      tile_lane_ack[pick_lane] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= 1'b0;
+      rr_q   <= '0;
+    end else begin
+      if (load) begin
+        busy_q <= 1'b1;
+        rr_q   <= (pick_lane == LANE_W'(LANES - 1)) ? '0 : pick_lane + 1'b1;
+      end else if (burst_end) begin
+        busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      owner_q <= pick_lane;
+      rl_q <= lane_tile_fetch[pick_lane].rl;
+      split_q <= lane_tile_fetch[pick_lane].split;
+      words_q <= lane_tile_fetch[pick_lane].words;
+      count_q <= '0;
+      strip_word_q <= lane_tile_fetch[pick_lane].strip_a;
+      strip_b_q <= lane_tile_fetch[pick_lane].strip_b;
+      ref_word_q <= lane_tile_fetch[pick_lane].ref_word;
+    end else if (granted) begin
+      count_q <= count_q + 1'b1;
+      strip_word_q <= (split_q && (count_q == BURST_W'(STRIP_WORDS / 2 - 1)))
+                    ? strip_b_q : strip_word_q + 1'b1;
+      ref_word_q <= ref_word_q + 1'b1;
+    end
+  end
+
+  // Request, strip from one camera and reference from the other
+  assign strip_addr = clamp_word(strip_word_q, last_word);
+  assign ref_addr = clamp_word(ref_word_q, last_word);
+  assign lmatch_lbuf_tile_req = busy_q;
+  assign lmatch_lbuf_tile_addr.seq0 = ctx.tile_seq0;
+  assign lmatch_lbuf_tile_addr.word_l = rl_q ? strip_addr : ref_addr;
+  assign lmatch_lbuf_tile_addr.word_r = rl_q ? ref_addr : strip_addr;
+  assign tile_burst_owner = owner_q;
+  assign tile_burst_end = burst_end;
+
+  // Tags follow the read latency
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_valid_q <= '0;
+    end else begin
+      tag_valid_q <= {tag_valid_q[LBUF_RD_LAT-2:0], granted};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (granted) begin
+      tag_q[0].lane <= owner_q;
+      tag_q[0].rl <= rl_q;
+      tag_q[0].slot <= SLOT_W'(count_q);
+      tag_q[0].strip_lo <= (strip_word_q < 0);
+      tag_q[0].strip_hi <= (strip_word_q > last_word);
+      tag_q[0].ref_en <= (count_q < BURST_W'(REF_WORDS));
+      tag_q[0].ref_lo <= (ref_word_q < 0);
+      tag_q[0].ref_hi <= (ref_word_q > last_word);
+      tag_q[0].last <= burst_end;
+    end
+    for (int n = 1; n < LBUF_RD_LAT; n++) begin
+      if (tag_valid_q[n-1]) begin
+        tag_q[n] <= tag_q[n-1];
+      end
+    end
+  end
+
+  // Edge replication and row replacement, then one register into the lane
+  assign ret_tag  = tag_q[LBUF_RD_LAT-1];
+  assign ret_rows = lbuf_lmatch_tile;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_lane_fill_valid <= '0;
+    end else begin
+      tile_lane_fill_valid <= '0;
+      if (lbuf_lmatch_tile_rvalid && tag_valid_q[LBUF_RD_LAT-1]) begin
+        tile_lane_fill_valid[ret_tag.lane] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lbuf_lmatch_tile_rvalid && tag_valid_q[LBUF_RD_LAT-1]) begin
+      tile_lane_fill.lane <= ret_tag.lane;
+      tile_lane_fill.rl <= ret_tag.rl;
+      tile_lane_fill.slot <= ret_tag.slot;
+      tile_lane_fill.ref_en <= ret_tag.ref_en;
+      tile_lane_fill.last <= ret_tag.last;
+      tile_lane_fill.strip <= shape(
+          ret_rows[ret_tag.rl?CAM_LEFT : CAM_RIGHT], ctx.row_map, ret_tag.strip_lo, ret_tag.strip_hi
+      );
+      tile_lane_fill.refw <= shape(
+          ret_rows[ret_tag.rl?CAM_RIGHT : CAM_LEFT], ctx.row_map, ret_tag.ref_lo, ret_tag.ref_hi
+      );
+    end
+  end
+
+  assign tile_ctrl_idle = !busy_q && (tag_valid_q == '0) && (tile_lane_fill_valid == '0);
+
+  logic unused_tile;
+  assign unused_tile = ^{ctx.offset, ctx.alpha};
+
+endmodule
