@@ -3,6 +3,7 @@ rtl/csd_lmatch_pkg.sv
 rtl/csd_rst_sync.sv
 rtl/csd_ram_sp.sv
 rtl/csd_fifo.sv
+rtl/csd_in_cam.sv
 rtl/csd_in.sv
 rtl/csd_lbuf.sv
 rtl/csd_interest.sv

@@ -1,38 +1,528 @@
+// Camera input: aligns the two camera streams into pixel pairs, line by line
+//
+// Each camera feeds a skid FIFO through csd_in_cam. The aligner below pops
+// both skids together, one pair per cycle, and repairs the stream on the way:
+// short lines are padded with black, long lines are cut at W, lines outside a
+// frame are dropped, and a frame is closed early at a tuser[0] before H lines
+// or at a skid overflow. Line timestamps are taken at the left camera front
+// and wait in a small FIFO until the aligner starts that line.
+
 module csd_in
   import csd_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // Left camera
-  input  logic            caml_tvalid,
-  output logic            caml_tready,
-  input  logic [23:0]     caml_tdata,
-  input  logic            caml_tuser,
-  input  logic            caml_tlast,
+    // Left camera
+    input  logic        caml_tvalid,
+    output logic        caml_tready,
+    input  logic [23:0] caml_tdata,
+    input  logic        caml_tuser,
+    input  logic        caml_tlast,
 
-  // Right camera
-  input  logic            camr_tvalid,
-  output logic            camr_tready,
-  input  logic [23:0]     camr_tdata,
-  input  logic            camr_tuser,
-  input  logic            camr_tlast,
+    // Right camera
+    input  logic        camr_tvalid,
+    output logic        camr_tready,
+    input  logic [23:0] camr_tdata,
+    input  logic        camr_tuser,
+    input  logic        camr_tlast,
 
-  input  csd_params_t     csr_all_params [2],
+    input csd_params_t csr_all_params[2],
 
-  // Aligned pixel pairs and line close
-  output logic            in_lbuf_pix_valid,
-  output csd_pix_pair_t   in_lbuf_pix,
-  output logic            in_lbuf_line_valid,
-  output csd_line_meta_t  in_lbuf_line,
+    // Aligned pixel pairs and line close
+    output logic           in_lbuf_pix_valid,
+    output csd_pix_pair_t  in_lbuf_pix,
+    output logic           in_lbuf_line_valid,
+    output csd_line_meta_t in_lbuf_line,
 
-  // Frame events and time
-  output logic            in_all_sof_valid,
-  output logic            in_all_sof_frame,
-  output logic            in_all_eof_valid,
-  output csd_frame_end_t  in_all_eof,
-  output logic [TS_W-1:0] in_all_now,
-  output logic [TS_W-1:0] in_csr_period,
-  output csd_evt_t        in_csr_evt
+    // Frame events and time
+    output logic                      in_all_sof_valid,
+    output logic                      in_all_sof_frame,
+    output logic                      in_all_eof_valid,
+    output csd_frame_end_t            in_all_eof,
+    output logic           [TS_W-1:0] in_all_now,
+    output logic           [TS_W-1:0] in_csr_period,
+    output csd_evt_t                  in_csr_evt
 );
+
+  localparam int unsigned CAM_L = 0;
+  localparam int unsigned CAM_R = 1;
+  localparam int unsigned TS_DEPTH = 16;
+  localparam int unsigned TS_CNT_W = $clog2(TS_DEPTH + 1);
+  localparam int unsigned PEND_W = 4;
+  localparam csd_yc_t BLACK_YC = '{c: BLACK_C, y: BLACK_Y};
+
+  // Camera fronts
+  logic           [    CAMS-1:0]       cam_tvalid;
+  logic           [    CAMS-1:0]       cam_tready;
+  logic           [    CAMS-1:0][23:0] cam_tdata;
+  logic           [    CAMS-1:0]       cam_tuser;
+  logic           [    CAMS-1:0]       cam_tlast;
+  logic           [    CAMS-1:0]       line_room;
+  logic           [    CAMS-1:0]       head_valid;
+  logic           [    CAMS-1:0]       head_tag;
+  logic           [    CAMS-1:0]       head_sof;
+  logic           [    CAMS-1:0]       head_first;
+  logic           [    CAMS-1:0]       head_last;
+  csd_yc_t        [    CAMS-1:0]       head_yc;
+  logic           [    CAMS-1:0]       cam_start;
+  logic           [    CAMS-1:0]       cam_overflow;
+  logic           [    CAMS-1:0]       head_stale;
+  logic           [    CAMS-1:0]       head_live;
+
+  // Time base and line period
+  logic           [    TS_W-1:0]       now_q;
+  logic           [    TS_W-1:0]       now_s1;
+  logic           [    TS_W-1:0]       last_start_q;
+  logic                                start_seen_q;
+  logic           [    TS_W-1:0]       period_q;
+
+  // Timestamp queue
+  logic                                ts_push;
+  logic                                ts_pop;
+  logic           [    TS_W-1:0]       ts_head;
+  logic                                ts_full;
+  // Queue status read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                ts_empty;
+  logic           [TS_CNT_W-1:0]       ts_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Overflow and epoch
+  logic                                overflow_q;
+  logic                                epoch_q;
+
+  // Aligner state
+  logic                                in_frame_q;
+  logic                                line_start_q;
+  logic           [      XW-1:0]       x_q;
+  logic                                x_last_q;
+  logic           [  LINE_W-1:0]       line_q;
+  logic                                line_last_q;
+  logic                                frame_q;
+  logic                                next_frame_q;
+  logic                                bad_q;
+  logic           [    CAMS-1:0]       pad_q;
+  logic           [    CAMS-1:0]       disc_q;
+  logic           [    TS_W-1:0]       line_ts_q;
+  logic           [      XW-1:0]       width_m2_q;
+  logic           [  LINE_W-1:0]       height_m1_q;
+  logic           [  PEND_W-1:0]       err_pend_q;
+  logic           [    PEND_W:0]       err_sum;
+
+  // Aligner decision
+  logic           [    CAMS-1:0]       pop;
+  logic           [    CAMS-1:0]       pad_d;
+  logic           [    CAMS-1:0]       disc_d;
+  logic           [         1:0]       err_new;
+  logic                                start_frame;
+  logic                                emit;
+  logic                                line_done;
+  logic                                frame_done;
+  logic                                close_early;
+  logic                                missing;
+  logic                                drain_busy;
+  logic                                bad_d;
+
+  // Output pipeline
+  logic                                pix_valid_s1;
+  csd_pix_pair_t                       pix_s1;
+  logic                                pix_valid_s2;
+  csd_pix_pair_t                       pix_s2;
+  logic                                meta_valid_s1;
+  csd_line_meta_t                      meta_s1;
+  logic                                meta_valid_s2;
+  csd_line_meta_t                      meta_s2;
+  logic                                meta_valid_s3;
+  csd_line_meta_t                      meta_s3;
+  logic                                eof_valid_s1;
+  csd_frame_end_t                      eof_s1;
+  logic                                eof_valid_s2;
+  csd_frame_end_t                      eof_s2;
+  logic                                eof_valid_s3;
+  csd_frame_end_t                      eof_s3;
+  logic                                eof_valid_s4;
+  csd_frame_end_t                      eof_s4;
+  logic                                sof_valid_s1;
+  logic                                sof_frame_s1;
+  csd_evt_t                            evt_s1;
+
+  // Camera fronts
+  assign cam_tvalid = {camr_tvalid, caml_tvalid};
+  assign cam_tdata = {camr_tdata, caml_tdata};
+  assign cam_tuser = {camr_tuser, caml_tuser};
+  assign cam_tlast = {camr_tlast, caml_tlast};
+  assign caml_tready = cam_tready[CAM_L];
+  assign camr_tready = cam_tready[CAM_R];
+
+  // Only the left camera's line starts need a timestamp slot
+  assign line_room[CAM_L] = !ts_full;
+  assign line_room[CAM_R] = 1'b1;
+
+  for (genvar cam = 0; cam < CAMS; cam++) begin : g_cam
+    csd_in_cam u_cam (
+        .clk                (clk),
+        .rst_n              (rst_n),
+        .cam_tvalid         (cam_tvalid[cam]),
+        .cam_tready         (cam_tready[cam]),
+        .cam_tdata          (cam_tdata[cam]),
+        .cam_tuser          (cam_tuser[cam]),
+        .cam_tlast          (cam_tlast[cam]),
+        .align_cam_epoch    (epoch_q),
+        .align_cam_drop     (overflow_q),
+        .align_cam_line_room(line_room[cam]),
+        .align_cam_pop      (pop[cam]),
+        .cam_align_valid    (head_valid[cam]),
+        .cam_align_tag      (head_tag[cam]),
+        .cam_align_sof      (head_sof[cam]),
+        .cam_align_first    (head_first[cam]),
+        .cam_align_last     (head_last[cam]),
+        .cam_align_yc       (head_yc[cam]),
+        .cam_align_start    (cam_start[cam]),
+        .cam_align_overflow (cam_overflow[cam])
+    );
+
+    assign head_stale[cam] = head_valid[cam] && (head_tag[cam] != epoch_q);
+    assign head_live[cam]  = head_valid[cam] && (head_tag[cam] == epoch_q);
+  end
+
+  // Time base
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q  <= '0;
+      now_s1 <= '0;
+    end else begin
+      now_q  <= now_q + 1'b1;
+      now_s1 <= now_q;
+    end
+  end
+
+  // Line period, from left line starts at the camera front
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_start_q <= '0;
+      start_seen_q <= 1'b0;
+      period_q <= '0;
+    end else if (cam_start[CAM_L]) begin
+      last_start_q <= now_s1;
+      start_seen_q <= 1'b1;
+      if (start_seen_q) begin
+        period_q <= now_s1 - last_start_q;
+      end
+    end
+  end
+
+  // Timestamp queue, one entry per left line start in the skid
+  assign ts_push = cam_start[CAM_L];
+  assign ts_pop  = pop[CAM_L] && head_first[CAM_L];
+
+  csd_fifo #(
+      .WIDTH(TS_W),
+      .DEPTH(TS_DEPTH)
+  ) u_ts_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (ts_push),
+      .fifo_wdata(now_s1),
+      .fifo_pop  (ts_pop),
+      .fifo_rdata(ts_head),
+      .fifo_empty(ts_empty),
+      .fifo_full (ts_full),
+      .fifo_count(ts_count)
+  );
+
+  // Overflow: drop both cameras for a cycle and retire everything queued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= 1'b0;
+      epoch_q <= 1'b0;
+    end else begin
+      overflow_q <= |cam_overflow;
+      if (overflow_q) begin
+        epoch_q <= !epoch_q;
+      end
+    end
+  end
+
+  // Frame size of the current frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      width_m2_q  <= '0;
+      height_m1_q <= '0;
+      line_last_q <= 1'b0;
+    end else begin
+      width_m2_q  <= csr_all_params[frame_q].width - XW'(2);
+      height_m1_q <= csr_all_params[frame_q].height - LINE_W'(1);
+      line_last_q <= (line_q == height_m1_q);
+    end
+  end
+
+  // The next frame waits until the previous close has left the pipeline
+  assign drain_busy = eof_valid_s1 || eof_valid_s2 || eof_valid_s3;
+
+  // Aligner decision
+  always_comb begin
+    pop = '0;
+    pad_d = pad_q;
+    disc_d = disc_q;
+    err_new = '0;
+    start_frame = 1'b0;
+    emit = 1'b0;
+    missing = 1'b0;
+    close_early = 1'b0;
+
+    if (overflow_q) begin
+      close_early = in_frame_q;
+      pad_d = '0;
+      disc_d = '0;
+    end else begin
+      // Flush and discard
+      for (int cam = 0; cam < CAMS; cam++) begin
+        if (head_stale[cam]) begin
+          pop[cam] = 1'b1;
+        end else if (disc_q[cam] && head_live[cam]) begin
+          if (head_sof[cam]) begin
+            disc_d[cam] = 1'b0;
+          end else begin
+            pop[cam] = 1'b1;
+            if (head_last[cam]) begin
+              disc_d[cam] = 1'b0;
+            end
+          end
+        end
+      end
+
+      if (!in_frame_q) begin
+        // Lines outside a frame
+        for (int cam = 0; cam < CAMS; cam++) begin
+          if (!disc_q[cam] && head_live[cam] && !head_sof[cam]) begin
+            pop[cam] = 1'b1;
+            disc_d[cam] = !head_last[cam];
+            err_new = err_new + 2'd1;
+          end
+        end
+
+        // Frame start, with its first pair
+        start_frame = (&head_live) && (&head_sof) && !(|disc_q) && !drain_busy;
+        emit = start_frame;
+      end else if (line_start_q) begin
+        // Line start, or the end of a short frame
+        for (int cam = 0; cam < CAMS; cam++) begin
+          if (!disc_q[cam] && head_live[cam] && head_sof[cam]) begin
+            missing = 1'b1;
+          end
+        end
+        if (missing) begin
+          close_early = 1'b1;
+          err_new = 2'd1;
+        end else begin
+          emit = (&head_live) && !(|disc_q);
+        end
+      end else begin
+        // Mid-line, a tuser[0] ends the line short
+        for (int cam = 0; cam < CAMS; cam++) begin
+          if (!pad_q[cam] && head_live[cam] && head_sof[cam]) begin
+            pad_d[cam] = 1'b1;
+            err_new = err_new + 2'd1;
+          end
+        end
+        emit = (&(pad_q | (head_live & ~head_sof)));
+      end
+    end
+
+    // Pair
+    if (emit) begin
+      for (int cam = 0; cam < CAMS; cam++) begin
+        if (!pad_q[cam]) begin
+          pop[cam] = 1'b1;
+          if (head_last[cam] && !x_last_q) begin
+            pad_d[cam] = 1'b1;
+            err_new = err_new + 2'd1;
+          end
+          if (!head_last[cam] && x_last_q) begin
+            disc_d[cam] = 1'b1;
+            err_new = err_new + 2'd1;
+          end
+        end
+      end
+      if (x_last_q) begin
+        pad_d = '0;
+      end
+    end
+  end
+
+  assign line_done = emit && x_last_q;
+  assign frame_done = line_done && line_last_q;
+  assign bad_d = bad_q || (in_frame_q && (err_new != '0));
+
+  // Aligner state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_frame_q <= 1'b0;
+      line_start_q <= 1'b0;
+      x_q <= '0;
+      x_last_q <= 1'b0;
+      line_q <= '0;
+      frame_q <= 1'b0;
+      next_frame_q <= 1'b0;
+      bad_q <= 1'b0;
+      pad_q <= '0;
+      disc_q <= '0;
+      line_ts_q <= '0;
+    end else begin
+      pad_q  <= pad_d;
+      disc_q <= disc_d;
+
+      if (in_frame_q) begin
+        bad_q <= bad_d;
+      end
+
+      if (emit) begin
+        line_start_q <= x_last_q;
+        x_q <= x_last_q ? '0 : x_q + 1'b1;
+        x_last_q <= !x_last_q && (x_q == width_m2_q);
+        if (x_last_q) begin
+          line_q <= line_q + 1'b1;
+        end
+      end
+
+      // Position is cleared at a close, so the next first pair is at (0, 0)
+      if (close_early || frame_done) begin
+        in_frame_q <= 1'b0;
+        line_start_q <= 1'b0;
+        x_q <= '0;
+        x_last_q <= 1'b0;
+        line_q <= '0;
+      end
+
+      // The new frame's size is not visible yet, and x = 1 is never the last
+      if (start_frame) begin
+        in_frame_q <= 1'b1;
+        line_start_q <= 1'b0;
+        x_q <= XW'(1);
+        x_last_q <= 1'b0;
+        line_q <= '0;
+        frame_q <= next_frame_q;
+        next_frame_q <= !next_frame_q;
+        bad_q <= (err_new != '0);
+      end
+
+      if (emit && (line_start_q || start_frame)) begin
+        line_ts_q <= ts_head;
+      end
+    end
+  end
+
+  // Line error events, at most one per cycle
+  assign err_sum = (PEND_W + 1)'(err_pend_q) + (PEND_W + 1)'(err_new)
+                 - (PEND_W + 1)'(err_pend_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_pend_q <= '0;
+    end else if ((err_new != '0) || (err_pend_q != '0)) begin
+      err_pend_q <= err_sum[PEND_W] ? '1 : err_sum[PEND_W-1:0];
+    end
+  end
+
+  // Output pipeline, control
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pix_valid_s1 <= 1'b0;
+      pix_valid_s2 <= 1'b0;
+      meta_valid_s1 <= 1'b0;
+      meta_valid_s2 <= 1'b0;
+      meta_valid_s3 <= 1'b0;
+      eof_valid_s1 <= 1'b0;
+      eof_valid_s2 <= 1'b0;
+      eof_valid_s3 <= 1'b0;
+      eof_valid_s4 <= 1'b0;
+      sof_valid_s1 <= 1'b0;
+      sof_frame_s1 <= 1'b0;
+      evt_s1 <= '0;
+    end else begin
+      pix_valid_s1  <= emit;
+      pix_valid_s2  <= pix_valid_s1;
+      meta_valid_s1 <= line_done;
+      meta_valid_s2 <= meta_valid_s1;
+      meta_valid_s3 <= meta_valid_s2;
+      eof_valid_s1  <= frame_done || close_early;
+      eof_valid_s2  <= eof_valid_s1;
+      eof_valid_s3  <= eof_valid_s2;
+      eof_valid_s4  <= eof_valid_s3;
+      sof_valid_s1  <= start_frame;
+      if (start_frame) begin
+        sof_frame_s1 <= next_frame_q;
+      end
+      evt_s1 <= '{
+          frame: frame_q,
+          overrun: overflow_q,
+          line_err: (err_pend_q != '0),
+          default: 1'b0
+      };
+    end
+  end
+
+  // Output pipeline, data
+  always_ff @(posedge clk) begin
+    if (emit) begin
+      pix_s1 <= '{
+          frame: start_frame ? next_frame_q : frame_q,
+          line: line_q,
+          x: x_q,
+          sof: start_frame,
+          eol: x_last_q,
+          left: pad_q[CAM_L] ? BLACK_YC : head_yc[CAM_L],
+          right: pad_q[CAM_R] ? BLACK_YC : head_yc[CAM_R]
+      };
+    end
+    if (pix_valid_s1) begin
+      pix_s2 <= pix_s1;
+    end
+    if (line_done) begin
+      meta_s1 <= '{
+          frame: frame_q,
+          line: line_q,
+          seq: '0,
+          ts: line_ts_q,
+          err: bad_d,
+          last: line_last_q
+      };
+    end
+    if (meta_valid_s1) begin
+      meta_s2 <= meta_s1;
+    end
+    if (meta_valid_s2) begin
+      meta_s3 <= meta_s2;
+    end
+    if (frame_done || close_early) begin
+      eof_s1 <= '{
+          frame: frame_q,
+          lines: frame_done ? line_q + 1'b1 : line_q,
+          bad: frame_done ? bad_d : 1'b1
+      };
+    end
+    if (eof_valid_s1) begin
+      eof_s2 <= eof_s1;
+    end
+    if (eof_valid_s2) begin
+      eof_s3 <= eof_s2;
+    end
+    if (eof_valid_s3) begin
+      eof_s4 <= eof_s3;
+    end
+  end
+
+  assign in_lbuf_pix_valid = pix_valid_s2;
+  assign in_lbuf_pix = pix_s2;
+  assign in_lbuf_line_valid = meta_valid_s3;
+  assign in_lbuf_line = meta_s3;
+  assign in_all_sof_valid = sof_valid_s1;
+  assign in_all_sof_frame = sof_frame_s1;
+  assign in_all_eof_valid = eof_valid_s4;
+  assign in_all_eof = eof_s4;
+  assign in_all_now = now_q;
+  assign in_csr_period = period_q;
+  assign in_csr_evt = evt_s1;
+
 endmodule

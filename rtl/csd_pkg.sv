@@ -368,6 +368,7 @@ package csd_pkg;
   localparam logic [ALPHA_W-1:0] ALPHA_L_RESET = 8'd8;
   localparam logic [INT_W-1:0] TEX_THRESH_RESET = 10'd32;
   localparam logic [DLY_W-1:0] OUT_DELAY_RESET = 24'd151104;
+  localparam logic [CNT_W-1:0] MASK_MIN_RESET = 16'd1;
 
   // Interrupt bits
   localparam int unsigned IRQ_FRAME_DONE = 0;

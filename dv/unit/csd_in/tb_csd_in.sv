@@ -1,0 +1,719 @@
+// csd_in unit testbench: scheduled camera streams against a frame-level model
+
+module tb_csd_in;
+  import csd_pkg::*;
+
+  localparam logic [19:0] BLACK = {BLACK_C, BLACK_Y};
+  localparam int unsigned DRAIN_CYCLES = 400;
+
+  // Expected line and frame, built from the spec rules
+  class ExpLine;
+    int            width;
+    logic   [19:0] left       [];
+    logic   [19:0] right      [];
+    longint        ts             = -1;
+    bit            err;
+    bit            last;
+    int            pairs_seen;
+  endclass
+
+  class ExpFrame;
+    bit     parity;
+    int     width;
+    int     height;
+    ExpLine lines      [$];
+    int     eof_lines;
+    bit     eof_bad;
+    int     metas_seen;
+  endclass
+
+  typedef struct {
+    longint      t;
+    logic [23:0] data;
+    bit          user;
+    bit          last;
+    int          line_id;
+  } beat_t;
+
+  logic                      clk = 1'b0;
+  logic                      rst_n = 1'b0;
+
+  logic                      caml_tvalid;
+  logic                      caml_tready;
+  logic           [    23:0] caml_tdata;
+  logic                      caml_tuser;
+  logic                      caml_tlast;
+  logic                      camr_tvalid;
+  logic                      camr_tready;
+  logic           [    23:0] camr_tdata;
+  logic                      camr_tuser;
+  logic                      camr_tlast;
+  csd_params_t               csr_all_params     [2];
+  logic                      in_lbuf_pix_valid;
+  csd_pix_pair_t             in_lbuf_pix;
+  logic                      in_lbuf_line_valid;
+  csd_line_meta_t            in_lbuf_line;
+  logic                      in_all_sof_valid;
+  logic                      in_all_sof_frame;
+  logic                      in_all_eof_valid;
+  csd_frame_end_t            in_all_eof;
+  logic           [TS_W-1:0] in_all_now;
+  logic           [TS_W-1:0] in_csr_period;
+  csd_evt_t                  in_csr_evt;
+
+  // Stimulus and model state
+  beat_t                     cam_queue          [2]   [$];
+  ExpLine                    line_by_id         [int];
+  int                        next_line_id;
+  ExpFrame                   exp_frames         [$];
+  ExpFrame                   cur;
+  bit                        exp_parity;
+  longint                    gcyc;
+  longint                    cyc;
+  longint                    tcur;
+  int                        cfg_w;
+  int                        cfg_h;
+  int                        cfg_queue_t        [$];
+  int                        cfg_queue_w        [$];
+  int                        cfg_queue_h        [$];
+  int                        errors;
+  int                        got_line_err;
+  int                        got_overrun;
+  int                        exp_line_err;
+  int                        exp_overrun;
+  longint                    left_start_last;
+  longint                    left_start_prev;
+  bit                        left_open;
+  int                        frames_checked;
+  int                        lines_checked;
+  longint                    first_ts;
+
+  always #1 clk = ~clk;
+
+  csd_in dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .caml_tvalid       (caml_tvalid),
+      .caml_tready       (caml_tready),
+      .caml_tdata        (caml_tdata),
+      .caml_tuser        (caml_tuser),
+      .caml_tlast        (caml_tlast),
+      .camr_tvalid       (camr_tvalid),
+      .camr_tready       (camr_tready),
+      .camr_tdata        (camr_tdata),
+      .camr_tuser        (camr_tuser),
+      .camr_tlast        (camr_tlast),
+      .csr_all_params    (csr_all_params),
+      .in_lbuf_pix_valid (in_lbuf_pix_valid),
+      .in_lbuf_pix       (in_lbuf_pix),
+      .in_lbuf_line_valid(in_lbuf_line_valid),
+      .in_lbuf_line      (in_lbuf_line),
+      .in_all_sof_valid  (in_all_sof_valid),
+      .in_all_sof_frame  (in_all_sof_frame),
+      .in_all_eof_valid  (in_all_eof_valid),
+      .in_all_eof        (in_all_eof),
+      .in_all_now        (in_all_now),
+      .in_csr_period     (in_csr_period),
+      .in_csr_evt        (in_csr_evt)
+  );
+
+  task automatic fail(input string msg);
+    errors++;
+    if (errors <= 30) begin
+      $display("ERROR @%0d: %s", gcyc, msg);
+    end
+  endtask
+
+  // Register side: the set of a frame's parity is copied at its sof
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int p = 0; p < 2; p++) begin
+        csr_all_params[p] <= '0;
+        csr_all_params[p].width <= XW'(W_MAX);
+        csr_all_params[p].height <= LINE_W'(H_MAX);
+      end
+    end else if (in_all_sof_valid) begin
+      csr_all_params[in_all_sof_frame].width  <= XW'(cfg_w);
+      csr_all_params[in_all_sof_frame].height <= LINE_W'(cfg_h);
+    end
+  end
+
+  // Cycle counters
+  always @(posedge clk) begin
+    gcyc <= gcyc + 1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc <= 0;
+    end else begin
+      cyc <= cyc + 1;
+    end
+  end
+
+  // Camera drivers, one scheduled beat per cycle at most
+  always @(negedge clk) begin
+    while (cfg_queue_t.size() > 0 && cfg_queue_t[0] <= gcyc) begin
+      cfg_w = cfg_queue_w.pop_front();
+      cfg_h = cfg_queue_h.pop_front();
+      void'(cfg_queue_t.pop_front());
+    end
+    caml_tvalid <= 1'b0;
+    camr_tvalid <= 1'b0;
+    for (int cam = 0; cam < 2; cam++) begin
+      while (cam_queue[cam].size() > 0 && cam_queue[cam][0].t < gcyc) begin
+        fail($sformatf("camera %0d beat missed its slot", cam));
+        void'(cam_queue[cam].pop_front());
+      end
+      if (cam_queue[cam].size() > 0 && cam_queue[cam][0].t == gcyc) begin
+        if (cam == 0) begin
+          caml_tvalid <= 1'b1;
+          caml_tdata  <= cam_queue[cam][0].data;
+          caml_tuser  <= cam_queue[cam][0].user;
+          caml_tlast  <= cam_queue[cam][0].last;
+        end else begin
+          camr_tvalid <= 1'b1;
+          camr_tdata  <= cam_queue[cam][0].data;
+          camr_tuser  <= cam_queue[cam][0].user;
+          camr_tlast  <= cam_queue[cam][0].last;
+        end
+      end
+    end
+  end
+
+  // Acceptance: line timestamps and left line starts
+  always @(posedge clk) begin
+    for (int cam = 0; cam < 2; cam++) begin
+      if (cam_queue[cam].size() > 0 && cam_queue[cam][0].t == gcyc) begin
+        beat_t beat;
+        beat = cam_queue[cam].pop_front();
+        if (rst_n) begin
+          if (cam == 0) begin
+            if (beat.user || !left_open) begin
+              left_start_prev = left_start_last;
+              left_start_last = cyc;
+            end
+            left_open = !beat.last;
+            if (beat.line_id >= 0) begin
+              line_by_id[beat.line_id].ts = cyc;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Output monitor and scoreboard
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (in_all_now != TS_W'(cyc)) begin
+        fail($sformatf("in_all_now %0d, expected %0d", in_all_now, cyc));
+      end
+      if (in_csr_evt.line_err) begin
+        got_line_err++;
+      end
+      if (in_csr_evt.overrun) begin
+        got_overrun++;
+      end
+
+      if (in_all_sof_valid) begin
+        if (cur != null) begin
+          fail("sof while a frame is open");
+        end
+        if (exp_frames.size() == 0) begin
+          fail("unexpected sof");
+          cur = null;
+        end else begin
+          cur = exp_frames.pop_front();
+          if (in_all_sof_frame != cur.parity) begin
+            fail($sformatf("sof parity %0d, expected %0d", in_all_sof_frame, cur.parity));
+          end
+        end
+      end
+
+      if (in_lbuf_pix_valid) begin
+        if (cur == null) begin
+          fail("pair outside a frame");
+        end else if (int'(in_lbuf_pix.line) >= cur.lines.size()) begin
+          fail($sformatf("pair on unexpected line %0d", in_lbuf_pix.line));
+        end else begin
+          ExpLine line;
+          int x;
+          line = cur.lines[in_lbuf_pix.line];
+          x = int'(in_lbuf_pix.x);
+          if (x != line.pairs_seen) begin
+            fail($sformatf("line %0d pair x %0d, expected %0d", in_lbuf_pix.line, x, line.pairs_seen
+                 ));
+          end
+          if (x >= cur.width) begin
+            fail($sformatf("pair x %0d past W", x));
+          end else begin
+            if (in_lbuf_pix.left != line.left[x] || in_lbuf_pix.right != line.right[x]) begin
+              fail($sformatf(
+                   "line %0d x %0d data %h/%h, expected %h/%h",
+                   in_lbuf_pix.line,
+                   x,
+                   in_lbuf_pix.left,
+                   in_lbuf_pix.right,
+                   line.left[x],
+                   line.right[x]
+                   ));
+            end
+          end
+          if (in_lbuf_pix.eol != (x == cur.width - 1)) begin
+            fail($sformatf("line %0d x %0d eol %0d", in_lbuf_pix.line, x, in_lbuf_pix.eol));
+          end
+          if (in_lbuf_pix.sof != (x == 0 && in_lbuf_pix.line == 0)) begin
+            fail($sformatf("line %0d x %0d sof %0d", in_lbuf_pix.line, x, in_lbuf_pix.sof));
+          end
+          if (in_lbuf_pix.frame != cur.parity) begin
+            fail("pair parity");
+          end
+          line.pairs_seen++;
+        end
+      end
+
+      if (in_lbuf_line_valid) begin
+        if (cur == null) begin
+          fail("line meta outside a frame");
+        end else if (int'(in_lbuf_line.line) != cur.metas_seen || cur.metas_seen >= cur.eof_lines) begin
+          fail(
+              $sformatf(
+              "line meta %0d, expected %0d of %0d", in_lbuf_line.line, cur.metas_seen, cur.eof_lines
+              ));
+        end else begin
+          ExpLine line;
+          line = cur.lines[cur.metas_seen];
+          if (line.pairs_seen != cur.width) begin
+            fail($sformatf("line %0d closed after %0d pairs", cur.metas_seen, line.pairs_seen));
+          end
+          if (in_lbuf_line.ts != TS_W'(line.ts)) begin
+            fail($sformatf("line %0d ts %0d, expected %0d", cur.metas_seen, in_lbuf_line.ts, line.ts
+                 ));
+          end
+          if (in_lbuf_line.err != line.err || in_lbuf_line.last != line.last) begin
+            fail($sformatf(
+                 "line %0d err/last %0d/%0d, expected %0d/%0d",
+                 cur.metas_seen,
+                 in_lbuf_line.err,
+                 in_lbuf_line.last,
+                 line.err,
+                 line.last
+                 ));
+          end
+          if (in_lbuf_line.frame != cur.parity || in_lbuf_line.seq != '0) begin
+            fail("line meta frame or seq");
+          end
+          if (cur.metas_seen == 0 && first_ts < 0) begin
+            first_ts = line.ts;
+          end
+          cur.metas_seen++;
+          lines_checked++;
+        end
+      end
+
+      if (in_all_eof_valid) begin
+        if (cur == null) begin
+          fail("eof outside a frame");
+        end else begin
+          if (int'(in_all_eof.lines) != cur.eof_lines || in_all_eof.bad != cur.eof_bad
+              || in_all_eof.frame != cur.parity) begin
+            fail($sformatf(
+                 "eof lines %0d bad %0d frame %0d, expected %0d %0d %0d",
+                 in_all_eof.lines,
+                 in_all_eof.bad,
+                 in_all_eof.frame,
+                 cur.eof_lines,
+                 cur.eof_bad,
+                 cur.parity
+                 ));
+          end
+          if (cur.metas_seen != cur.eof_lines) begin
+            fail($sformatf("eof after %0d line metas, expected %0d", cur.metas_seen, cur.eof_lines
+                 ));
+          end
+          frames_checked++;
+          cur = null;
+        end
+      end
+    end
+  end
+
+  // Random pixel, tdata[23:20] zero
+  function automatic logic [23:0] pixel();
+    return {4'h0, 20'($urandom)};
+  endfunction
+
+  // Schedules one frame on both cameras and adds what csd_in must make of it.
+  // len_l and len_r hold the beats of each line; skew > 0 delays the right
+  // camera, skew < 0 the left. A stall delays the right camera from pixel
+  // stall_pos of line stall_line on, which must overflow the left skid.
+  task automatic add_frame(input int w, input int h, input int len_l[$], input int len_r[$],
+                           input int skew, input int gap_pct, input int blank_min,
+                           input int blank_max, input int frame_blank, input bit starts = 1'b1,
+                           input int stall_line = -1, input int stall_pos = 0,
+                           input int stall_len = 0);
+    ExpFrame frame;
+    int      n;
+    int      shift_l;
+    int      shift_r;
+    bit      bad;
+    n = len_l.size();
+    shift_l = (skew < 0) ? -skew : 0;
+    shift_r = (skew > 0) ? skew : 0;
+    frame = new();
+    frame.width = w;
+    frame.height = h;
+
+    cfg_queue_t.push_back(int'(tcur));
+    cfg_queue_w.push_back(w);
+    cfg_queue_h.push_back(h);
+
+    bad = 1'b0;
+    for (int i = 0; i < n; i++) begin
+      int     max_len;
+      longint offs    [];
+      ExpLine line;
+      int     id;
+      int     errs;
+      max_len = (len_l[i] > len_r[i]) ? len_l[i] : len_r[i];
+      offs = new[max_len];
+      for (int j = 0; j < max_len; j++) begin
+        offs[j] = (j == 0) ? 0 : offs[j-1] + 1 + ((($urandom % 100) < gap_pct) ? 1 + $urandom % 3 : 0);
+      end
+      id = -1;
+      if (i < h) begin
+        line = new();
+        line.width = w;
+        line.left = new[w];
+        line.right = new[w];
+        for (int x = 0; x < w; x++) begin
+          line.left[x]  = BLACK;
+          line.right[x] = BLACK;
+        end
+        id = next_line_id++;
+        line_by_id[id] = line;
+        frame.lines.push_back(line);
+      end
+      for (int j = 0; j < len_l[i]; j++) begin
+        beat_t beat;
+        beat.t = tcur + offs[j] + shift_l;
+        beat.data = pixel();
+        beat.user = (i == 0 && j == 0);
+        beat.last = (j == len_l[i] - 1);
+        beat.line_id = (j == 0) ? id : -1;
+        cam_queue[0].push_back(beat);
+        if (i < h && j < w) begin
+          line.left[j] = beat.data[19:0];
+        end
+      end
+      for (int j = 0; j < len_r[i]; j++) begin
+        beat_t beat;
+        beat.t = tcur + offs[j] + shift_r;
+        if (stall_line >= 0 && (i > stall_line || (i == stall_line && j >= stall_pos))) begin
+          beat.t += stall_len;
+        end
+        beat.data = pixel();
+        beat.user = (i == 0 && j == 0);
+        beat.last = (j == len_r[i] - 1);
+        beat.line_id = -1;
+        cam_queue[1].push_back(beat);
+        if (i < h && j < w) begin
+          line.right[j] = beat.data[19:0];
+        end
+      end
+      errs = int'(len_l[i] != w) + int'(len_r[i] != w);
+      if (i < h) begin
+        bad = bad || (errs != 0);
+        line.err = bad;
+        line.last = (i == h - 1);
+        if (stall_line < 0 || i < stall_line) begin
+          exp_line_err += errs;
+        end
+      end else if (stall_line < 0) begin
+        // Extra lines are dropped, one error per camera line
+        exp_line_err += 2;
+      end
+      tcur += offs[max_len-1] + 1 + blank_min + $urandom % (blank_max - blank_min + 1);
+    end
+    if (stall_line >= 0) begin
+      tcur += stall_len;
+    end
+    tcur += frame_blank + ((skew < 0) ? -skew : skew);
+
+    if (!starts) begin
+      return;
+    end
+    frame.parity = exp_parity;
+    exp_parity   = !exp_parity;
+    if (stall_line >= 0) begin
+      // Closed at the last complete line, the stalled line stays partial
+      while (frame.lines.size() > stall_line + 1) begin
+        void'(frame.lines.pop_back());
+      end
+      frame.eof_lines = stall_line;
+      frame.eof_bad   = 1'b1;
+      exp_overrun += 1;
+    end else begin
+      frame.eof_lines = (n < h) ? n : h;
+      frame.eof_bad   = bad || (n < h);
+      if (n < h) begin
+        exp_line_err += 1;
+      end
+    end
+    exp_frames.push_back(frame);
+  endtask
+
+  // Lines of a regular frame
+  function automatic void full_lines(input int w, input int n, output int len_l[$],
+                                     output int len_r[$]);
+    len_l = {};
+    len_r = {};
+    for (int i = 0; i < n; i++) begin
+      len_l.push_back(w);
+      len_r.push_back(w);
+    end
+  endfunction
+
+  task automatic run_until_idle();
+    while (cam_queue[0].size() > 0 || cam_queue[1].size() > 0) begin
+      @(posedge clk);
+    end
+    repeat (DRAIN_CYCLES) @(posedge clk);
+  endtask
+
+  task automatic check_scenario(input string name, input bit check_period = 1'b1);
+    run_until_idle();
+    if (exp_frames.size() != 0) begin
+      fail($sformatf("%s: %0d expected frames never started", name, exp_frames.size()));
+      exp_frames = {};
+    end
+    if (cur != null) begin
+      fail($sformatf("%s: frame left open", name));
+      cur = null;
+    end
+    if (got_line_err != exp_line_err || got_overrun != exp_overrun) begin
+      fail($sformatf(
+           "%s: events line_err %0d overrun %0d, expected %0d %0d",
+           name,
+           got_line_err,
+           got_overrun,
+           exp_line_err,
+           exp_overrun
+           ));
+    end
+    if (check_period && in_csr_period != TS_W'(left_start_last - left_start_prev)) begin
+      fail($sformatf(
+           "%s: period %0d, expected %0d", name, in_csr_period, left_start_last - left_start_prev));
+    end
+    $display("scenario %-28s frames %0d lines %0d line_err %0d overrun %0d errors so far %0d",
+             name, frames_checked, lines_checked, got_line_err, got_overrun, errors);
+    got_line_err = 0;
+    got_overrun = 0;
+    exp_line_err = 0;
+    exp_overrun = 0;
+    frames_checked = 0;
+    lines_checked = 0;
+    tcur = gcyc + 20;
+  endtask
+
+  task automatic do_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+    exp_parity = 1'b0;
+    left_open = 1'b0;
+    cur = null;
+  endtask
+
+  initial begin
+    int len_l[$];
+    int len_r[$];
+    int skews[$];
+    int seed;
+
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    gcyc = 0;
+    first_ts = 0;
+    caml_tvalid = 1'b0;
+    camr_tvalid = 1'b0;
+    caml_tdata = '0;
+    camr_tdata = '0;
+    caml_tuser = 1'b0;
+    camr_tuser = 1'b0;
+    caml_tlast = 1'b0;
+    camr_tlast = 1'b0;
+    cfg_w = W_MAX;
+    cfg_h = H_MAX;
+    next_line_id = 0;
+    do_reset(5);
+    tcur  = gcyc + 10;
+
+    // Normal frames over the skew range, no gaps at the extremes
+    skews = {0, 1, 7, 31, 63, 64, -1, -40, -64};
+    foreach (skews[k]) begin
+      full_lines(64, 16, len_l, len_r);
+      add_frame(64, 16, len_l, len_r, skews[k], 0, 4, 20, 30);
+      add_frame(64, 16, len_l, len_r, skews[k], 30, 0, 40, 30);
+      check_scenario($sformatf("skew %0d", skews[k]));
+    end
+
+    // 64 pixels of skew at full rate on long lines, both ways
+    foreach (skews[k]) begin
+      if (skews[k] == 64 || skews[k] == -64) begin
+        full_lines(256, 16, len_l, len_r);
+        add_frame(256, 16, len_l, len_r, skews[k], 0, 4, 4, 30);
+        add_frame(256, 16, len_l, len_r, skews[k], 0, 4, 4, 30);
+        check_scenario($sformatf("skew %0d, W 256, no gaps", skews[k]));
+      end
+    end
+
+    // One pixel more: the left skid overflows in the cycle the right tuser[0]
+    // reaches the right skid, so that tuser[0] is dropped with the rest
+    full_lines(128, 16, len_l, len_r);
+    add_frame(128, 16, len_l, len_r, 65, 0, 30, 30, 100, 1'b0);
+    exp_overrun += 1;
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+    check_scenario("skew 65");
+
+    // Full-size frame with random blanking
+    full_lines(W_MAX, H_MAX, len_l, len_r);
+    add_frame(W_MAX, H_MAX, len_l, len_r, 20, 10, 0, 30, 50);
+    full_lines(32, 16, len_l, len_r);
+    add_frame(32, 16, len_l, len_r, 3, 10, 0, 30, 50);
+    check_scenario("full size then W 32");
+
+    // Short lines
+    full_lines(64, 16, len_l, len_r);
+    len_l[3]  = 54;
+    len_r[5]  = 63;
+    len_l[7]  = 1;
+    len_r[7]  = 20;
+    len_r[15] = 2;
+    add_frame(64, 16, len_l, len_r, 12, 20, 2, 30, 30);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 12, 20, 2, 30, 30);
+    check_scenario("short lines");
+
+    // Long lines
+    full_lines(64, 16, len_l, len_r);
+    len_l[2] = 84;
+    len_r[4] = 67;
+    len_l[9] = 65;
+    len_r[9] = 100;
+    add_frame(64, 16, len_l, len_r, -20, 20, 2, 30, 30);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 20, 2, 30, 30);
+    check_scenario("long lines");
+
+    // Missing lines: tuser[0] after 13 of 16 lines
+    full_lines(64, 13, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 40, 10, 4, 30, 30);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 40, 10, 4, 30, 30);
+    check_scenario("missing lines");
+
+    // Extra lines: 18 lines of a 16-line frame
+    full_lines(64, 18, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, -10, 10, 4, 30, 30);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, -10, 10, 4, 30, 30);
+    check_scenario("extra lines");
+
+    // Skid overflow in mid-frame: the right camera stops in line 5
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 0, 30, 30, 200, 1'b1, 5, 20, 200);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+    check_scenario("overflow mid-frame");
+
+    // Skew past 64 at a frame start. The left skid overflows before the
+    // right tuser[0] arrives; the right camera then locks on that tuser[0]
+    // and overflows its own skid while the left waits for its next frame.
+    full_lines(128, 16, len_l, len_r);
+    add_frame(128, 16, len_l, len_r, 70, 0, 30, 30, 100, 1'b0);
+    exp_overrun += 2;
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+    check_scenario("skew 70");
+
+    // Reset in mid-line 7 of the second frame; the rest of that frame is dropped
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 5, 10, 4, 30, 30);
+    add_frame(64, 16, len_l, len_r, 5, 10, 4, 30, 300);
+    while (!(frames_checked == 1 && cur != null && cur.metas_seen == 7)) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    do_reset(10);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 5, 10, 4, 30, 30);
+    add_frame(64, 16, len_l, len_r, -5, 10, 4, 30, 30);
+    check_scenario("reset in mid-line");
+
+    // Transfer in the first cycle after reset
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (10) @(negedge clk);
+    exp_parity = 1'b0;
+    left_open = 1'b0;
+    tcur = gcyc + 1;
+    first_ts = -1;
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 0, 4, 30, 30);
+    add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+    @(negedge clk);
+    rst_n = 1'b1;
+    check_scenario("transfer after reset");
+    if (first_ts != 0) begin
+      fail($sformatf("first line after reset stamped %0d", first_ts));
+    end
+
+    // Random frames with random line errors
+    for (int round = 0; round < 6; round++) begin
+      for (int f = 0; f < 4; f++) begin
+        int w;
+        int h;
+        int n;
+        w = 32 * (1 + $urandom % 4);
+        h = 16 * (1 + $urandom % 2);
+        n = h;
+        full_lines(w, n, len_l, len_r);
+        for (int i = 0; i < n; i++) begin
+          case ($urandom % 10)
+            0: len_l[i] = 1 + $urandom % (w - 1);
+            1: len_r[i] = 1 + $urandom % (w - 1);
+            2: len_l[i] = w + 1 + $urandom % 30;
+            3: len_r[i] = w + 1 + $urandom % 30;
+            default: ;
+          endcase
+        end
+        add_frame(w, h, len_l, len_r, int'($urandom % 121) - 60, $urandom % 40, 0, 40,
+                  10 + $urandom % 50);
+      end
+      full_lines(64, 16, len_l, len_r);
+      add_frame(64, 16, len_l, len_r, 0, 0, 4, 10, 30);
+      check_scenario($sformatf("random round %0d", round));
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_csd_in");
+    end else begin
+      $display("FAIL tb_csd_in (%0d errors)", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #4000000;
+    $display("FAIL tb_csd_in (watchdog)");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,158 @@
+// Camera front end of csd_in: input register, frame lock and pixel skid
+//
+// Beats are registered once and pushed into the skid FIFO while the camera is
+// locked, which it becomes at a beat with tuser[0]. A beat that finds no room
+// is lost and reported as an overflow; csd_in then drops the camera until its
+// next tuser[0]. Each entry carries the epoch in which it was pushed, so the
+// aligner can flush everything that was queued before an overflow.
+
+module csd_in_cam
+  import csd_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Stream slave
+    input  logic        cam_tvalid,
+    output logic        cam_tready,
+    // Bits 23:20 carry no pixel data
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [23:0] cam_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        cam_tuser,
+    input  logic        cam_tlast,
+
+    // Control from the aligner
+    input logic align_cam_epoch,
+    input logic align_cam_drop,
+    input logic align_cam_line_room,
+    input logic align_cam_pop,
+
+    // Skid head, show-ahead
+    output logic    cam_align_valid,
+    output logic    cam_align_tag,
+    output logic    cam_align_sof,
+    output logic    cam_align_first,
+    output logic    cam_align_last,
+    output csd_yc_t cam_align_yc,
+
+    // Line start pushed, lost beat
+    output logic cam_align_start,
+    output logic cam_align_overflow
+);
+
+  // The lagging camera's pixel spends one cycle in its FIFO before the
+  // aligner can pop the pair, so one entry is added to hold SKID_DEPTH pixels
+  // of skew at full rate.
+  localparam int unsigned FIFO_DEPTH = SKID_DEPTH + 1;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef struct packed {
+    logic    tag;
+    logic    sof;
+    logic    first;
+    logic    last;
+    csd_yc_t yc;
+  } skid_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(skid_entry_t);
+
+  logic                         beat_valid_s1;
+  csd_yc_t                      beat_yc_s1;
+  logic                         beat_user_s1;
+  logic                         beat_last_s1;
+  logic                         locked_q;
+  logic                         line_open_q;
+  logic                         beat_first;
+  logic                         push_attempt;
+  logic                         push_room;
+  logic                         skid_push;
+  skid_entry_t                  skid_wdata;
+  skid_entry_t                  skid_rdata;
+  logic                         skid_empty;
+  logic                         skid_full;
+  // Fill level read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [FIFO_CNT_W-1:0] skid_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cam_tready = rst_n;
+
+  // Input register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_s1 <= 1'b0;
+    end else begin
+      beat_valid_s1 <= cam_tvalid && cam_tready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cam_tvalid) begin
+      beat_yc_s1   <= cam_tdata[YC_W-1:0];
+      beat_user_s1 <= cam_tuser;
+      beat_last_s1 <= cam_tlast;
+    end
+  end
+
+  // Push decision
+  assign beat_first = beat_user_s1 || !line_open_q;
+  assign push_attempt = beat_valid_s1 && (beat_user_s1 || locked_q) && !align_cam_drop;
+  assign push_room = (!skid_full || align_cam_pop) && (!beat_first || align_cam_line_room);
+  assign skid_push = push_attempt && push_room;
+
+  assign cam_align_start = skid_push && beat_first;
+  assign cam_align_overflow = push_attempt && !push_room;
+
+  // Frame lock and line tracking
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q <= 1'b0;
+      line_open_q <= 1'b0;
+    end else begin
+      if (align_cam_drop) begin
+        locked_q <= 1'b0;
+        line_open_q <= 1'b0;
+      end else begin
+        if (beat_valid_s1 && beat_user_s1) begin
+          locked_q <= 1'b1;
+        end
+        if (skid_push) begin
+          line_open_q <= !beat_last_s1;
+        end
+      end
+    end
+  end
+
+  // Skid
+  assign skid_wdata = '{
+          tag: align_cam_epoch,
+          sof: beat_user_s1,
+          first: beat_first,
+          last: beat_last_s1,
+          yc: beat_yc_s1
+      };
+
+  csd_fifo #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(FIFO_DEPTH)
+  ) u_skid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (skid_push),
+      .fifo_wdata(skid_wdata),
+      .fifo_pop  (align_cam_pop),
+      .fifo_rdata(skid_rdata),
+      .fifo_empty(skid_empty),
+      .fifo_full (skid_full),
+      .fifo_count(skid_count)
+  );
+
+  assign cam_align_valid = !skid_empty;
+  assign cam_align_tag = skid_rdata.tag;
+  assign cam_align_sof = skid_rdata.sof;
+  assign cam_align_first = skid_rdata.first;
+  assign cam_align_last = skid_rdata.last;
+  assign cam_align_yc = skid_rdata.yc;
+
+endmodule

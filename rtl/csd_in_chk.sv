@@ -1,0 +1,201 @@
+// Checker for csd_in
+
+// Resets are sampled by disable iff, which is not a synchronous use in the design
+/* verilator lint_off SYNCASYNCNET */
+
+// Only the control fields of the streams are checked here, the pixel data
+// and the right camera's line starts are left to the testbench
+/* verilator lint_off UNUSEDSIGNAL */
+module csd_in_chk
+  import csd_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      caml_tready,
+    input logic                      camr_tready,
+    input csd_params_t               csr_all_params    [2],
+    input logic                      in_lbuf_pix_valid,
+    input csd_pix_pair_t             in_lbuf_pix,
+    input logic                      in_lbuf_line_valid,
+    input csd_line_meta_t            in_lbuf_line,
+    input logic                      in_all_sof_valid,
+    input logic                      in_all_sof_frame,
+    input logic                      in_all_eof_valid,
+    input csd_frame_end_t            in_all_eof,
+    input logic           [TS_W-1:0] in_all_now,
+    input csd_evt_t                  in_csr_evt,
+    input logic           [CAMS-1:0] cam_overflow,
+    input logic                      overflow_q,
+    input logic                      in_frame_q,
+    input logic                      emit,
+    input logic                      start_frame,
+    input logic                      line_start_q,
+    input logic           [CAMS-1:0] head_first,
+    input logic                      ts_pop,
+    input logic                      ts_empty
+);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [    XW-1:0] expect_x_q;
+  logic [LINE_W-1:0] expect_line_q;
+  logic [LINE_W-1:0] lines_q;
+  logic              frame_q;
+  logic              started_q;
+  logic              running_q;
+  logic              sof_prev_q;
+  logic              eol_prev_q;
+  logic [LINE_W-1:0] line_prev_q;
+  logic [  TS_W-1:0] now_prev_q;
+
+  // Reference counters for the pair stream
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_x_q <= '0;
+      expect_line_q <= '0;
+      lines_q <= '0;
+      frame_q <= 1'b1;
+      started_q <= 1'b0;
+      running_q <= 1'b0;
+      sof_prev_q <= 1'b0;
+      eol_prev_q <= 1'b0;
+      line_prev_q <= '0;
+      now_prev_q <= '0;
+    end else begin
+      running_q   <= 1'b1;
+      sof_prev_q  <= in_all_sof_valid;
+      eol_prev_q  <= in_lbuf_pix_valid && in_lbuf_pix.eol;
+      line_prev_q <= in_lbuf_pix.line;
+      now_prev_q  <= in_all_now;
+      if (in_lbuf_pix_valid) begin
+        expect_x_q <= in_lbuf_pix.eol ? '0 : in_lbuf_pix.x + 1'b1;
+        if (in_lbuf_pix.eol) begin
+          expect_line_q <= in_lbuf_pix.line + 1'b1;
+        end
+      end
+      if (in_lbuf_line_valid) begin
+        lines_q <= lines_q + 1'b1;
+      end
+      if (in_all_sof_valid) begin
+        expect_x_q <= '0;
+        expect_line_q <= '0;
+        lines_q <= '0;
+        frame_q <= in_all_sof_frame;
+        started_q <= 1'b1;
+      end
+    end
+  end
+
+  // Cameras never stall
+  assert property (@(posedge clk) disable iff (!rst_n) caml_tready && camr_tready)
+  else $error("csd_in: tready low outside reset");
+
+  // Pair stream
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_pix_valid |-> in_lbuf_pix.x == expect_x_q && in_lbuf_pix.line == expect_line_q)
+  else $error("csd_in: pair out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_pix_valid |-> in_lbuf_pix.frame == frame_q && started_q)
+  else $error("csd_in: pair with the wrong frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_lbuf_pix_valid
+      |-> in_lbuf_pix.eol == (in_lbuf_pix.x == csr_all_params[in_lbuf_pix.frame].width - 1'b1))
+  else $error("csd_in: eol not at W - 1");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_pix_valid |-> in_lbuf_pix.sof == (in_lbuf_pix.x == '0 && in_lbuf_pix.line == '0))
+  else $error("csd_in: sof not on the first pair");
+
+  // Start of frame one cycle before the first pair
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_all_sof_valid |=> in_lbuf_pix_valid && in_lbuf_pix.sof)
+  else $error("csd_in: no first pair after sof");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_lbuf_pix_valid && in_lbuf_pix.sof |-> sof_prev_q)
+  else $error("csd_in: first pair without sof");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_all_sof_valid && started_q |-> in_all_sof_frame != frame_q)
+  else $error("csd_in: frame parity did not toggle");
+
+  // Line close right after the last pair
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_pix_valid && in_lbuf_pix.eol |=> in_lbuf_line_valid)
+  else $error("csd_in: line meta missing");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_lbuf_line_valid |-> eol_prev_q && in_lbuf_line.line == line_prev_q
+      && in_lbuf_line.frame == frame_q)
+  else $error("csd_in: line meta without its line");
+
+  // Frame close counts the lines sent
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_all_eof_valid
+      |-> in_all_eof.lines == lines_q && in_all_eof.frame == frame_q && !in_lbuf_line_valid)
+  else $error("csd_in: eof line count");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_all_eof_valid |-> in_all_eof.lines <= csr_all_params[in_all_eof.frame].height)
+  else $error("csd_in: eof past H");
+
+  // Overflow is never silent
+  assert property (@(posedge clk) disable iff (!rst_n) |cam_overflow |=> overflow_q)
+  else $error("csd_in: overflow not taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_q |=> in_csr_evt.overrun)
+  else $error("csd_in: overflow not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    overflow_q && in_frame_q |-> ##4 in_all_eof_valid && in_all_eof.bad)
+  else $error("csd_in: overflow did not close the frame");
+
+  // Timestamp queue stays in step with the left skid
+  assert property (@(posedge clk) disable iff (!rst_n)
+    emit && (line_start_q || start_frame) |-> head_first[0])
+  else $error("csd_in: line start pair without a left line start");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ts_pop |-> !ts_empty)
+  else $error("csd_in: timestamp queue empty");
+
+  // Time base
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running_q |-> in_all_now == now_prev_q + 1'b1)
+  else $error("csd_in: time base skipped");
+
+  // Only input events
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(in_csr_evt.late_prior || in_csr_evt.late_line || in_csr_evt.dram_err || in_csr_evt.g_search
+      || in_csr_evt.g_keep || in_csr_evt.g_reject || in_csr_evt.l_search || in_csr_evt.l_keep
+      || in_csr_evt.l_reject || in_csr_evt.textured || in_csr_evt.frame_done || in_csr_evt.map_done))
+  else $error("csd_in: foreign event");
+
+endmodule
+
+bind csd_in csd_in_chk u_csd_in_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .caml_tready       (caml_tready),
+    .camr_tready       (camr_tready),
+    .csr_all_params    (csr_all_params),
+    .in_lbuf_pix_valid (in_lbuf_pix_valid),
+    .in_lbuf_pix       (in_lbuf_pix),
+    .in_lbuf_line_valid(in_lbuf_line_valid),
+    .in_lbuf_line      (in_lbuf_line),
+    .in_all_sof_valid  (in_all_sof_valid),
+    .in_all_sof_frame  (in_all_sof_frame),
+    .in_all_eof_valid  (in_all_eof_valid),
+    .in_all_eof        (in_all_eof),
+    .in_all_now        (in_all_now),
+    .in_csr_evt        (in_csr_evt),
+    .cam_overflow      (cam_overflow),
+    .overflow_q        (overflow_q),
+    .in_frame_q        (in_frame_q),
+    .emit              (emit),
+    .start_frame       (start_frame),
+    .line_start_q      (line_start_q),
+    .head_first        (head_first),
+    .ts_pop            (ts_pop),
+    .ts_empty          (ts_empty)
+);

@@ -1,0 +1,104 @@
+// Checker for csd_interest
+
+// The checker reads a few fields of each transaction
+/* verilator lint_off UNUSEDSIGNAL */
+module csd_interest_chk
+  import csd_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input csd_params_t csr_all_params            [2],
+    input logic        lbuf_interest_col_valid,
+    input csd_dcol_t   lbuf_interest_col,
+    input logic        interest_gmatch_peak_valid,
+    input csd_peak_t   interest_gmatch_peak,
+    input csd_evt_t    interest_csr_evt,
+    input logic        op_flush,
+    input logic        walk_start,
+    input logic        walk_busy_q
+);
+
+  // Columns arrive in order, and never while the right edge is being flushed
+  logic [DXW-1:0] next_x_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_x_q <= '0;
+    end else if (lbuf_interest_col_valid) begin
+      next_x_q <= lbuf_interest_col.eol ? '0 : lbuf_interest_col.x + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_interest_col_valid |-> lbuf_interest_col.x == next_x_q)
+  else $error("csd_interest: column %0d out of order, expected %0d", lbuf_interest_col.x, next_x_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_interest_col_valid && lbuf_interest_col.eol
+      |-> lbuf_interest_col.x == DXW'(csr_all_params[lbuf_interest_col.frame].width >> 1) - 1'b1)
+  else $error("csd_interest: line does not end at Wd - 1");
+  assert property (@(posedge clk) disable iff (!rst_n) lbuf_interest_col_valid |-> !op_flush)
+  else $error("csd_interest: column during the right-edge flush");
+  assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !walk_busy_q)
+  else $error("csd_interest: block-row started while the previous one is still out");
+
+  // Peak rows: blocks in order from 0, beats back to back, last on block W/32 - 1
+  logic            in_row_q;
+  logic [GB_W-1:0] next_block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_row_q <= 1'b0;
+      next_block_q <= '0;
+    end else if (interest_gmatch_peak_valid) begin
+      in_row_q <= !interest_gmatch_peak.last;
+      next_block_q <= interest_gmatch_peak.last ? '0 : interest_gmatch_peak.block + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_gmatch_peak_valid |-> interest_gmatch_peak.block == next_block_q)
+  else $error("csd_interest: peak beat out of block order");
+  assert property (@(posedge clk) disable iff (!rst_n) in_row_q |-> interest_gmatch_peak_valid)
+  else $error("csd_interest: gap inside a peak row");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_gmatch_peak_valid
+      |-> interest_gmatch_peak.last == (interest_gmatch_peak.block
+          == GB_W'(csr_all_params[interest_gmatch_peak.frame].width >> 5) - 1'b1))
+  else $error("csd_interest: last not on the final block");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_gmatch_peak_valid
+      |-> interest_gmatch_peak.search
+          == (interest_gmatch_peak.textured || !interest_gmatch_peak.mask_on))
+  else $error("csd_interest: search flag inconsistent with the mask");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_gmatch_peak_valid |-> interest_gmatch_peak.row >= 4'd4
+          && interest_gmatch_peak.row <= 4'd12)
+  else $error("csd_interest: peak outside rows 4 to 12");
+
+  // One textured event per cleaned textured block
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_csr_evt.textured == (interest_gmatch_peak_valid && interest_gmatch_peak.textured))
+  else $error("csd_interest: textured event without its block");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_csr_evt.textured |-> interest_csr_evt.frame == interest_gmatch_peak.frame)
+  else $error("csd_interest: textured event with the wrong frame");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(interest_csr_evt.overrun || interest_csr_evt.g_search || interest_csr_evt.l_search))
+  else $error("csd_interest: event outside its own set");
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind csd_interest csd_interest_chk u_csd_interest_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .csr_all_params            (csr_all_params),
+    .lbuf_interest_col_valid   (lbuf_interest_col_valid),
+    .lbuf_interest_col         (lbuf_interest_col),
+    .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
+    .interest_gmatch_peak      (interest_gmatch_peak),
+    .interest_csr_evt          (interest_csr_evt),
+    .op_flush                  (op_flush),
+    .walk_start                (walk_start),
+    .walk_busy_q               (walk_busy_q)
+);

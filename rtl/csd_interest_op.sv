@@ -1,0 +1,174 @@
+// Four-direction interest operator over a 5x5 window of decimated luma.
+// Columns of five rows shift through a register window. A line starts by filling
+// the window with its first column, and two copies of the last column are shifted
+// in after eol, so the window is clamped at both image edges. Each centre goes
+// through absolute differences, two adder levels of sums and two levels of maxima.
+
+module csd_interest_op
+  import csd_pkg::*;
+(
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   lbuf_interest_col_valid,
+    input  csd_dcol_t              lbuf_interest_col,
+    output logic                   op_valid,
+    output logic                   op_frame,
+    output logic      [LINE_W-1:0] op_line,
+    output logic      [   DXW-1:0] op_x,
+    output logic      [ INT_W-1:0] op_value,
+    output logic                   op_flush
+);
+
+  localparam int unsigned SPAN = 5;
+  localparam int unsigned DIRS = 4;
+  localparam int unsigned TERMS = 4;
+  localparam int unsigned ABS_W = LUMA_W;
+  localparam int unsigned PAIR_W = LUMA_W + 1;
+
+  typedef logic [SPAN-1:0][LUMA_W-1:0] column_t;
+
+  // Window, column SPAN - 1 newest
+  column_t [  SPAN-1:0] win_q;
+  logic                 fire_q;
+  logic                 frame_q;
+  logic    [LINE_W-1:0] line_q;
+  logic    [   DXW-1:0] centre_q;
+  logic    [       1:0] flush_q;
+  logic                 take;
+  logic                 flush;
+
+  assign take = lbuf_interest_col_valid;
+  assign flush = !take && (flush_q != 2'd0);
+  assign op_flush = flush_q != 2'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fire_q  <= 1'b0;
+      flush_q <= 2'd0;
+    end else begin
+      if (take) begin
+        fire_q  <= lbuf_interest_col.x >= DXW'(2);
+        flush_q <= lbuf_interest_col.eol ? 2'd2 : 2'd0;
+      end else if (flush) begin
+        fire_q  <= 1'b1;
+        flush_q <= flush_q - 1'b1;
+      end else begin
+        fire_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      frame_q  <= lbuf_interest_col.frame;
+      line_q   <= lbuf_interest_col.line;
+      centre_q <= lbuf_interest_col.x - DXW'(2);
+      if (lbuf_interest_col.x == '0) begin
+        win_q <= {SPAN{lbuf_interest_col.luma}};
+      end else begin
+        win_q <= {lbuf_interest_col.luma, win_q[SPAN-1:1]};
+      end
+    end else if (flush) begin
+      centre_q <= centre_q + 1'b1;
+      win_q <= {win_q[SPAN-1], win_q[SPAN-1:1]};
+    end
+  end
+
+  // Pixel pairs along each direction, as {column, row} of the window
+  function automatic logic [ABS_W-1:0] abs_diff(input logic [LUMA_W-1:0] a,
+                                                input logic [LUMA_W-1:0] b);
+    return (a >= b) ? a - b : b - a;
+  endfunction
+
+  logic [DIRS-1:0][TERMS-1:0][ABS_W-1:0] diff_d;
+
+  always_comb begin
+    for (int i = 0; i < TERMS; i++) begin
+      // Horizontal, vertical, falling and rising diagonal
+      diff_d[0][i] = abs_diff(win_q[i][2], win_q[i+1][2]);
+      diff_d[1][i] = abs_diff(win_q[2][i], win_q[2][i+1]);
+      diff_d[2][i] = abs_diff(win_q[i][i], win_q[i+1][i+1]);
+      diff_d[3][i] = abs_diff(win_q[i][SPAN-1-i], win_q[i+1][SPAN-2-i]);
+    end
+  end
+
+  // Stage 2: absolute differences
+  logic                                    valid_s2;
+  logic                                    frame_s2;
+  logic [LINE_W-1:0]                       line_s2;
+  logic [   DXW-1:0]                       x_s2;
+  logic [  DIRS-1:0][TERMS-1:0][ABS_W-1:0] diff_s2;
+
+  // Stage 3: direction sums
+  logic                                    valid_s3;
+  logic                                    frame_s3;
+  logic [LINE_W-1:0]                       line_s3;
+  logic [   DXW-1:0]                       x_s3;
+  logic [  DIRS-1:0][INT_W-1:0]            sum_s3;
+
+  // Stage 4: pairwise maxima
+  logic                                    valid_s4;
+  logic                                    frame_s4;
+  logic [LINE_W-1:0]                       line_s4;
+  logic [   DXW-1:0]                       x_s4;
+  logic [       1:0][INT_W-1:0]            max_s4;
+
+  // Stage 5: result
+  logic                                    valid_s5;
+  logic                                    frame_s5;
+  logic [LINE_W-1:0]                       line_s5;
+  logic [   DXW-1:0]                       x_s5;
+  logic [ INT_W-1:0]                       value_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+      valid_s4 <= 1'b0;
+      valid_s5 <= 1'b0;
+    end else begin
+      valid_s2 <= fire_q;
+      valid_s3 <= valid_s2;
+      valid_s4 <= valid_s3;
+      valid_s5 <= valid_s4;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire_q) begin
+      frame_s2 <= frame_q;
+      line_s2 <= line_q;
+      x_s2 <= centre_q;
+      diff_s2 <= diff_d;
+    end
+    if (valid_s2) begin
+      frame_s3 <= frame_s2;
+      line_s3 <= line_s2;
+      x_s3 <= x_s2;
+      for (int dir = 0; dir < DIRS; dir++) begin
+        sum_s3[dir] <= INT_W'(PAIR_W'(diff_s2[dir][0]) + PAIR_W'(diff_s2[dir][1]))
+            + INT_W'(PAIR_W'(diff_s2[dir][2]) + PAIR_W'(diff_s2[dir][3]));
+      end
+    end
+    if (valid_s3) begin
+      frame_s4 <= frame_s3;
+      line_s4 <= line_s3;
+      x_s4 <= x_s3;
+      max_s4[0] <= (sum_s3[0] >= sum_s3[1]) ? sum_s3[0] : sum_s3[1];
+      max_s4[1] <= (sum_s3[2] >= sum_s3[3]) ? sum_s3[2] : sum_s3[3];
+    end
+    if (valid_s4) begin
+      frame_s5 <= frame_s4;
+      line_s5 <= line_s4;
+      x_s5 <= x_s4;
+      value_s5 <= (max_s4[0] >= max_s4[1]) ? max_s4[0] : max_s4[1];
+    end
+  end
+
+  assign op_valid = valid_s5;
+  assign op_frame = frame_s5;
+  assign op_line = line_s5;
+  assign op_x = x_s5;
+  assign op_value = value_s5;
+
+endmodule
