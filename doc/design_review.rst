@@ -1,0 +1,125 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - ``rst_n`` asserted after AW and 5 of 16 W beats with two reads outstanding; after release the slave takes the next burst's beats as the old tail
+     - high
+     - the AXI channel logic has its own reset, ``aresetn``; on ``rst_n`` alone it finishes the open burst with ``WSTRB`` zero, takes every R beat and B response, and issues nothing new
+     - ``test-csd_tstore`` (``rst_n`` alone in mid-burst, then a frame whose prior is checked), ``top-rst_pipe``
+   * - 2
+     - both resets released while the cameras run; frame 0 writes its prior at the reset-value bases before software sets them
+     - high
+     - prior and map enable bits reset to zero, and csd_tstore issues nothing while they are clear
+     - ``test-csd_tstore`` (no AXI traffic while disabled), ``top-rst_apb``
+   * - 3
+     - W = 1280, ``presetn`` at input line 600 reverts the frame size to 1920 in the middle of the frame
+     - medium
+     - parameter sets are reset by ``rst_n`` only; a start of frame during ``presetn`` repeats the previous set
+     - ``test-csd_csr``, ``top-rst_apb``
+   * - 4
+     - OFFSET 24 and a plane at total disparity 24: the range -2..2 clips to 0..2, three positions, every block invalid
+     - high
+     - the range is moved inside [0, D_MAX], never shortened; only image-edge legality counts toward the four-position rule
+     - ``test-lmatch`` (d = 0 and d = D_MAX), ``test-model`` (``plane_d0``, ``plane_dmax``)
+   * - 5
+     - OFFSET changes from 0 to 32 between frames and the stored d = 80 becomes the only candidate of flat blocks
+     - medium
+     - a change of W, H or OFFSET drops the prior for one frame
+     - ``test-csd_tstore`` (width change), ``test-model`` (OFFSET change)
+   * - 6
+     - dense row *j* reads rows *j* - 3 to *j* + 3 while the lanes write row *j* + 4, so a seven-row ring overwrites row *j* - 3
+     - high
+     - csd_dense keeps eight sparse rows per field and csd_lmatch two candidate rows
+     - ``test-csd_dense``, ``test-lmatch``
+   * - 7
+     - eight lanes at W = 640 are about 120k cells before the other units, past what the machine routes
+     - high
+     - unit-by-unit layout with the line RAMs as macros, two lanes in the layout build
+     - ``make pnr``
+   * - 8
+     - at 8 line periods per block-row, blocks 49 to 59 are searched with the next block-row's peaks; row 4g + 8's prior overwrites row 4g's slot while it is read
+     - medium
+     - global budget 7 line periods, peaks double-buffered, prior of row *j* read at line 4j - 4 into one of eight slots
+     - ``test-gmatch`` (budget), ``test-csd_tstore``
+   * - 9
+     - line 4j + 2 needs base row 4j + 6, one line later than the latency table allowed
+     - medium
+     - schedule corrected; with finding 6 of the second review the minimum ``OUT_DELAY`` is 46 line periods
+     - latency measurement in every top-level test
+   * - 10
+     - eight lanes fetching right-to-left tiles in lockstep on one port reach about 175 cycles per block
+     - medium
+     - the tile port grants a lane its whole burst, so lanes drift apart; budget 180 cycles per block
+     - ``test-lmatch`` (worst-case row timed)
+   * - 11
+     - the depth build's luma ring is overwritten long before release and no timestamp is left
+     - high
+     - line metadata has its own FIFO, deep for the largest ``OUT_DELAY``
+     - ``test-csd_lbuf`` (metadata FIFO), ``test-depth_out``
+   * - 12
+     - at ``OUT_DELAY`` 48 line periods four or more base paths are live, and two slots overwrite base *r* before its interval is built
+     - medium
+     - csd_path keeps a ring of base paths sized from the Y/C ring
+     - ``test-csd_path``
+   * - 13
+     - W = 640, P = 1,100: the reset ``OUT_DELAY`` is 137 lines, far past the ring
+     - medium
+     - minimum and maximum ``OUT_DELAY`` given as formulas; csd_csr flags a value over the maximum for the measured line period
+     - ``test-csd_csr``, ``top-delay_over``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - a blank wall lets csd_lmatch finish fine rows in a few hundred cycles and overwrite sparse rows that csd_dense still reads
+     - high
+     - csd_lmatch starts a fine row only when csd_dense has released its slot (``dense_lmatch_free``); the wait is bounded
+     - ``test-lmatch`` (free mark holds a row back), ``test-csd_dense``, ``top-flat``
+   * - 2
+     - ``presetn`` falls just before the start-of-frame copy and the running set captures a half-cleared DRAM base with the enable still set
+     - high
+     - the reset wrapper synchronizes assertion too and raises a quiesce four cycles ahead of the reset, which blocks the copy and the crossings into other domains
+     - ``test-csd_csr`` (copy during quiesce), ``top-rst_apb``
+   * - 3
+     - a covered lens gives a prior of zeros that is still used, biasing the next frame toward d = 0
+     - medium
+     - 255 in the stored prior means no sample, real values are clamped to 254, and an empty sample adds neither a candidate nor a distance term
+     - ``test-csd_tstore`` (invalid samples read back as none), ``test-model``
+   * - 4
+     - two left blocks land on one right position with different right-to-left results, and lane timing picks the winner
+     - medium
+     - the larger disparity stays, compared on write, in both matchers
+     - ``test-lmatch``, ``test-gmatch``
+   * - 5
+     - OFFSET 40: the path passes through (500, 490) and the renderer blends the wrong pixels
+     - high
+     - the fused row is the right pixel per left pixel with OFFSET included, so paths are in true coordinates
+     - ``test-csd_dense`` (fusion with OFFSET), ``top-edge_offset``
+   * - 6
+     - the minimum ``OUT_DELAY`` left out the local matcher's 3.5 line periods, and the reset value exceeded the maximum of a 50-line ring
+     - medium
+     - minimum 46 line periods, Y/C ring of 52 lines, maximum ``50 P - W - 64``, which holds the reset value at P = 3,148
+     - ``test-csd_csr`` (maximum formula), latency measurement in the top-level tests
