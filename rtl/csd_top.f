@@ -6,7 +6,10 @@ rtl/csd_ram_sp.sv
 rtl/csd_fifo.sv
 rtl/csd_in_cam.sv
 rtl/csd_in.sv
+rtl/csd_lbuf_ycring.sv
+rtl/csd_lbuf_decring.sv
 rtl/csd_lbuf.sv
+rtl/csd_interest_op.sv
 rtl/csd_interest.sv
 rtl/csd_gmatch.sv
 rtl/csd_lmatch_cells.sv

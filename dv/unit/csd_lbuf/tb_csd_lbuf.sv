@@ -1,0 +1,656 @@
+// Unit testbench for csd_lbuf
+//
+// Random camera lines are written while random readers hit every read port. A
+// reference array of every line written gives the expected tiles, words and
+// interest columns, and the expected grants follow the port rules of the design
+// specification. Phases with frozen holds and a stalled renderer check overrun
+// counting and the metadata FIFO.
+
+
+
+module tb_csd_lbuf;
+  import csd_pkg::*;
+
+  localparam int REF_LINES = 1024;
+  localparam int LINES_TOTAL = 270;
+  localparam int WATCHDOG = 2_000_000;
+  localparam int W = W_MAX;
+  localparam int META_CAP = META_DEPTH;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // DUT ports
+  csd_params_t                          csr_all_params            [2];
+  logic                                 in_lbuf_pix_valid = 1'b0;
+  csd_pix_pair_t                        in_lbuf_pix = '0;
+  logic                                 in_lbuf_line_valid = 1'b0;
+  csd_line_meta_t                       in_lbuf_line = '0;
+  logic                                 in_all_sof_valid = 1'b0;
+  logic                                 in_all_sof_frame = 1'b0;
+  logic                                 lbuf_all_line_valid;
+  csd_line_meta_t                       lbuf_all_line;
+  logic                                 col_valid;
+  csd_dcol_t                            col;
+  logic                                 gm_req = 1'b0;
+  csd_dtile_addr_t                      gm_addr = '0;
+  logic                                 gm_gnt;
+  logic                                 gm_rvalid;
+  csd_dtile_t                           gm_tile;
+  csd_hold_t                            gm_hold = '0;
+  logic                                 lm_req = 1'b0;
+  csd_ltile_addr_t                      lm_addr = '0;
+  logic                                 lm_gnt;
+  logic                                 lm_rvalid;
+  csd_ltile_t                           lm_tile;
+  csd_hold_t                            lm_hold = '0;
+  logic            [EYES-1:0][CAMS-1:0] sy_req = '0;
+  csd_ycrd_addr_t  [EYES-1:0][CAMS-1:0] sy_addr = '0;
+  logic            [EYES-1:0][CAMS-1:0] sy_gnt;
+  logic            [EYES-1:0][CAMS-1:0] sy_rvalid;
+  csd_ycword_t     [EYES-1:0][CAMS-1:0] sy_data;
+  csd_hold_t                            sy_hold = '0;
+  logic                                 meta_valid;
+  csd_line_meta_t                       meta_head;
+  logic                                 meta_pop = 1'b0;
+  csd_evt_t                             evt;
+
+  csd_lbuf dut (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .csr_all_params         (csr_all_params),
+      .in_lbuf_pix_valid      (in_lbuf_pix_valid),
+      .in_lbuf_pix            (in_lbuf_pix),
+      .in_lbuf_line_valid     (in_lbuf_line_valid),
+      .in_lbuf_line           (in_lbuf_line),
+      .in_all_sof_valid       (in_all_sof_valid),
+      .in_all_sof_frame       (in_all_sof_frame),
+      .lbuf_all_line_valid    (lbuf_all_line_valid),
+      .lbuf_all_line          (lbuf_all_line),
+      .lbuf_interest_col_valid(col_valid),
+      .lbuf_interest_col      (col),
+      .gmatch_lbuf_tile_req   (gm_req),
+      .gmatch_lbuf_tile_addr  (gm_addr),
+      .lbuf_gmatch_tile_gnt   (gm_gnt),
+      .lbuf_gmatch_tile_rvalid(gm_rvalid),
+      .lbuf_gmatch_tile       (gm_tile),
+      .gmatch_lbuf_hold       (gm_hold),
+      .lmatch_lbuf_tile_req   (lm_req),
+      .lmatch_lbuf_tile_addr  (lm_addr),
+      .lbuf_lmatch_tile_gnt   (lm_gnt),
+      .lbuf_lmatch_tile_rvalid(lm_rvalid),
+      .lbuf_lmatch_tile       (lm_tile),
+      .lmatch_lbuf_hold       (lm_hold),
+      .synth_lbuf_rd_req      (sy_req),
+      .synth_lbuf_rd_addr     (sy_addr),
+      .lbuf_synth_rd_gnt      (sy_gnt),
+      .lbuf_synth_rd_rvalid   (sy_rvalid),
+      .lbuf_synth_rd_data     (sy_data),
+      .synth_lbuf_hold        (sy_hold),
+      .lbuf_synth_meta_valid  (meta_valid),
+      .lbuf_synth_meta        (meta_head),
+      .synth_lbuf_meta_pop    (meta_pop),
+      .lbuf_csr_evt           (evt)
+  );
+
+  // Reference of every line written, by sequence number
+  int yc_ref[CAMS][REF_LINES][W_MAX];
+  int dec_ref[CAMS][REF_LINES][W_MAX/2];
+  int frame_line0_seq;
+
+  int errors = 0;
+  int cycle = 0;
+  int lines_written = 0;  // lines whose pixels have started
+  int newest = -1;  // newest line announced by lbuf_all_line
+
+  // Overrun model
+  bit bad_frame[2];
+  int overruns_expected = 0;
+  int overruns_seen = 0;
+  bit over_frame_q[$];
+
+  // Expected announcements, columns and metadata FIFO
+  csd_line_meta_t sent_meta_q[$];
+  csd_dcol_t col_exp_q[$];
+  csd_line_meta_t fifo_model[$];
+  int drops = 0;
+  bit pop_stall = 1'b0;
+
+  // Coverage of the port rules
+  int gm_grants = 0, lm_grants = 0, sy_grants = 0;
+  int lm_waits = 0, eye_meetings = 0, wild_denials = 0, wild_cycles = 0, gm_wild_denials = 0;
+  int cols_seen = 0, metas_popped = 0;
+
+  function automatic int ref_slot(int seq);
+    return seq % REF_LINES;
+  endfunction
+
+  // Overrun of one held line at the start of line l
+  function automatic bit held_over(csd_hold_t hold, int l, int lines);
+    int distance;
+    if (!hold.valid) return 1'b0;
+    distance = (l - int'(hold.seq)) & 16'hFFFF;
+    return distance < 32768 && distance >= lines;
+  endfunction
+
+  // Holds for each phase; a frozen hold makes the writer overrun its reader
+  function automatic int clamp0(int v);
+    return (v < 0) ? 0 : v;
+  endfunction
+
+  task automatic set_holds(int l);
+    lm_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - 44))};
+    sy_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - 44))};
+    gm_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - 28))};
+    // Each frozen hold crosses its ring length one line after it is set, so the
+    // first line starting at distance ring - 1 must not count and the next must
+    if (l >= 100 && l < 109) lm_hold.seq = LSEQ_W'(101 - YC_LINES + 1);
+    if (l >= 120 && l < 129) gm_hold.seq = LSEQ_W'(121 - DEC_LINES + 1);
+    if (l >= 140 && l < 149) sy_hold.seq = LSEQ_W'(141 - YC_LINES + 1);
+    if (l >= 150 && l < 159) begin
+      lm_hold.seq   = LSEQ_W'(newest + 5);
+      gm_hold.seq   = LSEQ_W'(newest + 9);
+      sy_hold.valid = 1'b0;
+      sy_hold.seq   = 16'd0;
+    end
+  endtask
+
+  // Writer
+  task automatic drive_line(int frame, int line, bit first, bit last);
+    int seq = lines_written;
+    csd_line_meta_t meta;
+    if (first) begin
+      in_all_sof_valid = 1'b1;
+      in_all_sof_frame = 1'(frame);
+      bad_frame[frame] = 1'b0;
+      frame_line0_seq  = seq;
+      @(negedge clk);
+      in_all_sof_valid = 1'b0;
+    end
+    lines_written++;
+    for (int x = 0; x < W; x++) begin
+      int yl = $urandom_range(0, 1023), cl = $urandom_range(0, 1023);
+      int yr = $urandom_range(0, 1023), cr = $urandom_range(0, 1023);
+      if (x == 0) begin
+        // The DUT samples the holds one cycle after the first pixel
+        if (held_over(
+                lm_hold, seq, YC_LINES
+            ) || held_over(
+                sy_hold, seq, YC_LINES
+            ) || held_over(
+                gm_hold, seq, DEC_LINES
+            )) begin
+          overruns_expected++;
+          over_frame_q.push_back(1'(frame));
+          bad_frame[frame] = 1'b1;
+        end
+      end
+      if (x == W / 2) set_holds(seq);
+      yc_ref[0][ref_slot(seq)][x] = (cl << 10) | yl;
+      yc_ref[1][ref_slot(seq)][x] = (cr << 10) | yr;
+      in_lbuf_pix_valid = 1'b1;
+      in_lbuf_pix.frame = 1'(frame);
+      in_lbuf_pix.line = LINE_W'(line);
+      in_lbuf_pix.x = XW'(x);
+      in_lbuf_pix.sof = first && (x == 0);
+      in_lbuf_pix.eol = (x == W - 1);
+      in_lbuf_pix.left = '{c: PIX_W'(cl), y: PIX_W'(yl)};
+      in_lbuf_pix.right = '{c: PIX_W'(cr), y: PIX_W'(yr)};
+      if (x % 2 == 1) begin
+        csd_dcol_t c;
+        for (int cam = 0; cam < CAMS; cam++) begin
+          int a = (yc_ref[cam][ref_slot(seq)][x-1] & 1023) >> 2;
+          int b = (yc_ref[cam][ref_slot(seq)][x] & 1023) >> 2;
+          dec_ref[cam][ref_slot(seq)][x/2] = (a + b + 1) >> 1;
+        end
+        c.frame = 1'(frame);
+        c.line = LINE_W'(line);
+        c.x = DXW'(x / 2);
+        c.eol = (x == W - 1);
+        for (int r = 0; r < 5; r++) begin
+          int row_seq = seq - 4 + r;
+          if (row_seq < frame_line0_seq) row_seq = frame_line0_seq;
+          c.luma[r] = LUMA_W'(dec_ref[0][ref_slot(row_seq)][x/2]);
+        end
+        col_exp_q.push_back(c);
+      end
+      @(negedge clk);
+      if ($urandom_range(0, 40) == 0) begin
+        in_lbuf_pix_valid = 1'b0;
+        @(negedge clk);
+      end
+    end
+    in_lbuf_pix_valid = 1'b0;
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+    meta = '0;
+    meta.frame = 1'(frame);
+    meta.line = LINE_W'(line);
+    meta.seq = LSEQ_W'($urandom);
+    meta.ts = $urandom;
+    meta.err = ($urandom_range(0, 19) == 0);
+    meta.last = last;
+    in_lbuf_line_valid = 1'b1;
+    in_lbuf_line = meta;
+    meta.seq = LSEQ_W'(seq);
+    sent_meta_q.push_back(meta);
+    @(negedge clk);
+    in_lbuf_line_valid = 1'b0;
+    repeat ($urandom_range(64, 90)) @(negedge clk);
+  endtask
+
+  // Expected read data
+  typedef struct {
+    int         due;
+    bit         check;
+    csd_dtile_t data;
+  } gm_exp_t;
+  typedef struct {
+    int         due;
+    csd_ltile_t data;
+  } lm_exp_t;
+  typedef struct {
+    int          due;
+    bit          check;
+    csd_ycword_t data;
+  } sy_exp_t;
+
+  gm_exp_t                      gm_exp_q[   $];
+  lm_exp_t                      lm_exp_q[   $];
+  sy_exp_t                      sy_exp_q[EYES] [CAMS][$];
+  bit                           turn    [CAMS];
+  bit                           sy_wild;
+  bit                           gm_wild;
+  bit                           gm_done;
+  bit                           lm_done;
+  bit      [EYES-1:0][CAMS-1:0] sy_done;
+
+  function automatic csd_dtile_t gm_expect(int seq0, int wl, int wr);
+    csd_dtile_t t;
+    for (int row = 0; row < 8; row++) begin
+      for (int p = 0; p < WORD_PIX; p++) begin
+        t[0][row][p] = LUMA_W'(dec_ref[0][ref_slot(seq0+row)][8*wl+p]);
+        t[1][row][p] = LUMA_W'(dec_ref[1][ref_slot(seq0+row)][8*wr+p]);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic csd_ltile_t lm_expect(int seq0, int wl, int wr);
+    csd_ltile_t t;
+    for (int row = 0; row < 5; row++) begin
+      for (int p = 0; p < WORD_PIX; p++) begin
+        t[0][row][p] = LUMA_W'((yc_ref[0][ref_slot(seq0+row)][8*wl+p] & 1023) >> 2);
+        t[1][row][p] = LUMA_W'((yc_ref[1][ref_slot(seq0+row)][8*wr+p] & 1023) >> 2);
+      end
+    end
+    return t;
+  endfunction
+
+  function automatic csd_ycword_t sy_expect(int cam, int seq, int word);
+    csd_ycword_t d;
+    for (int p = 0; p < WORD_PIX; p++) begin
+      d[p] = YC_W'(yc_ref[cam][ref_slot(seq)][8*word+p]);
+    end
+    return d;
+  endfunction
+
+  // Read data and registered outputs
+  task automatic check_outputs();
+    if (gm_rvalid) begin
+      if (gm_exp_q.size() == 0 || gm_exp_q[0].due != cycle) begin
+        $display("ERROR %0d: decimated tile data at the wrong cycle", cycle);
+        errors++;
+      end else begin
+        gm_exp_t e = gm_exp_q.pop_front();
+        if (e.check && gm_tile !== e.data) begin
+          $display("ERROR %0d: decimated tile data mismatch", cycle);
+          errors++;
+        end
+      end
+    end else if (gm_exp_q.size() != 0 && gm_exp_q[0].due <= cycle) begin
+      $display("ERROR %0d: decimated tile data missing", cycle);
+      errors++;
+      void'(gm_exp_q.pop_front());
+    end
+    if (lm_rvalid) begin
+      if (lm_exp_q.size() == 0 || lm_exp_q[0].due != cycle) begin
+        $display("ERROR %0d: luma tile data at the wrong cycle", cycle);
+        errors++;
+      end else begin
+        lm_exp_t e = lm_exp_q.pop_front();
+        if (lm_tile !== e.data) begin
+          $display("ERROR %0d: luma tile data mismatch", cycle);
+          errors++;
+        end
+      end
+    end else if (lm_exp_q.size() != 0 && lm_exp_q[0].due <= cycle) begin
+      $display("ERROR %0d: luma tile data missing", cycle);
+      errors++;
+      void'(lm_exp_q.pop_front());
+    end
+    for (int eye = 0; eye < EYES; eye++) begin
+      for (int cam = 0; cam < CAMS; cam++) begin
+        if (sy_rvalid[eye][cam]) begin
+          if (sy_exp_q[eye][cam].size() == 0 || sy_exp_q[eye][cam][0].due != cycle) begin
+            $display("ERROR %0d: word data at the wrong cycle, eye %0d cam %0d", cycle, eye, cam);
+            errors++;
+          end else begin
+            sy_exp_t e = sy_exp_q[eye][cam].pop_front();
+            if (e.check && sy_data[eye][cam] !== e.data) begin
+              $display("ERROR %0d: word data mismatch, eye %0d cam %0d: %h, expected %h", cycle,
+                       eye, cam, sy_data[eye][cam], e.data);
+              errors++;
+            end
+          end
+        end else if (sy_exp_q[eye][cam].size() != 0 && sy_exp_q[eye][cam][0].due <= cycle) begin
+          $display("ERROR %0d: word data missing, eye %0d cam %0d", cycle, eye, cam);
+          errors++;
+          void'(sy_exp_q[eye][cam].pop_front());
+        end
+      end
+    end
+
+    // Interest columns
+    if (col_valid) begin
+      cols_seen++;
+      if (col_exp_q.size() == 0) begin
+        $display("ERROR %0d: unexpected interest column", cycle);
+        errors++;
+      end else begin
+        csd_dcol_t e = col_exp_q.pop_front();
+        if (col !== e) begin
+          $display("ERROR %0d: interest column line %0d x %0d, expected line %0d x %0d", cycle,
+                   col.line, col.x, e.line, e.x);
+          errors++;
+        end
+      end
+    end
+
+    // Overrun events
+    if (evt.overrun) begin
+      overruns_seen++;
+      if (over_frame_q.size() == 0) begin
+        $display("ERROR %0d: unexpected overrun", cycle);
+        errors++;
+      end else begin
+        bit f = over_frame_q.pop_front();
+        if (evt.frame !== f) begin
+          $display("ERROR %0d: overrun of frame %0d, expected %0d", cycle, evt.frame, f);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // Metadata FIFO: the push seen now met the pop driven one cycle earlier
+  task automatic check_meta(bit popped);
+    bit full_before = fifo_model.size() == META_CAP;
+    if (popped) void'(fifo_model.pop_front());
+    if (lbuf_all_line_valid) begin
+      csd_line_meta_t e;
+      bit dropped = full_before && !popped;
+      if (sent_meta_q.size() == 0) begin
+        $display("ERROR %0d: line announced that was never sent", cycle);
+        errors++;
+      end else begin
+        e = sent_meta_q.pop_front();
+        if (dropped) begin
+          drops++;
+          overruns_expected++;
+          over_frame_q.push_back(e.frame);
+          bad_frame[e.frame] = 1'b1;
+        end
+        e.err = e.err || bad_frame[e.frame];
+        if (lbuf_all_line !== e) begin
+          $display("ERROR %0d: line seq %0d line %0d err %0d, expected seq %0d line %0d err %0d",
+                   cycle, lbuf_all_line.seq, lbuf_all_line.line, lbuf_all_line.err, e.seq, e.line,
+                   e.err);
+          errors++;
+        end
+        if (!dropped) fifo_model.push_back(e);
+        newest = int'(e.seq);
+      end
+    end
+    if (fifo_model.size() == 0) begin
+      if (meta_valid) begin
+        $display("ERROR %0d: metadata FIFO not empty", cycle);
+        errors++;
+      end
+    end else if (!meta_valid || meta_head !== fifo_model[0]) begin
+      $display("ERROR %0d: metadata FIFO head seq %0d, expected %0d", cycle, meta_head.seq,
+               fifo_model[0].seq);
+      errors++;
+    end
+  endtask
+
+  // Readers: random requests held until granted, aimed at few lines so they meet
+  task automatic drive_readers();
+    int hot = newest - $urandom_range(0, 40);
+    // Requests granted in the previous cycle are withdrawn now
+    if (gm_done) gm_req = 1'b0;
+    if (lm_done) lm_req = 1'b0;
+    sy_req  = sy_req & ~sy_done;
+    sy_wild = 1'b0;
+    gm_wild = 1'b0;
+    if (newest < 12) begin
+      gm_req = 1'b0;
+      lm_req = 1'b0;
+      sy_req = '0;
+      return;
+    end
+    // Every line read has been written since reset and is still inside its ring
+    if (!gm_req && $urandom_range(0, 3) == 0) begin
+      gm_req = 1'b1;
+      gm_addr.seq0 = LSEQ_W'(clamp0(newest - 7 - $urandom_range(0, 20)));
+      gm_addr.word_l = DECW_W'($urandom_range(0, W / 16 - 1));
+      gm_addr.word_r = DECW_W'($urandom_range(0, W / 16 - 1));
+    end
+    if (!lm_req && $urandom_range(0, 2) == 0) begin
+      int s;
+      if ($urandom_range(0, 1) == 0) s = hot - $urandom_range(0, 4);
+      else s = newest - 4 - $urandom_range(0, 40);
+      if (s > newest - 4) s = newest - 4;
+      if (s < clamp0(newest - 44)) s = clamp0(newest - 44);
+      lm_req = 1'b1;
+      lm_addr.seq0 = LSEQ_W'(s);
+      lm_addr.word_l = YCW_W'($urandom_range(0, W / 8 - 1));
+      lm_addr.word_r = YCW_W'($urandom_range(0, W / 8 - 1));
+    end
+    for (int eye = 0; eye < EYES; eye++) begin
+      for (int cam = 0; cam < CAMS; cam++) begin
+        if (!sy_req[eye][cam] && $urandom_range(0, 2) == 0) begin
+          int s = ($urandom_range(0, 1) == 0) ? hot : newest - $urandom_range(0, 44);
+          if (s > newest) s = newest;
+          if (s < clamp0(newest - 44)) s = clamp0(newest - 44);
+          sy_req[eye][cam] = 1'b1;
+          sy_addr[eye][cam].seq = LSEQ_W'(s);
+          sy_addr[eye][cam].word = YCW_W'($urandom_range(0, W / 8 - 1));
+        end
+      end
+    end
+    // Writer priority: for a few lines one word port and the decimated tile port
+    // ask for the line being written, against the rule, and must lose to the writer
+    if (lines_written > 101 && lines_written <= 109) begin
+      sy_wild = 1'b1;
+      sy_req[1][1] = 1'b1;
+      sy_addr[1][1].seq = LSEQ_W'(lines_written - 1);
+      sy_addr[1][1].word = YCW_W'($urandom_range(0, W / 8 - 1));
+      gm_wild = 1'b1;
+      gm_req = 1'b1;
+      gm_addr.seq0 = LSEQ_W'(lines_written - 4);
+    end
+  endtask
+
+  function automatic bit same_ram(int a, int b);
+    return ((a - b) & 16'hFFFF) == 0;
+  endfunction
+
+  // Expected grants, checked a moment after the requests settle
+  task automatic check_grants();
+    bit [EYES-1:0][CAMS-1:0] sy_expect_gnt;
+    bit                      lm_expect_gnt;
+    int                      lm_seq0 = int'(lm_addr.seq0);
+    for (int cam = 0; cam < CAMS; cam++) begin
+      bit meet = sy_req[0][cam] && sy_req[1][cam] && same_ram(
+          int'(sy_addr[0][cam].seq), int'(sy_addr[1][cam].seq)
+      );
+      for (int eye = 0; eye < EYES; eye++) begin
+        sy_expect_gnt[eye][cam] = sy_req[eye][cam] && !(meet && turn[cam] != 1'(eye));
+      end
+      if (meet) begin
+        eye_meetings++;
+        turn[cam] = !turn[cam];
+      end
+    end
+    lm_expect_gnt = lm_req;
+    for (int eye = 0; eye < EYES; eye++) begin
+      for (int cam = 0; cam < CAMS; cam++) begin
+        for (int row = 0; row < 5; row++) begin
+          if (sy_req[eye][cam] && same_ram(int'(sy_addr[eye][cam].seq), lm_seq0 + row)) begin
+            lm_expect_gnt = 1'b0;
+          end
+        end
+      end
+    end
+    if (lm_req && !lm_expect_gnt) lm_waits++;
+
+    // A wild request may also lose to the writer, in one cycle per word written
+    if (sy_wild) begin
+      wild_cycles++;
+      if (sy_expect_gnt[1][1] && !sy_gnt[1][1]) begin
+        wild_denials++;
+        sy_expect_gnt[1][1] = 1'b0;
+      end
+    end
+    if (gm_wild && !gm_gnt) gm_wild_denials++;
+    if (gm_req && !gm_wild && !gm_gnt) begin
+      $display("ERROR %0d: decimated tile refused", cycle);
+      errors++;
+    end
+    if (lm_gnt !== lm_expect_gnt) begin
+      $display("ERROR %0d: luma tile grant %0d, expected %0d", cycle, lm_gnt, lm_expect_gnt);
+      errors++;
+    end
+    if (sy_gnt !== sy_expect_gnt) begin
+      $display("ERROR %0d: word grants %b, expected %b", cycle, sy_gnt, sy_expect_gnt);
+      errors++;
+    end
+
+    if (gm_gnt) begin
+      gm_grants++;
+      gm_exp_q.push_back(
+          '{due: cycle + LBUF_RD_LAT, check: !gm_wild,
+          data: gm_expect(int'(gm_addr.seq0), int'(gm_addr.word_l), int'(gm_addr.word_r))});
+    end
+    if (lm_gnt) begin
+      lm_grants++;
+      lm_exp_q.push_back('{due: cycle + LBUF_RD_LAT,
+                         data: lm_expect(lm_seq0, int'(lm_addr.word_l), int'(lm_addr.word_r))});
+    end
+    for (int eye = 0; eye < EYES; eye++) begin
+      for (int cam = 0; cam < CAMS; cam++) begin
+        if (sy_gnt[eye][cam]) begin
+          sy_grants++;
+          sy_exp_q[eye][cam].push_back(
+              '{due: cycle + LBUF_RD_LAT, check: !(sy_wild && eye == 1 && cam == 1),
+              data: sy_expect(cam, int'(sy_addr[eye][cam].seq), int'(sy_addr[eye][cam].word))});
+        end
+      end
+    end
+  endtask
+
+  // One process samples, checks and drives every reader at each negedge
+  initial begin
+    bit popped = 1'b0;
+    gm_done = 1'b0;
+    lm_done = 1'b0;
+    sy_done = '0;
+    @(posedge rst_n);
+    forever begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+      check_meta(popped);
+      drive_readers();
+      #1;
+      check_grants();
+      gm_done  = gm_gnt;
+      lm_done  = lm_gnt;
+      sy_done  = sy_gnt;
+      popped   = meta_valid && !pop_stall && ($urandom_range(0, 1) == 0);
+      meta_pop = popped;
+      if (popped) metas_popped++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG) begin
+      $display("ERROR cycle watchdog expired");
+      $display("FAIL csd_lbuf");
+      $finish;
+    end
+  end
+
+  initial begin
+    int seed;
+    int frame = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    for (int p = 0; p < 2; p++) begin
+      csr_all_params[p] = '0;
+      csr_all_params[p].width = XW'(W);
+      csr_all_params[p].height = LINE_W'(H_MAX);
+    end
+    set_holds(0);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    while (lines_written < LINES_TOTAL) begin
+      int lines = $urandom_range(20, 50);
+      for (int line = 0; line < lines && lines_written < LINES_TOTAL; line++) begin
+        pop_stall = lines_written >= 170 && lines_written < 245;
+        drive_line(frame, line, line == 0, line == lines - 1);
+      end
+      frame ^= 1;
+    end
+    repeat (300) @(negedge clk);
+    pop_stall = 1'b0;
+    repeat (400) @(negedge clk);
+
+    if (overruns_seen != overruns_expected) begin
+      $display("ERROR %0d overruns counted, expected %0d", overruns_seen, overruns_expected);
+      errors++;
+    end
+    if (sent_meta_q.size() != 0 || col_exp_q.size() != 0) begin
+      $display("ERROR %0d lines and %0d columns never announced", sent_meta_q.size(),
+               col_exp_q.size());
+      errors++;
+    end
+    // The wild requests cover eight whole lines, and every word written in them
+    // must have beaten the reader exactly once
+    if (wild_denials != 8 * W / 8 || gm_wild_denials != 8 * W / 16) begin
+      $display("ERROR writer won %0d word and %0d tile meetings, expected %0d and %0d",
+               wild_denials, gm_wild_denials, W, W / 2);
+      errors++;
+    end
+    if (lm_waits == 0 || eye_meetings == 0 || drops == 0 || overruns_expected <= drops) begin
+      $display(
+          "ERROR stimulus too narrow: wild denials %0d, luma waits %0d, meetings %0d, drops %0d",
+          wild_denials, lm_waits, eye_meetings, drops);
+      errors++;
+    end
+    $display("csd_lbuf: %0d lines, %0d columns, grants gm %0d lm %0d words %0d, %0d metadata pops",
+             lines_written, cols_seen, gm_grants, lm_grants, sy_grants, metas_popped);
+    $display("csd_lbuf: luma waits %0d, eye meetings %0d", lm_waits, eye_meetings);
+    $display("csd_lbuf: writer won %0d word and %0d tile meetings in %0d cycles", wild_denials,
+             gm_wild_denials, wild_cycles);
+    $display("csd_lbuf: overruns %0d (%0d metadata drops)", overruns_seen, drops);
+    if (errors == 0) $display("PASS csd_lbuf");
+    else $display("FAIL csd_lbuf");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,206 @@
+// Checker for csd_lbuf
+
+// The checker reads a few fields of each transaction
+/* verilator lint_off UNUSEDSIGNAL */
+module csd_lbuf_chk
+  import csd_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input csd_params_t csr_all_params[2],
+
+    // Writer side
+    input logic           in_lbuf_pix_valid,
+    input csd_pix_pair_t  in_lbuf_pix,
+    input logic           lbuf_all_line_valid,
+    input csd_line_meta_t lbuf_all_line,
+    input logic           lbuf_interest_col_valid,
+    input csd_dcol_t      lbuf_interest_col,
+
+    // Read ports
+    input logic                      gmatch_lbuf_tile_req,
+    input logic                      lbuf_gmatch_tile_gnt,
+    input logic                      lbuf_gmatch_tile_rvalid,
+    input logic                      lmatch_lbuf_tile_req,
+    input logic                      lbuf_lmatch_tile_gnt,
+    input logic                      lbuf_lmatch_tile_rvalid,
+    input logic [EYES-1:0][CAMS-1:0] synth_lbuf_rd_req,
+    input logic [EYES-1:0][CAMS-1:0] lbuf_synth_rd_gnt,
+    input logic [EYES-1:0][CAMS-1:0] lbuf_synth_rd_rvalid,
+
+    // Metadata and events
+    input logic     lbuf_synth_meta_valid,
+    input logic     synth_lbuf_meta_pop,
+    input csd_evt_t lbuf_csr_evt,
+
+    // Internals
+    input logic [             CAMS-1:0][ YC_LINES-1:0][3:0] yc_ram_use,
+    input logic [             CAMS-1:0][ YC_LINES-1:0]      yc_ram_want,
+    input logic [             CAMS-1:0][DEC_LINES-1:0][1:0] dec_ram_use,
+    input logic                                             yc_wr_en_q,
+    input logic [ $clog2(YC_LINES)-1:0]                     yc_wr_slot_q,
+    input logic                                             dec_wr_en_q,
+    input logic [$clog2(DEC_LINES)-1:0]                     dec_wr_slot_q,
+    input logic [                  1:0]                     win_rd,
+    input logic [                  1:0]                     win_wr,
+    input logic                                             meta_valid_s1,
+    input logic                                             meta_full,
+    input logic                                             meta_pop,
+    input logic                                             meta_drop
+);
+
+  // Grants answer requests, data follows exactly LBUF_RD_LAT cycles later
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_gmatch_tile_gnt |-> gmatch_lbuf_tile_req)
+  else $error("csd_lbuf: decimated tile granted without a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_gmatch_tile_gnt |-> ##LBUF_RD_LAT lbuf_gmatch_tile_rvalid)
+  else $error("csd_lbuf: decimated tile data late");
+  assert property (@(posedge clk) disable iff (!rst_n) lbuf_gmatch_tile_rvalid |-> $past(
+      lbuf_gmatch_tile_gnt, LBUF_RD_LAT
+  ))
+  else $error("csd_lbuf: decimated tile data without a grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_lmatch_tile_gnt |-> lmatch_lbuf_tile_req)
+  else $error("csd_lbuf: luma tile granted without a request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_lmatch_tile_gnt |-> ##LBUF_RD_LAT lbuf_lmatch_tile_rvalid)
+  else $error("csd_lbuf: luma tile data late");
+  assert property (@(posedge clk) disable iff (!rst_n) lbuf_lmatch_tile_rvalid |-> $past(
+      lbuf_lmatch_tile_gnt, LBUF_RD_LAT
+  ))
+  else $error("csd_lbuf: luma tile data without a grant");
+
+  for (genvar eye = 0; eye < EYES; eye++) begin : g_eye
+    for (genvar cam = 0; cam < CAMS; cam++) begin : g_cam
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lbuf_synth_rd_gnt[eye][cam] |-> synth_lbuf_rd_req[eye][cam])
+      else $error("csd_lbuf: word granted without a request");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lbuf_synth_rd_gnt[eye][cam] |-> ##LBUF_RD_LAT lbuf_synth_rd_rvalid[eye][cam])
+      else $error("csd_lbuf: word data late");
+      assert property (@(posedge clk) disable iff (!rst_n) lbuf_synth_rd_rvalid[eye][cam] |-> $past(
+          lbuf_synth_rd_gnt[eye][cam], LBUF_RD_LAT
+      ))
+      else $error("csd_lbuf: word data without a grant");
+    end
+  end
+
+  // At most one client on a RAM in a cycle, and the writer always gets its RAM
+  for (genvar cam = 0; cam < CAMS; cam++) begin : g_ram_cam
+    for (genvar slot = 0; slot < YC_LINES; slot++) begin : g_yc
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(yc_ram_use[cam][slot]))
+      else $error("csd_lbuf: two clients on Y/C RAM %0d of camera %0d", slot, cam);
+    end
+    for (genvar slot = 0; slot < DEC_LINES; slot++) begin : g_dec
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_ram_use[cam][slot]))
+      else $error("csd_lbuf: two clients on decimated RAM %0d of camera %0d", slot, cam);
+    end
+    // A renderer port that asks for a RAM gets it, or its twin does, unless the
+    // writer has it
+    for (genvar slot = 0; slot < YC_LINES; slot++) begin : g_want
+      assert property (@(posedge clk) disable iff (!rst_n)
+          yc_ram_want[cam][slot] && !yc_ram_use[cam][slot][0]
+          |-> yc_ram_use[cam][slot][1] || yc_ram_use[cam][slot][2])
+      else $error("csd_lbuf: renderer lost Y/C RAM %0d of camera %0d", slot, cam);
+    end
+    assert property (@(posedge clk) disable iff (!rst_n)
+        yc_wr_en_q |-> yc_ram_use[cam][yc_wr_slot_q][0])
+    else $error("csd_lbuf: Y/C write lost");
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dec_wr_en_q |-> dec_ram_use[cam][dec_wr_slot_q][0])
+    else $error("csd_lbuf: decimated write lost");
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_win
+    assert property (@(posedge clk) disable iff (!rst_n) !(win_rd[bank] && win_wr[bank]))
+    else $error("csd_lbuf: window bank %0d read and written in one cycle", bank);
+  end
+
+  // The metadata FIFO never loses an entry without an overrun
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meta_valid_s1 && meta_full && !meta_pop |-> meta_drop)
+  else $error("csd_lbuf: metadata push into a full FIFO");
+  assert property (@(posedge clk) disable iff (!rst_n) meta_drop |-> ##[1:3] lbuf_csr_evt.overrun)
+  else $error("csd_lbuf: dropped metadata not counted");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      synth_lbuf_meta_pop |-> lbuf_synth_meta_valid)
+  else $error("csd_lbuf: metadata popped while empty");
+
+  // Pixel pairs arrive in column order and each line ends at W - 1
+  logic [    XW-1:0] next_x_q;
+  logic [LSEQ_W-1:0] next_seq_q;
+  logic [   DXW-1:0] next_col_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_x_q   <= '0;
+      next_seq_q <= '0;
+      next_col_q <= '0;
+    end else begin
+      if (in_lbuf_pix_valid) begin
+        next_x_q <= in_lbuf_pix.eol ? '0 : in_lbuf_pix.x + 1'b1;
+      end
+      if (lbuf_all_line_valid) begin
+        next_seq_q <= lbuf_all_line.seq + 1'b1;
+      end
+      if (lbuf_interest_col_valid) begin
+        next_col_q <= lbuf_interest_col.eol ? '0 : lbuf_interest_col.x + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_lbuf_pix_valid |-> in_lbuf_pix.x == next_x_q)
+  else $error("csd_lbuf: pixel pair out of order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_lbuf_pix_valid && in_lbuf_pix.eol
+      |-> in_lbuf_pix.x == csr_all_params[in_lbuf_pix.frame].width - 1'b1)
+  else $error("csd_lbuf: line does not end at W - 1");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_all_line_valid |-> lbuf_all_line.seq == next_seq_q)
+  else $error("csd_lbuf: line sequence number skipped");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_interest_col_valid |-> lbuf_interest_col.x == next_col_q)
+  else $error("csd_lbuf: interest column out of order");
+
+endmodule
+/* verilator lint_on UNUSEDSIGNAL */
+
+bind csd_lbuf csd_lbuf_chk u_csd_lbuf_chk (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .csr_all_params         (csr_all_params),
+    .in_lbuf_pix_valid      (in_lbuf_pix_valid),
+    .in_lbuf_pix            (in_lbuf_pix),
+    .lbuf_all_line_valid    (lbuf_all_line_valid),
+    .lbuf_all_line          (lbuf_all_line),
+    .lbuf_interest_col_valid(lbuf_interest_col_valid),
+    .lbuf_interest_col      (lbuf_interest_col),
+    .gmatch_lbuf_tile_req   (gmatch_lbuf_tile_req),
+    .lbuf_gmatch_tile_gnt   (lbuf_gmatch_tile_gnt),
+    .lbuf_gmatch_tile_rvalid(lbuf_gmatch_tile_rvalid),
+    .lmatch_lbuf_tile_req   (lmatch_lbuf_tile_req),
+    .lbuf_lmatch_tile_gnt   (lbuf_lmatch_tile_gnt),
+    .lbuf_lmatch_tile_rvalid(lbuf_lmatch_tile_rvalid),
+    .synth_lbuf_rd_req      (synth_lbuf_rd_req),
+    .lbuf_synth_rd_gnt      (lbuf_synth_rd_gnt),
+    .lbuf_synth_rd_rvalid   (lbuf_synth_rd_rvalid),
+    .lbuf_synth_meta_valid  (lbuf_synth_meta_valid),
+    .synth_lbuf_meta_pop    (synth_lbuf_meta_pop),
+    .lbuf_csr_evt           (lbuf_csr_evt),
+    .yc_ram_use             (yc_ram_use),
+    .yc_ram_want            (yc_ram_want),
+    .dec_ram_use            (dec_ram_use),
+    .yc_wr_en_q             (yc_wr_en_q),
+    .yc_wr_slot_q           (yc_wr_slot_q),
+    .dec_wr_en_q            (dec_wr_en_q),
+    .dec_wr_slot_q          (dec_wr_slot_q),
+    .win_rd                 (win_rd),
+    .win_wr                 (win_wr),
+    .meta_valid_s1          (meta_valid_s1),
+    .meta_full              (meta_full),
+    .meta_pop               (meta_pop),
+    .meta_drop              (meta_drop)
+);
