@@ -203,10 +203,22 @@ module csd_csr
   csd_params_t                                             params_q          [      2];
   logic        [      TS_W-1:0]                            frame_count_q;
 
-  // APB access
-  assign pready = presetn;
-  assign apb_setup = psel && !penable;
-  assign apb_write = psel && penable && pwrite && presetn;
+  // APB access. pready rises one cycle after the register reset ends, so an
+  // access that started during the reset still samples its read data after
+  // the registers hold their reset values.
+  logic ready_q;
+
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign pready = ready_q;
+  assign apb_setup = psel && !(penable && ready_q);
+  assign apb_write = psel && penable && pwrite && ready_q;
   assign wr_value = apply_strobes(rd_value, pwdata, pstrb);
 
   // Read mux
@@ -257,7 +269,7 @@ module csd_csr
     endcase
   end
 
-  // Read data and error, registered in the setup phase
+  // Read data and error, registered in the setup phase and in waited cycles
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
       prdata_q  <= '0;

@@ -82,15 +82,12 @@ module csd_csr_chk
   ))
   else $error("csd_csr: request changed in the access phase");
 
-  assert property (@(posedge clk) disable iff (!presetn) psel && penable |-> pready)
+  // Zero wait states, except one after the register reset ends
+  assert property (@(posedge clk) disable iff (!presetn) psel && penable && $past(pready) |-> pready)
   else $error("csd_csr: access phase without pready");
 
-  always_comb begin
-    if (!presetn) begin
-      assert (!pready)
-      else $error("csd_csr: pready during register reset");
-    end
-  end
+  assert property (@(posedge clk) !presetn |-> !pready)
+  else $error("csd_csr: pready during register reset");
 
   // Counters saturate, only a write lowers them, and a clear keeps the
   // events of its own cycle

@@ -1,4 +1,5 @@
 rtl/csd_pkg.sv
+rtl/csd_gmatch_pkg.sv
 rtl/csd_lmatch_pkg.sv
 rtl/csd_synth_pkg.sv
 rtl/csd_rst_sync.sv
@@ -11,6 +12,10 @@ rtl/csd_lbuf_decring.sv
 rtl/csd_lbuf.sv
 rtl/csd_interest_op.sv
 rtl/csd_interest.sv
+rtl/csd_gmatch_cell.sv
+rtl/csd_gmatch_array.sv
+rtl/csd_gmatch_fetch.sv
+rtl/csd_gmatch_result.sv
 rtl/csd_gmatch.sv
 rtl/csd_lmatch_cells.sv
 rtl/csd_lmatch_lane.sv

@@ -1,0 +1,3 @@
+`verilator_config
+// Checkers only: Verilator counts disable iff (!rst_n) as a synchronous use of the reset
+lint_off -rule SYNCASYNCNET -file "*/csd_gmatch.sv"

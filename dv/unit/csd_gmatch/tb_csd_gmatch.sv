@@ -1,0 +1,849 @@
+// Unit testbench for csd_gmatch
+//
+// The testbench drives the unit's ports directly. A behavioural decimated tile port
+// serves random images, a prior responder answers row requests, and a cost-and-minimum
+// model written from the design specification predicts every result row and event.
+
+module tb_csd_gmatch;
+  import csd_pkg::*;
+
+  localparam int WD_MAX = W_MAX / 2;
+  localparam int SLOTS = 2;
+  localparam int SEQ_MOD = 1 << LSEQ_W;
+  localparam int LINE_P_FULL = 3148;
+  localparam int W_FULL = 1920;
+  localparam int GCELLS_FULL = 128;
+  localparam int BUDGET_ROWS = (H_MAX / 16 < 8) ? H_MAX / 16 : 8;
+
+  // Image kinds
+  localparam int IMG_SHIFT = 0;
+  localparam int IMG_RANDOM = 1;
+  localparam int IMG_FLAT = 2;
+  localparam int IMG_STRIPES = 3;
+  localparam int IMG_KINDS = 4;
+
+  // Prior kinds for a block-row
+  localparam int PRI_SAMPLES = 0;
+  localparam int PRI_NONE = 1;
+  localparam int PRI_INVALID = 2;
+  localparam int PRI_MEET = 3;
+  localparam int MEET_K = 10;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT ports
+  csd_params_t                  params             [2];
+  logic                         sof_valid = 1'b0;
+  logic                         sof_frame = 1'b0;
+  logic                         line_valid = 1'b0;
+  csd_line_meta_t               line_meta = '0;
+  logic                         peak_valid = 1'b0;
+  csd_peak_t                    peak = '0;
+  logic                         tile_req;
+  csd_dtile_addr_t              tile_addr;
+  logic                         tile_gnt = 1'b0;
+  logic                         tile_rvalid;
+  csd_dtile_t                   tile_data;
+  csd_hold_t                    hold;
+  logic                         prior_req;
+  logic                         prior_frame;
+  logic            [FROW_W-1:0] prior_row;
+  logic                         prior_valid = 1'b0;
+  csd_prior_beat_t              prior_beat = '0;
+  logic                         gres_valid;
+  csd_gres_row_t                gres;
+  csd_evt_t                     evt;
+
+  csd_gmatch u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .csr_all_params            (params),
+      .in_all_sof_valid          (sof_valid),
+      .in_all_sof_frame          (sof_frame),
+      .lbuf_all_line_valid       (line_valid),
+      .lbuf_all_line             (line_meta),
+      .interest_gmatch_peak_valid(peak_valid),
+      .interest_gmatch_peak      (peak),
+      .gmatch_lbuf_tile_req      (tile_req),
+      .gmatch_lbuf_tile_addr     (tile_addr),
+      .lbuf_gmatch_tile_gnt      (tile_gnt),
+      .lbuf_gmatch_tile_rvalid   (tile_rvalid),
+      .lbuf_gmatch_tile          (tile_data),
+      .gmatch_lbuf_hold          (hold),
+      .gmatch_tstore_prior_req   (prior_req),
+      .gmatch_tstore_prior_frame (prior_frame),
+      .gmatch_tstore_prior_row   (prior_row),
+      .tstore_gmatch_prior_valid (prior_valid),
+      .tstore_gmatch_prior       (prior_beat),
+      .gmatch_lmatch_gres_valid  (gres_valid),
+      .gmatch_lmatch_gres        (gres),
+      .gmatch_csr_evt            (evt)
+  );
+
+  // Random numbers, xorshift so that a seed gives the same run on any simulator
+  int unsigned rng_state = 32'h1234_5678;
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic int rnd_range(int lo, int hi);
+    return lo + int'(rnd() % unsigned'(hi - lo + 1));
+  endfunction
+
+  // Frame scenarios, one slot per frame parity
+  byte unsigned  img                   [SLOTS] [     CAMS] [      H_MAX] [WD_MAX];
+  int            frm_w                 [SLOTS];
+  int            frm_h                 [SLOTS];
+  int            frm_offset            [SLOTS];
+  int            frm_alpha             [SLOTS];
+  int            frm_seq0              [SLOTS];
+  bit            frm_live              [SLOTS];
+  int            pri_kind              [SLOTS] [BROWS_MAX];
+  bit            pri_lr_valid          [SLOTS] [BROWS_MAX] [FBLOCKS_MAX];
+  int            pri_lr_d              [SLOTS] [BROWS_MAX] [FBLOCKS_MAX];
+  bit            pri_rl_valid          [SLOTS] [BROWS_MAX] [FBLOCKS_MAX];
+  int            pri_rl_d              [SLOTS] [BROWS_MAX] [FBLOCKS_MAX];
+  bit            pk_search             [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
+  int            pk_row                [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
+  int            pk_col                [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
+
+  // Expected results and counts
+  csd_gres_row_t exp_q                 [    $];
+  int            exp_search            [SLOTS];
+  int            exp_keep              [SLOTS];
+  int            exp_reject            [SLOTS];
+  int            got_search            [SLOTS];
+  int            got_keep              [SLOTS];
+  int            got_reject            [SLOTS];
+  int            got_overrun;
+  int            rows_left             [SLOTS];
+  int            rows_sent;
+  int            rows_done;
+  int            errors;
+  longint        cycle;
+  longint        last_progress;
+  longint        row_done_cycle        [    $];
+  int            ties_seen;
+  int            keeps_seen;
+  int            edge_blocks;
+  int            meets_seen;
+  int            stall_cycles;
+  int            below_seen;
+  int            above_seen;
+  int            exp_overrun;
+
+  // Window limits are variables, so that Verilator keeps the model's loops rolled up
+  int            cells = GCELLS;
+  int            half_cols = 8;
+  int            half_rows = 4;
+
+  // Environment knobs
+  bit            verbose;
+  bit            budget_only;
+  int            gnt_percent = 100;
+  int            prior_gap_percent = 0;
+  int            peak_gap_percent = 0;
+  int            seq_next;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+  endtask
+
+  // Decimated pixel with the column clamped to the line
+  function automatic int pix(int slot, int cam, int x, int y);
+    int wd;
+    wd = frm_w[slot] / 2;
+    if (x < 0) x = 0;
+    if (x > wd - 1) x = wd - 1;
+    return int'(img[slot][cam][y][x]);
+  endfunction
+
+  // One direction of the global search, from the specification
+  // ref_cam holds the reference window centred on xc, and position k reads the other
+  // camera at xc + sgn * (k + offd).
+  function automatic int search(int slot, int ref_cam, int sgn, int xc, int yc, bit pv, int p,
+                                output int best_cost, output int tie_count);
+    int wd;
+    int offd;
+    int best;
+    int sad;
+    int cost;
+    int centre;
+    wd = frm_w[slot] / 2;
+    offd = frm_offset[slot] >>> 1;
+    best = -1;
+    best_cost = 0;
+    tie_count = 0;
+    for (int k = 0; k < cells; k++) begin
+      centre = xc + sgn * (k + offd);
+      if (centre < 0 || centre > wd - 1) continue;
+      sad = 0;
+      for (int j = -half_rows; j < half_rows; j++) begin
+        for (int i = -half_cols; i < half_cols; i++) begin
+          int a;
+          int b;
+          a = pix(slot, ref_cam, xc + i, yc + j);
+          b = pix(slot, 1 - ref_cam, xc + i + sgn * (k + offd), yc + j);
+          sad += (a > b) ? a - b : b - a;
+        end
+      end
+      cost = sad;
+      if (pv) cost += frm_alpha[slot] * ((2 * k > p) ? 2 * k - p : p - 2 * k);
+      if (best < 0 || cost < best_cost) begin
+        best = k;
+        best_cost = cost;
+      end else if (cost == best_cost) begin
+        tie_count++;
+      end
+    end
+    return best;
+  endfunction
+
+  // Expected row of block-row g
+  task automatic model_row(int slot, int g, bit lost);
+    int nb;
+    int offd;
+    csd_gres_t lr[GBLOCKS_MAX];
+    csd_gres_t rl[GBLOCKS_MAX];
+    nb   = frm_w[slot] / 32;
+    offd = frm_offset[slot] >>> 1;
+    for (int b = 0; b < GBLOCKS_MAX; b++) begin
+      lr[b] = '0;
+      rl[b] = '0;
+    end
+    for (int b = 0; b < nb; b++) begin
+      int xp;
+      int yp;
+      int k1;
+      int k2;
+      int xr;
+      int cost;
+      int ties;
+      bit pv;
+      int p;
+      if (lost || !pk_search[slot][g][b]) continue;
+      exp_search[slot]++;
+      xp = 16 * b + pk_col[slot][g][b];
+      yp = 16 * g + pk_row[slot][g][b];
+      if (xp < 16 || xp > frm_w[slot] / 2 - 17) edge_blocks++;
+      pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_lr_valid[slot][g][xp>>1];
+      p  = pri_lr_d[slot][g][xp>>1];
+      k1 = search(slot, 0, -1, xp, yp, pv, p, cost, ties);
+      ties_seen += ties;
+      if (k1 < 0) continue;
+      xr = xp - k1 - offd;
+      pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_rl_valid[slot][g][xr>>1];
+      p  = pri_rl_d[slot][g][xr>>1];
+      k2 = search(slot, 1, 1, xr, yp, pv, p, cost, ties);
+      ties_seen += ties;
+      if (verbose)
+        $display(
+            "model f%0d g%0d b%0d xp %0d yp %0d k1 %0d xr %0d k2 %0d",
+            slot,
+            g,
+            b,
+            xp,
+            yp,
+            k1,
+            xr,
+            k2
+        );
+      if (k2 >= 0 && (k1 - k2 <= 1) && (k2 - k1 <= 1)) begin
+        exp_keep[slot]++;
+        keeps_seen++;
+        if (k2 == k1 - 1) below_seen++;
+        if (k2 == k1 + 1) above_seen++;
+        lr[b] = {1'b1, GK_W'(k1)};
+        if (rl[xr>>4].kept && k2 != int'(rl[xr>>4].k)) meets_seen++;
+        if (!rl[xr>>4].kept || k2 > int'(rl[xr>>4].k)) rl[xr>>4] = {1'b1, GK_W'(k2)};
+      end else begin
+        exp_reject[slot]++;
+      end
+    end
+    for (int b = 0; b < nb; b++) begin
+      csd_gres_row_t beat;
+      beat.frame = 1'(slot);
+      beat.brow = BROW_W'(g);
+      beat.block = GB_W'(b);
+      beat.last = (b == nb - 1);
+      beat.lr = lr[b];
+      beat.rl = rl[b];
+      exp_q.push_back(beat);
+    end
+  endtask
+
+  // Scenario content
+  task automatic make_images(int slot, int kind);
+    int wd;
+    int h;
+    int shift;
+    wd = frm_w[slot] / 2;
+    h  = frm_h[slot];
+    for (int y = 0; y < h; y++) begin
+      if (y % 16 == 0) shift = rnd_range(0, GCELLS - 1) + (frm_offset[slot] >>> 1);
+      for (int x = 0; x < wd; x++) begin
+        case (kind)
+          IMG_FLAT: begin
+            img[slot][0][y][x] = 8'd100;
+            img[slot][1][y][x] = 8'd100;
+          end
+          IMG_STRIPES: begin
+            img[slot][0][y][x] = ((x % 4) < 2) ? 8'd40 : 8'd200;
+            img[slot][1][y][x] = ((x % 4) < 2) ? 8'd40 : 8'd200;
+          end
+          default: begin
+            img[slot][0][y][x] = 8'(rnd());
+            img[slot][1][y][x] = 8'(rnd());
+          end
+        endcase
+      end
+      // Right line as the left line displaced, with a little noise
+      if (kind == IMG_SHIFT) begin
+        for (int x = 0; x < wd; x++) begin
+          int src;
+          int v;
+          src = x + shift;
+          if (src < 0) src = 0;
+          if (src > wd - 1) src = wd - 1;
+          v = int'(img[slot][0][y][src]) + rnd_range(-2, 2);
+          if (v < 0) v = 0;
+          if (v > 255) v = 255;
+          img[slot][1][y][x] = 8'(v);
+        end
+      end
+    end
+  endtask
+
+  task automatic make_priors(int slot, int kind_mode, int alpha_p_max);
+    for (int g = 0; g < frm_h[slot] / 16; g++) begin
+      pri_kind[slot][g] = (kind_mode >= 0) ? kind_mode : rnd_range(0, 2);
+      for (int c = 0; c < frm_w[slot] / 4; c++) begin
+        pri_lr_valid[slot][g][c] = (pri_kind[slot][g] == PRI_SAMPLES) && (rnd_range(0, 3) != 0);
+        pri_rl_valid[slot][g][c] = (pri_kind[slot][g] == PRI_SAMPLES) && (rnd_range(0, 3) != 0);
+        pri_lr_d[slot][g][c] = rnd_range(0, alpha_p_max);
+        pri_rl_d[slot][g][c] = rnd_range(0, alpha_p_max);
+        // On a flat image every left search lands on MEET_K, and the right-to-left
+        // answer alternates with the fine column between MEET_K and MEET_K + 1, or
+        // MEET_K - 1 on odd block-rows.
+        if (kind_mode == PRI_MEET) begin
+          pri_kind[slot][g] = PRI_SAMPLES;
+          pri_lr_valid[slot][g][c] = 1'b1;
+          pri_rl_valid[slot][g][c] = 1'b1;
+          pri_lr_d[slot][g][c] = 2 * MEET_K;
+          pri_rl_d[slot][g][c] = 2 * (MEET_K + ((g % 2 == 0) ? (c % 2) : -(c % 2)));
+        end
+      end
+    end
+  endtask
+
+  task automatic make_peaks(int slot, int search_percent, bit edges, bit meet);
+    int nb;
+    nb = frm_w[slot] / 32;
+    for (int g = 0; g < frm_h[slot] / 16; g++) begin
+      for (int b = 0; b < nb; b++) begin
+        pk_search[slot][g][b] = (rnd_range(0, 99) < search_percent);
+        pk_row[slot][g][b] = rnd_range(4, 12);
+        pk_col[slot][g][b] = rnd_range(0, 15);
+        if (edges && b == 0) pk_col[slot][g][b] = rnd_range(0, 2);
+        if (edges && b == nb - 1) pk_col[slot][g][b] = rnd_range(13, 15);
+        // Peaks at the touching edges of block pairs send both to one right block
+        if (meet) pk_col[slot][g][b] = (b % 2 == 0) ? rnd_range(14, 15) : rnd_range(0, 1);
+      end
+    end
+  endtask
+
+  // Decimated tile port
+  logic       [1:0] pipe_valid = '0;
+  csd_dtile_t       pipe_data       [2];
+
+  function automatic int find_slot(int seq0);
+    for (int s = 0; s < SLOTS; s++) begin
+      int line;
+      line = (seq0 - frm_seq0[s] + SEQ_MOD) % SEQ_MOD;
+      if (frm_live[s] && line + 7 < frm_h[s]) return s;
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk) begin
+    csd_dtile_t data;
+    tile_gnt <= (rnd_range(0, 99) < gnt_percent);
+    pipe_valid <= {pipe_valid[0], tile_req && tile_gnt};
+    pipe_data[1] <= pipe_data[0];
+    if (tile_req && tile_gnt) begin
+      int slot;
+      int line;
+      slot = find_slot(int'(tile_addr.seq0));
+      data = '0;
+      if (slot < 0) begin
+        fail($sformatf("tile read of unknown lines at seq %0d", tile_addr.seq0));
+      end else begin
+        line = (int'(tile_addr.seq0) - frm_seq0[slot] + SEQ_MOD) % SEQ_MOD;
+        if (!hold.valid || ((int'(tile_addr.seq0) - int'(hold.seq) + SEQ_MOD) % SEQ_MOD) >= 32768)
+          fail($sformatf(
+               "tile read at seq %0d outside the hold (valid %0d seq %0d)",
+               tile_addr.seq0,
+               hold.valid,
+               hold.seq
+               ));
+        if (int'(tile_addr.word_l) >= frm_w[slot] / 16
+            || int'(tile_addr.word_r) >= frm_w[slot] / 16)
+          fail($sformatf("tile words %0d %0d past the line", tile_addr.word_l, tile_addr.word_r));
+        for (int i = 0; i < 8; i++) begin
+          for (int e = 0; e < WORD_PIX; e++) begin
+            data[0][i][e] = img[slot][0][line+i][(8*int'(tile_addr.word_l)+e)%WD_MAX];
+            data[1][i][e] = img[slot][1][line+i][(8*int'(tile_addr.word_r)+e)%WD_MAX];
+          end
+        end
+      end
+      pipe_data[0] <= data;
+    end
+  end
+
+  assign tile_rvalid = pipe_valid[1];
+  assign tile_data   = pipe_data[1];
+
+  // Prior responder, one request at a time
+  int prior_pending[$];
+  bit prior_busy;
+
+  always @(posedge clk) begin
+    if (prior_req) begin
+      if (prior_busy || prior_pending.size() != 0) fail("second prior request while one is open");
+      if (int'(prior_row) % 4 != 2) fail($sformatf("prior request for fine row %0d", prior_row));
+      prior_pending.push_back((int'(prior_frame) << FROW_W) | int'(prior_row));
+    end
+  end
+
+  initial begin
+    prior_busy = 1'b0;
+    forever begin
+      int req;
+      int slot;
+      int g;
+      int cols;
+      @(posedge clk);
+      if (prior_pending.size() == 0) continue;
+      req = prior_pending.pop_front();
+      prior_busy = 1'b1;
+      slot = req >> FROW_W;
+      g = (req & ((1 << FROW_W) - 1)) >> 2;
+      repeat (rnd_range(0, 20)) @(posedge clk);
+      if (pri_kind[slot][g] == PRI_NONE) begin
+        prior_valid <= 1'b1;
+        prior_beat <= '0;
+        prior_beat.frame <= 1'(slot);
+        prior_beat.row <= FROW_W'(4 * g + 2);
+        prior_beat.none <= 1'b1;
+        prior_beat.last <= 1'b1;
+        @(posedge clk);
+      end else begin
+        cols = frm_w[slot] / 4;
+        for (int c = 0; c < cols; c++) begin
+          while (rnd_range(
+              0, 99
+          ) < prior_gap_percent) begin
+            prior_valid <= 1'b0;
+            @(posedge clk);
+          end
+          prior_valid <= 1'b1;
+          prior_beat.frame <= 1'(slot);
+          prior_beat.row <= FROW_W'(4 * g + 2);
+          prior_beat.col <= FB_W'(c);
+          prior_beat.none <= 1'b0;
+          prior_beat.last <= (c == cols - 1);
+          prior_beat.lr <= {pri_lr_valid[slot][g][c], D_W'(pri_lr_d[slot][g][c])};
+          prior_beat.rl <= {pri_rl_valid[slot][g][c], D_W'(pri_rl_d[slot][g][c])};
+          @(posedge clk);
+        end
+      end
+      prior_valid <= 1'b0;
+      prior_busy = 1'b0;
+    end
+  end
+
+  // Result and event monitor
+  function automatic string beat_text(csd_gres_row_t beat);
+    return $sformatf(
+        "lr %0d/%0d rl %0d/%0d last %0d",
+        beat.lr.kept,
+        beat.lr.k,
+        beat.rl.kept,
+        beat.rl.k,
+        beat.last
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    // The unit's flops take their reset at the first clock edge
+    if (rst_n) begin
+      if (evt.g_search) got_search[evt.frame]++;
+      if (evt.g_keep) got_keep[evt.frame]++;
+      if (evt.g_reject) got_reject[evt.frame]++;
+      if (evt.overrun) got_overrun++;
+      if (evt.g_keep && evt.g_reject) fail("keep and reject in one event");
+      if (gres_valid) begin
+        csd_gres_row_t want;
+        last_progress <= cycle;
+        if (exp_q.size() == 0) begin
+          fail($sformatf("unexpected result beat %p", gres));
+        end else begin
+          want = exp_q.pop_front();
+          if (gres !== want)
+            fail($sformatf(
+                 "result frame %0d brow %0d block %0d: got %s, want %s",
+                 want.frame,
+                 want.brow,
+                 want.block,
+                 beat_text(
+                     gres
+                 ),
+                 beat_text(
+                     want
+                 )
+                 ));
+          if (want.last) begin
+            rows_done++;
+            rows_left[want.frame]--;
+            row_done_cycle.push_back(cycle);
+          end
+        end
+      end
+    end
+  end
+
+  // Array results for debugging, and stalls for coverage
+  always @(posedge clk) begin
+    if (rst_n && !u_dut.array_advance) stall_cycles++;
+    if (verbose && u_dut.best_valid)
+      $display(
+          "dut @%0d dir %0d found %0d k %0d cost %0d",
+          cycle,
+          u_dut.best.dir,
+          u_dut.best.found,
+          u_dut.best.k,
+          u_dut.best.cost
+      );
+  end
+
+  // Cycle watchdog
+  initial begin
+    cycle = 0;
+    last_progress = 0;
+    forever begin
+      @(posedge clk);
+      if (cycle - last_progress > 200000) begin
+        fail("watchdog: no result beat for 200000 cycles");
+        $display("tb result: FAIL");
+        $finish;
+      end
+    end
+  end
+
+  // Line announcements and block peaks of one block-row
+  task automatic send_lines(int slot, int first, int count);
+    for (int y = first; y < first + count; y++) begin
+      line_valid <= 1'b1;
+      line_meta <= '0;
+      line_meta.frame <= 1'(slot);
+      line_meta.line <= LINE_W'(y);
+      line_meta.seq <= LSEQ_W'(seq_next);
+      seq_next = (seq_next + 1) % SEQ_MOD;
+      @(posedge clk);
+      line_valid <= 1'b0;
+      repeat (rnd_range(0, 2)) @(posedge clk);
+    end
+  endtask
+
+  task automatic send_peaks(int slot, int g);
+    int nb;
+    nb = frm_w[slot] / 32;
+    for (int b = 0; b < nb; b++) begin
+      while (rnd_range(
+          0, 99
+      ) < peak_gap_percent) begin
+        peak_valid <= 1'b0;
+        @(posedge clk);
+      end
+      peak_valid <= 1'b1;
+      peak <= '0;
+      peak.frame <= 1'(slot);
+      peak.brow <= BROW_W'(g);
+      peak.block <= GB_W'(b);
+      peak.last <= (b == nb - 1);
+      peak.textured <= pk_search[slot][g][b];
+      peak.search <= pk_search[slot][g][b];
+      peak.row <= 4'(pk_row[slot][g][b]);
+      peak.col <= 4'(pk_col[slot][g][b]);
+      @(posedge clk);
+    end
+    peak_valid <= 1'b0;
+  endtask
+
+  // Frame plan
+  typedef struct {
+    string phase;
+    int    w;
+    int    h;
+    int    offset;
+    int    alpha;
+    int    img_kind;
+    int    prior_mode;
+    int    prior_max;
+    int    search_percent;
+    bit    edges;
+    int    gnt;
+    int    prior_gap;
+    int    peak_gap;
+    bit    flood;
+  } frame_cfg_t;
+
+  frame_cfg_t plan[$];
+
+  function automatic void add_frame(string phase, int w, int h, int offset, int alpha, int img_kind,
+                                    int prior_mode, int prior_max, int search_percent, bit edges,
+                                    int gnt, int prior_gap, int peak_gap, bit flood = 1'b0);
+    frame_cfg_t cfg;
+    cfg.flood = flood;
+    cfg.phase = phase;
+    cfg.w = w;
+    cfg.h = h;
+    cfg.offset = offset;
+    cfg.alpha = alpha;
+    cfg.img_kind = img_kind;
+    cfg.prior_mode = prior_mode;
+    cfg.prior_max = prior_max;
+    cfg.search_percent = search_percent;
+    cfg.edges = edges;
+    cfg.gnt = gnt;
+    cfg.prior_gap = prior_gap;
+    cfg.peak_gap = peak_gap;
+    plan.push_back(cfg);
+  endfunction
+
+  // One frame: parameters, content, lines and block-rows
+  // A block-row is sent once fewer than two are held by the unit, so rows queue up
+  // back to back without an overrun.
+  task automatic run_frame(int slot, frame_cfg_t cfg);
+    while (rows_left[slot] != 0) @(posedge clk);
+    gnt_percent = cfg.gnt;
+    prior_gap_percent = cfg.prior_gap;
+    peak_gap_percent = cfg.peak_gap;
+    frm_live[slot] = 1'b0;
+    frm_w[slot] = cfg.w;
+    frm_h[slot] = cfg.h;
+    frm_offset[slot] = cfg.offset;
+    frm_alpha[slot] = cfg.alpha;
+    params[slot].width   <= XW'(cfg.w);
+    params[slot].height  <= LINE_W'(cfg.h);
+    params[slot].offset  <= OFFSET_W'(cfg.offset);
+    params[slot].alpha_g <= ALPHA_W'(cfg.alpha);
+    make_images(slot, cfg.img_kind);
+    make_priors(slot, cfg.prior_mode, cfg.prior_max);
+    make_peaks(slot, cfg.search_percent, cfg.edges, cfg.prior_mode == PRI_MEET);
+    rows_left[slot] = cfg.h / 16;
+    frm_seq0[slot]  = seq_next;
+    $display("frame %0d: %0dx%0d offset %0d alpha %0d image %0d prior %0d search %0d%% gnt %0d%%",
+             slot, cfg.w, cfg.h, cfg.offset, cfg.alpha, cfg.img_kind, cfg.prior_mode,
+             cfg.search_percent, cfg.gnt);
+    frm_live[slot] = 1'b1;
+    @(posedge clk);
+    for (int g = 0; g < cfg.h / 16; g++) begin
+      send_lines(slot, 16 * g, 16);
+      // A flood sends every block-row at once. The first two take the banks, and each
+      // later one finds both held, is lost and leaves as a row of empty results.
+      if (!cfg.flood) begin
+        while (rows_sent - rows_done >= 2) @(posedge clk);
+      end
+      model_row(slot, g, cfg.flood && g >= 2);
+      if (cfg.flood && g >= 2) exp_overrun++;
+      rows_sent++;
+      send_peaks(slot, g);
+    end
+  endtask
+
+  task automatic wait_idle();
+    while (rows_sent != rows_done) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic check_counts(string phase);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (got_search[s] != exp_search[s] || got_keep[s] != exp_keep[s]
+          || got_reject[s] != exp_reject[s])
+        fail($sformatf(
+             "%s: events of parity %0d search/keep/reject %0d/%0d/%0d, want %0d/%0d/%0d",
+             phase,
+             s,
+             got_search[s],
+             got_keep[s],
+             got_reject[s],
+             exp_search[s],
+             exp_keep[s],
+             exp_reject[s]
+             ));
+    end
+    $display("phase %-8s done at cycle %0d, errors %0d", phase, cycle, errors);
+  endtask
+
+  // Budget from the rows of the last frame, which are full width, searched and back to back
+  // The first row is left out, because its start waits for its own prior answer.
+  task automatic report_budget();
+    int  nb;
+    int  rows;
+    real per_row;
+    real per_block;
+    real overhead;
+    real full_block;
+    real budget_test;
+    real budget_full;
+    int  period_test;
+    nb = W_MAX / 32;
+    rows = row_done_cycle.size();
+    per_row = real'(row_done_cycle[rows-1] - row_done_cycle[0]) / real'(rows - 1);
+    per_block = per_row / nb;
+    overhead = per_block - 2.0 * (GCELLS + 15);
+    full_block = 2.0 * (GCELLS_FULL + 15) + overhead;
+    period_test = ((W_MAX + 64) > ((90 * W_MAX + 7 * LANES - 1) / (7 * LANES))) ?
+        (W_MAX + 64) : ((90 * W_MAX + 7 * LANES - 1) / (7 * LANES));
+    budget_test = 7.0 * period_test / nb;
+    budget_full = 7.0 * LINE_P_FULL / (W_FULL / 32);
+    $display("budget: %0.1f cycles per block-row of %0d blocks, %0.1f cycles per block", per_row,
+             nb, per_block);
+    $display("budget: limit 7 P / (W/32) = %0.1f cycles per block at the minimum P = %0d",
+             budget_test, period_test);
+    $display("budget: %0.1f cycles per block beyond the 2 x (GCELLS + 15) array cycles", overhead);
+    $display("budget: projected full size %0.1f cycles per block, limit 7 x 3148 / 60 = %0.1f",
+             full_block, budget_full);
+    if (per_block > budget_test) fail("block-row time over 7 P at the minimum line period");
+    if (full_block > budget_full) fail("projected full-size block time over 7 P per block-row");
+  endtask
+
+  initial begin
+    int seed;
+    string phase;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    verbose = 0;
+    void'($value$plusargs("verbose=%d", verbose));
+    rng_state = 32'(seed) * 32'h9E37_79B9 + 32'h1;
+    if (rng_state == 0) rng_state = 1;
+    $display("seed %0d, GCELLS %0d, W_MAX %0d", seed, GCELLS, W_MAX);
+    for (int s = 0; s < SLOTS; s++) begin
+      params[s] = '0;
+      frm_live[s] = 1'b0;
+      rows_left[s] = 0;
+      exp_search[s] = 0;
+      exp_keep[s] = 0;
+      exp_reject[s] = 0;
+      got_search[s] = 0;
+      got_keep[s] = 0;
+      got_reject[s] = 0;
+    end
+    got_overrun = 0;
+    errors = 0;
+    rows_sent = 0;
+    rows_done = 0;
+    ties_seen = 0;
+    keeps_seen = 0;
+    edge_blocks = 0;
+    meets_seen = 0;
+    stall_cycles = 0;
+    below_seen = 0;
+    above_seen = 0;
+    exp_overrun = 0;
+    seq_next = SEQ_MOD - 200;
+
+    budget_only = 0;
+    void'($value$plusargs("budget_only=%d", budget_only));
+    if (budget_only) begin
+      add_frame("budget", W_MAX, BUDGET_ROWS * 16, 6, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100,
+                1'b0, 100, 0, 0);
+    end else begin
+      // Matching images, prior samples, no offset
+      add_frame("basic", 256, 64, 0, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
+      // Negative odd and positive offsets, no prior or no valid sample, edge peaks, slow tiles
+      add_frame("offsets", 256, 64, -37, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b1, 60, 0, 0);
+      add_frame("offsets", 192, 48, 45, 16, IMG_SHIFT, PRI_INVALID, 0, 100, 1'b1, 60, 0, 0);
+      // Ties on flat and striped images, prior with odd values
+      add_frame("ties", 128, 32, 0, 1, IMG_FLAT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b1, 100, 0, 0);
+      add_frame("ties", 128, 32, -3, 0, IMG_STRIPES, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
+      add_frame("ties", 160, 32, 7, 3, IMG_STRIPES, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
+      // Narrow frames, where every window reaches past an edge of the line
+      add_frame("narrow", 32, 128, -20, 16, IMG_RANDOM, -1, 254, 100, 1'b0, 100, 0, 0);
+      // Tile port mostly busy, so that the feed stops the array
+      add_frame("slow", 256, 32, -9, 16, IMG_SHIFT, -1, 254, 100, 1'b1, 12, 0, 0);
+      add_frame("slow", 128, 32, 14, 16, IMG_RANDOM, -1, 254, 100, 1'b1, 25, 0, 0);
+      add_frame("narrow", 32, 128, 9, 4, IMG_SHIFT, -1, 254, 100, 1'b0, 100, 0, 0);
+      add_frame("narrow", 64, 128, -3, 0, IMG_RANDOM, PRI_NONE, 0, 100, 1'b1, 100, 0, 0);
+      add_frame("narrow", 64, 128, 30, 2, IMG_SHIFT, -1, 254, 100, 1'b1, 100, 0, 0);
+      // Kept pairs of neighbouring blocks meeting on one right block
+      add_frame("meet", 256, 32, -4, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0);
+      add_frame("meet", 256, 32, 11, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0);
+      // Overrun: block-rows sent back to back, then a frame at the normal pace
+      add_frame("flood", 256, 64, 0, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
+                1'b1);
+      add_frame("after", 256, 64, 5, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
+      // Mask skip, mixed priors, offsets at the register limits
+      add_frame("mask", 256, 96, -100, 40, IMG_SHIFT, -1, 254, 50, 1'b1, 85, 20, 30);
+      add_frame("mask", 224, 64, 90, 255, IMG_SHIFT, -1, 254, 0, 1'b0, 85, 20, 30);
+      add_frame("mask", 256, 48, 255, 16, IMG_SHIFT, -1, 254, 70, 1'b1, 85, 20, 30);
+      add_frame("mask", 256, 48, -256, 16, IMG_SHIFT, -1, 254, 70, 1'b1, 85, 20, 30);
+      // Random frames, back to back
+      for (int f = 0; f < 12; f++) begin
+        add_frame("random", 32 * rnd_range(1, W_MAX / 32), 16 * rnd_range(1, H_MAX / 16), rnd_range(
+                  -256, 255), (rnd_range(0, 3) == 0) ? 255 : rnd_range(0, 40), rnd_range(
+                  0, IMG_KINDS - 1), -1, rnd_range(0, 254), rnd_range(0, 100), 1'(rnd_range(0, 1)),
+                  rnd_range(40, 100), rnd_range(0, 50), rnd_range(0, 50));
+      end
+      // Budget, full width, every block searched, tiles always granted
+      add_frame("budget", W_MAX, BUDGET_ROWS * 16, 6, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100,
+                1'b0, 100, 0, 0);
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    phase = plan[0].phase;
+    for (int f = 0; f < plan.size(); f++) begin
+      if (plan[f].phase != phase) begin
+        wait_idle();
+        check_counts(phase);
+        phase = plan[f].phase;
+        row_done_cycle.delete();
+      end
+      run_frame(f % 2, plan[f]);
+    end
+    wait_idle();
+    check_counts(phase);
+    report_budget();
+
+    if (exp_q.size() != 0) fail($sformatf("%0d expected beats never came", exp_q.size()));
+    if (got_overrun != exp_overrun)
+      fail($sformatf("%0d overruns counted, want %0d", got_overrun, exp_overrun));
+    $display("coverage: %0d kept pairs, %0d tied costs, %0d blocks near an edge, %0d meetings",
+             keeps_seen, ties_seen, edge_blocks, meets_seen);
+    $display("coverage: %0d pairs kept with k2 = k1 - 1, %0d with k2 = k1 + 1", below_seen,
+             above_seen);
+    $display("coverage: %0d cycles with the array stopped", stall_cycles);
+    if (!budget_only && (keeps_seen == 0 || ties_seen == 0 || edge_blocks == 0 || meets_seen == 0
+                         || below_seen == 0 || above_seen == 0 || stall_cycles == 0))
+      fail("a planned case never happened");
+    if (errors == 0) begin
+      $display("tb result: PASS");
+    end else begin
+      $display("%0d errors", errors);
+      $display("tb result: FAIL");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,212 @@
+// One search position of the global matcher array
+//
+// Reference columns arrive from the cell above, one per cycle, together with the
+// broadcast search column, and the cell adds their 8-row SAD to an accumulator that
+// starts at the position's prior penalty. On the last column the cell merges its cost
+// into the running minimum handed down by the cell above and passes it on.
+
+module csd_gmatch_cell
+  import csd_pkg::*;
+  import csd_gmatch_pkg::*;
+#(
+    parameter int unsigned CELL = 0
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    input  logic       array_advance,
+    input  gm_column_t search_col,
+    input  gm_token_t  token_in,
+    output gm_token_t  token_q,
+    input  gm_best_t   best_in,
+    output gm_best_t   best_q
+);
+
+  localparam bit TOP = (CELL == GCELLS - 1);
+  localparam logic [D_W:0] TWO_K_ABOVE = (D_W + 1)'(2 * (CELL + 1));
+  localparam logic [GK_W-1:0] CELL_K = GK_W'(CELL);
+
+  gm_token_t                             token_d;
+  gm_token_t                             token_data_q;
+  logic                                  token_valid_q;
+  logic                                  token_first_q;
+  logic                                  token_last_q;
+  logic                                  above_lo;
+  logic                                  below_hi;
+  logic                                  best_valid_q;
+  logic                                  best_dir_q;
+  logic                                  best_found_q;
+  logic      [GM_COST_W-1:0]             best_cost_q;
+  logic      [     GK_W-1:0]             best_k_q;
+  logic      [  GM_ROWS-1:0][LUMA_W-1:0] diff_s1;
+  logic                                  valid_s1;
+  logic                                  first_s1;
+  logic                                  last_s1;
+  logic      [   LUMA_W+1:0]             half_sum_d    [2];
+  logic      [   LUMA_W+1:0]             half_sum_s2   [2];
+  logic                                  valid_s2;
+  logic                                  first_s2;
+  logic                                  last_s2;
+  logic      [GM_COST_W-1:0]             acc_q;
+  logic                                  last_s3;
+  logic      [ GM_PEN_W-1:0]             pen_q;
+  logic                                  legal_q;
+  logic                                  dir_q;
+  logic                                  take_own;
+
+  // Penalty step on the hop from the cell above
+  // alpha * |2k - p| changes by +2 alpha, -2 alpha or 0 when k drops by one.
+  always_comb begin
+    token_d = token_in;
+    if (!TOP) begin
+      if ({1'b0, token_in.prior} >= TWO_K_ABOVE) begin
+        token_d.pen = token_in.pen + GM_PEN_W'(token_in.step);
+      end else if ({1'b0, token_in.prior} + 1'b1 < TWO_K_ABOVE) begin
+        token_d.pen = token_in.pen - GM_PEN_W'(token_in.step);
+      end
+    end
+  end
+
+  // Reference column register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_valid_q <= 1'b0;
+      token_first_q <= 1'b0;
+      token_last_q  <= 1'b0;
+    end else if (array_advance) begin
+      token_valid_q <= token_d.valid;
+      token_first_q <= token_d.first;
+      token_last_q  <= token_d.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_advance && token_d.valid) begin
+      token_data_q <= token_d;
+    end
+  end
+
+  always_comb begin
+    token_q = token_data_q;
+    token_q.valid = token_valid_q;
+    token_q.first = token_first_q;
+    token_q.last = token_last_q;
+  end
+
+  // Legal range test against this position
+  // The range is clamped to [0, GCELLS - 1], so each end cell needs one compare only.
+  if (CELL == 0) begin : g_bottom
+    assign above_lo = (token_q.legal.lo == '0);
+    assign below_hi = 1'b1;
+  end else if (TOP) begin : g_top
+    assign above_lo = 1'b1;
+    assign below_hi = (token_q.legal.hi == CELL_K);
+  end else begin : g_middle
+    assign above_lo = (token_q.legal.lo <= CELL_K);
+    assign below_hi = (CELL_K <= token_q.legal.hi);
+  end
+
+  // Search parameters of this position
+  // They are held from the first column until the result leaves, and the next search
+  // reaches this cell GM_SPAN cycles later.
+  always_ff @(posedge clk) begin
+    if (array_advance && token_q.valid && token_q.first) begin
+      pen_q   <= token_q.pen;
+      dir_q   <= token_q.dir;
+      legal_q <= token_q.legal.any && above_lo && below_hi;
+    end
+  end
+
+  // Stage 1, absolute differences
+  always_ff @(posedge clk) begin
+    if (array_advance && token_q.valid) begin
+      for (int row = 0; row < GM_ROWS; row++) begin
+        diff_s1[row] <= (token_q.col[row] > search_col[row]) ?
+            token_q.col[row] - search_col[row] : search_col[row] - token_q.col[row];
+      end
+    end
+  end
+
+  // Stage 2, two halves of the column sum
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      half_sum_d[half] = (LUMA_W + 2)'(diff_s1[4 * half]) + (LUMA_W + 2)'(diff_s1[4 * half + 1])
+          + (LUMA_W + 2)'(diff_s1[4 * half + 2]) + (LUMA_W + 2)'(diff_s1[4 * half + 3]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_advance && valid_s1) begin
+      half_sum_s2 <= half_sum_d;
+    end
+  end
+
+  // Stage 3, accumulate on top of the penalty
+  always_ff @(posedge clk) begin
+    if (array_advance && valid_s2) begin
+      acc_q <= (first_s2 ? GM_COST_W'(pen_q) : acc_q) + GM_COST_W'(half_sum_s2[0])
+          + GM_COST_W'(half_sum_s2[1]);
+    end
+  end
+
+  // Stage flags
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      first_s1 <= 1'b0;
+      last_s1  <= 1'b0;
+      valid_s2 <= 1'b0;
+      first_s2 <= 1'b0;
+      last_s2  <= 1'b0;
+      last_s3  <= 1'b0;
+    end else if (array_advance) begin
+      valid_s1 <= token_q.valid;
+      first_s1 <= token_q.valid && token_q.first;
+      last_s1  <= token_q.valid && token_q.last;
+      valid_s2 <= valid_s1;
+      first_s2 <= first_s1;
+      last_s2  <= last_s1;
+      last_s3  <= last_s2;
+    end
+  end
+
+  // Stage 4, running minimum
+  // The cell below finishes one cycle later, so it meets best_q in its own stage 4.
+  // Equal costs go to this cell, which has the lower k.
+  assign take_own = legal_q && (!best_in.found || (acc_q <= best_in.cost));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_q <= 1'b0;
+    end else if (array_advance) begin
+      best_valid_q <= last_s3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (array_advance && last_s3) begin
+      best_dir_q <= dir_q;
+      if (take_own) begin
+        best_found_q <= 1'b1;
+        best_cost_q <= acc_q;
+        best_k_q <= CELL_K;
+      end else begin
+        best_found_q <= best_in.found;
+        best_cost_q <= best_in.cost;
+        best_k_q <= best_in.k;
+      end
+    end
+  end
+
+  always_comb begin
+    best_q.valid = best_valid_q;
+    best_q.dir = best_dir_q;
+    best_q.found = best_found_q;
+    best_q.cost = best_cost_q;
+    best_q.k = best_k_q;
+  end
+
+  logic unused_fields;
+  assign unused_fields = ^{best_in.valid, best_in.dir, token_data_q.valid, token_data_q.first,
+      token_data_q.last};
+
+endmodule

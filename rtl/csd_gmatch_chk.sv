@@ -1,0 +1,205 @@
+// Checker for csd_gmatch
+
+module csd_gmatch_chk
+  import csd_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input csd_params_t                  csr_all_params            [2],
+    input logic                         interest_gmatch_peak_valid,
+    input csd_peak_t                    interest_gmatch_peak,
+    input logic                         gmatch_lbuf_tile_req,
+    input csd_dtile_addr_t              gmatch_lbuf_tile_addr,
+    input logic                         lbuf_gmatch_tile_gnt,
+    input logic                         lbuf_gmatch_tile_rvalid,
+    input csd_hold_t                    gmatch_lbuf_hold,
+    input logic                         gmatch_tstore_prior_req,
+    input logic                         gmatch_tstore_prior_frame,
+    input logic            [FROW_W-1:0] gmatch_tstore_prior_row,
+    input logic                         tstore_gmatch_prior_valid,
+    input csd_prior_beat_t              tstore_gmatch_prior,
+    input logic                         gmatch_lmatch_gres_valid,
+    input csd_gres_row_t                gmatch_lmatch_gres,
+    input csd_evt_t                     gmatch_csr_evt,
+    input logic                         lr_result,
+    input logic                         rl_result,
+    input logic                         lr_waiting,
+    input logic                         rl_ctx_valid_q,
+    input logic                         row_start,
+    input logic                         start_bank_full,
+    input logic                         peak_keep,
+    input logic                         peak_first,
+    input logic                         fill_bank_full,
+    input logic                         fin_valid_s1,
+    input logic                         out_busy_q
+);
+
+  logic                     prior_open_q;
+  logic                     prior_frame_q;
+  logic        [FROW_W-1:0] prior_row_q;
+  logic        [  GB_W-1:0] beat_index_q;
+  csd_params_t              gres_params;
+  int                       gres_blocks;
+  int                       gres_wd;
+  int                       gres_offd;
+  int                       lr_first;
+  int                       rl_first;
+
+  // Reference model state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_open_q  <= 1'b0;
+      prior_frame_q <= 1'b0;
+      prior_row_q   <= '0;
+      beat_index_q  <= '0;
+    end else begin
+      if (gmatch_tstore_prior_req) begin
+        prior_open_q  <= 1'b1;
+        prior_frame_q <= gmatch_tstore_prior_frame;
+        prior_row_q   <= gmatch_tstore_prior_row;
+      end else if (tstore_gmatch_prior_valid && tstore_gmatch_prior.last) begin
+        prior_open_q <= 1'b0;
+      end
+      if (gmatch_lmatch_gres_valid) begin
+        beat_index_q <= gmatch_lmatch_gres.last ? '0 : beat_index_q + 1'b1;
+      end
+    end
+  end
+
+  assign gres_params = csr_all_params[gmatch_lmatch_gres.frame];
+  assign gres_blocks = int'(gres_params.width) / 32;
+  assign gres_wd = int'(gres_params.width) / 2;
+  assign gres_offd = int'($signed(gres_params.offset)) >>> 1;
+  assign lr_first = 16 * int'(gmatch_lmatch_gres.block) - int'(gmatch_lmatch_gres.lr.k) - gres_offd;
+  assign rl_first = 16 * int'(gmatch_lmatch_gres.block) + int'(gmatch_lmatch_gres.rl.k) + gres_offd;
+
+  // Peak input
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_gmatch_peak_valid |-> (interest_gmatch_peak.row >= 4'd4)
+                                  && (interest_gmatch_peak.row <= 4'd12))
+  else $error("csd_gmatch: peak row outside 4 to 12");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      interest_gmatch_peak_valid |-> int'(interest_gmatch_peak.block) < GBLOCKS_MAX)
+  else $error("csd_gmatch: peak block past the row");
+
+  // Tile port
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lbuf_tile_req && lbuf_gmatch_tile_gnt |-> ##LBUF_RD_LAT lbuf_gmatch_tile_rvalid)
+  else $error("csd_gmatch: granted tile read without data");
+  assert property (@(posedge clk) disable iff (!rst_n) lbuf_gmatch_tile_rvalid |-> $past(
+      gmatch_lbuf_tile_req && lbuf_gmatch_tile_gnt, LBUF_RD_LAT
+  ))
+  else $error("csd_gmatch: tile data without a granted read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lbuf_tile_req && !lbuf_gmatch_tile_gnt |=> gmatch_lbuf_tile_req
+                                                        && $stable(
+      gmatch_lbuf_tile_addr
+  ))
+  else $error("csd_gmatch: tile request dropped or changed before its grant");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lbuf_tile_req |-> gmatch_lbuf_hold.valid)
+  else $error("csd_gmatch: tile read without a line hold");
+
+  // Prior requests
+  assert property (@(posedge clk) disable iff (!rst_n) gmatch_tstore_prior_req |-> !prior_open_q)
+  else $error("csd_gmatch: second prior request outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_tstore_prior_req |-> gmatch_tstore_prior_row[1:0] == 2'b10)
+  else $error("csd_gmatch: prior request for a row other than 4g + 2");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tstore_gmatch_prior_valid |-> prior_open_q
+                                    && (tstore_gmatch_prior.frame == prior_frame_q)
+                                    && (tstore_gmatch_prior.row == prior_row_q))
+  else $error("csd_gmatch: prior beat without a matching request");
+
+  // Result rows, W/32 beats in block order with last on the final one
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid |-> gmatch_lmatch_gres.block == beat_index_q)
+  else $error("csd_gmatch: result beat out of block order");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid |-> gmatch_lmatch_gres.last
+                                   == (int'(beat_index_q) == gres_blocks - 1))
+  else $error("csd_gmatch: result row not W/32 beats with last on the final");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.last |=> gmatch_lmatch_gres_valid
+          && $stable(
+      gmatch_lmatch_gres.frame
+  ) && $stable(
+      gmatch_lmatch_gres.brow
+  ))
+  else $error("csd_gmatch: result row broken up");
+
+  // Kept results within range, dropped ones zero
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.lr.kept |-> gmatch_lmatch_gres.lr.k == '0)
+  else $error("csd_gmatch: left-to-right field not {0, 0}");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.rl.kept |-> gmatch_lmatch_gres.rl.k == '0)
+  else $error("csd_gmatch: right-to-left field not {0, 0}");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid && gmatch_lmatch_gres.lr.kept |-> (lr_first + 15 >= 0)
+                                                                 && (lr_first <= gres_wd - 1))
+  else $error("csd_gmatch: kept left-to-right result at an illegal position");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid && gmatch_lmatch_gres.rl.kept |-> (rl_first + 15 >= 0)
+                                                                 && (rl_first <= gres_wd - 1))
+  else $error("csd_gmatch: kept right-to-left result at an illegal position");
+
+  // Events
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_csr_evt.g_keep || gmatch_csr_evt.g_reject |-> gmatch_csr_evt.g_search
+                                                           && !(gmatch_csr_evt.g_keep
+                                                                && gmatch_csr_evt.g_reject))
+  else $error("csd_gmatch: keep or reject without exactly one search");
+
+  // Search sequencing
+  assert property (@(posedge clk) disable iff (!rst_n) lr_result |-> lr_waiting)
+  else $error("csd_gmatch: left-to-right result while no block waits");
+  assert property (@(posedge clk) disable iff (!rst_n) rl_result |-> rl_ctx_valid_q)
+  else $error("csd_gmatch: right-to-left result without its context");
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid_s1 |-> !out_busy_q)
+  else $error("csd_gmatch: result written while its row is sent");
+
+  // Banks
+  assert property (@(posedge clk) disable iff (!rst_n) row_start |-> start_bank_full)
+  else $error("csd_gmatch: block-row started from a free bank");
+  assert property (@(posedge clk) disable iff (!rst_n) peak_keep && !peak_first |-> fill_bank_full)
+  else $error("csd_gmatch: peak written into a free bank");
+
+  logic unused_fields;
+  assign unused_fields = ^{interest_gmatch_peak, gmatch_lbuf_hold, tstore_gmatch_prior,
+      gmatch_csr_evt, gres_params};
+
+endmodule
+
+bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .csr_all_params            (csr_all_params),
+    .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
+    .interest_gmatch_peak      (interest_gmatch_peak),
+    .gmatch_lbuf_tile_req      (gmatch_lbuf_tile_req),
+    .gmatch_lbuf_tile_addr     (gmatch_lbuf_tile_addr),
+    .lbuf_gmatch_tile_gnt      (lbuf_gmatch_tile_gnt),
+    .lbuf_gmatch_tile_rvalid   (lbuf_gmatch_tile_rvalid),
+    .gmatch_lbuf_hold          (gmatch_lbuf_hold),
+    .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
+    .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
+    .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
+    .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
+    .tstore_gmatch_prior       (tstore_gmatch_prior),
+    .gmatch_lmatch_gres_valid  (gmatch_lmatch_gres_valid),
+    .gmatch_lmatch_gres        (gmatch_lmatch_gres),
+    .gmatch_csr_evt            (gmatch_csr_evt),
+    .lr_result                 (lr_result),
+    .rl_result                 (rl_result),
+    .lr_waiting                (seq_state_q == SEQ_LR_WAIT),
+    .rl_ctx_valid_q            (rl_ctx_valid_q),
+    .row_start                 (row_start),
+    .start_bank_full           (bank_full_q[rowq_head.bank]),
+    .peak_keep                 (peak_keep),
+    .peak_first                (peak_first),
+    .fill_bank_full            (bank_full_q[fill_bank_q]),
+    .fin_valid_s1              (u_result.fin_valid_s1),
+    .out_busy_q                (u_result.out_busy_q)
+);
