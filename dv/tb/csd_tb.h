@@ -1,0 +1,351 @@
+// Top-level harness of csd_top: agents, records and checks
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "csd_model.h"
+#include "csd_scene.h"
+
+class Vcsd_top;
+class VerilatedContext;
+
+namespace tb {
+
+constexpr uint32_t kBlack = (512u << 10) | 64u;
+constexpr int kBuildW = 256;
+constexpr int kBuildH = 128;
+constexpr int kBuildD = 63;
+constexpr int kBuildLanes = 4;
+constexpr int kPriorStride = 128;
+
+// Register addresses
+enum Reg : uint32_t {
+  REG_ID = 0x000,
+  REG_CTRL = 0x004,
+  REG_STATUS = 0x008,
+  REG_FRAME_W = 0x010,
+  REG_FRAME_H = 0x014,
+  REG_OFFSET = 0x018,
+  REG_EYE_X = 0x01C,
+  REG_EYE_DIST = 0x020,
+  REG_DMAX = 0x024,
+  REG_ALPHA = 0x028,
+  REG_TEX_THRESH = 0x02C,
+  REG_MASK_MIN = 0x030,
+  REG_MASK_MAX = 0x034,
+  REG_OUT_DELAY = 0x038,
+  REG_PRIOR_BASE0_LO = 0x040,
+  REG_PRIOR_BASE0_HI = 0x044,
+  REG_PRIOR_BASE1_LO = 0x048,
+  REG_PRIOR_BASE1_HI = 0x04C,
+  REG_MAP_BASE0_LO = 0x050,
+  REG_MAP_BASE1_HI = 0x05C,
+  REG_LINE_PERIOD = 0x060,
+  REG_OUT_DELAY_MAX = 0x064,
+  REG_FRAME_COUNT = 0x068,
+  REG_IRQ_STATUS = 0x080,
+  REG_IRQ_ENABLE = 0x084,
+  REG_CNT_OVERRUN = 0x0A0,
+  REG_CNT_LINE_ERR = 0x0A4,
+  REG_CNT_LATE_PRIOR = 0x0A8,
+  REG_CNT_LATE_LINE = 0x0AC,
+  REG_CNT_DRAM_ERR = 0x0B0,
+  REG_STAT_G_SEARCH = 0x0C0,
+  REG_STAT_TEXTURED = 0x0D8,
+};
+
+// Faults a camera can put into one line or frame
+enum class Fault { none, short_line, long_line };
+
+struct FramePlan {
+  const csd::Frame* image = nullptr;  // lines x width of both cameras
+  int lines_sent = 0;                 // below H for missing lines, above for extra
+  std::map<int, std::pair<Fault, int>> faults;  // line -> fault and pixel count
+  int skew = 0;                       // right camera start minus left, in cycles
+  int gap_lines = 0;                  // idle line periods after the frame
+  bool compare = true;                // compare every stage with the model
+  int expect_lines = -1;              // eye lines per eye, -1 to take the model's count
+  const csd::Truth* truth = nullptr;
+  bool late_lines_ok = false;         // eye lines may leave black as late lines
+  std::set<int> late_rows;            // prior rows the DRAM answers late or with an error
+  bool prior_write_failed = false;
+
+  // Filled by plan_frame
+  uint64_t start = 0;
+  csd::Frame repaired;
+  csd::FrameCtl ctl;
+};
+
+// One line of one camera
+struct CamJob {
+  uint64_t start = 0;
+  std::vector<uint32_t> pix;
+  bool sof = false;
+  int plan = -1;  // index of the frame plan
+  int line = 0;
+};
+
+// Input frame as the harness saw it accepted
+struct InFrame {
+  int plan = -1;
+  int epoch = 0;
+  int ordinal = 0;  // within the epoch
+  int parity = 0;
+  uint64_t sof_cycle = 0;
+  csd::Regs regs;
+  int out_delay = 0;
+  std::vector<uint64_t> line_ts;  // accept cycle of each line's first left pixel
+  int expect_lines = -1;          // eye lines per eye, -1 when not predictable
+  bool compare = false;           // bit-exact comparison with the model
+  bool late_lines_ok = false;
+  csd::FrameCtl ctl;
+  csd::Frame repaired;
+  const csd::Truth* truth = nullptr;
+};
+
+// Stage transaction in one common shape
+struct Tx {
+  uint64_t cycle = 0;
+  int parity = 0;
+  int row = 0;
+  int col = 0;
+  bool last = false;
+  std::vector<int64_t> val;
+};
+
+enum Stage { ST_PEAK, ST_GRES, ST_SPARSE, ST_DENSE, ST_FUSED, ST_PATH, ST_COUNT };
+
+struct EyeLineRec {
+  int epoch = 0;
+  int frame = -1;  // eye frame ordinal within the epoch
+  int line = 0;
+  uint64_t present = 0;  // first cycle tvalid was high for the first pixel
+  uint64_t done = 0;
+  bool sof = false;
+  bool err = false;
+  bool err_changed = false;
+  bool last_ok = true;
+  std::vector<uint32_t> pix;
+};
+
+class Env;
+
+// Camera pair, never stalled: a pixel that meets tready low is lost
+class Cameras {
+ public:
+  void queue_frame(Env& env, int plan_index, const FramePlan& plan, uint64_t start);
+  void drive(Env& env);
+  void sample(Env& env);
+  bool idle() const { return jobs_[0].empty() && jobs_[1].empty(); }
+  uint64_t lost = 0;
+
+ private:
+  std::deque<CamJob> jobs_[2];
+  bool active_[2] = {false, false};
+  uint32_t data_[2] = {0, 0};
+  bool user_[2] = {false, false};
+  bool last_[2] = {false, false};
+  const CamJob* cur_[2] = {nullptr, nullptr};
+  int index_[2] = {0, 0};
+};
+
+// Eye sink with its own tready policy
+class EyeSink {
+ public:
+  int eye = 0;
+  bool ready_always = true;
+  int ready_percent = 100;
+  std::mt19937_64 rng;
+  std::vector<EyeLineRec> lines;
+  uint64_t beats = 0;
+  uint64_t last_beat_cycle = 0;
+  bool ready_now = true;
+
+  void choose_ready();
+  void beat(Env& env, bool ready, uint32_t data, uint32_t user, bool last);
+  void cut();  // rst_n: drop a partial line
+
+ private:
+  bool in_line_ = false;
+  bool presented_ = false;
+  EyeLineRec cur_;
+  int frame_ = -1;
+  int line_ = 0;
+  int epoch_ = -1;
+};
+
+// AXI4 DRAM slave with protocol checks on the master
+class Dram {
+ public:
+  int max_latency = 1700;
+  int min_latency = 1;
+  int ready_percent = 100;
+  std::mt19937_64 rng;
+  std::set<int> late_rows;  // prior rows answered late while late_active
+  bool late_active = false;
+  int late_delay = 40000;
+  std::set<int> error_rows;  // prior rows answered with SLVERR while error_active
+  bool error_active = false;
+  bool write_error_active = false;
+  uint64_t base[2] = {0, 0};
+
+  uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
+  std::map<uint64_t, std::vector<uint8_t>> mem;  // 16-byte lines
+
+  void drive(Env& env);
+  void sample(Env& env);
+  void reset();  // aresetn: everything outstanding is dropped
+  int prior_row(uint64_t addr, int* buffer) const;
+  uint8_t peek(uint64_t addr) const;
+
+ private:
+  struct Burst {
+    uint64_t addr = 0;
+    int len = 0;
+    int id = 0;
+    uint64_t ready_at = 0;
+    int resp = 0;
+  };
+  std::deque<Burst> aw_;
+  std::deque<Burst> reads_[2];
+  std::deque<Burst> bresp_;
+  std::deque<std::pair<std::vector<uint8_t>, std::pair<uint32_t, bool>>> w_;  // data, strobes, last
+  int w_count_ = 0;
+  Burst rcur_;
+  bool rbusy_ = false;
+  int rbeat_ = 0;
+  bool aw_ready_ = true, w_ready_ = true, ar_ready_ = true;
+  bool prev_aw_wait_ = false, prev_w_wait_ = false, prev_ar_wait_ = false;
+  std::vector<uint32_t> prev_aw_, prev_w_, prev_ar_;
+  void write_beat(const Burst& aw, int beat, const std::vector<uint8_t>& data, uint32_t strb);
+};
+
+struct TestCfg {
+  int width = 128;
+  int height = 64;
+  int period = 512;
+  int out_delay = 48 * 512;
+  int gap_lines = 56;
+  csd::Regs regs;
+  bool prior_en = false;
+  bool program = true;  // program the registers over APB at the start
+};
+
+class Env {
+ public:
+  Env(VerilatedContext* context, uint64_t seed, const std::string& run_dir);
+  ~Env();
+
+  // Time
+  void tick();
+  void run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const std::string& what);
+
+  // Resets, held for the given number of cycles
+  void assert_rst(int which, bool low);
+  void reset_all(int cycles);
+
+  // APB
+  uint32_t apb_read(uint32_t addr, bool* slverr = nullptr);
+  bool apb_write(uint32_t addr, uint32_t data);
+  void apb_start(uint32_t addr, bool write, uint32_t data);
+  void program(const TestCfg& cfg);
+  void write_reg_shadow(uint32_t addr, uint32_t data);
+  void reset_shadow();
+
+  // Scenes and frames
+  const csd::Scene* load_scene(const std::string& name, int width, int height);
+  int plan_frame(const FramePlan& plan);
+  bool stream(uint64_t extra_limit);
+
+  // Results
+  void fail(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* fmt, ...) __attribute__((format(printf, 2, 3)));
+  int finish(const char* name);
+
+  // Measurements
+  void check_latency(const TestCfg& cfg, bool ready_always);
+  void check_counters(bool expect_clean);
+  void check_accuracy(bool enforce);
+  bool compare_frames();
+  void check_prior_memory();
+
+  Vcsd_top* dut = nullptr;
+  VerilatedContext* context = nullptr;
+  uint64_t cycle = 0;
+  std::mt19937_64 rng;
+  std::string run_dir;
+  int errors = 0;
+  int progress = 0;
+
+  Cameras cams;
+  EyeSink sinks[2];
+  Dram dram;
+  TestCfg cfg;
+
+  // Plans and what came in
+  std::vector<FramePlan> plans;
+  std::vector<InFrame> frames;
+  std::deque<std::unique_ptr<csd::Scene>> scenes;
+  uint64_t next_line_slot = 0;
+  int epoch = 0;
+  int epoch_frames = 0;
+  bool rst_low[3] = {false, false, false};  // rst_n, aresetn, presetn
+  uint64_t rst_edge[3] = {0, 0, 0};
+  uint64_t records_from = 0;  // stage records before this cycle are ignored
+
+  // Register shadows: software values and the value each frame copies
+  csd::Regs shadow;
+  int shadow_out_delay = 0;
+  std::map<uint32_t, uint32_t> written;
+
+  std::vector<Tx> stage_tx[ST_COUNT];
+  int unmapped_tx = 0;
+
+  // APB drive state
+  bool apb_psel = false, apb_penable = false, apb_pwrite = false;
+  uint32_t apb_paddr = 0, apb_pwdata = 0;
+  bool apb_done = false, apb_slverr = false;
+  uint32_t apb_prdata = 0;
+  int apb_waits = 0;
+
+  std::vector<uint64_t> epoch_start;  // release cycle of each rst_n epoch
+  std::map<std::pair<int, int>, int> eye_count[2];  // (epoch, frame) -> lines
+  std::vector<csd::FrameResult> expected;  // model result per input frame
+  bool stopped = false;
+  bool quiet = true;           // power-up: outputs are not checked before the first release
+  int assertion_baseline = 0;  // checker failures during power-up
+  uint64_t last_accept = 0;
+
+  InFrame* frame_for(int parity, uint64_t when);
+  void on_sof(int plan, uint64_t when);
+  void on_line(int plan, int line, uint64_t when);
+
+ private:
+  void drive_inputs();
+  void sample_outputs();
+  void watchdog();
+  uint64_t watchdog_limit() const;
+  int lines_wanted(const InFrame& frame) const;
+};
+
+extern Env* g_env;
+
+// Named tests
+using TestFn = int (*)(Env&);
+struct TestEntry {
+  const char* name;
+  TestFn fn;
+  const char* what;
+};
+const std::vector<TestEntry>& tests();
+
+}  // namespace tb

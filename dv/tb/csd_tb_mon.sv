@@ -1,0 +1,196 @@
+// Testbench monitor: hands every observation-point transaction of csd_top to C++
+
+module csd_tb_mon
+  import csd_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   peak_valid,
+    input csd_peak_t              peak,
+    input logic                   gres_valid,
+    input csd_gres_row_t          gres,
+    input logic                   sparse_valid,
+    input csd_sparse_row_t        sparse,
+    input logic                   dense_valid,
+    input csd_prior_beat_t        dense,
+    input logic                   fused_valid,
+    input csd_fused_t             fused,
+    input logic                   path_valid,
+    input csd_path_word_t         path,
+    input logic                   eye0_tvalid,
+    input logic                   eye0_tready,
+    input logic            [23:0] eye0_tdata,
+    input logic            [ 1:0] eye0_tuser,
+    input logic                   eye0_tlast,
+    input logic                   eye1_tvalid,
+    input logic                   eye1_tready,
+    input logic            [23:0] eye1_tdata,
+    input logic            [ 1:0] eye1_tuser,
+    input logic                   eye1_tlast
+);
+
+  import "DPI-C" function void csd_tb_peak(
+    input int frame,
+    input int brow,
+    input int block,
+    input int last,
+    input int mask_on,
+    input int textured,
+    input int search,
+    input int row,
+    input int col
+  );
+
+  import "DPI-C" function void csd_tb_gres(
+    input int frame,
+    input int brow,
+    input int block,
+    input int last,
+    input int lr_kept,
+    input int lr_k,
+    input int rl_kept,
+    input int rl_k
+  );
+
+  import "DPI-C" function void csd_tb_sparse(
+    input int frame,
+    input int row,
+    input int col,
+    input int last,
+    input int lr_kept,
+    input int lr_d,
+    input int rl_kept,
+    input int rl_d
+  );
+
+  import "DPI-C" function void csd_tb_dense(
+    input int frame,
+    input int row,
+    input int col,
+    input int last,
+    input int none,
+    input int lr_valid,
+    input int lr_d,
+    input int rl_valid,
+    input int rl_d
+  );
+
+  import "DPI-C" function void csd_tb_fused(
+    input int frame,
+    input int row,
+    input int x,
+    input int last,
+    input int r,
+    input int flag
+  );
+
+  import "DPI-C" function void csd_tb_path(
+    input int frame,
+    input int line,
+    input int index,
+    input int last,
+    input int cmds
+  );
+
+  import "DPI-C" function void csd_tb_eye(
+    input int eye,
+    input int ready,
+    input int data,
+    input int user,
+    input int last
+  );
+
+  import "DPI-C" function void csd_tb_error(input string message);
+
+  // Stage transactions
+  always_ff @(posedge clk) begin
+    if (peak_valid) begin
+      csd_tb_peak(int'(peak.frame), int'(peak.brow), int'(peak.block), int'(peak.last),
+                  int'(peak.mask_on), int'(peak.textured), int'(peak.search), int'(peak.row),
+                  int'(peak.col));
+    end
+    if (gres_valid) begin
+      csd_tb_gres(int'(gres.frame), int'(gres.brow), int'(gres.block), int'(gres.last),
+                  int'(gres.lr.kept), int'(gres.lr.k), int'(gres.rl.kept), int'(gres.rl.k));
+    end
+    if (sparse_valid) begin
+      csd_tb_sparse(int'(sparse.frame), int'(sparse.row), int'(sparse.col), int'(sparse.last),
+                    int'(sparse.lr.kept), int'(sparse.lr.d), int'(sparse.rl.kept),
+                    int'(sparse.rl.d));
+    end
+    if (dense_valid) begin
+      csd_tb_dense(int'(dense.frame), int'(dense.row), int'(dense.col), int'(dense.last),
+                   int'(dense.none), int'(dense.lr.valid), int'(dense.lr.d), int'(dense.rl.valid),
+                   int'(dense.rl.d));
+    end
+    if (fused_valid) begin
+      csd_tb_fused(int'(fused.frame), int'(fused.row), int'(fused.x), int'(fused.last),
+                   int'(fused.r), int'(fused.flag));
+    end
+    if (path_valid) begin
+      csd_tb_path(int'(path.frame), int'(path.line), int'(path.index), int'(path.last),
+                  int'(path.cmds));
+    end
+  end
+
+  // Eye beats, presented or accepted
+  always_ff @(posedge clk) begin
+    if (eye0_tvalid) begin
+      csd_tb_eye(0, int'(eye0_tready), int'(eye0_tdata), int'(eye0_tuser), int'(eye0_tlast));
+    end
+    if (eye1_tvalid) begin
+      csd_tb_eye(1, int'(eye1_tready), int'(eye1_tdata), int'(eye1_tuser), int'(eye1_tlast));
+    end
+  end
+
+  // Eye stream rules
+  // A beat that is offered stays, unchanged, until it is taken. rst_n may
+  // withdraw it, because a line cut by the reset is not completed.
+  logic [26:0] eye0_beat;
+  logic [26:0] eye1_beat;
+  assign eye0_beat = {eye0_tdata, eye0_tuser, eye0_tlast};
+  assign eye1_beat = {eye1_tdata, eye1_tuser, eye1_tlast};
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye0_tvalid && !eye0_tready |=> eye0_tvalid && $stable(
+      eye0_beat
+  ))
+  else csd_tb_error("eye0: beat changed or withdrawn before tready");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eye1_tvalid && !eye1_tready |=> eye1_tvalid && $stable(
+      eye1_beat
+  ))
+  else csd_tb_error("eye1: beat changed or withdrawn before tready");
+  assert property (@(posedge clk) disable iff (!rst_n) eye0_tvalid |-> eye0_tdata[23:20] == '0)
+  else csd_tb_error("eye0: tdata[23:20] not zero");
+  assert property (@(posedge clk) disable iff (!rst_n) eye1_tvalid |-> eye1_tdata[23:20] == '0)
+  else csd_tb_error("eye1: tdata[23:20] not zero");
+
+endmodule
+
+bind csd_top csd_tb_mon u_csd_tb_mon (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .peak_valid  (interest_gmatch_peak_valid),
+    .peak        (interest_gmatch_peak),
+    .gres_valid  (gmatch_lmatch_gres_valid),
+    .gres        (gmatch_lmatch_gres),
+    .sparse_valid(lmatch_dense_sparse_valid),
+    .sparse      (lmatch_dense_sparse),
+    .dense_valid (dense_tstore_prior_valid),
+    .dense       (dense_tstore_prior),
+    .fused_valid (dense_path_fused_valid),
+    .fused       (dense_path_fused),
+    .path_valid  (path_mon_word_valid),
+    .path        (path_mon_word),
+    .eye0_tvalid (eye0_tvalid),
+    .eye0_tready (eye0_tready),
+    .eye0_tdata  (eye0_tdata),
+    .eye0_tuser  (eye0_tuser),
+    .eye0_tlast  (eye0_tlast),
+    .eye1_tvalid (eye1_tvalid),
+    .eye1_tready (eye1_tready),
+    .eye1_tdata  (eye1_tdata),
+    .eye1_tuser  (eye1_tuser),
+    .eye1_tlast  (eye1_tlast)
+);

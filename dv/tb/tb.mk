@@ -1,0 +1,35 @@
+# Verilator build of the top-level harness (test build of csd_top)
+
+TB_DIR := $(BUILD)/harness/tb
+TB_BIN := $(TB_DIR)/csd_tb
+TB_SV := dv/tb/csd_tb_mon.sv
+TB_CPP := $(sort $(wildcard dv/tb/*.cpp))
+TB_HDR := $(wildcard dv/tb/*.h)
+CHK_SV := $(filter-out rtl/csd_depth%,$(sort $(wildcard rtl/*_chk.sv)))
+
+# The reference model, without any file that has its own main
+MAIN_RE := ^[[:space:]]*int[[:space:]]+main[[:space:]]*[(]
+MODEL_CPP := $(sort $(shell grep -L -E '$(MAIN_RE)' dv/model/*.cpp 2> /dev/null))
+MODEL_HDR := $(wildcard dv/model/*.h)
+
+TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -DCSD_CFG_TEST \
+  --x-assign unique --x-initial unique --top-module csd_top
+
+# Simulation sources: the shipped list, then any unit package or module that
+# the list does not name yet. make lint fails on a list that misses a file, so
+# the simulation does not have to. The depth top's own units are left out.
+RTL_EXTRA := $(filter-out $(RTL_SRCS) rtl/csd_depth%,$(sort $(wildcard rtl/*.sv)))
+RTL_EXTRA_PKG := $(filter %_pkg.sv,$(RTL_EXTRA))
+RTL_EXTRA_MOD := $(filter-out %_pkg.sv %_chk.sv,$(RTL_EXTRA))
+TB_RTL := $(firstword $(RTL_SRCS)) $(RTL_EXTRA_PKG) $(wordlist 2,999,$(RTL_SRCS)) $(RTL_EXTRA_MOD)
+
+.PHONY: tb
+tb: $(TB_BIN)
+
+$(TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk
+	@mkdir -p $(TB_DIR)
+	$(VERILATOR) $(TB_FLAGS) $(TB_RTL) $(CHK_SV) $(TB_SV) \
+	  $(abspath $(TB_CPP) $(MODEL_CPP)) \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  --Mdir $(TB_DIR) -o csd_tb > $(TB_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TB_DIR)/build.log; exit 1; }
