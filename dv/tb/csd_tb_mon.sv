@@ -5,6 +5,9 @@ module csd_tb_mon
 (
     input logic                   clk,
     input logic                   rst_n,
+    input logic                   pipe_rst_n,
+    input logic                   axi_rst_n,
+    input logic                   reg_rst_n,
     input logic                   peak_valid,
     input csd_peak_t              peak,
     input logic                   gres_valid,
@@ -166,11 +169,25 @@ module csd_tb_mon
   assert property (@(posedge clk) disable iff (!rst_n) eye1_tvalid |-> eye1_tdata[23:20] == '0)
   else csd_tb_error("eye1: tdata[23:20] not zero");
 
+  // Resets are synchronized on assertion too, so until the first reset has
+  // reached every domain the logic still holds its random power-up state.
+  // Every assertion in the design starts once all three domains are in reset.
+  initial $assertoff;
+
+  always @(posedge clk) begin
+    if (!pipe_rst_n && !axi_rst_n && !reg_rst_n) begin
+      $asserton;
+    end
+  end
+
 endmodule
 
 bind csd_top csd_tb_mon u_csd_tb_mon (
     .clk         (clk),
     .rst_n       (rst_n),
+    .pipe_rst_n  (pipe_rst_n),
+    .axi_rst_n   (axi_rst_n),
+    .reg_rst_n   (reg_rst_n),
     .peak_valid  (interest_gmatch_peak_valid),
     .peak        (interest_gmatch_peak),
     .gres_valid  (gmatch_lmatch_gres_valid),
