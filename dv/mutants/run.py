@@ -7,6 +7,7 @@ status is "waived" are reported but not run. Exits non-zero when a mutant
 survives that is not waived.
 """
 
+import concurrent.futures
 import os
 import shutil
 import subprocess
@@ -18,53 +19,57 @@ WORK = os.path.join(ROOT, "build", "mutants")
 TIMEOUT = 900
 
 
+def run_one(line):
+    ident, unit, path, number, old, new, test, status = line.rstrip("\n").split("\t")
+    if status.startswith("waived"):
+        return ident, unit, test, path, number, "waived"
+    copy = os.path.join(WORK, ident)
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(copy, path)
+    with open(target) as handle:
+        text = handle.readlines()
+    index = int(number) - 1
+    if index >= len(text) or old not in text[index]:
+        shutil.rmtree(copy, ignore_errors=True)
+        return ident, unit, test, path, number, "line gone"
+    text[index] = text[index].replace(old, new, 1)
+    with open(target, "w") as handle:
+        handle.writelines(text)
+    try:
+        result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True,
+                                text=True, timeout=TIMEOUT)
+        output = result.stdout + result.stderr
+        with open(os.path.join(WORK, ident + ".log"), "w") as handle:
+            handle.write(output)
+        if result.returncode == 0:
+            verdict = "SURVIVED"
+        elif "(build)" in output or "%Error:" in output and "Exiting due to" in output and \
+                "Assertion failed" not in output and "PASS" not in output and "FAIL" not in \
+                output.replace("(build)", ""):
+            verdict = "no build"
+        else:
+            verdict = "killed"
+    except subprocess.TimeoutExpired:
+        verdict = "time-out (not a kill)"
+    shutil.rmtree(copy, ignore_errors=True)
+    return ident, unit, test, path, number, verdict
+
+
 def main():
-    only = set(sys.argv[1:])
+    only = set(a for a in sys.argv[1:] if not a.startswith("-j"))
+    jobs = int(next((a[2:] for a in sys.argv[1:] if a.startswith("-j")), "1"))
+    os.makedirs(WORK, exist_ok=True)
     with open(TABLE) as handle:
-        lines = handle.readlines()[1:]
-    survivors, killed, broken, waived = [], [], [], []
-    for line in lines:
-        ident, unit, path, number, old, new, test, status = line.rstrip("\n").split("\t")
-        if only and ident not in only:
-            continue
-        if status.startswith("waived"):
-            waived.append(ident)
-            continue
-        copy = os.path.join(WORK, ident)
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(copy, path)
-        with open(target) as handle:
-            text = handle.readlines()
-        index = int(number) - 1
-        if old not in text[index]:
-            print("%s: line %s of %s no longer holds the drawn text" % (ident, number, path))
-            broken.append(ident)
-            continue
-        text[index] = text[index].replace(old, new, 1)
-        with open(target, "w") as handle:
-            handle.writelines(text)
-        try:
-            result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True,
-                                    text=True, timeout=TIMEOUT)
-            output = result.stdout + result.stderr
-            if "(build)" in output and result.returncode != 0:
-                verdict = "no build"
-                broken.append(ident)
-            elif result.returncode != 0:
-                verdict = "killed"
-                killed.append(ident)
-            else:
-                verdict = "SURVIVED"
-                survivors.append(ident)
-        except subprocess.TimeoutExpired:
-            verdict = "time-out (not a kill)"
-            survivors.append(ident)
-        print("%s %-8s %-14s %s:%s  %s" % (ident, unit, test, path, number, verdict))
-        shutil.rmtree(copy, ignore_errors=True)
-    print("%d killed, %d survived, %d did not build, %d waived" %
-          (len(killed), len(survivors), len(broken), len(waived)))
-    return 1 if survivors else 0
+        lines = [l for l in handle.readlines()[1:] if not only or l.split("\t")[0] in only]
+    counts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for ident, unit, test, path, number, verdict in pool.map(run_one, lines):
+            counts[verdict] = counts.get(verdict, 0) + 1
+            print("%s %-14s %-18s %s:%s  %s" % (ident, unit, test, path, number, verdict),
+                  flush=True)
+    print(", ".join("%d %s" % (n, v) for v, n in sorted(counts.items())))
+    return 1 if counts.get("SURVIVED", 0) or counts.get("time-out (not a kill)", 0) else 0
 
 
 if __name__ == "__main__":
