@@ -28,7 +28,11 @@ TOP_TESTS :=
 include dv/tb/tb.mk
 include dv/tests/top.mk
 
-.PHONY: all lint elab test clean
+# Proofs, each fragment appending its target to FORMAL_TARGETS
+FORMAL_TARGETS :=
+-include $(sort $(wildcard formal/*/formal.mk))
+
+.PHONY: all lint elab test formal clean
 
 all: lint elab test
 
@@ -109,5 +113,12 @@ test:
 	  --logs $(BUILD)/tests \
 	  --jobs $(JOBS)
 
+formal: $(FORMAL_TARGETS)
+
 clean:
 	rm -rf $(BUILD)
+
+# Mutation testing: each fault of dv/mutants/mutants.tsv on a copy of the tree
+.PHONY: mutants
+mutants:
+	$(PYTHON) dv/mutants/run.py -j4

@@ -63,6 +63,7 @@ module csd_lmatch
   logic              [          1:0][LINE_W-1:0] lines_q;
   logic              [          1:0]             eof_q;
   logic              [          1:0][LINE_W-1:0] eof_lines_q;
+  logic              [          1:0][FROW_W-1:0] eof_rows_q;
   logic              [   LSEQ_W-1:0]             next_seq_q;
 
   // Frame and row control
@@ -74,6 +75,7 @@ module csd_lmatch
   logic              [   LINE_W-1:0]             height_q;
   logic              [     FB_W-1:0]             blocks_q;
   logic              [   FROW_W-1:0]             rows_q;
+  logic              [   FROW_W-1:0]             rows_end;
   logic              [   FROW_W-1:0]             next_row_q;
   logic              [   FROW_W-1:0]             done_row_q;
   logic              [   FROW_W-1:0]             sent_row_q;
@@ -159,6 +161,7 @@ module csd_lmatch
       lines_q <= '0;
       eof_q <= '0;
       eof_lines_q <= '0;
+      eof_rows_q <= '0;
       next_seq_q <= '0;
     end else begin
       if (in_all_sof_valid) begin
@@ -180,6 +183,7 @@ module csd_lmatch
       if (in_all_eof_valid) begin
         eof_q[in_all_eof.frame] <= 1'b1;
         eof_lines_q[in_all_eof.frame] <= in_all_eof.lines;
+        eof_rows_q[in_all_eof.frame] <= FROW_W'({in_all_eof.lines >> 4, 2'b00});
       end
     end
   end
@@ -195,6 +199,10 @@ module csd_lmatch
   assign total_lines = eof_q[frame_q] ? eof_lines_q[frame_q] : height_q;
   assign last_line = total_lines - 1'b1;
 
+  // A frame cut short ends after its last complete block-row. Later rows never
+  // get a global row, so waiting for them would hold the unit in this frame.
+  assign rows_end = eof_q[frame_q] ? eof_rows_q[frame_q] : rows_q;
+
   // Row start conditions
   assign row_free = dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
                  && (next_row_q < dense_lmatch_free.row);
@@ -204,7 +212,7 @@ module csd_lmatch
   assign row_gres_ok = gres_done[next_row_q[2]] && (gres_frame[next_row_q[2]] == frame_q)
                     && (gres_brow[next_row_q[2]] == BROW_W'(next_row_q >> 2));
   assign row_prior_ok = prior_done[next_row_q[0]] && (prior_row[next_row_q[0]] == next_row_q);
-  assign row_go = (state_q == C_RUN) && !abort && !row_run_q && (next_row_q < rows_q)
+  assign row_go = (state_q == C_RUN) && !abort && !row_run_q && (next_row_q < rows_end)
                && (FROW_W'(next_row_q - sent_row_q) <= FROW_W'(1)) && !disp_busy
                && row_free && row_lines_ok && row_gres_ok && row_prior_ok;
 
@@ -216,7 +224,7 @@ module csd_lmatch
   assign prior_lines_ok = seq0_ok_q[frame_q] && (lines_q[frame_q] >= lines_needed(
       prior_next_row, total_lines
   ));
-  assign prior_go = (state_q == C_RUN) && !abort && (prior_next_row < rows_q)
+  assign prior_go = (state_q == C_RUN) && !abort && (prior_next_row < rows_end)
                  && (prior_next_row <= next_row_q) && prior_lines_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,7 +272,7 @@ module csd_lmatch
         C_RUN: begin
           if (abort) begin
             state_q <= C_DRAIN;
-          end else if (sent_row_q == rows_q) begin
+          end else if (sent_row_q >= rows_end) begin
             state_q <= C_IDLE;
           end
         end

@@ -167,6 +167,8 @@ module csd_tstore
   logic        [  OFFSET_W-1:0]                prev_offset_q;
   logic                                        prev_prior_en_q;
   logic        [           1:0]                prior_use_q;
+  logic        [           1:0][   LINE_W-1:0] height_m1_q;
+  logic        [           1:0]                complete_q;
   logic        [           1:0]                wfail_q;
   logic        [           1:0][FROWS_MAX-1:0] written_q;
   csd_params_t                                 in_params;
@@ -181,6 +183,27 @@ module csd_tstore
       sof_seen_q <= in_all_sof_valid;
       if (in_all_sof_valid) begin
         in_frame_q <= in_all_sof_frame;
+      end
+    end
+  end
+
+  // Frames that reached their last line, by parity
+  // A frame cut short writes only its complete block-rows, so the next frame
+  // must not use any of its prior. The last line of a frame is readable no
+  // later than the next start of frame, so the flag is settled at the decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      height_m1_q <= '0;
+      complete_q  <= '0;
+    end else begin
+      for (int f = 0; f < 2; f++) begin
+        height_m1_q[f] <= csr_all_params[f].height - LINE_W'(1);
+        if (in_all_sof_valid && (in_all_sof_frame == 1'(f))) begin
+          complete_q[f] <= 1'b0;
+        end else if (lbuf_all_line_valid && (lbuf_all_line.frame == 1'(f)) &&
+                     (lbuf_all_line.line == height_m1_q[f])) begin
+          complete_q[f] <= 1'b1;
+        end
       end
     end
   end
@@ -202,7 +225,7 @@ module csd_tstore
       prior_use_q <= '0;
     end else if (sof_seen_q) begin
       prior_use_q[in_frame_q] <= in_params.prior_en && prev_valid_q && prev_prior_en_q &&
-                                 same_geometry && !axi_quiesce;
+                                 complete_q[~in_frame_q] && same_geometry && !axi_quiesce;
       prev_valid_q <= 1'b1;
       prev_width_q <= in_params.width;
       prev_height_q <= in_params.height;

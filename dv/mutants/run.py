@@ -36,22 +36,24 @@ def run_one(line):
     text[index] = text[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(text)
-    try:
-        result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True,
-                                text=True, timeout=TIMEOUT)
-        output = result.stdout + result.stderr
-        with open(os.path.join(WORK, ident + ".log"), "w") as handle:
-            handle.write(output)
-        if result.returncode == 0:
-            verdict = "SURVIVED"
-        elif "(build)" in output or "%Error:" in output and "Exiting due to" in output and \
-                "Assertion failed" not in output and "PASS" not in output and "FAIL" not in \
-                output.replace("(build)", ""):
-            verdict = "no build"
-        else:
-            verdict = "killed"
-    except subprocess.TimeoutExpired:
-        verdict = "time-out (not a kill)"
+    # A fault that does not elaborate is no kill; elaboration is checked apart
+    # from the test so that a test failure is never mistaken for a build error.
+    top, filelist = ("csd_depth_top", "rtl/csd_depth_top.f") if unit == "csd_depth_out" else \
+        ("csd_top", "rtl/csd_top.f")
+    elab = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                           "-DCSD_CFG_TEST", "-f", filelist, "--top-module", top],
+                          cwd=copy, capture_output=True, text=True)
+    if elab.returncode != 0:
+        verdict = "no build"
+    else:
+        try:
+            result = subprocess.run(["make", "-s", test], cwd=copy, capture_output=True,
+                                    text=True, timeout=TIMEOUT)
+            with open(os.path.join(WORK, ident + ".log"), "w") as handle:
+                handle.write(result.stdout + result.stderr)
+            verdict = "killed" if result.returncode != 0 else "SURVIVED"
+        except subprocess.TimeoutExpired:
+            verdict = "time-out (not a kill)"
     shutil.rmtree(copy, ignore_errors=True)
     return ident, unit, test, path, number, verdict
 

@@ -79,9 +79,12 @@ struct Model {
   ModelStats st;
 };
 
+// A frame cut short keeps only its complete block-rows
+static int frame_brows(const Frame& f) { return std::min(f.lines, f.h) / 16; }
+
 static Model run_model(const Frame& f) {
   Model m;
-  const int W = f.w, J = f.h / 4, NB = W / 4, NG = W / 32;
+  const int W = f.w, J = 4 * frame_brows(f), NB = W / 4, NG = W / 32;
   const int last = f.lines - 1;
   auto lum = [&](const std::vector<uint8_t>& img, int x, int y) {
     return (int)img[clampi(y, 0, last) * W + clampi(x, 0, W - 1)];
@@ -296,7 +299,7 @@ struct Tb {
   bool run_frame(Frame& f, const Frame* next, Model& m, int& out_of_order,
                  std::vector<uint64_t>& row_start_cycle, uint64_t& hold_release_cycle,
                  uint64_t& held_row_first_beat) {
-    const int W = f.w, J = f.h / 4, NB = W / 4, G = f.h / 16, NG = W / 32;
+    const int W = f.w, G = frame_brows(f), J = 4 * G, NB = W / 4, NG = W / 32;
     const int p = parity;
     auto set_params = [this, p](const Frame& fr) {
       auto set_field = [p](auto& port, int bits, int value) {
@@ -681,7 +684,7 @@ int main(int argc, char** argv) {
       make_prior(f, 0.2, 0.6, 1, bands);
       frames.push_back(f);
     }
-    {  // truncated frame: rows below the last line repeat it
+    {  // truncated frame: two complete block-rows, then the next frame must start
       Frame f = base_frame("truncated", 256, 48, 0);
       std::vector<int> bands = {8, 16, 12};
       make_images(f, bands, 2);

@@ -306,14 +306,20 @@ module tb_csd_tstore;
   endtask
 
   // One frame: lines every LINE cycles, dense rows of this frame written as
-  // they would be, requests by both matchers; returns the rows that had a prior
+  // they would be, requests by both matchers; returns the rows that had a prior.
+  // A frame cut short after some lines matches and writes its complete
+  // block-rows only.
   localparam int unsigned LINE = 200;
 
-  task automatic run_frame(input bit frame, input bit write_dense, output bit had [ROWS]);
+  task automatic run_frame(input bit frame, input bit write_dense, output bit had [ROWS],
+                           input int lines = H);
+    int rows;
+    rows = (lines / 16) * 4;
+    foreach (had[j]) had[j] = 1'b0;
     sof_valid = 1'b1; sof_frame = frame;
     tick();
     sof_valid = 1'b0;
-    for (int y = 0; y < H; y++) begin
+    for (int y = 0; y < lines; y++) begin
       tick(LINE / 2);
       line_valid = 1'b1;
       line_meta = '0;
@@ -322,7 +328,7 @@ module tb_csd_tstore;
       tick();
       line_valid = 1'b0;
       // Fine row j is matched once line 4j+4 is in, and written right after
-      if (y >= 4 && (y % 4) == 0) begin
+      if (y >= 4 && (y % 4) == 0 && (y / 4 - 1) < rows) begin
         int j;
         bit got_g, got_l;
         j = y / 4 - 1;
@@ -336,7 +342,7 @@ module tb_csd_tstore;
       end
       tick(LINE / 2);
     end
-    for (int j = ROWS - 1; j < ROWS; j++) begin
+    for (int j = ROWS - 1; j < rows; j++) begin
       bit got_l;
       ask(1'b1, frame, j, got_l);
       had[j] = got_l;
@@ -409,6 +415,15 @@ module tb_csd_tstore;
     run_frame(1'b0, 1'b1, had);
     run_frame(1'b1, 1'b1, had);
     if (count(had) != ROWS) fail("prior not back after the width change");
+
+    // A frame cut short after 40 lines writes 8 rows, and the next frame has no prior
+    run_frame(1'b0, 1'b1, had, 40);
+    if (count(had) != 8) fail($sformatf("cut frame: %0d of 8 rows had a prior", count(had)));
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != 0) fail($sformatf("frame after a cut frame: %0d rows had a prior", count(had)));
+    run_frame(1'b0, 1'b1, had);
+    run_frame(1'b1, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after the cut frame");
 
     // Read errors: rows unusable, counted as DRAM errors and late
     error_reads = 1'b1;
