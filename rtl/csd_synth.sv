@@ -139,9 +139,22 @@ module csd_synth
     end
   end
 
+  // A frame closed by missing lines has no line marked last, because csd_in
+  // learns of the missing lines only from the next start of frame. When the
+  // next frame's first line is queued behind it, we mark the line before it
+  // as last, so both eyes move their path hold on to the new frame.
+  logic [QA_W-1:0] prev_slot;
+  logic            prev_queued;
+
+  assign prev_slot   = wr_ptr_q[QA_W-1:0] - 1'b1;
+  assign prev_queued = (wr_ptr_q != rt_ptr_q);
+
   always_ff @(posedge clk) begin
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
+      if (prev_queued && (queue_meta_q[prev_slot].frame != lbuf_synth_meta.frame)) begin
+        queue_meta_q[prev_slot].last <= 1'b1;
+      end
     end
   end
 
