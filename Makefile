@@ -28,6 +28,10 @@ TOP_TESTS :=
 include dv/tb/tb.mk
 include dv/tests/top.mk
 
+# Implementation flows, outside CI
+include syn/synth.mk
+include syn/pnr.mk
+
 # Proofs, each fragment appending its target to FORMAL_TARGETS
 FORMAL_TARGETS :=
 -include $(sort $(wildcard formal/*/formal.mk))

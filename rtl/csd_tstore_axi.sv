@@ -9,10 +9,11 @@
 module csd_tstore_axi
   import csd_pkg::*;
 #(
-    parameter  int unsigned SLOT_W = 3,
-    parameter  int unsigned BEAT_W = 6,
-    parameter  int unsigned TAG_W  = 8,
-    localparam int unsigned WSRC   = 2
+    parameter int unsigned SLOT_W = 3,
+    parameter int unsigned BEAT_W = 6,
+    parameter int unsigned TAG_W = 8,
+    parameter int unsigned WDATA_DEPTH = 32,
+    localparam int unsigned WSRC = 2
 ) (
     input logic clk,
     input logic aresetn,
@@ -90,7 +91,6 @@ module csd_tstore_axi
 
   localparam int unsigned JOB_DEPTH = 8;
   localparam int unsigned OUT_DEPTH = 8;
-  localparam int unsigned WDATA_DEPTH = 32;
   localparam int unsigned RJOB_W = ADDR_W + 5 + SLOT_W + BEAT_W + 1;
   localparam int unsigned RPEND_W = SLOT_W + BEAT_W + 1;
   localparam int unsigned WJOB_W = ADDR_W + 5 + TAG_W;

@@ -10,6 +10,11 @@ export SDC_FILE = $(CSD_ROOT)/syn/pnr/constraint.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+# Constant tables indexed by a signal (the 256-entry reciprocal table of
+# csd_dense_fill is 5,376 bits) become ROM cells and trip the flow's
+# 4,096-bit memory guard. They are mapped to logic, and every RAM above
+# 4,096 bits is already a macro through csd_ram_sp, so the guard is raised.
+export SYNTH_MEMORY_MAX_BITS = 8192
 export ADDER_MAP_FILE :=
 
 # Line and slot RAMs as the platform's macros

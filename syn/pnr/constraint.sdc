@@ -3,17 +3,22 @@ set clk_period 2353
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Port clock
+# The registers of the neighbouring units hang on the same clock tree, so the
+# ports are timed against a virtual copy of clk with an estimated source
+# latency of 150 ps, below the 350 ps insertion delay of csd_dense. Against
+# the ideal edge every input would arrive some 300 ps early for hold, and
+# the flow would fill the inputs and the reset with hold buffers.
+create_clock -name clk_io -period $clk_period
+set_clock_latency -source 150 [get_clocks clk_io]
+set_clock_uncertainty 50 [get_clocks clk_io]
+
 # Unit ports face registers of the neighbouring units: 30% of the period
 # is allowed outside for setup, and a small positive minimum for hold.
-set data_inputs [lsearch -inline -all -not -glob [all_inputs -no_clocks] *rst_n*]
-set_input_delay -clock clk -max [expr $clk_period * 0.3] $data_inputs
-set_input_delay -clock clk -min 20 $data_inputs
-set_output_delay -clock clk -max [expr $clk_period * 0.3] [all_outputs]
-set_output_delay -clock clk -min -20 [all_outputs]
-
-# The resets come from synchronizers outside the unit and are not buffered
-# before placement, so only their arrival at the unit is timed here.
-foreach reset_port [get_ports *rst_n*] {
-  set_input_delay -clock clk -max [expr $clk_period * 0.3] $reset_port
-  set_input_delay -clock clk -min 20 $reset_port
-}
+# The reset ports are included. They come from the synchronizers of the top
+# level, and the flow buffers them here, so their recovery and removal
+# checks are timed like any other input.
+set_input_delay -clock clk_io -max [expr {$clk_period * 0.3}] [all_inputs -no_clocks]
+set_input_delay -clock clk_io -min 20 [all_inputs -no_clocks]
+set_output_delay -clock clk_io -max [expr {$clk_period * 0.3}] [all_outputs]
+set_output_delay -clock clk_io -min -20 [all_outputs]

@@ -1,0 +1,34 @@
+# Slow-corner timing of one synthesized unit (OpenSTA)
+
+set top $::env(SYNTH_TOP)
+set out $::env(SYNTH_OUT)
+
+foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $out/netlist.v
+link_design $top
+read_sdc $::env(SYNTH_SDC)
+
+# Size
+set cells [get_cells *]
+set macros [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+set handle [open $out/size.txt w]
+puts $handle "cells [llength $cells]"
+puts $handle "macros [llength $macros]"
+close $handle
+
+# Setup at the slow corner
+report_checks -path_delay max -group_path_count 400 -endpoint_path_count 1 \
+  -sort_by_slack -format json > $out/paths.json
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 \
+  -sort_by_slack -fields {fanout} -digits 1 > $out/paths.rpt
+set failing [find_timing_paths -path_delay max -slack_max 0.0 -group_path_count 1000000 \
+  -endpoint_path_count 1]
+set handle [open $out/size.txt a]
+puts $handle "failing_endpoints [llength $failing]"
+close $handle
+report_worst_slack -max -digits 1 > $out/worst.txt
+report_tns -max -digits 1 >> $out/worst.txt
+report_check_types -violators -max_slew -max_capacitance > $out/electrical.txt
+check_setup -verbose -unconstrained_endpoints -no_clock > $out/setup_check.txt
