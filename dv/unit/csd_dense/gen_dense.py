@@ -111,10 +111,11 @@ def main():
     rng = random.Random(args.seed)
 
     # (width, height, offset, eof lines or None, empty-row probability, rows sent before
-    # a reset in mid-frame or None)
+    # a reset in mid-frame or None); None alone is a reset once every frame is out
     frames = [
         (W_MAX, 128, 0, None, 0.1, None),
         (64, 64, -20, 37, 0.5, None),
+        None,
         (96, 32, 17, None, 0.9, None),
         (128, 64, 5, None, 0.1, 9),
         (32, 16, 3, None, 0.2, None),
@@ -127,7 +128,14 @@ def main():
     prior = []
     parity = 1
     done = 0
-    for n, (width, height, offset, eof_lines, p_empty, reset_after) in enumerate(frames):
+    for entry in frames:
+        if entry is None:
+            # Idle reset, the next frame has parity 0
+            script.append(f"D {done}")
+            script.append(f"Z {rng.randrange(1, 20)}")
+            parity = 1
+            continue
+        width, height, offset, eof_lines, p_empty, reset_after = entry
         parity ^= 1
         lines = eof_lines if eof_lines is not None else height
         rows = 4 * (lines // 16) if eof_lines is not None else height // 4

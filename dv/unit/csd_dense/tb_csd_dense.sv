@@ -71,7 +71,13 @@ module tb_csd_dense;
     end
   endtask
 
+  // No output between a reset and the first sparse beat after it
+  logic quiet = 1'b0;
+
   always @(posedge clk) begin
+    if (rst_n && quiet && (fused_valid || prior_valid)) begin
+      fail("output after reset before any sparse beat");
+    end
     if (rst_n && fused_valid && !discard) begin
       int p, j, x, l, r, f;
       if ($fscanf(fused_fd, "%d %h %h %d %h %d\n", p, j, x, l, r, f) != 6) begin
@@ -220,6 +226,7 @@ module tb_csd_dense;
         repeat (8) @(posedge clk);
         rows_fused = 0;
         rst_n <= 1'b1;
+        quiet = 1'b1;
         @(posedge clk);
         discard = 1'b0;
         resets++;
@@ -245,6 +252,7 @@ module tb_csd_dense;
           int lk, ld, rk, rd;
           void'($fscanf(fd, "%d %h %d %h\n", lk, ld, rk, rd));
           @(posedge clk);
+          quiet = 1'b0;
           sparse_valid <= 1'b1;
           sparse <= '{
               frame: 1'(p),
@@ -282,7 +290,7 @@ module tb_csd_dense;
     if (overruns != 0) begin
       fail($sformatf("%0d overruns counted", overruns));
     end
-    $display("csd_dense: %0d fused beats, %0d prior beats, %0d frames, %0d resets in mid-frame",
+    $display("csd_dense: %0d fused beats, %0d prior beats, %0d frames, %0d resets",
              fused_seen, prior_seen, frames_done, resets);
     $display(
         "csd_dense: longest latency from the last needed sparse beat to the last fused beat %0d cycles (W = %0d)",

@@ -52,6 +52,9 @@ struct Frame {
   double prior_gap_prob = 0.0;
   bool timing = false;
   int abort_row = -1;          // start of frame of the same parity once this row is out
+  bool gres_late = false;      // global row g only after every line and rows 0 .. 4g - 1
+  int gres_gap = 0;            // idle cycles between global beats
+  bool reset_before = false;   // reset the unit, then start this frame at once
   std::vector<uint8_t> L, R;   // h x w luma
   std::vector<std::vector<Gres>> gres;  // [brow][gblock]
   std::vector<PriorRow> prior;          // [fine row]
@@ -280,13 +283,23 @@ struct Tb {
     top->prior_valid = 0;
   }
 
+  // Nothing may leave the unit between reset and the first start of frame
   void reset() {
     clear_inputs();
     top->rst_n = 0;
     top->free_valid = 0;
     for (int i = 0; i < 8; i++) tick();
     top->rst_n = 1;
-    for (int i = 0; i < 4; i++) tick();
+    for (int i = 0; i < 4; i++) {
+      top->eval();
+      if (top->tile_req || top->prior_req || top->sp_valid || top->evt_search || top->evt_keep ||
+          top->evt_reject || top->evt_other)
+        error("output from the unit after reset before any input");
+      tick();
+    }
+    seq = 0;
+    parity = 0;
+    sof_done = false;
   }
 
   struct TileReq {
@@ -331,6 +344,7 @@ struct Tb {
     bool eof_sent = false;
     std::vector<int> gres_sent(G, 0);
     int gres_row = -1, gres_col = 0;
+    uint64_t gres_wait = 0, gres_next = 0;
     std::deque<TileReq> tiles;
     // prior responder
     bool prior_out = false;
@@ -381,16 +395,25 @@ struct Tb {
         eof_sent = true;
       }
 
-      // global rows, one block-row ahead of the rows still being matched
+      // global rows, one block-row ahead of the rows still being matched, or late
+      // ones that come only once their fine rows could start on everything else
       if (gres_row < 0 && !aborting) {
-        for (int g = 0; g < G; g++)
-          if (!gres_sent[g] && (g < 2 || rows_done >= 4 * (g - 2) + 4)) {
+        for (int g = 0; g < G; g++) {
+          if (gres_sent[g]) continue;
+          bool ready = f.gres_late ? (rows_done >= 4 * g && lines_sent == f.lines)
+                                   : (g < 2 || rows_done >= 4 * (g - 2) + 4);
+          if (ready && f.gres_late && !gres_wait) gres_wait = cycle + 300;
+          if (ready && (!f.gres_late || cycle >= gres_wait)) {
             gres_row = g;
             gres_col = 0;
-            break;
+            gres_wait = 0;
+            gres_next = cycle;
           }
+          break;
+        }
       }
-      if (gres_row >= 0) {
+      if (gres_row >= 0 && cycle >= gres_next) {
+        gres_next = cycle + 1 + f.gres_gap;
         top->gres_valid = 1;
         top->gres_frame = p;
         top->gres_brow = gres_row;
@@ -693,6 +716,46 @@ int main(int argc, char** argv) {
       make_prior(f, 0.0, 0.5, 1, bands);
       frames.push_back(f);
     }
+    {  // abandoned while only global rows 0 and 1 are in, so the next frame has the same parity
+      Frame f = base_frame("abandoned_early", 256, 64, 0);
+      std::vector<int> bands = {25, 8, 16, 3};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      f.abort_row = 2;
+      frames.push_back(f);
+    }
+    // Late global rows, beat by beat, in two frames of different parities. The
+    // first one follows an abandoned frame of its own parity with other content.
+    for (int n = 0; n < 2; n++) {
+      Frame f = base_frame(n ? "late_gres_b" : "late_gres_a", 256, 64, 3 * n);
+      std::vector<int> bands = {14, 6, 27, 10};
+      make_images(f, bands, 2);
+      f.gres.assign(f.h / 16, std::vector<Gres>(f.w / 32));
+      for (auto& row : f.gres)
+        for (auto& g : row) g = Gres{frand() < 0.7, urand(0, GCELLS - 1)};
+      make_prior(f, 0.3, 0.4, 2, bands);
+      f.gres_late = true;
+      f.gres_gap = 150;
+      frames.push_back(f);
+    }
+    {  // reset after a finished frame, then traffic at once
+      Frame f = base_frame("after_reset", 256, 32, 5);
+      std::vector<int> bands = {9, 21, 4};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      f.reset_before = true;
+      frames.push_back(f);
+    }
+    {  // narrowest frame: one global block per row, first and last at once
+      Frame f = base_frame("narrow", 32, 48, 0);
+      std::vector<int> bands = {3, 7};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 1.0, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      frames.push_back(f);
+    }
   } else {
     Frame f = base_frame("random_full", 1920, 16, -20);
     std::vector<int> bands = {4, 60, 20, 200, 90, 30, 150, 8};
@@ -753,6 +816,7 @@ int main(int argc, char** argv) {
     uint64_t release = 0, held_first = 0;
     uint64_t t0 = tb.cycle;
     int err0 = tb.errors;
+    if (f.reset_before) tb.reset();
     bool done = tb.run_frame(f, next, m, ooo, starts, release, held_first);
     std::printf("frame %-14s W %4d H %3d OFFSET %4d: %5llu cycles, search %d keep %d reject %d, "
                 "split %d, few-legal %d, no-candidate %d, meetings %d, out-of-order writes %d, %s\n",
