@@ -395,9 +395,17 @@ module csd_path
   assign avail_line_d = (int_end_line >= (LINE_W + 2)'(lines_q)) ? lines_q : LINE_W'(int_end_line);
 
   // A finished frame stays reported while the renderer still holds it, so the
-  // renderer never mistakes the next frame's progress for its own.
+  // renderer never mistakes the next frame's progress for its own. A hold at or
+  // past the frame's line count needs none of it. This happens after a frame cut
+  // by missing lines whose last line left before the next frame came in, so it
+  // was never marked last and the hold stays on the old frame.
   csd_path_mark_t built_q;
   csd_path_mark_t finished_q;
+  logic           finished_held;
+
+  assign finished_held = finished_q.valid && synth_path_hold.valid
+                         && synth_path_hold.frame == finished_q.frame
+                         && synth_path_hold.line < finished_q.line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,8 +426,7 @@ module csd_path
       if (frame_finish_d && active_q[build_frame_q]) begin
         finished_q <= '{valid: 1'b1, frame: build_frame_q, line: build_lines};
       end
-      if (finished_q.valid && synth_path_hold.valid
-          && synth_path_hold.frame == finished_q.frame) begin
+      if (finished_held) begin
         path_synth_avail <= finished_q;
       end else begin
         path_synth_avail <= built_q;

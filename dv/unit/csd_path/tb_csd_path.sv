@@ -114,7 +114,11 @@ module tb_csd_path;
       words  = fq_words[0];
       for (int y = 0; y < lines; y++) begin
         render_line = y;
-        hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+        // Now and then keep the hold past the end of the previous frame until line 0
+        // is available, as the renderer does after a frame cut by missing lines
+        if (!(y == 0 && hold.valid && hold.frame != 1'(parity) && $urandom % 2 == 0)) begin
+          hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+        end
         while (!(avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)) begin
           @(posedge clk);
         end
