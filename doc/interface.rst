@@ -103,7 +103,7 @@ Input errors
      - closes the frame at its last complete line and drops both cameras until each has sent ``tuser[0]``
      - overrun
 
-Every error marks the frame bad (``tuser[1]`` from the affected line on). After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
+Every error marks the frame bad (``tuser[1]`` from the affected line on). A skid overflow before both cameras have started a frame drops that frame whole: it has no start of frame and no lines, and the frame parity does not advance. After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
 
 Registers
 ---------

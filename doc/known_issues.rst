@@ -1,10 +1,82 @@
 Known issues
 ============
 
+Each line below is a failing test, a missed or unmeasured target, a feature not yet built, or a weakness found by a test or by reading the design. Figures name the make target that measured them.
+
+Failing tests
+-------------
+
+No test of ``make test`` is known to fail. ``dv/known_failures.txt`` lists any that do, and it is empty.
+
+Targets
+-------
+
 .. list-table::
    :header-rows: 1
+   :widths: 30 70
+
+   * - target
+     - state
+   * - throughput at full size
+     - not measured at the top level. The matcher budgets are measured by their unit tests at full size (``make test-gmatch``: 18,138 cycles per block-row against 22,036; ``make test-lmatch``: 143.3 cycles per block per lane against 180), but no 1920-wide frame has been run through ``csd_top``, because one full-size frame takes several minutes of simulation.
+   * - latency at the minimum ``OUT_DELAY``
+     - the top-level tests run at 48 line periods; a run at the specification's minimum of 46 line periods has not been made.
+   * - accuracy on hard scenes
+     - the algorithm itself misses the 95% target on ``repeated_texture`` (about 13%, the lower of two equal matches wins), ``mask_mixed`` (about 58%, flat areas match at every disparity and both directions agree), and at 128 pixels wide on ``depth_edge_wide`` (93.2%) and ``offset_pos`` (94.0%), where the occlusion band is a large share of the line (``make test-model``). The RTL matches the model bit for bit on the scenes run at the top level, so it misses the same way.
+   * - 425 MHz on ASAP7
+     - ``make synth`` (unit by unit at full size, slow corner, no wires) meets timing on every unit but ``csd_lbuf``, which misses by 113 ps on the same-cycle tile grant path from ``lmatch_lbuf_tile_addr`` to ``lbuf_lmatch_tile_gnt``, counted with 30% of the period outside the unit at each end. The fix is to compare sequence numbers directly or to register the slot decode; it has not been made. The top level with its glue has not been synthesized as a whole, because the units alone take about an hour of Yosys time.
+   * - layout (``make pnr``)
+     - no unit has finished. ``csd_dense`` ran out of the machine's memory in detailed routing (15.7 GB, 44,309 cells and 32 macros, setup slack +23 ps and hold slack +0.04 ps at global route), and ``csd_path`` (337,107 instances, because every array of the layout build is under 4,096 bits and stays in flops) was stopped in placement to free the machine. The fast-corner library has timing arcs that the slow one lacks, so hold through those cells is unchecked.
+
+Not built
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
 
    * - item
      - reason
-   * - unit bodies
-     - only the shared package, the top level and the unit ports exist so far
+   * - ``make coverage``
+     - line, branch and cover-point coverage is not collected yet.
+   * - unbounded proof for ``csd_tstore``
+     - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound.
+   * - top-level tests of ``csd_depth_top``
+     - the depth build is linted and its output unit has its own testbench (``make test-depth_out``), but the harness drives ``csd_top`` only.
+   * - luma-only Y/C ring in the depth build
+     - the depth build keeps the full Y/C ring, so it saves no line memory.
+   * - gate-level simulation
+     - the synthesized netlist has not been simulated.
+
+Mutation testing
+----------------
+
+``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv``. The last run killed 29; M01 (reset value of a dispatcher valid in ``csd_lmatch``) is waived in the table with its reason, which rests on reading the design and on the fault surviving a reset test, not on an equivalence proof.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - unit
+     - weakness
+   * - resets
+     - assertion is synchronized too, so after power-up a domain's logic holds its random state until its reset has been seen for 6 cycles of a running clock; the testbench enables assertions only after that.
+   * - ``csd_tstore``
+     - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
+   * - ``csd_gmatch``
+     - the array stall enable drives every pipeline enable of the array from one flop and needs a buffer tree in layout; a block-row waits for its prior answer without a time-out, relying on ``csd_tstore`` always answering.
+   * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
+     - none of them restarts at a start of frame; rows already in work finish.
+   * - ``csd_synth``, ``csd_path``
+     - after a frame closed by missing lines, the renderer's path hold stays on the old frame until the next frame's first line is queued or walked, and ``csd_path`` releases the new frame once that hold has passed the old frame's line count; this is covered by ``top-input_errors`` and the path unit test only.
+   * - ``csd_depth_out``
+     - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above, and the depth top is not simulated, so a frame closed by missing lines may stall the depth build's outputs.
+   * - ``csd_synth``
+     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost; the two eyes can drift at most 8 lines apart.
+   * - ``csd_in``
+     - line errors are queued to the counter one per cycle through a saturating 4-bit count, so a storm of errors can lose counts.
+   * - ``csd_lbuf``
+     - a request for a line a ring length or more back is granted and returns zeros from the Y/C ring, and returns whichever line holds the slot from the decimated ring; ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.

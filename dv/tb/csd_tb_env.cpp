@@ -776,6 +776,13 @@ int Env::plan_frame(const FramePlan& plan_in) {
 }
 
 void Env::on_sof(int plan, uint64_t when) {
+  // A skew past the skid overflows it before both cameras have started the
+  // frame, and csd_in then drops that frame whole: no start of frame, no
+  // lines, and the frame parity does not advance.
+  if (std::abs(plans[plan].skew) > 64) {
+    ++progress;
+    return;
+  }
   InFrame frame;
   frame.plan = plan;
   frame.epoch = epoch;

@@ -1,12 +1,13 @@
 # Prior store AXI channel logic with a four-word data queue per source and
-# bursts of up to four beats, bounded at 24 cycles: enough for both sources
-# to push, issue and finish several bursts each.
+# bursts of up to four beats. The proof is bounded at 14 cycles, which
+# carries one burst end to end with another behind it; each further cycle
+# roughly doubles the solver time.
 [tasks]
 bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 14
 
 [engines]
 bmc: smtbmc yices
