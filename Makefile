@@ -125,4 +125,4 @@ clean:
 # Mutation testing: each fault of dv/mutants/mutants.tsv on a copy of the tree
 .PHONY: mutants
 mutants:
-	$(PYTHON) dv/mutants/run.py -j4
+	$(PYTHON) dv/mutants/run.py -j6
