@@ -47,10 +47,13 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 
 
 | command | what it does |
 |---|---|
-| `bash .ci/run` | the CI entry point: `make lint`, `make test` and `make elab` |
+| `bash .ci/run` | the CI entry point: `make lint`, `make test`, `make elab`, `make formal` and `make mutants` |
 | `make lint` | Verilator -Wall and slang on each shipped build |
 | `make test` | every unit test, the model's self-test and the top-level tests |
 | `make elab` | Yosys structural checks on the whole design |
+| `make formal` | SymbiYosys proofs of the path interpolator and the prior store's AXI channel logic |
+| `make mutants` | each fault of `dv/mutants/mutants.tsv` (deliberate test bugs) on a copy of the tree against its unit test |
+| `make synth` | full-size synthesis of every unit on ASAP7 and slow-corner timing (not in CI) |
 | `make pnr` | unit-by-unit layout of the layout build on ASAP7 (not in CI) |
 
 ## Measured results
@@ -67,5 +70,7 @@ Simulation runs use the test build (W = 128 or 256, line period 512 or 823 cycle
 | 425 MHz on ASAP7 | every unit synthesized at full size meets setup at the slow corner except ``csd_lbuf`` (-113 ps, see known issues); 1.89 million cells and 734 RAM macros in all | `make synth` |
 | layout | no unit layout has finished; see known issues | `make pnr` |
 | interpolator invariants | proved at W = 4 (bounded to 24 cycles and unbounded by PDR) | `make formal` |
+| no AXI write beat lost, duplicated or reordered in csd_tstore | proved for four-word queues and four-beat bursts, bounded at 14 cycles | `make formal` |
+| mutation testing | 29 of 30 drawn faults killed by their unit tests, one waived with its reason | `make mutants` |
 
 The top-level test that still fails is listed in `dv/known_failures.txt` and in `doc/known_issues.rst`, with every other open item.
