@@ -188,6 +188,11 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
      - RW
      - 151104
      - output delay in cycles, 24 bits
+   * - 0x03C
+     - MARGIN
+     - RW
+     - 0x002D0080
+     - bits 11:0 MARGIN_G, bits 27:16 MARGIN_L, uniqueness margins of the global and local matchers
    * - 0x040 to 0x04C
      - PRIOR_BASE0_LO/HI, PRIOR_BASE1_LO/HI
      - RW

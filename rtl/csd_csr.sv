@@ -76,6 +76,8 @@ module csd_csr
     logic [D_W-1:0]      dmax;
     logic [ALPHA_W-1:0]  alpha_g;
     logic [ALPHA_W-1:0]  alpha_l;
+    logic [MARGIN_W-1:0] margin_g;
+    logic [MARGIN_W-1:0] margin_l;
     logic [INT_W-1:0]    tex_thresh;
     logic [CNT_W-1:0]    mask_min;
     logic [CNT_W-1:0]    mask_max;
@@ -97,6 +99,8 @@ module csd_csr
       dmax: D_W'(D_MAX),
       alpha_g: ALPHA_G_RESET,
       alpha_l: ALPHA_L_RESET,
+      margin_g: MARGIN_G_RESET,
+      margin_l: MARGIN_L_RESET,
       tex_thresh: TEX_THRESH_RESET,
       mask_min: MASK_MIN_RESET,
       mask_max: '0,
@@ -118,6 +122,8 @@ module csd_csr
         dmax: cfg.dmax,
         alpha_g: cfg.alpha_g,
         alpha_l: cfg.alpha_l,
+        margin_g: cfg.margin_g,
+        margin_l: cfg.margin_l,
         tex_thresh: cfg.tex_thresh,
         mask_min: cfg.mask_min,
         mask_max: cfg.mask_max,
@@ -240,6 +246,7 @@ module csd_csr
       REG_MASK_MIN: rd_value = 32'(cfg_q.mask_min);
       REG_MASK_MAX: rd_value = 32'(cfg_q.mask_max);
       REG_OUT_DELAY: rd_value = 32'(cfg_q.out_delay);
+      REG_MARGIN: rd_value = {4'h0, cfg_q.margin_l, 4'h0, cfg_q.margin_g};
       REG_PRIOR_BASE0_LO: rd_value = {cfg_q.prior_base0[19:0], 12'h000};
       REG_PRIOR_BASE0_HI: rd_value = 32'(cfg_q.prior_base0[BASE_W-1:20]);
       REG_PRIOR_BASE1_LO: rd_value = {cfg_q.prior_base1[19:0], 12'h000};
@@ -306,6 +313,10 @@ module csd_csr
         REG_MASK_MIN: cfg_d.mask_min = wr_value[CNT_W-1:0];
         REG_MASK_MAX: cfg_d.mask_max = wr_value[CNT_W-1:0];
         REG_OUT_DELAY: cfg_d.out_delay = wr_value[DLY_W-1:0];
+        REG_MARGIN: begin
+          cfg_d.margin_g = wr_value[MARGIN_W-1:0];
+          cfg_d.margin_l = wr_value[16+MARGIN_W-1:16];
+        end
         REG_PRIOR_BASE0_LO: cfg_d.prior_base0[19:0] = wr_value[31:12];
         REG_PRIOR_BASE0_HI: cfg_d.prior_base0[BASE_W-1:20] = wr_value[BASE_W-21:0];
         REG_PRIOR_BASE1_LO: cfg_d.prior_base1[19:0] = wr_value[31:12];

@@ -63,6 +63,7 @@ package csd_pkg;
   localparam int unsigned OFFSET_W = 9;
   localparam int unsigned EYEPOS_W = 16;
   localparam int unsigned ALPHA_W = 8;
+  localparam int unsigned MARGIN_W = 12;
   localparam int unsigned INT_W = 10;
   localparam int unsigned CNT_W = 16;
   localparam int unsigned ADDR_W = 40;
@@ -171,11 +172,13 @@ package csd_pkg;
     logic [GK_W-1:0] k;
   } csd_gres_t;
 
+  // amb: the left block was searched and one direction was not unique
   typedef struct packed {
     logic              frame;
     logic [BROW_W-1:0] brow;
     logic [GB_W-1:0]   block;
     logic              last;
+    logic              amb;
     csd_gres_t         lr;
     csd_gres_t         rl;
   } csd_gres_row_t;
@@ -276,6 +279,8 @@ package csd_pkg;
     logic [D_W-1:0]               dmax;
     logic [ALPHA_W-1:0]           alpha_g;
     logic [ALPHA_W-1:0]           alpha_l;
+    logic [MARGIN_W-1:0]          margin_g;
+    logic [MARGIN_W-1:0]          margin_l;
     logic [INT_W-1:0]             tex_thresh;
     logic [CNT_W-1:0]             mask_min;
     logic [CNT_W-1:0]             mask_max;
@@ -333,6 +338,7 @@ package csd_pkg;
   localparam logic [11:0] REG_MASK_MIN = 12'h030;
   localparam logic [11:0] REG_MASK_MAX = 12'h034;
   localparam logic [11:0] REG_OUT_DELAY = 12'h038;
+  localparam logic [11:0] REG_MARGIN = 12'h03C;
   localparam logic [11:0] REG_PRIOR_BASE0_LO = 12'h040;
   localparam logic [11:0] REG_PRIOR_BASE0_HI = 12'h044;
   localparam logic [11:0] REG_PRIOR_BASE1_LO = 12'h048;
@@ -367,6 +373,10 @@ package csd_pkg;
   localparam logic [ALPHA_W-1:0] ALPHA_G_RESET = 8'd16;
   localparam logic [ALPHA_W-1:0] ALPHA_L_RESET = 8'd8;
   localparam logic [INT_W-1:0] TEX_THRESH_RESET = 10'd32;
+
+  // One 8-bit luma level per window pixel, 16 x 8 global and 9 x 5 local
+  localparam logic [MARGIN_W-1:0] MARGIN_G_RESET = 12'd128;
+  localparam logic [MARGIN_W-1:0] MARGIN_L_RESET = 12'd45;
   localparam logic [DLY_W-1:0] OUT_DELAY_RESET = 24'd151104;
   localparam logic [CNT_W-1:0] MASK_MIN_RESET = 16'd1;
 

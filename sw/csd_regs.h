@@ -45,6 +45,7 @@
 #define CSD_REG_MASK_MIN        0x030u
 #define CSD_REG_MASK_MAX        0x034u
 #define CSD_REG_OUT_DELAY       0x038u
+#define CSD_REG_MARGIN          0x03Cu
 #define CSD_REG_PRIOR_BASE0_LO  0x040u
 #define CSD_REG_PRIOR_BASE0_HI  0x044u
 #define CSD_REG_PRIOR_BASE1_LO  0x048u
@@ -111,6 +112,10 @@
 #define CSD_MASK_MAX_MASK       0x0000FFFFu
 #define CSD_OUT_DELAY_SHIFT     0u
 #define CSD_OUT_DELAY_MASK      0x00FFFFFFu
+#define CSD_MARGIN_G_SHIFT      0u
+#define CSD_MARGIN_G_MASK       0x00000FFFu
+#define CSD_MARGIN_L_SHIFT      16u
+#define CSD_MARGIN_L_MASK       0x0FFF0000u
 
 /* DRAM bases, 40 bits, 4 KB aligned: LO holds bits 31:12, HI bits 39:32 */
 #define CSD_BASE_LO_SHIFT       12u
@@ -153,6 +158,7 @@
 #define CSD_DMAX_RESET          CSD_D_MAX
 #define CSD_ALPHA_RESET         0x00000810u
 #define CSD_TEX_THRESH_RESET    32u
+#define CSD_MARGIN_RESET        0x002D0080u
 #define CSD_MASK_MIN_RESET      0x00000001u
 #define CSD_MASK_MAX_RESET      0x00000000u
 #define CSD_OUT_DELAY_RESET     151104u
