@@ -13,6 +13,7 @@ import re
 import sys
 
 PATH_COUNT = 20
+SIZES = {"full": "W_MAX 1920, D_MAX 255, LANES 8", "layout": "W_MAX 640, D_MAX 63, LANES 2"}
 INDEX = re.compile(r"\[\d+\]")
 
 
@@ -64,6 +65,7 @@ def read_unit(folder, unit):
         return "no slack in %s/worst.txt or no path in paths.json" % base
     try:
         figures = {"cells": int(size["cells"]), "macros": int(size["macros"]),
+                   "flop_bits": int(size["flop_bits"]), "macro_bits": int(size["macro_bits"]),
                    "failing": int(size["failing_endpoints"]), "electrical": electrical}
     except (KeyError, ValueError):
         return "incomplete %s/size.txt" % base
@@ -73,13 +75,17 @@ def read_unit(folder, unit):
 
 
 def main():
-    folder, report_path, units = sys.argv[1], sys.argv[2], sys.argv[3:]
-    lines = ["Full-size synthesis (W_MAX 1920, D_MAX 255, LANES 8), ASAP7 RVT, "
+    size, folder, report_path, units = sys.argv[1], sys.argv[2], sys.argv[3], sys.argv[4:]
+    build = SIZES.get(size)
+    if build is None:
+        print("unknown size %s" % size)
+        return 1
+    lines = ["%s synthesis (%s), ASAP7 RVT, "
              "setup at the slow corner (SS, 0.63 V, 100 C), 425 MHz (2,353 ps), "
-             "no wire parasitics, ideal clock", ""]
+             "no wire parasitics, ideal clock" % (size.capitalize(), build), ""]
     status = 0
     all_paths = []
-    totals = {"cells": 0, "macros": 0}
+    totals = {"cells": 0, "macros": 0, "flop_bits": 0, "macro_bits": 0}
     worst_overall = None
 
     lines.append("Units")
@@ -94,11 +100,15 @@ def main():
             status = 1
         totals["cells"] += result["cells"]
         totals["macros"] += result["macros"]
+        totals["flop_bits"] += result["flop_bits"]
+        totals["macro_bits"] += result["macro_bits"]
         if worst_overall is None or result["worst"] < worst_overall:
             worst_overall = result["worst"]
-        lines.append("%s synth %s: %d cells, %d macros, setup WS %.1f ps, TNS %.1f ps, "
+        lines.append("%s synth %s: %d cells, %d flop bits, %d macros of %d bits, "
+                     "setup WS %.1f ps, TNS %.1f ps, "
                      "%d failing endpoints, %d slew or load violations before buffering"
-                     % ("PASS" if passed else "FAIL", unit, result["cells"], result["macros"],
+                     % ("PASS" if passed else "FAIL", unit, result["cells"], result["flop_bits"],
+                        result["macros"], result["macro_bits"],
                         result["worst"], result["tns"], result["failing"],
                         result["electrical"]))
         for path in result["paths"]:
@@ -108,9 +118,10 @@ def main():
     if worst_overall is None:
         lines.append("Total: no unit has a timing report")
     else:
-        lines.append("Total over the units with a report: %d cells, %d macros, "
-                     "worst setup slack %.1f ps" % (totals["cells"], totals["macros"],
-                                                     worst_overall))
+        lines.append("Total over the units with a report: %d cells, %d flop bits, "
+                     "%d macros of %d bits, worst setup slack %.1f ps"
+                     % (totals["cells"], totals["flop_bits"], totals["macros"],
+                        totals["macro_bits"], worst_overall))
 
     # Worst paths by unit
     all_paths.sort(key=lambda item: item[0])

@@ -13,9 +13,19 @@ read_sdc $::env(SYNTH_SDC)
 # Size
 set cells [get_cells *]
 set macros [get_cells -quiet -filter "ref_name =~ fakeram*" *]
+set flops [get_cells -quiet -filter "ref_name =~ DFF*" *]
+set macro_bits 0
+foreach macro $macros {
+  if {![regexp {fakeram7_(\d+)x(\d+)} [get_property $macro ref_name] -> words bits]} {
+    error "unknown macro [get_property $macro ref_name]"
+  }
+  incr macro_bits [expr {$words * $bits}]
+}
 set handle [open $out/size.txt w]
 puts $handle "cells [llength $cells]"
 puts $handle "macros [llength $macros]"
+puts $handle "flop_bits [llength $flops]"
+puts $handle "macro_bits $macro_bits"
 close $handle
 
 # Setup at the slow corner

@@ -1,4 +1,4 @@
-# Full-size synthesis of one unit to ASAP7 RVT cells (Yosys, read_slang)
+# Synthesis of one unit or top to ASAP7 RVT cells (Yosys, read_slang)
 
 yosys -import
 
@@ -24,7 +24,11 @@ foreach lib [concat $libs $macro_libs] {
 }
 
 # Elaboration
-read_slang -D SYNTHESIS -D CSD_ASAP7_MACROS --ignore-assertions --compat=vcs \
+set define_args {}
+foreach define $::env(SYNTH_DEFINES) {
+  lappend define_args -D $define
+}
+read_slang -D SYNTHESIS -D CSD_ASAP7_MACROS {*}$define_args --ignore-assertions --compat=vcs \
   --top $top {*}$::env(SYNTH_FILES)
 setattr -unset init
 hierarchy -check -top $top
