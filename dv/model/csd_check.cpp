@@ -143,6 +143,19 @@ bool check_frame(const FrameResult& res, int width, int height, int offset, std:
   }
   if (!check_sparse_pairs(res.sparse, width, offset, why)) return false;
 
+  // an ambiguous global block is rejected and vetoes its local blocks
+  for (const GresTx& q : res.gres) {
+    if (q.amb && q.lr_kept) return fail(why, "global block " + std::to_string(q.block) + " of row " +
+                                                 std::to_string(q.brow) + " is ambiguous and kept");
+  }
+  for (const SparseTx& s : res.sparse) {
+    const size_t gi = static_cast<size_t>(s.row >> 2) * gblocks + (s.col >> 3);
+    if (s.lr_kept && res.gres[gi].amb) {
+      return fail(why, "sparse sample at row " + std::to_string(s.row) + " col " +
+                           std::to_string(s.col) + " kept under an ambiguous global block");
+    }
+  }
+
   // fused rows
   if (res.fused.size() != static_cast<size_t>(fine_rows) * width) return fail(why, "fused beat count");
   for (int j = 0; j < fine_rows; ++j) {
@@ -173,11 +186,27 @@ bool check_frame(const FrameResult& res, int width, int height, int offset, std:
   return true;
 }
 
+void Accuracy::add(const Accuracy& other) {
+  kept += other.kept;
+  kept_close += other.kept_close;
+  grid_points += other.grid_points;
+  grid_valid += other.grid_valid;
+  dense_flagged += other.dense_flagged;
+  dense_close += other.dense_close;
+  pixels += other.pixels;
+  pixels_valid += other.pixels_valid;
+  frames += other.frames;
+  untextured_frames += other.untextured_frames;
+}
+
 Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_misses,
                           std::ostream& log) {
   Accuracy acc;
   const int width = truth.width;
   int sparse_misses = 0, dense_misses = 0;
+  const bool textured = std::any_of(truth.tex.begin(), truth.tex.end(), [](uint8_t t) { return t != 0; });
+  acc.frames = 1;
+  acc.untextured_frames = textured ? 0 : 1;
 
   for (const SparseTx& s : res.sparse) {
     const int x = 4 * s.col + 2, y = 4 * s.row + 2;
@@ -190,12 +219,13 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
     }
     if (!s.lr_kept) continue;
     ++acc.kept;
-    if (std::fabs(s.lr_d - truth.disp[i]) <= 1.0f) {
+    if (textured && std::fabs(s.lr_d - truth.disp[i]) <= 1.0f) {
       ++acc.kept_close;
     } else if (sparse_misses++ < max_misses) {
       log << "  sparse miss row " << s.row << " col " << s.col << " (x " << x << ", y " << y
           << "): d " << s.lr_d << ", truth " << truth.disp[i] << (truth.occ[i] ? ", occluded" : "")
-          << (truth.tex[i] ? "" : ", untextured") << "\n";
+          << (textured ? (truth.tex[i] ? "" : ", untextured") : ", kept in a frame with no texture")
+          << "\n";
     }
   }
   if (sparse_misses > max_misses) log << "  ... " << sparse_misses - max_misses << " more sparse misses\n";
@@ -212,15 +242,33 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
     if (!f.flag) continue;
     ++acc.dense_flagged;
     const int d = f.x - f.r - truth.offset;
-    if (std::fabs(d - truth.disp[i]) <= 1.0f) {
+    if (textured && std::fabs(d - truth.disp[i]) <= 1.0f) {
       ++acc.dense_close;
     } else if (dense_misses++ < max_misses) {
       log << "  dense miss row " << f.row << " x " << f.x << ": d " << d << ", truth " << truth.disp[i]
-          << "\n";
+          << (textured ? "" : ", flagged in a frame with no texture") << "\n";
     }
   }
   if (dense_misses > max_misses) log << "  ... " << dense_misses - max_misses << " more dense misses\n";
   return acc;
+}
+
+bool accuracy_meets(const Accuracy& acc, std::string* why) {
+  std::string text;
+  if (acc.frames == 0) text = "no frame measured";
+  if (acc.untextured_frames > 0 && acc.untextured_frames == acc.frames) {
+    if (acc.kept > 0 || acc.dense_flagged > 0) {
+      text = std::to_string(acc.kept) + " disparities kept and " + std::to_string(acc.dense_flagged) +
+             " pixels flagged with no texture in the frame";
+    }
+  } else if (acc.frames > 0) {
+    if (acc.sparse_accuracy() < kKeptWithinOne) text = "kept within one pixel below 95%";
+    if (acc.dense_valid() < kTexturedValid) {
+      text += std::string(text.empty() ? "" : ", ") + "textured valid below 80%";
+    }
+  }
+  if (why) *why = text;
+  return text.empty();
 }
 
 }  // namespace csd

@@ -38,7 +38,9 @@ bool check_frame(const FrameResult& res, int width, int height, int offset, std:
                  int lines = -1);
 
 // Model accuracy against ground truth. Sparse figures use the grid points
-// (4b + 2, 4j + 2), dense figures every pixel of the lines 4j + 2.
+// (4b + 2, 4j + 2), dense figures every pixel of the lines 4j + 2. In a frame
+// with no textured pixel at all, every kept sample and every flagged pixel is
+// wrong whatever its value.
 struct Accuracy {
   int kept = 0;           // kept sparse left-to-right samples
   int kept_close = 0;     // of those, within one pixel of truth
@@ -48,6 +50,10 @@ struct Accuracy {
   int dense_close = 0;    // of those, within one pixel of truth
   int pixels = 0;         // textured, unoccluded pixels on the grid lines
   int pixels_valid = 0;   // of those, fused flag set
+  int frames = 0;
+  int untextured_frames = 0;
+
+  void add(const Accuracy& other);
 
   double sparse_accuracy() const { return kept ? double(kept_close) / kept : 0.0; }
   double sparse_valid() const { return grid_points ? double(grid_valid) / grid_points : 0.0; }
@@ -58,5 +64,13 @@ struct Accuracy {
 // Prints up to max_misses misses of each kind to log
 Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_misses,
                           std::ostream& log);
+
+// Targets of the requirements
+constexpr double kKeptWithinOne = 0.95;
+constexpr double kTexturedValid = 0.80;
+
+// Frames with texture must reach both targets, and frames without any must
+// keep nothing. why names what is missed.
+bool accuracy_meets(const Accuracy& acc, std::string* why);
 
 }  // namespace csd

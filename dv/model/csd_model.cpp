@@ -127,7 +127,7 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
 
   // Global matching
   const int offd = floor_half(offset);
-  std::vector<uint8_t> g_lr_kept(peaks.size(), 0), g_rl_kept(peaks.size(), 0);
+  std::vector<uint8_t> g_lr_kept(peaks.size(), 0), g_rl_kept(peaks.size(), 0), g_amb(peaks.size(), 0);
   std::vector<int> g_lr_k(peaks.size(), 0), g_rl_k(peaks.size(), 0);
   for (int g = 0; g < brows; ++g) {
     const int prow = 4 * g + 2;
@@ -140,14 +140,16 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       int pl = 0;
       const bool plv = prior_at(prior_lr_, prow, xp >> 1, &pl);
       const stage::Winner w1 = stage::global_search(dec_l, dec_r, xp, yp, 1, offd, build_.gcells(),
-                                                    regs.alpha_g, plv, pl);
+                                                    regs.alpha_g, plv, pl, regs.margin_g);
       if (!w1.found) continue;
       const int xr = xp - w1.pos - offd;
       int pr = 0;
       const bool prv = prior_at(prior_rl_, prow, xr >> 1, &pr);
       const stage::Winner w2 = stage::global_search(dec_r, dec_l, xr, yp, -1, offd, build_.gcells(),
-                                                    regs.alpha_g, prv, pr);
-      if (w2.found && std::abs(w1.pos - w2.pos) <= 1) {
+                                                    regs.alpha_g, prv, pr, regs.margin_g);
+      g_amb[i] = !w1.unique || (w2.found && !w2.unique);
+      res.detail.g_ambiguous += g_amb[i];
+      if (w2.found && !g_amb[i] && std::abs(w1.pos - w2.pos) <= 1) {
         ++st.g_keep;
         g_lr_kept[i] = 1;
         g_lr_k[i] = w1.pos;
@@ -171,6 +173,7 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       t.lr_k = g_lr_k[i];
       t.rl_kept = g_rl_kept[i] != 0;
       t.rl_k = g_rl_k[i];
+      t.amb = g_amb[i] != 0;
       res.gres.push_back(t);
     }
   }
@@ -205,19 +208,23 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       const bool plv = prior_at(prior_lr_, j, b, &pl);
       if (plv) add(pl);
       if (cmax < 0) continue;
+      if (g_amb[static_cast<size_t>(g) * gblocks + (b >> 3)]) {
+        ++res.detail.l_vetoed;
+        continue;
+      }
 
       const std::vector<int> pos = stage::local_positions(cmin, cmax, d_max);
       if (stage::legal_count(x, 1, offset, width, pos) < 4) continue;
       ++st.l_search;
       if (pos.size() == 32 && pos[16] != pos[15] + 1) ++res.detail.split_windows;
       const stage::Winner w1 =
-          stage::local_search(lum_l, lum_r, x, y, 1, offset, pos, regs.alpha_l, plv, pl);
+          stage::local_search(lum_l, lum_r, x, y, 1, offset, pos, regs.alpha_l, plv, pl, regs.margin_l);
       const int xr = x - w1.pos - offset;
       int pr = 0;
       const bool prv = prior_at(prior_rl_, j, xr >> 2, &pr);
       const stage::Winner w2 =
-          stage::local_search(lum_r, lum_l, xr, y, -1, offset, pos, regs.alpha_l, prv, pr);
-      if (w2.found && std::abs(w1.pos - w2.pos) <= 1) {
+          stage::local_search(lum_r, lum_l, xr, y, -1, offset, pos, regs.alpha_l, prv, pr, regs.margin_l);
+      if (w2.found && w1.unique && w2.unique && std::abs(w1.pos - w2.pos) <= 1) {
         ++st.l_keep;
         const size_t i = static_cast<size_t>(j) * fblocks + b;
         s_lr_kept[i] = 1;

@@ -32,6 +32,8 @@ struct Regs {
   int mask_min = 1;
   int mask_max = 0;
   bool prior_en = false;
+  int margin_g = 128;  // MARGIN bits 11:0
+  int margin_l = 45;   // MARGIN bits 27:16
 };
 
 // One frame as it enters the engine after csd_in's repairs: lines x width
@@ -54,6 +56,7 @@ struct GresTx {
   bool last;
   bool lr_kept; int lr_k;
   bool rl_kept; int rl_k;
+  bool amb;  // of left block `block`
 };
 
 struct SparseTx {
@@ -105,6 +108,8 @@ struct FrameDetail {
   bool mask_on = false;
   bool prior_used = false;
   int split_windows = 0;                         // local searches with two windows
+  int g_ambiguous = 0;                           // global blocks with amb set
+  int l_vetoed = 0;                              // local blocks with candidates under an ambiguous global block
   std::vector<stage::Field> ml, mr;              // median fields per fine row
   std::vector<stage::Fused> fused;               // fused rows
   std::vector<std::vector<uint8_t>> base;        // base path commands per fine row

@@ -10,8 +10,9 @@ namespace csd {
 namespace {
 
 constexpr char kMagic[4] = {'C', 'S', 'D', 'S'};
-constexpr int32_t kVersion = 1;
-constexpr int kHeaderWords = 17;
+constexpr int32_t kVersion = 2;
+constexpr int kHeaderWords = 19;
+constexpr int kMarginMax = 4095;
 
 template <typename T>
 bool read_array(std::ifstream& in, std::vector<T>* out, size_t n) {
@@ -63,6 +64,12 @@ bool read_scene(const std::string& path, Scene* scene, std::string* error) {
   r.eye_dist = h[13];
   r.dmax = h[14];
   scene->accuracy_target = h[15] != 0;
+  r.margin_g = h[16];
+  r.margin_l = h[17];
+  if (r.margin_g < 0 || r.margin_g > kMarginMax || r.margin_l < 0 || r.margin_l > kMarginMax) {
+    *error = path + ": MARGIN outside 12 bits";
+    return false;
+  }
   if (scene->width <= 0 || scene->height <= 0 || frames <= 0 || frames > 64) {
     *error = path + ": bad sizes";
     return false;

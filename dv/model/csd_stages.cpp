@@ -105,9 +105,28 @@ std::vector<uint8_t> clean_classes(const std::vector<uint8_t>& raw, int blocks, 
   return out;
 }
 
-Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offd,
-                     int gcells, int alpha, bool prior_valid, int prior) {
+Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& costs, int margin) {
   Winner w;
+
+  // positions rise, so a strict compare keeps the lower one on a tie
+  for (size_t i = 0; i < positions.size(); ++i) {
+    if (!w.found || costs[i] < w.cost) {
+      w.found = true;
+      w.pos = positions[i];
+      w.cost = costs[i];
+    }
+  }
+
+  // uniqueness
+  for (size_t i = 0; i < positions.size() && w.found; ++i) {
+    if (std::abs(positions[i] - w.pos) >= 2 && costs[i] <= w.cost + margin) w.unique = false;
+  }
+  return w;
+}
+
+Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offd,
+                     int gcells, int alpha, bool prior_valid, int prior, int margin) {
+  std::vector<int> positions, costs;
   for (int k = 0; k < gcells; ++k) {
     const int oc = xc - sign * (k + offd);
     if (oc < 0 || oc > other.width - 1) continue;
@@ -117,14 +136,10 @@ Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int s
         sad += std::abs(ref.at(xc + i, yc + j) - other.at(oc + i, yc + j));
       }
     }
-    const int cost = sad + (prior_valid ? alpha * std::abs(2 * k - prior) : 0);
-    if (!w.found || cost < w.cost) {
-      w.found = true;
-      w.pos = k;
-      w.cost = cost;
-    }
+    positions.push_back(k);
+    costs.push_back(sad + (prior_valid ? alpha * std::abs(2 * k - prior) : 0));
   }
-  return w;
+  return pick_winner(positions, costs, margin);
 }
 
 std::vector<int> local_positions(int cand_min, int cand_max, int d_max) {
@@ -159,8 +174,9 @@ int legal_count(int xc, int sign, int offset, int width, const std::vector<int>&
 }
 
 Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offset,
-                    const std::vector<int>& positions, int alpha, bool prior_valid, int prior) {
-  Winner w;
+                    const std::vector<int>& positions, int alpha, bool prior_valid, int prior,
+                    int margin) {
+  std::vector<int> legal, costs;
   for (int d : positions) {
     const int oc = xc - sign * (d + offset);
     if (oc < 0 || oc > other.width - 1) continue;
@@ -170,15 +186,10 @@ Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int si
         sad += std::abs(ref.at(xc + i, yc + j) - other.at(oc + i, yc + j));
       }
     }
-    const int cost = sad + (prior_valid ? alpha * std::abs(d - prior) : 0);
-    // positions rise, so a strict compare keeps the lower d on a tie
-    if (!w.found || cost < w.cost) {
-      w.found = true;
-      w.pos = d;
-      w.cost = cost;
-    }
+    legal.push_back(d);
+    costs.push_back(sad + (prior_valid ? alpha * std::abs(d - prior) : 0));
   }
-  return w;
+  return pick_winner(legal, costs, margin);
 }
 
 int64_t recip(int m) { return ((int64_t{1} << 20) + 2 * m) / (4 * m); }

@@ -43,18 +43,24 @@ Peak block_peak(const Plane& dec, int g, int b);
 // Cleanup of raw classes, blocks x brows row-major
 std::vector<uint8_t> clean_classes(const std::vector<uint8_t>& raw, int blocks, int brows);
 
-// One searched position and its cost
+// Winner of one search direction. unique is set when every legal position at
+// least two away from pos costs more than cost + margin, and when there is no
+// such position.
 struct Winner {
   bool found = false;
   int pos = 0;
   int cost = 0;
+  bool unique = true;
 };
+
+// Winner of legal positions and their costs, in rising position order
+Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& costs, int margin);
 
 // Global search around (xp, yp). The reference window is in `ref` at xc and
 // the other window in `other` at xc - sign * (k + offd). Left to right uses
 // sign +1 (ref left), right to left sign -1 (ref right).
 Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offd,
-                     int gcells, int alpha, bool prior_valid, int prior);
+                     int gcells, int alpha, bool prior_valid, int prior, int margin);
 
 // Local positions of a candidate set: one window or two 16-position windows
 std::vector<int> local_positions(int cand_min, int cand_max, int d_max);
@@ -62,7 +68,8 @@ std::vector<int> local_positions(int cand_min, int cand_max, int d_max);
 // Local search over the given positions, same conventions as global_search
 // with the full offset. Illegal positions are skipped.
 Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offset,
-                    const std::vector<int>& positions, int alpha, bool prior_valid, int prior);
+                    const std::vector<int>& positions, int alpha, bool prior_valid, int prior,
+                    int margin);
 
 // Number of positions whose window centre xc - sign * (d + offset) is inside the line
 int legal_count(int xc, int sign, int offset, int width, const std::vector<int>& positions);

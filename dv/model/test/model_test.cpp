@@ -215,20 +215,77 @@ void case_search_ties() {
   flat.lines = 16;
   flat.pix.assign(64 * 16, 100);
   const std::vector<int> pos = {3, 4, 5, 6, 7};
-  stage::Winner w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 8, false, 0);
+  stage::Winner w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 8, false, 0, 45);
   expect(w.found && w.pos == 3 && w.cost == 0, "local tie goes to the lower d");
-  w = stage::local_search(flat, flat, 30, 8, -1, 0, pos, 8, true, 6);
+  w = stage::local_search(flat, flat, 30, 8, -1, 0, pos, 8, true, 6, 45);
   expect(w.found && w.pos == 6 && w.cost == 0, "local prior picks d 6");
-  w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 2, true, 10);
+  w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 2, true, 10, 45);
   expect(w.pos == 7 && w.cost == 6, "local prior cost ALPHA_L * |d - pL|");
-  w = stage::global_search(flat, flat, 20, 8, 1, 0, 32, 16, false, 0);
+  w = stage::global_search(flat, flat, 20, 8, 1, 0, 32, 16, false, 0, 128);
   expect(w.found && w.pos == 0, "global tie goes to the lower k");
-  w = stage::global_search(flat, flat, 20, 8, 1, 0, 32, 1, true, 9);
+  w = stage::global_search(flat, flat, 20, 8, 1, 0, 32, 1, true, 9, 128);
   expect(w.pos == 4 && w.cost == 1, "global prior cost ALPHA_G * |2k - pL|, tie to lower k");
-  w = stage::global_search(flat, flat, 5, 8, 1, 3, 32, 0, false, 0);
+  w = stage::global_search(flat, flat, 5, 8, 1, 3, 32, 0, false, 0, 128);
   expect(w.found && w.pos == 0, "global position legal at the edge");
-  w = stage::global_search(flat, flat, 2, 8, 1, 3, 32, 0, false, 0);
+  w = stage::global_search(flat, flat, 2, 8, 1, 3, 32, 0, false, 0, 128);
   expect(!w.found, "no legal global position");
+}
+
+// Uniqueness on flat planes, where the prior alone shapes the costs
+void case_uniqueness() {
+  stage::Plane flat;
+  flat.width = 64;
+  flat.lines = 16;
+  flat.pix.assign(64 * 16, 100);
+  const std::vector<int> pos = {3, 4, 5, 6, 7, 8, 9};
+
+  // cost(d) = 10 |d - 6|: positions two away cost 20, neighbours 10
+  stage::Winner w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 10, true, 6, 19);
+  expect(w.pos == 6 && w.unique, "local unique: two away costs 20 > 0 + 19, neighbours at 10 do not count");
+  w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 10, true, 6, 20);
+  expect(w.pos == 6 && !w.unique, "local not unique: two away costs exactly 0 + MARGIN_L");
+  w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 8, false, 0, 0);
+  expect(w.pos == 3 && !w.unique, "untextured local window is not unique even with MARGIN_L 0");
+  w = stage::local_search(flat, flat, 30, 8, 1, 0, {5, 6}, 8, false, 0, 4095);
+  expect(w.pos == 5 && w.unique, "local direction with no position two away is unique");
+
+  // only positions 0 and 1 are legal at xc 5, offd 4, so the ties beyond do not count
+  w = stage::global_search(flat, flat, 5, 8, 1, 4, 32, 0, false, 0, 4095);
+  expect(w.found && w.pos == 0 && w.unique, "illegal global positions do not count against uniqueness");
+  w = stage::global_search(flat, flat, 6, 8, 1, 4, 32, 0, false, 0, 0);
+  expect(w.found && w.pos == 0 && !w.unique, "a legal global tie two away is not unique");
+
+  // cost(k) = |2k - 10|: k 5 costs 0, k 3 and 7 cost 4
+  w = stage::global_search(flat, flat, 40, 8, 1, 0, 32, 1, true, 10, 3);
+  expect(w.pos == 5 && w.unique, "global unique: k 3 and 7 cost 4 > 0 + 3");
+  w = stage::global_search(flat, flat, 40, 8, 1, 0, 32, 1, true, 10, 4);
+  expect(w.pos == 5 && !w.unique, "global not unique: k 3 and 7 cost exactly 0 + MARGIN_G");
+
+  // decimated stripes of period 4 (8 camera pixels): k 1 and k 5 cost the same
+  stage::Plane left, right;
+  left.width = right.width = 64;
+  left.lines = right.lines = 16;
+  left.pix.resize(64 * 16);
+  right.pix.resize(64 * 16);
+  const int wave[4] = {60, 140, 200, 140};
+  for (int y = 0; y < 16; ++y) {
+    for (int x = 0; x < 64; ++x) {
+      left.pix[y * 64 + x] = static_cast<uint8_t>(wave[x & 3]);
+      right.pix[y * 64 + x] = static_cast<uint8_t>(wave[(x + 1) & 3]);
+    }
+  }
+  w = stage::global_search(left, right, 40, 8, 1, 0, 8, 0, false, 0, 128);
+  expect(w.found && w.pos == 1 && w.cost == 0 && !w.unique, "stripes of period 8: k 1 and k 5 tie, not unique");
+  w = stage::global_search(left, right, 40, 8, 1, 0, 4, 0, false, 0, 128);
+  expect(w.found && w.pos == 1 && w.unique, "stripes with GCELLS 4 have no alias in range");
+
+  // pick_winner on its own: ties to the lower position, strict margin
+  w = stage::pick_winner({0, 1, 2, 3}, {50, 10, 30, 10}, 0);
+  expect(w.pos == 1 && !w.unique, "pick_winner tie two away");
+  w = stage::pick_winner({0, 1, 2, 4}, {50, 10, 11, 21}, 10);
+  expect(w.pos == 1 && w.unique, "pick_winner 21 > 10 + 10");
+  w = stage::pick_winner({}, {}, 0);
+  expect(!w.found, "pick_winner with no legal position");
 }
 
 void case_cleanup() {
@@ -239,6 +296,33 @@ void case_cleanup() {
   // (0,0) n 1 t 0 -> U; (0,1) n 2 t 2 -> T; (0,2) n 1 t 0 -> U;
   // (1,0) n 3 (right, above, above-right) t 1 -> U; (1,1) n 5 t 3 -> U; (1,2) n 3 t 2 -> T
   expect_eq(got, std::vector<uint8_t>{0, 1, 0, 0, 0, 1}, "cleanup");
+}
+
+// A frame with no texture fails the targets as soon as one disparity is kept,
+// even one equal to the truth
+void case_untextured_accuracy() {
+  Truth truth;
+  truth.width = 32;
+  truth.height = 16;
+  truth.disp.assign(32 * 16, 20.0f);
+  truth.occ.assign(32 * 16, 0);
+  truth.tex.assign(32 * 16, 0);
+  FrameResult res;
+  for (int j = 0; j < 4; ++j) {
+    for (int b = 0; b < 8; ++b) res.sparse.push_back(SparseTx{0, j, b, b == 7, false, 0, false, 0});
+  }
+  std::ostringstream log;
+  std::string why;
+  Accuracy a = measure_accuracy(res, truth, 0, log);
+  expect(a.untextured_frames == 1 && accuracy_meets(a, &why), "untextured frame with nothing kept meets: " + why);
+  res.sparse[9].lr_kept = true;
+  res.sparse[9].lr_d = 20;
+  a = measure_accuracy(res, truth, 0, log);
+  expect(a.kept == 1 && a.kept_close == 0 && !accuracy_meets(a, &why),
+         "untextured frame with one disparity kept fails");
+  truth.tex[0] = 1;
+  a = measure_accuracy(res, truth, 0, log);
+  expect(a.untextured_frames == 0 && a.kept_close == 1, "a frame with texture counts the kept truth as close");
 }
 
 // Random rows: every base and interpolated path keeps its invariants, and the
@@ -284,7 +368,7 @@ void case_random_rows() {
 std::string digest(const FrameResult& r) {
   std::ostringstream s;
   for (const auto& t : r.peaks) s << t.frame << t.brow << t.block << t.last << t.mask_on << t.textured << t.search << t.row << ',' << t.col << ';';
-  for (const auto& t : r.gres) s << t.lr_kept << t.lr_k << ',' << t.rl_kept << t.rl_k << ';';
+  for (const auto& t : r.gres) s << t.lr_kept << t.lr_k << ',' << t.rl_kept << t.rl_k << ',' << t.amb << ';';
   for (const auto& t : r.sparse) s << t.lr_kept << t.lr_d << ',' << t.rl_kept << t.rl_d << ';';
   for (const auto& t : r.dense) s << t.lr_valid << t.lr_d << ',' << t.rl_valid << t.rl_d << ';';
   for (const auto& t : r.fused) s << t.r << t.flag << ';';
@@ -331,23 +415,36 @@ void check_const_plane(const Scene& sc, const FrameResult& r, const std::string&
   expect(gbad == 0, tag + " every interior global result is k 6");
 }
 
-struct Totals {
-  Accuracy acc;
-  void add(const Accuracy& a) {
-    acc.kept += a.kept;
-    acc.kept_close += a.kept_close;
-    acc.grid_points += a.grid_points;
-    acc.grid_valid += a.grid_valid;
-    acc.dense_flagged += a.dense_flagged;
-    acc.dense_close += a.dense_close;
-    acc.pixels += a.pixels;
-    acc.pixels_valid += a.pixels_valid;
+// Counters against the transactions: every searched global block is kept,
+// rejected or has no legal position, and the kept flags match the counts
+int check_counts(const Scene& sc, const FrameResult& r, const std::string& tag) {
+  const int wd = sc.width / 2, gcells = sc.d_max / 2 + 1;
+  const int offd = sc.regs.offset >= 0 ? sc.regs.offset / 2 : -((-sc.regs.offset + 1) / 2);
+  int no_legal = 0, kept = 0, amb = 0, amb_bad = 0;
+  for (size_t i = 0; i < r.gres.size(); ++i) {
+    const PeakTx& p = r.peaks[i];
+    const GresTx& q = r.gres[i];
+    const int xp = 16 * p.block + p.col;
+    bool legal = false;
+    for (int k = 0; k < gcells; ++k) legal = legal || (xp - k - offd >= 0 && xp - k - offd <= wd - 1);
+    if (p.search && !legal) ++no_legal;
+    kept += q.lr_kept;
+    amb += q.amb;
+    if (q.amb && (!p.search || !legal)) ++amb_bad;
   }
-};
-
-// Accuracy targets of the requirements
-constexpr double kKeptWithinOne = 0.95;
-constexpr double kTexturedValid = 0.80;
+  expect(amb_bad == 0, tag + " amb only on searched blocks with a legal position (" + std::to_string(amb_bad) + " others)");
+  expect(amb == r.detail.g_ambiguous, tag + " amb bits match the model's own count");
+  expect(kept == r.stats.g_keep && r.stats.g_search == r.stats.g_keep + r.stats.g_reject + no_legal,
+         tag + " g_search " + std::to_string(r.stats.g_search) + " = g_keep " + std::to_string(r.stats.g_keep) +
+             " + g_reject " + std::to_string(r.stats.g_reject) + " + " + std::to_string(no_legal) +
+             " without a legal position, " + std::to_string(kept) + " kept in the rows");
+  int lkept = 0;
+  for (const SparseTx& t : r.sparse) lkept += t.lr_kept;
+  expect(lkept == r.stats.l_keep && r.stats.l_search == r.stats.l_keep + r.stats.l_reject,
+         tag + " l_search " + std::to_string(r.stats.l_search) + " = l_keep " + std::to_string(r.stats.l_keep) +
+             " + l_reject " + std::to_string(r.stats.l_reject) + ", " + std::to_string(lkept) + " kept in the rows");
+  return no_legal;
+}
 
 void run_scene(const std::string& path, double* worst_ms) {
   Scene sc;
@@ -360,7 +457,7 @@ void run_scene(const std::string& path, double* worst_ms) {
   Build build = test_build();
   build.d_max = sc.d_max;
   Model model(build), again(build);
-  Totals tot;
+  Accuracy tot;
   std::ostringstream misses;
   for (size_t f = 0; f < sc.frames.size(); ++f) {
     const std::string tag = name + " frame " + std::to_string(f);
@@ -385,15 +482,20 @@ void run_scene(const std::string& path, double* worst_ms) {
     expect(r.eye[0].size() == static_cast<size_t>(sc.height) && r.eye[1].size() == static_cast<size_t>(sc.height),
            tag + " eye line counts");
 
+    check_counts(sc, r, tag);
+
     if (starts_with(name, "const_plane")) check_const_plane(sc, r, tag);
     if (starts_with(name, "flat")) {
       expect(r.stats.textured == 0, tag + " flat frame has no textured block");
       expect(r.detail.mask_on == (f > 0), tag + " mask on after a frame with count 0");
       expect(f == 0 || r.stats.g_search == 0, tag + " masked flat frame searches nothing");
+      expect(f > 0 || (r.stats.g_search > 0 && r.detail.g_ambiguous == r.stats.g_search && r.stats.l_search == 0),
+             tag + " unmasked flat frame: every searched global block ambiguous, no local search");
     }
     if (starts_with(name, "mask_mixed")) {
       expect(r.detail.mask_on == (f > 0), tag + " mask on from the second frame");
       expect(f == 0 || r.stats.g_search == r.stats.textured, tag + " masked frame searches textured blocks only");
+      expect(f > 0 || r.detail.l_vetoed > 0, tag + " local blocks with candidates vetoed by an ambiguous global block");
     }
     if (starts_with(name, "depth_edge_wide")) {
       expect(r.detail.split_windows > 0, tag + " a candidate span over 32 occurs");
@@ -410,21 +512,80 @@ void run_scene(const std::string& path, double* worst_ms) {
                 r.stats.l_keep, r.stats.l_reject, r.stats.textured, r.detail.split_windows);
   }
 
-  const Accuracy& a = tot.acc;
-  if (a.pixels == 0) {
-    std::printf("  %-34s no textured unoccluded pixel, accuracy not applicable\n", name.c_str());
-    return;
-  }
-  const bool ok = a.sparse_accuracy() >= kKeptWithinOne && a.dense_valid() >= kTexturedValid;
-  std::printf("  %-34s total kept within 1 px %6.2f%% (target 95%%), textured valid %6.2f%% (target 80%%): %s\n",
-              name.c_str(), 100 * a.sparse_accuracy(), 100 * a.dense_valid(),
-              ok ? "meets" : (sc.accuracy_target ? "FAIL" : "below, known issue"));
-  if (!ok) std::cout << misses.str();
-  if (ok || sc.accuracy_target) {
-    expect(ok, name + " accuracy targets");
+  const Accuracy& a = tot;
+  std::string why;
+  const bool ok = accuracy_meets(a, &why);
+  if (a.untextured_frames == a.frames) {
+    std::printf("  %-34s no texture in any frame: %d disparities kept, %d pixels flagged (target 0): %s\n",
+                name.c_str(), a.kept, a.dense_flagged, ok ? "meets" : (sc.accuracy_target ? "FAIL" : "below, known issue"));
   } else {
+    std::printf("  %-34s total kept within 1 px %6.2f%% (target 95%%), textured valid %6.2f%% (target 80%%): %s\n",
+                name.c_str(), 100 * a.sparse_accuracy(), 100 * a.dense_valid(),
+                ok ? (sc.accuracy_target ? "meets" : "meets, but listed in accuracy_known")
+                   : (sc.accuracy_target ? "FAIL" : "below, known issue"));
+  }
+  if (!ok) std::cout << misses.str();
+  if (sc.accuracy_target) {
+    expect(ok, name + " accuracy targets: " + why);
+  } else {
+    expect(!ok, name + " meets the accuracy targets but is listed in accuracy_known of scenes.json");
     ++g_known;
   }
+}
+
+// Global results on one frame as MARGIN_G grows: a larger margin never keeps
+// a block that a smaller one rejected, nor clears an amb bit
+void case_margin_order(const std::string& path) {
+  Scene sc;
+  std::string err;
+  if (!read_scene(path, &sc, &err)) {
+    expect(false, "read " + err);
+    return;
+  }
+  Build build = test_build();
+  build.d_max = sc.d_max;
+  const int margins[] = {0, 128, 1024, 4095};
+  std::vector<FrameResult> runs;
+  for (int m : margins) {
+    Regs regs = sc.regs;
+    regs.margin_g = m;
+    Model model(build);
+    runs.push_back(model.run_frame(regs, sc.frames[0], FrameCtl{}));
+  }
+  int bad = 0;
+  for (size_t m = 1; m < runs.size(); ++m) {
+    for (size_t i = 0; i < runs[m].gres.size(); ++i) {
+      const GresTx& lo = runs[m - 1].gres[i];
+      const GresTx& hi = runs[m].gres[i];
+      if ((hi.lr_kept && !lo.lr_kept) || (lo.amb && !hi.amb)) ++bad;
+    }
+  }
+  const std::string name = base_name(path);
+  expect(bad == 0, name + " global keep and amb are monotone in MARGIN_G");
+  expect(runs[0].detail.g_ambiguous < runs[3].detail.g_ambiguous,
+         name + " MARGIN_G 4095 finds more ambiguous blocks than 0 (" + std::to_string(runs[0].detail.g_ambiguous) +
+             ", " + std::to_string(runs[3].detail.g_ambiguous) + ")");
+  std::printf("  %-34s ambiguous global blocks at MARGIN_G 0, 128, 1024, 4095: %d %d %d %d\n", name.c_str(),
+              runs[0].detail.g_ambiguous, runs[1].detail.g_ambiguous, runs[2].detail.g_ambiguous,
+              runs[3].detail.g_ambiguous);
+
+  // MARGIN_L reaches the local matcher
+  Regs strict = sc.regs;
+  strict.margin_l = 4095;
+  Model model(build);
+  const FrameResult r = model.run_frame(strict, sc.frames[0], FrameCtl{});
+  expect(r.stats.l_keep < runs[1].stats.l_keep, name + " MARGIN_L 4095 keeps fewer local pairs than 45");
+
+  // with OFFSET 200 the leftmost blocks have no legal position, so no amb and no reject
+  Regs far = sc.regs;
+  far.offset = 200;
+  Model shifted(build);
+  const FrameResult s = shifted.run_frame(far, sc.frames[0], FrameCtl{});
+  Scene moved = sc;
+  moved.regs = far;
+  expect(check_counts(moved, s, name + " OFFSET 200") > 0, name + " OFFSET 200 leaves blocks without a legal position");
+  std::string why;
+  expect(check_frame(s, sc.width, sc.height, far.offset, &why), name + " OFFSET 200 invariants: " + why);
 }
 
 void run_prior_cases(const std::string& path) {
@@ -511,6 +672,8 @@ int main(int argc, char** argv) {
   case_eye();
   case_local_range();
   case_search_ties();
+  case_uniqueness();
+  case_untextured_accuracy();
   case_cleanup();
   case_random_rows();
 
@@ -523,7 +686,10 @@ int main(int argc, char** argv) {
   }
   expect(argc > 1, "scene files given");
   expect(!prior_scene.empty(), "occluding_box_256x128 scene present for the prior cases");
-  if (!prior_scene.empty()) run_prior_cases(prior_scene);
+  if (!prior_scene.empty()) {
+    run_prior_cases(prior_scene);
+    case_margin_order(prior_scene);
+  }
 
   std::printf("slowest 256x128 frame %.1f ms\n", worst_ms);
   expect(worst_ms > 0 && worst_ms < 1000.0, "a 256x128 frame runs in under a second");

@@ -12,16 +12,17 @@ seed, and the named scenes with their seeds and register values are listed in
 scenes.json next to this script.
 
 Usage:
-    scenes.py --out DIR [--config FILE] [--size WxH ...] [NAME ...]
+    scenes.py --out DIR [--config FILE] [--size WxH ...] [--d-max N] [NAME ...]
 
 With no name every scene is written, and with no --size every size of the
-configuration. Each file is DIR/NAME_WxH.scn.
+configuration. --d-max replaces the configuration's D_MAX, for builds other
+than the test build. Each file is DIR/NAME_WxH.scn.
 
 File format, little-endian:
     4 bytes   magic "CSDS"
-    16 int32  version (1), width, height, frames, offset, d_max, prior_en,
+    18 int32  version (2), width, height, frames, offset, d_max, prior_en,
               mask_min, mask_max, tex_thresh, alpha_g, alpha_l, eye_x,
-              eye_dist, dmax, accuracy_target
+              eye_dist, dmax, accuracy_target, margin_g, margin_l
     then per frame, each array row-major over height x width:
       uint32  left camera tdata words (Y in bits 9:0, C in bits 19:10)
       uint32  right camera tdata words
@@ -41,7 +42,7 @@ import sys
 
 import numpy as np
 
-VERSION = 1
+VERSION = 2
 Y_MIN, Y_MAX = 64, 940
 C_MIN, C_MAX = 64, 960
 
@@ -182,14 +183,15 @@ def make_scene(name, spec, defaults, d_max, width, height):
         cfg["accuracy_target"] = 0
     header = [VERSION, width, height, len(frames), int(cfg["offset"]), d_max]
     header += [int(cfg[k]) for k in ("prior_en", "mask_min", "mask_max", "tex_thresh", "alpha_g",
-                                     "alpha_l", "eye_x", "eye_dist", "dmax", "accuracy_target")]
+                                     "alpha_l", "eye_x", "eye_dist", "dmax", "accuracy_target",
+                                     "margin_g", "margin_l")]
     return header, frames
 
 
 def write_scene(path, header, frames):
     with open(path, "wb") as out:
         out.write(b"CSDS")
-        out.write(struct.pack("<16i", *header))
+        out.write(struct.pack("<%di" % len(header), *header))
         for arrays in frames:
             for arr in arrays:
                 out.write(np.ascontiguousarray(arr).astype(arr.dtype.newbyteorder("<")).tobytes())
@@ -206,6 +208,7 @@ def main(argv):
     ap.add_argument("--config", default=os.path.join(here, "scenes.json"))
     ap.add_argument("--out", required=True)
     ap.add_argument("--size", action="append", type=parse_size)
+    ap.add_argument("--d-max", type=int)
     ap.add_argument("names", nargs="*")
     args = ap.parse_args(argv)
 
@@ -214,13 +217,14 @@ def main(argv):
     scenes = config["scenes"]
     names = args.names or sorted(scenes)
     sizes = args.size or [tuple(s) for s in config["sizes"]]
+    d_max = config["d_max"] if args.d_max is None else args.d_max
     os.makedirs(args.out, exist_ok=True)
     for name in names:
         if name not in scenes:
             ap.error("unknown scene " + name)
         for width, height in sizes:
-            header, frames = make_scene(name, scenes[name], config["defaults"], config["d_max"],
-                                        width, height)
+            header, frames = make_scene(name, scenes[name], config["defaults"], d_max, width,
+                                        height)
             path = os.path.join(args.out, "%s_%dx%d.scn" % (name, width, height))
             write_scene(path, header, frames)
             print(path)
