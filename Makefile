@@ -25,6 +25,7 @@ UNIT_TESTS :=
 TOP_TESTS :=
 -include $(sort $(wildcard dv/unit/*/test.mk))
 -include dv/model/test/test.mk
+-include dv/model/test/accuracy.mk
 include dv/tb/tb.mk
 include dv/tests/top.mk
 
