@@ -6,7 +6,7 @@ Each line below is a failing test, a missed or unmeasured target, a feature not 
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. ``dv/known_failures.txt`` lists any that do, and it is empty.
+``dv/known_failures.txt`` lists ``top-scene_repeated_texture`` and ``top-scene_offset_pos``, which enforce the accuracy targets on scenes where the algorithm itself misses them (see the accuracy row below).
 
 Targets
 -------
@@ -22,7 +22,7 @@ Targets
    * - latency at the minimum ``OUT_DELAY``
      - the top-level tests run at 48 line periods; a run at the specification's minimum of 46 line periods has not been made.
    * - accuracy on hard scenes
-     - the algorithm itself misses the 95% target on ``repeated_texture`` (about 13%, the lower of two equal matches wins), ``mask_mixed`` (about 58%, flat areas match at every disparity and both directions agree), and at 128 pixels wide on ``depth_edge_wide`` (93.2%) and ``offset_pos`` (94.0%), where the occlusion band is a large share of the line (``make test-model``). The RTL matches the model bit for bit on the scenes run at the top level, so it misses the same way.
+     - the algorithm itself misses both targets on ``repeated_texture`` at every size (47.6% of kept disparities within one pixel and 43.4% of textured pixels valid at 128x64, 46.1% and 33.9% at 256x128, 74.8% and 20.7% at 1920x128). The stripes are ambiguous and stay invalid, and the local blocks of global blocks that peak on the box search 18 to 22 and keep the alias at d 18. At 128 pixels wide ``offset_pos`` keeps 94.6% within one pixel, because the occlusion band and the top edge of the box weigh more on a short line. Every other scene meets both targets at every size (``make test-model``, ``make accuracy``). The ``top-scene_*`` tests hold the RTL to the same targets.
    * - 425 MHz on ASAP7
      - ``make synth`` (unit by unit at full size, slow corner, no wires) meets timing on every unit but ``csd_lbuf``, which misses by 113 ps on the same-cycle tile grant path from ``lmatch_lbuf_tile_addr`` to ``lbuf_lmatch_tile_gnt``, counted with 30% of the period outside the unit at each end. The fix is to compare sequence numbers directly or to register the slot decode; it has not been made. The top level with its glue has not been synthesized as a whole, because the units alone take about an hour of Yosys time.
    * - layout (``make pnr``)

@@ -42,6 +42,7 @@ enum Reg : uint32_t {
   REG_MASK_MIN = 0x030,
   REG_MASK_MAX = 0x034,
   REG_OUT_DELAY = 0x038,
+  REG_MARGIN = 0x03C,
   REG_PRIOR_BASE0_LO = 0x040,
   REG_PRIOR_BASE0_HI = 0x044,
   REG_PRIOR_BASE1_LO = 0x048,
@@ -347,5 +348,17 @@ struct TestEntry {
   const char* what;
 };
 const std::vector<TestEntry>& tests();
+
+// Tests in other files, each added by a static TestRegistration
+inline std::vector<TestEntry>& registered_tests() {
+  static std::vector<TestEntry> list;
+  return list;
+}
+
+struct TestRegistration {
+  TestRegistration(const char* name, TestFn fn, const char* what) {
+    registered_tests().push_back({name, fn, what});
+  }
+};
 
 }  // namespace tb

@@ -21,7 +21,7 @@ constexpr int kLatencyPeriods = 80;
 
 const char* const kStageName[ST_COUNT] = {"peak", "gres", "sparse", "dense", "fused", "path"};
 const char* const kStageFields[ST_COUNT] = {
-    "mask_on textured search row col", "lr_kept lr_k rl_kept rl_k", "lr_kept lr_d rl_kept rl_d",
+    "mask_on textured search row col", "lr_kept lr_k rl_kept rl_k amb", "lr_kept lr_d rl_kept rl_d",
     "none lr_valid lr_d rl_valid rl_d", "r flag", "cmds"};
 
 Tx make_tx(int frame, int row, int col, bool last, std::vector<int64_t> val) {
@@ -47,7 +47,7 @@ std::vector<Tx> model_tx(const csd::FrameResult& res, int stage) {
     case ST_GRES:
       for (const auto& t : res.gres) {
         out.push_back(make_tx(t.frame, t.brow, t.block, t.last,
-                              {t.lr_kept, t.lr_k, t.rl_kept, t.rl_k}));
+                              {t.lr_kept, t.lr_k, t.rl_kept, t.rl_k, t.amb}));
       }
       break;
     case ST_SPARSE:
@@ -362,18 +362,8 @@ void Env::check_accuracy(bool enforce) {
     std::ostringstream discard;
     const csd::Accuracy a = csd::measure_accuracy(rtl, *frame.truth, 6, std::cout);
     const csd::Accuracy m = csd::measure_accuracy(expected[f], *frame.truth, 0, discard);
-    total.kept += a.kept;
-    total.kept_close += a.kept_close;
-    total.grid_points += a.grid_points;
-    total.grid_valid += a.grid_valid;
-    total.dense_flagged += a.dense_flagged;
-    total.dense_close += a.dense_close;
-    total.pixels += a.pixels;
-    total.pixels_valid += a.pixels_valid;
-    model_total.kept += m.kept;
-    model_total.kept_close += m.kept_close;
-    model_total.pixels += m.pixels;
-    model_total.pixels_valid += m.pixels_valid;
+    total.add(a);
+    model_total.add(m);
     ++measured;
   }
   if (measured == 0) {
@@ -388,14 +378,15 @@ void Env::check_accuracy(bool enforce) {
               "sparse grid valid %.3f, dense within 1 px %.3f\n",
               measured, total.sparse_accuracy(), total.kept_close, total.kept, total.dense_valid(),
               total.pixels_valid, total.pixels, total.sparse_valid(), total.dense_accuracy());
-  std::printf("accuracy (model, same frames): kept within 1 px %.3f, textured unoccluded pixels valid %.3f\n",
-              model_total.sparse_accuracy(), model_total.dense_valid());
-  if (enforce && total.sparse_accuracy() < 0.95) {
-    fail("accuracy: %.3f of kept sparse disparities within one pixel, target 0.95",
-         total.sparse_accuracy());
-  }
-  if (enforce && total.dense_valid() < 0.80) {
-    fail("accuracy: %.3f of textured unoccluded pixels valid, target 0.80", total.dense_valid());
+  std::printf("accuracy (model, same frames): kept within 1 px %.3f (%d of %d), textured unoccluded "
+              "pixels valid %.3f\n",
+              model_total.sparse_accuracy(), model_total.kept_close, model_total.kept,
+              model_total.dense_valid());
+  std::string why;
+  if (enforce && !csd::accuracy_meets(total, &why)) {
+    fail("accuracy: %s (kept within 1 px %.3f, textured valid %.3f, %d of %d frames without texture)",
+         why.c_str(), total.sparse_accuracy(), total.dense_valid(), total.untextured_frames,
+         total.frames);
   }
 }
 

@@ -661,6 +661,10 @@ void Env::write_reg_shadow(uint32_t addr, uint32_t data) {
     case REG_MASK_MIN: shadow.mask_min = data & 0xFFFF; break;
     case REG_MASK_MAX: shadow.mask_max = data & 0xFFFF; break;
     case REG_OUT_DELAY: shadow_out_delay = data & 0xFFFFFF; break;
+    case REG_MARGIN:
+      shadow.margin_g = data & 0xFFF;
+      shadow.margin_l = (data >> 16) & 0xFFF;
+      break;
     case REG_PRIOR_BASE0_LO:
       dram.base[0] = (dram.base[0] & ~uint64_t{0xFFFFFFFF}) | (data & ~0xFFFu);
       break;
@@ -691,6 +695,9 @@ void Env::program(const TestCfg& test_cfg) {
   apb_write(REG_MASK_MIN, r.mask_min);
   apb_write(REG_MASK_MAX, r.mask_max);
   apb_write(REG_OUT_DELAY, cfg.out_delay);
+  if (r.margin_g != csd::Regs().margin_g || r.margin_l != csd::Regs().margin_l) {
+    apb_write(REG_MARGIN, (static_cast<uint32_t>(r.margin_l) << 16) | static_cast<uint32_t>(r.margin_g));
+  }
   apb_write(REG_PRIOR_BASE0_LO, 0x10000000);
   apb_write(REG_PRIOR_BASE0_HI, 0x01);
   apb_write(REG_PRIOR_BASE1_LO, 0x20000000);
@@ -955,8 +962,8 @@ void csd_tb_peak(int frame, int brow, int block, int last, int mask_on, int text
 }
 
 void csd_tb_gres(int frame, int brow, int block, int last, int lr_kept, int lr_k, int rl_kept,
-                 int rl_k) {
-  record(tb::ST_GRES, frame, brow, block, last, {lr_kept, lr_k, rl_kept, rl_k});
+                 int rl_k, int amb) {
+  record(tb::ST_GRES, frame, brow, block, last, {lr_kept, lr_k, rl_kept, rl_k, amb});
 }
 
 void csd_tb_sparse(int frame, int row, int col, int last, int lr_kept, int lr_d, int rl_kept,

@@ -52,7 +52,8 @@ module csd_tb_mon
     input int lr_kept,
     input int lr_k,
     input int rl_kept,
-    input int rl_k
+    input int rl_k,
+    input int amb
   );
 
   import "DPI-C" function void csd_tb_sparse(
@@ -114,7 +115,8 @@ module csd_tb_mon
     end
     if (gres_valid) begin
       csd_tb_gres(int'(gres.frame), int'(gres.brow), int'(gres.block), int'(gres.last),
-                  int'(gres.lr.kept), int'(gres.lr.k), int'(gres.rl.kept), int'(gres.rl.k));
+                  int'(gres.lr.kept), int'(gres.lr.k), int'(gres.rl.kept), int'(gres.rl.k),
+                  int'(gres.amb));
     end
     if (sparse_valid) begin
       csd_tb_sparse(int'(sparse.frame), int'(sparse.row), int'(sparse.col), int'(sparse.last),

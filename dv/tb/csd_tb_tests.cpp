@@ -519,6 +519,7 @@ int test_reg_reset(Env& env) {
       {"EYE_X", 0x01C, 0},           {"EYE_DIST", 0x020, 64},      {"DMAX", 0x024, 63},
       {"ALPHA", 0x028, 0x0810},      {"TEX_THRESH", 0x02C, 32},    {"MASK_MIN", 0x030, 1},
       {"MASK_MAX", 0x034, 0},        {"OUT_DELAY", 0x038, 151104}, {"PRIOR_BASE0_LO", 0x040, 0},
+      {"MARGIN", 0x03C, 0x002D0080},
       {"PRIOR_BASE0_HI", 0x044, 0},  {"PRIOR_BASE1_LO", 0x048, 0}, {"PRIOR_BASE1_HI", 0x04C, 0},
       {"MAP_BASE0_LO", 0x050, 0},    {"MAP_BASE0_HI", 0x054, 0},   {"MAP_BASE1_LO", 0x058, 0},
       {"MAP_BASE1_HI", 0x05C, 0},    {"LINE_PERIOD", 0x060, 0},    {"OUT_DELAY_MAX", 0x064, 0},
@@ -605,7 +606,9 @@ int main(int argc, char** argv) {
       run_dir = arg + 9;
     }
   }
-  for (const tb::TestEntry& entry : tb::tests()) {
+  std::vector<tb::TestEntry> all = tb::tests();
+  all.insert(all.end(), tb::registered_tests().begin(), tb::registered_tests().end());
+  for (const tb::TestEntry& entry : all) {
     if (test == entry.name) {
       std::printf("test %s: %s, seed %llu\n", entry.name, entry.what,
                   static_cast<unsigned long long>(seed));
@@ -614,7 +617,7 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("unknown test '%s', known:", test.c_str());
-  for (const tb::TestEntry& entry : tb::tests()) {
+  for (const tb::TestEntry& entry : all) {
     std::printf(" %s", entry.name);
   }
   std::printf("\n");

@@ -2,6 +2,8 @@
 
 TOP_NAMES := smoke planes backpressure input_errors rst_pipe rst_apb rst_axi dram_faults \
   flat depth_edge edge_offset eye_s delay_over reg_reset
+TOP_NAMES += scene_repeated_texture scene_mask_mixed scene_occluding_box scene_depth_edge_wide \
+  scene_offset_pos scene_offset_neg scene_flat
 TOP_SEED ?= 1
 TOP_TESTS += $(addprefix top-,$(TOP_NAMES))
 

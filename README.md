@@ -51,6 +51,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 
 | `make lint` | Verilator -Wall and slang on each shipped build |
 | `make test` | every unit test, the model's self-test and the top-level tests |
 | `make elab` | Yosys structural checks on the whole design |
+| `make accuracy` | the reference model's accuracy on every scene at 128x64, 256x128, 640x128 and 1920x128 (not in CI) |
 | `make formal` | SymbiYosys proofs of the path interpolator and the prior store's AXI channel logic |
 | `make mutants` | each fault of `dv/mutants/mutants.tsv` (deliberate test bugs) on a copy of the tree against its unit test |
 | `make synth` | full-size synthesis of every unit on ASAP7 and slow-corner timing (not in CI) |
