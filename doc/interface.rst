@@ -237,11 +237,11 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
      - STAT_G_SEARCH, STAT_G_KEEP, STAT_G_REJECT, STAT_L_SEARCH, STAT_L_KEEP, STAT_L_REJECT, STAT_TEXTURED
      - RO
      - 0
-     - per-frame statistics, 16 bits
+     - per-frame statistics, 20 bits, saturating at 0xFFFFF
 
 Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
-FRAME_DONE is set when the last line of a frame has left both eyes, ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP / STAT_L_SEARCH``, divided by software.
+FRAME_DONE is set when the last line of a frame has left both eyes, ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results.
 
 Where requests meet
 -------------------

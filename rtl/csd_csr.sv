@@ -155,64 +155,71 @@ module csd_csr
     return sum[CNT_W] ? '1 : sum[CNT_W-1:0];
   endfunction
 
+  function automatic logic [STAT_W-1:0] add_saturate_stat(input logic [STAT_W-1:0] count,
+                                                          input logic [POP_W-1:0] increment);
+    logic [STAT_W:0] sum;
+    sum = (STAT_W + 1)'(count) + (STAT_W + 1)'(increment);
+    return sum[STAT_W] ? '1 : sum[STAT_W-1:0];
+  endfunction
+
   // APB
-  logic                                                    apb_setup;
-  logic                                                    apb_write;
-  logic        [          31:0]                            rd_value;
-  logic                                                    rd_hit;
-  logic        [          31:0]                            wr_value;
-  logic        [          31:0]                            prdata_q;
-  logic                                                    pslverr_q;
+  logic                                                     apb_setup;
+  logic                                                     apb_write;
+  logic        [          31:0]                             rd_value;
+  logic                                                     rd_hit;
+  logic        [          31:0]                             wr_value;
+  logic        [          31:0]                             prdata_q;
+  logic                                                     pslverr_q;
 
   // Software registers
-  cfg_t                                                    cfg_q;
-  cfg_t                                                    cfg_d;
-  logic        [  IRQ_BITS-1:0]                            irq_enable_q;
-  logic        [  IRQ_BITS-1:0]                            irq_status_q;
-  logic        [  IRQ_BITS-1:0]                            irq_set;
-  logic        [  IRQ_BITS-1:0]                            irq_clear;
-  logic                                                    irq_q;
+  cfg_t                                                     cfg_q;
+  cfg_t                                                     cfg_d;
+  logic        [  IRQ_BITS-1:0]                             irq_enable_q;
+  logic        [  IRQ_BITS-1:0]                             irq_status_q;
+  logic        [  IRQ_BITS-1:0]                             irq_set;
+  logic        [  IRQ_BITS-1:0]                             irq_clear;
+  logic                                                     irq_q;
 
   // Events
-  csd_evt_t                                                evt_s1            [EVT_SRC];
-  logic                                                    sof_valid_s1;
-  logic                                                    sof_frame_s1;
-  logic        [ CNT_KINDS-1:0][     POP_W-1:0]            cnt_pop;
-  logic        [ CNT_KINDS-1:0][     POP_W-1:0]            cnt_pop_s2;
-  logic        [           1:0][STAT_KINDS-1:0][POP_W-1:0] stat_pop;
-  logic        [           1:0][STAT_KINDS-1:0][POP_W-1:0] stat_pop_s2;
-  logic                                                    frame_done_s2;
-  logic                                                    map_done_s2;
-  logic                                                    sof_valid_s2;
-  logic                                                    sof_frame_s2;
+  csd_evt_t                                                 evt_s1            [EVT_SRC];
+  logic                                                     sof_valid_s1;
+  logic                                                     sof_frame_s1;
+  logic        [ CNT_KINDS-1:0][     POP_W-1:0]             cnt_pop;
+  logic        [ CNT_KINDS-1:0][     POP_W-1:0]             cnt_pop_s2;
+  logic        [           1:0][STAT_KINDS-1:0][ POP_W-1:0] stat_pop;
+  logic        [           1:0][STAT_KINDS-1:0][ POP_W-1:0] stat_pop_s2;
+  logic                                                     frame_done_s2;
+  logic                                                     map_done_s2;
+  logic                                                     sof_valid_s2;
+  logic                                                     sof_frame_s2;
 
   // Counters and statistics
-  logic        [ CNT_KINDS-1:0][     CNT_W-1:0]            cnt_q;
-  logic        [ CNT_KINDS-1:0]                            cnt_clear;
-  logic        [           1:0][STAT_KINDS-1:0][CNT_W-1:0] stat_acc_q;
-  logic        [STAT_KINDS-1:0][     CNT_W-1:0]            stat_q;
+  logic        [ CNT_KINDS-1:0][     CNT_W-1:0]             cnt_q;
+  logic        [ CNT_KINDS-1:0]                             cnt_clear;
+  logic        [           1:0][STAT_KINDS-1:0][STAT_W-1:0] stat_acc_q;
+  logic        [STAT_KINDS-1:0][    STAT_W-1:0]             stat_q;
 
   // Delay limit
-  logic        [     ODM_W-1:0]                            width_plus_q;
-  logic        [     ODM_W-1:0]                            period_x48_s1;
-  logic        [     ODM_W-1:0]                            period_x2_less_s1;
-  logic                                                    measured_s1;
-  logic        [     ODM_W-1:0]                            delay_limit_s2;
-  logic                                                    measured_s2;
-  logic        [      TS_W-1:0]                            delay_max_q;
-  logic                                                    measured_q;
-  logic                                                    delay_over_d;
-  logic                                                    delay_over_q;
-  logic                                                    delay_over_rise_q;
+  logic        [     ODM_W-1:0]                             width_plus_q;
+  logic        [     ODM_W-1:0]                             period_x48_s1;
+  logic        [     ODM_W-1:0]                             period_x2_less_s1;
+  logic                                                     measured_s1;
+  logic        [     ODM_W-1:0]                             delay_limit_s2;
+  logic                                                     measured_s2;
+  logic        [      TS_W-1:0]                             delay_max_q;
+  logic                                                     measured_q;
+  logic                                                     delay_over_d;
+  logic                                                     delay_over_q;
+  logic                                                     delay_over_rise_q;
 
   // Frame side
-  csd_params_t                                             params_q          [      2];
-  logic        [      TS_W-1:0]                            frame_count_q;
+  csd_params_t                                              params_q          [      2];
+  logic        [      TS_W-1:0]                             frame_count_q;
 
   // APB access. pready rises one cycle after the register reset ends, so an
   // access that started during the reset still samples its read data after
   // the registers hold their reset values.
-  logic ready_q;
+  logic                                                     ready_q;
 
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
@@ -435,7 +442,7 @@ module csd_csr
           stat_acc_q[parity][kind] <= '0;
         end else if (stat_pop_s2[parity][kind] != '0) begin
           stat_acc_q[parity][kind] <=
-              add_saturate(stat_acc_q[parity][kind], stat_pop_s2[parity][kind]);
+              add_saturate_stat(stat_acc_q[parity][kind], stat_pop_s2[parity][kind]);
         end
       end
     end
@@ -447,7 +454,7 @@ module csd_csr
         stat_q[kind] <= '0;
       end else if (sof_valid_s2 && !pipe_quiesce) begin
         stat_q[kind] <=
-            add_saturate(stat_acc_q[sof_frame_s2][kind], stat_pop_s2[sof_frame_s2][kind]);
+            add_saturate_stat(stat_acc_q[sof_frame_s2][kind], stat_pop_s2[sof_frame_s2][kind]);
       end
     end
   end

@@ -66,6 +66,7 @@ package csd_pkg;
   localparam int unsigned MARGIN_W = 12;
   localparam int unsigned INT_W = 10;
   localparam int unsigned CNT_W = 16;
+  localparam int unsigned STAT_W = 20;
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned AXI_DATA_W = 128;
 

@@ -742,6 +742,25 @@ module tb_csd_csr;
     expect_read("STAT_TEXTURED", 0);
     expect_read("FRAME_COUNT", 5);
 
+    // Statistics past 16 bits: a full-size frame has 172,800 local blocks.
+    // Nine sources search every cycle until STAT_G_SEARCH saturates, and one
+    // source counts 120,000 l_search events, which must not wrap.
+    sof(1'b1);
+    @(negedge clk);
+    for (int source = 0; source < EVT_SRC; source++) begin
+      unit_csr_evt[source] = '0;
+      unit_csr_evt[source].frame = 1'b1;
+      unit_csr_evt[source].g_search = 1'b1;
+    end
+    unit_csr_evt[EVT_LMATCH].l_search = 1'b1;
+    repeat (120000) @(negedge clk);
+    clear_events();
+    sof(1'b0);
+    sof(1'b1);
+    repeat (4) @(negedge clk);
+    expect_read("STAT_G_SEARCH", 32'hF_FFFF);
+    expect_read("STAT_L_SEARCH", 120000);
+
     if (errors == 0) begin
       $display("PASS tb_csd_csr");
     end else begin
@@ -752,7 +771,7 @@ module tb_csd_csr;
 
   // Cycle watchdog
   initial begin
-    #200000;
+    #600000;
     $display("FAIL tb_csd_csr (watchdog)");
     $finish;
   end
