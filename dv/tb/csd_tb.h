@@ -20,11 +20,24 @@ class VerilatedContext;
 namespace tb {
 
 constexpr uint32_t kBlack = (512u << 10) | 64u;
+#ifdef CSD_TB_FULL
+// Shipped full-size build (tb-full in dv/tb/tb.mk)
+constexpr int kBuildW = 1920;
+constexpr int kBuildH = 1440;
+constexpr int kBuildD = 255;
+constexpr int kBuildLanes = 8;
+constexpr int kPriorStride = 1024;
+#else
 constexpr int kBuildW = 256;
 constexpr int kBuildH = 128;
 constexpr int kBuildD = 63;
 constexpr int kBuildLanes = 4;
 constexpr int kPriorStride = 128;
+#endif
+// FRAME_W and FRAME_H register fields: XW and LINE_W of csd_pkg
+constexpr int bits_for(int value) { return value ? 1 + bits_for(value >> 1) : 0; }
+constexpr uint32_t kFrameWMask = (1u << bits_for(kBuildW)) - 1;
+constexpr uint32_t kFrameHMask = (1u << bits_for(kBuildH)) - 1;
 
 // Register addresses
 enum Reg : uint32_t {
@@ -68,7 +81,9 @@ enum class Fault { none, short_line, long_line };
 struct FramePlan {
   const csd::Frame* image = nullptr;  // lines x width of both cameras
   int lines_sent = 0;                 // below H for missing lines, above for extra
-  std::map<int, std::pair<Fault, int>> faults;  // line -> fault and pixel count
+  std::map<int, std::pair<Fault, int>> faults;  // line -> fault and pixel count, both cameras
+  std::map<int, std::pair<Fault, int>> faults_right;  // the right camera's, with cams_split
+  bool cams_split = false;            // faults then holds the left camera's only
   int skew = 0;                       // right camera start minus left, in cycles
   int gap_lines = 0;                  // idle line periods after the frame
   bool compare = true;                // compare every stage with the model
@@ -347,5 +362,14 @@ struct TestEntry {
   const char* what;
 };
 const std::vector<TestEntry>& tests();
+
+// Tests kept in files of their own, added by a static TestRegistrar there
+std::vector<TestEntry>& extra_tests();
+struct TestRegistrar {
+  TestRegistrar(const char* name, TestFn fn, const char* what) {
+    extra_tests().push_back({name, fn, what});
+  }
+};
+const std::vector<TestEntry>& all_tests();
 
 }  // namespace tb

@@ -42,12 +42,10 @@ void Cameras::queue_frame(Env& env, int plan_index, const FramePlan& plan, uint6
   const csd::Frame& image = *plan.image;
   for (int line = 0; line < plan.lines_sent; ++line) {
     const int source = std::min(line, image.lines - 1);
-    int count = width;
-    const auto fault = plan.faults.find(line);
-    if (fault != plan.faults.end()) {
-      count = fault->second.second;
-    }
     for (int cam = 0; cam < 2; ++cam) {
+      const auto& faults = cam == 1 && plan.cams_split ? plan.faults_right : plan.faults;
+      const auto fault = faults.find(line);
+      const int count = fault != faults.end() ? fault->second.second : width;
       const std::vector<uint32_t>& data = cam == 0 ? image.left : image.right;
       CamJob job;
       job.start = start + static_cast<uint64_t>(line) * env.cfg.period;
@@ -647,8 +645,8 @@ void Env::write_reg_shadow(uint32_t addr, uint32_t data) {
   written[addr] = data;
   switch (addr) {
     case REG_CTRL: shadow.prior_en = data & 1; break;
-    case REG_FRAME_W: shadow.width = data & 0x1FF; break;
-    case REG_FRAME_H: shadow.height = data & 0xFF; break;
+    case REG_FRAME_W: shadow.width = data & kFrameWMask; break;
+    case REG_FRAME_H: shadow.height = data & kFrameHMask; break;
     case REG_OFFSET: shadow.offset = sign_extend(data, 9); break;
     case REG_EYE_X: shadow.eye_x = sign_extend(data, 16); break;
     case REG_EYE_DIST: shadow.eye_dist = data & 0xFFFF; break;
@@ -752,6 +750,20 @@ int Env::plan_frame(const FramePlan& plan_in) {
     if (fault.second.first == Fault::short_line) {
       for (int x = fault.second.second; x < width; ++x) {
         plan.repaired.left[static_cast<size_t>(line) * width + x] = kBlack;
+        if (!plan.cams_split) {
+          plan.repaired.right[static_cast<size_t>(line) * width + x] = kBlack;
+        }
+      }
+    }
+  }
+  for (const auto& fault : plan.faults_right) {  // the right camera's own
+    const int line = fault.first;
+    if (!plan.cams_split || line >= height) {
+      continue;
+    }
+    bad_line = bad_line < 0 ? line : std::min(bad_line, line);
+    if (fault.second.first == Fault::short_line) {
+      for (int x = fault.second.second; x < width; ++x) {
         plan.repaired.right[static_cast<size_t>(line) * width + x] = kBlack;
       }
     }

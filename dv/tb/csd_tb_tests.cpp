@@ -605,7 +605,7 @@ int main(int argc, char** argv) {
       run_dir = arg + 9;
     }
   }
-  for (const tb::TestEntry& entry : tb::tests()) {
+  for (const tb::TestEntry& entry : tb::all_tests()) {
     if (test == entry.name) {
       std::printf("test %s: %s, seed %llu\n", entry.name, entry.what,
                   static_cast<unsigned long long>(seed));
@@ -614,7 +614,7 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("unknown test '%s', known:", test.c_str());
-  for (const tb::TestEntry& entry : tb::tests()) {
+  for (const tb::TestEntry& entry : tb::all_tests()) {
     std::printf(" %s", entry.name);
   }
   std::printf("\n");

@@ -33,3 +33,35 @@ $(TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_CPP) $(TB_HDR) $(MODEL_CPP
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
 	  --Mdir $(TB_DIR) -o csd_tb > $(TB_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DIR)/build.log; exit 1; }
+
+# Full-size build of the same harness (shipped csd_top: no CSD_CFG_ define,
+# W_MAX 1920, H_MAX 1440, D_MAX 255, eight lanes), for make top-full. It is
+# not part of make test or CI, because it takes long: verilation about 20 s,
+# the model's C++ about 11.5 minutes with two jobs on a busy 8-core machine,
+# the harness under a minute. Verilation depends on the RTL only, and the C++
+# step recompiles only the files that changed, so a harness edit does not
+# rebuild the model. FULL_JOBS sets the number of compile jobs.
+FULL_JOBS ?= 2
+TB_FULL_DIR := $(BUILD)/harness/full
+TB_FULL_BIN := $(TB_FULL_DIR)/csd_tb
+TB_FULL_MK := $(TB_FULL_DIR)/Vcsd_top.mk
+TB_USER_CPP := $(abspath $(TB_CPP) $(MODEL_CPP))
+TB_FULL_FLAGS := --cc --exe --assert -Wno-fatal --x-assign unique --x-initial unique \
+  --top-module csd_top
+
+.PHONY: tb-full
+tb-full: $(TB_FULL_BIN)
+
+$(TB_FULL_MK): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV)
+	@mkdir -p $(TB_FULL_DIR)
+	$(VERILATOR) $(TB_FULL_FLAGS) \
+	  $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_USER_CPP) \
+	  -CFLAGS "-O2 -std=c++17 -DCSD_TB_FULL -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  --Mdir $(TB_FULL_DIR) -o csd_tb > $(TB_FULL_DIR)/verilate.log 2>&1 \
+	  || { tail -n 30 $(TB_FULL_DIR)/verilate.log; exit 1; }
+
+$(TB_FULL_BIN): $(TB_FULL_MK) $(TB_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR)
+	$(MAKE) --no-print-directory -C $(TB_FULL_DIR) -j $(FULL_JOBS) -f Vcsd_top.mk \
+	  VM_USER_CLASSES="$(basename $(notdir $(TB_USER_CPP)))" \
+	  VM_USER_DIR="$(sort $(dir $(TB_USER_CPP)))" csd_tb > $(TB_FULL_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TB_FULL_DIR)/build.log; exit 1; }

@@ -1,7 +1,7 @@
 # Top-level tests on fixed seeds, each run by its own target
 
 TOP_NAMES := smoke planes backpressure input_errors rst_pipe rst_apb rst_axi dram_faults \
-  flat depth_edge edge_offset eye_s delay_over reg_reset
+  flat depth_edge edge_offset eye_s delay_over reg_reset min_delay err_count
 TOP_SEED ?= 1
 TOP_TESTS += $(addprefix top-,$(TOP_NAMES))
 
@@ -14,3 +14,16 @@ $(addprefix top-,$(TOP_NAMES)): top-%: $(TB_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# Full-size run through csd_top (dv/tb/csd_tb_full.cpp): W 1920, P 3148,
+# FRAME_H 128, OUT_DELAY 46 P, two frames of each scene of
+# dv/tests/cases/scenes_full.json. Not part of make test or CI: the full-size
+# harness takes about 13 minutes to build with two compile jobs (FULL_JOBS)
+# and the run 1.5 to 4 minutes. TOP_FULL_ARGS passes +scenes=A,B, +frames=N,
+# +skew=N or +period=N to the test.
+TOP_FULL_ARGS ?=
+.PHONY: top-full
+top-full: $(TB_FULL_BIN)
+	@mkdir -p $(BUILD)/harness/run_full
+	$(TB_FULL_BIN) +test=full +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_FULL_ARGS)

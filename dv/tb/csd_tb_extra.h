@@ -1,0 +1,24 @@
+// Helpers shared by the tests kept in files of their own (csd_tb_full.cpp,
+// csd_tb_min_delay.cpp, csd_tb_err_count.cpp), defined in csd_tb_extra.cpp
+#pragma once
+
+#include <string>
+
+#include "csd_tb.h"
+
+namespace tb {
+
+// Writes and reads a scene of a configuration file other than scenes.json
+const csd::Scene* load_scene_config(Env& env, const std::string& config, const std::string& name,
+                                    int width, int height);
+
+// Value of +name=value on the command line, or fallback
+std::string plusarg(Env& env, const char* name, const std::string& fallback);
+
+// Register read that must return want without pslverr
+void expect_reg_value(Env& env, const char* name, uint32_t addr, uint32_t want);
+
+// Worst row completion of each stage against the schedule table of design.rst
+void report_schedule(Env& env, int period);
+
+}  // namespace tb
