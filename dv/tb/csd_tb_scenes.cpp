@@ -68,7 +68,7 @@ int test_offset_neg(Env& env) { return scene_run(env, "scene_offset_neg", "offse
 
 int test_flat(Env& env) { return scene_run(env, "scene_flat", "flat"); }
 
-const TestRegistration kScenes[] = {
+const TestRegistrar kScenes[] = {
     {"scene_repeated_texture", test_repeated_texture, "stripes of period 8 and a box, accuracy enforced"},
     {"scene_mask_mixed", test_mask_mixed, "half flat, half textured with the mask, accuracy enforced"},
     {"scene_occluding_box", test_occluding_box, "moving box over a plane, accuracy enforced"},

@@ -606,9 +606,7 @@ int main(int argc, char** argv) {
       run_dir = arg + 9;
     }
   }
-  std::vector<tb::TestEntry> all = tb::tests();
-  all.insert(all.end(), tb::registered_tests().begin(), tb::registered_tests().end());
-  for (const tb::TestEntry& entry : all) {
+  for (const tb::TestEntry& entry : tb::all_tests()) {
     if (test == entry.name) {
       std::printf("test %s: %s, seed %llu\n", entry.name, entry.what,
                   static_cast<unsigned long long>(seed));
@@ -617,7 +615,7 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("unknown test '%s', known:", test.c_str());
-  for (const tb::TestEntry& entry : all) {
+  for (const tb::TestEntry& entry : tb::all_tests()) {
     std::printf(" %s", entry.name);
   }
   std::printf("\n");
