@@ -33,6 +33,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired with routing estimates, and detailed routing then moves
+# some fast-corner paths by up to about 25 ps, so hold is repaired with a
+# margin to end the flow with non-negative hold slack.
+export HOLD_SLACK_MARGIN = 40
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export NUM_CORES ?= $(shell nproc)
