@@ -147,17 +147,17 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       const bool prv = prior_at(prior_rl_, prow, xr >> 1, &pr);
       const stage::Winner w2 = stage::global_search(dec_r, dec_l, xr, yp, -1, offd, build_.gcells(),
                                                     regs.alpha_g, prv, pr, regs.margin_g);
-      g_amb[i] = !w1.unique || (w2.found && !w2.unique);
-      res.detail.g_ambiguous += g_amb[i];
-      if (w2.found && !g_amb[i] && std::abs(w1.pos - w2.pos) <= 1) {
+      const stage::Verdict v = stage::judge_pair(w1, w2);
+      g_amb[i] = v.ambiguous;
+      res.detail.g_ambiguous += v.ambiguous;
+      st.g_reject += v.reject;
+      if (v.kept) {
         ++st.g_keep;
         g_lr_kept[i] = 1;
         g_lr_k[i] = w1.pos;
         const size_t ri = static_cast<size_t>(g) * gblocks + (xr >> 4);
         if (!g_rl_kept[ri] || w2.pos > g_rl_k[ri]) g_rl_k[ri] = w2.pos;
         g_rl_kept[ri] = 1;
-      } else {
-        ++st.g_reject;
       }
     }
   }
@@ -224,7 +224,10 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       const bool prv = prior_at(prior_rl_, j, xr >> 2, &pr);
       const stage::Winner w2 =
           stage::local_search(lum_r, lum_l, xr, y, -1, offset, pos, regs.alpha_l, prv, pr, regs.margin_l);
-      if (w2.found && w1.unique && w2.unique && std::abs(w1.pos - w2.pos) <= 1) {
+      const stage::Verdict v = stage::judge_pair(w1, w2);
+      res.detail.l_ambiguous += v.ambiguous;
+      st.l_reject += v.reject;
+      if (v.kept) {
         ++st.l_keep;
         const size_t i = static_cast<size_t>(j) * fblocks + b;
         s_lr_kept[i] = 1;
@@ -232,8 +235,6 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
         const size_t ri = static_cast<size_t>(j) * fblocks + (xr >> 2);
         if (!s_rl_kept[ri] || w2.pos > s_rl_d[ri]) s_rl_d[ri] = w2.pos;
         s_rl_kept[ri] = 1;
-      } else {
-        ++st.l_reject;
       }
     }
   }

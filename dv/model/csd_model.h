@@ -109,6 +109,7 @@ struct FrameDetail {
   bool prior_used = false;
   int split_windows = 0;                         // local searches with two windows
   int g_ambiguous = 0;                           // global blocks with amb set
+  int l_ambiguous = 0;                           // searched local blocks with a direction not unique
   int l_vetoed = 0;                              // local blocks with candidates under an ambiguous global block
   std::vector<stage::Field> ml, mr;              // median fields per fine row
   std::vector<stage::Fused> fused;               // fused rows

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <stdexcept>
 
 namespace csd {
 namespace stage {
@@ -105,7 +106,8 @@ std::vector<uint8_t> clean_classes(const std::vector<uint8_t>& raw, int blocks, 
   return out;
 }
 
-Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& costs, int margin) {
+Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& costs,
+                   const std::vector<int>& sads, int margin) {
   Winner w;
 
   // positions rise, so a strict compare keeps the lower one on a tie
@@ -114,19 +116,31 @@ Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& co
       w.found = true;
       w.pos = positions[i];
       w.cost = costs[i];
+      w.sad = sads[i];
     }
   }
 
-  // uniqueness
+  // uniqueness on the SAD alone, around the cost winner
   for (size_t i = 0; i < positions.size() && w.found; ++i) {
-    if (std::abs(positions[i] - w.pos) >= 2 && costs[i] <= w.cost + margin) w.unique = false;
+    if (std::abs(positions[i] - w.pos) >= 2 && sads[i] <= w.sad + margin) w.unique = false;
   }
   return w;
 }
 
+Verdict judge_pair(const Winner& forward, const Winner& backward) {
+  Verdict v;
+  if (!forward.found) return v;
+  if (!backward.found) throw std::logic_error("right-to-left search without a legal position");
+  v.ambiguous = !forward.unique || !backward.unique;
+  if (v.ambiguous) return v;
+  v.kept = std::abs(forward.pos - backward.pos) <= 1;
+  v.reject = !v.kept;
+  return v;
+}
+
 Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offd,
                      int gcells, int alpha, bool prior_valid, int prior, int margin) {
-  std::vector<int> positions, costs;
+  std::vector<int> positions, costs, sads;
   for (int k = 0; k < gcells; ++k) {
     const int oc = xc - sign * (k + offd);
     if (oc < 0 || oc > other.width - 1) continue;
@@ -137,9 +151,10 @@ Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int s
       }
     }
     positions.push_back(k);
+    sads.push_back(sad);
     costs.push_back(sad + (prior_valid ? alpha * std::abs(2 * k - prior) : 0));
   }
-  return pick_winner(positions, costs, margin);
+  return pick_winner(positions, costs, sads, margin);
 }
 
 std::vector<int> local_positions(int cand_min, int cand_max, int d_max) {
@@ -176,7 +191,7 @@ int legal_count(int xc, int sign, int offset, int width, const std::vector<int>&
 Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offset,
                     const std::vector<int>& positions, int alpha, bool prior_valid, int prior,
                     int margin) {
-  std::vector<int> legal, costs;
+  std::vector<int> legal, costs, sads;
   for (int d : positions) {
     const int oc = xc - sign * (d + offset);
     if (oc < 0 || oc > other.width - 1) continue;
@@ -187,9 +202,10 @@ Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int si
       }
     }
     legal.push_back(d);
+    sads.push_back(sad);
     costs.push_back(sad + (prior_valid ? alpha * std::abs(d - prior) : 0));
   }
-  return pick_winner(legal, costs, margin);
+  return pick_winner(legal, costs, sads, margin);
 }
 
 int64_t recip(int m) { return ((int64_t{1} << 20) + 2 * m) / (4 * m); }

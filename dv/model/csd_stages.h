@@ -43,18 +43,32 @@ Peak block_peak(const Plane& dec, int g, int b);
 // Cleanup of raw classes, blocks x brows row-major
 std::vector<uint8_t> clean_classes(const std::vector<uint8_t>& raw, int blocks, int brows);
 
-// Winner of one search direction. unique is set when every legal position at
-// least two away from pos costs more than cost + margin, and when there is no
-// such position.
+// Winner of one search direction, the lowest cost. unique is set when every
+// legal position at least two away from pos has a SAD above sad + margin, and
+// when there is no such position. The prior term never enters uniqueness.
 struct Winner {
   bool found = false;
   int pos = 0;
   int cost = 0;
+  int sad = 0;
   bool unique = true;
 };
 
-// Winner of legal positions and their costs, in rising position order
-Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& costs, int margin);
+// Winner of legal positions with their costs and SADs, in rising position order
+Winner pick_winner(const std::vector<int>& positions, const std::vector<int>& costs,
+                   const std::vector<int>& sads, int margin);
+
+// Outcome of one searched block. An ambiguous block is neither kept nor
+// rejected, and a block without a legal left-to-right position is none of the three.
+struct Verdict {
+  bool kept = false;
+  bool ambiguous = false;
+  bool reject = false;
+};
+
+// Throws when the forward search found a position and the backward one did not,
+// which the window geometry rules out.
+Verdict judge_pair(const Winner& forward, const Winner& backward);
 
 // Global search around (xp, yp). The reference window is in `ref` at xc and
 // the other window in `other` at xc - sign * (k + offd). Left to right uses
@@ -66,7 +80,8 @@ Winner global_search(const Plane& ref, const Plane& other, int xc, int yc, int s
 std::vector<int> local_positions(int cand_min, int cand_max, int d_max);
 
 // Local search over the given positions, same conventions as global_search
-// with the full offset. Illegal positions are skipped.
+// with the full offset. Illegal positions are skipped, and uniqueness runs over
+// every legal position of one or both windows.
 Winner local_search(const Plane& ref, const Plane& other, int xc, int yc, int sign, int offset,
                     const std::vector<int>& positions, int alpha, bool prior_valid, int prior,
                     int margin);

@@ -7,6 +7,7 @@
 #include <cstring>
 #include <iostream>
 #include <sstream>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -231,7 +232,24 @@ void case_search_ties() {
   expect(!w.found, "no legal global position");
 }
 
-// Uniqueness on flat planes, where the prior alone shapes the costs
+// Plane of `lines` rows whose every row is column(x)
+stage::Plane columns(int width, int lines, int (*column)(int)) {
+  stage::Plane p;
+  p.width = width;
+  p.lines = lines;
+  p.pix.resize(static_cast<size_t>(width) * lines);
+  for (int y = 0; y < lines; ++y) {
+    for (int x = 0; x < width; ++x) p.pix[static_cast<size_t>(y) * width + x] = static_cast<uint8_t>(column(x));
+  }
+  return p;
+}
+
+int stripe4(int x) {
+  const int wave[4] = {60, 140, 200, 140};
+  return wave[x & 3];
+}
+
+// Uniqueness on the SAD alone, around the cost winner
 void case_uniqueness() {
   stage::Plane flat;
   flat.width = 64;
@@ -239,11 +257,9 @@ void case_uniqueness() {
   flat.pix.assign(64 * 16, 100);
   const std::vector<int> pos = {3, 4, 5, 6, 7, 8, 9};
 
-  // cost(d) = 10 |d - 6|: positions two away cost 20, neighbours 10
+  // cost(d) = 10 |d - 6| would clear MARGIN_L 19 two away, but every SAD is 0
   stage::Winner w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 10, true, 6, 19);
-  expect(w.pos == 6 && w.unique, "local unique: two away costs 20 > 0 + 19, neighbours at 10 do not count");
-  w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 10, true, 6, 20);
-  expect(w.pos == 6 && !w.unique, "local not unique: two away costs exactly 0 + MARGIN_L");
+  expect(w.pos == 6 && w.cost == 0 && !w.unique, "flat local window with a prior: the prior picks d 6 but the SADs tie");
   w = stage::local_search(flat, flat, 30, 8, 1, 0, pos, 8, false, 0, 0);
   expect(w.pos == 3 && !w.unique, "untextured local window is not unique even with MARGIN_L 0");
   w = stage::local_search(flat, flat, 30, 8, 1, 0, {5, 6}, 8, false, 0, 4095);
@@ -255,37 +271,111 @@ void case_uniqueness() {
   w = stage::global_search(flat, flat, 6, 8, 1, 4, 32, 0, false, 0, 0);
   expect(w.found && w.pos == 0 && !w.unique, "a legal global tie two away is not unique");
 
-  // cost(k) = |2k - 10|: k 5 costs 0, k 3 and 7 cost 4
-  w = stage::global_search(flat, flat, 40, 8, 1, 0, 32, 1, true, 10, 3);
-  expect(w.pos == 5 && w.unique, "global unique: k 3 and 7 cost 4 > 0 + 3");
-  w = stage::global_search(flat, flat, 40, 8, 1, 0, 32, 1, true, 10, 4);
-  expect(w.pos == 5 && !w.unique, "global not unique: k 3 and 7 cost exactly 0 + MARGIN_G");
+  // cost(k) = 64 |2k - 10| puts k 3 and 7 at 256 over the winner, the SADs stay 0
+  w = stage::global_search(flat, flat, 40, 8, 1, 0, 32, 64, true, 10, 128);
+  expect(w.pos == 5 && w.cost == 0 && !w.unique, "flat global block with a prior is not unique");
 
-  // decimated stripes of period 4 (8 camera pixels): k 1 and k 5 cost the same
-  stage::Plane left, right;
-  left.width = right.width = 64;
-  left.lines = right.lines = 16;
-  left.pix.resize(64 * 16);
-  right.pix.resize(64 * 16);
-  const int wave[4] = {60, 140, 200, 140};
-  for (int y = 0; y < 16; ++y) {
-    for (int x = 0; x < 64; ++x) {
-      left.pix[y * 64 + x] = static_cast<uint8_t>(wave[x & 3]);
-      right.pix[y * 64 + x] = static_cast<uint8_t>(wave[(x + 1) & 3]);
-    }
-  }
+  // decimated stripes of period 4 (8 camera pixels): k 1 and k 5 have the same SAD
+  stage::Plane left = columns(64, 16, stripe4);
+  stage::Plane right = columns(64, 16, [](int x) { return stripe4(x + 1); });
   w = stage::global_search(left, right, 40, 8, 1, 0, 8, 0, false, 0, 128);
   expect(w.found && w.pos == 1 && w.cost == 0 && !w.unique, "stripes of period 8: k 1 and k 5 tie, not unique");
   w = stage::global_search(left, right, 40, 8, 1, 0, 4, 0, false, 0, 128);
   expect(w.found && w.pos == 1 && w.unique, "stripes with GCELLS 4 have no alias in range");
+  // a prior at pL 2 adds 64 * 8 = 512 to k 5, past MARGIN_G, but its SAD is still 0
+  w = stage::global_search(left, right, 40, 8, 1, 0, 8, 64, true, 2, 128);
+  expect(w.found && w.pos == 1 && w.cost == 0 && !w.unique, "stripes with a prior at k 1 stay ambiguous");
+  w = stage::global_search(right, left, 40, 8, -1, 0, 8, 64, true, 2, 128);
+  expect(w.found && w.pos == 1 && !w.unique, "stripes right to left with a prior stay ambiguous");
+
+  // ramp: L(x) = 2x, R(x) = 2x + 10, so SAD(d) = 90 |d - 5| with its minimum at d 5.
+  // ALPHA_L 200 with pL 8 moves the cost winner to d 8 (cost = SAD = 270). Under
+  // the cost, d 6 (490) and d 5 (600) would clear 270 + 30, but SAD(5) = 0 does not.
+  stage::Plane ramp_l = columns(120, 16, [](int x) { return 2 * x; });
+  stage::Plane ramp_r = columns(120, 16, [](int x) { return 2 * x + 10; });
+  const std::vector<int> near = {2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12};
+  w = stage::local_search(ramp_l, ramp_r, 60, 8, 1, 0, near, 0, false, 0, 30);
+  expect(w.pos == 5 && w.sad == 0 && w.unique, "ramp without a prior: d 5 unique");
+  w = stage::local_search(ramp_l, ramp_r, 60, 8, 1, 0, near, 200, true, 8, 30);
+  expect(w.pos == 8 && w.sad == 270 && w.cost == 270 && !w.unique,
+         "ramp with a prior: cost winner d 8 is judged on SADs, and SAD(5) = 0 is a rival");
+
+  // pick_winner by hand. SADs 200 200 100 0 20 40 200 200, a prior moves the
+  // winner to 4 (SAD 20). Around 4 every rival two away is above 20 + 50. Around
+  // the SAD minimum at 3, position 5 (40) would not clear 0 + 50.
+  const std::vector<int> eight = {0, 1, 2, 3, 4, 5, 6, 7};
+  const std::vector<int> sads = {200, 200, 100, 0, 20, 40, 200, 200};
+  const std::vector<int> costs = {400, 360, 220, 80, 20, 80, 280, 320};
+  w = stage::pick_winner(eight, costs, sads, 50);
+  expect(w.pos == 4 && w.sad == 20 && w.unique, "uniqueness around the cost winner, not the SAD minimum");
+  // SAD(7) 65 clears the SAD minimum by more than 50 but not the winner's SAD
+  std::vector<int> sads65 = sads;
+  sads65[7] = 65;
+  w = stage::pick_winner(eight, costs, sads65, 50);
+  expect(w.pos == 4 && !w.unique, "the margin is added to the winner's SAD: 65 <= 20 + 50");
+  // a cost winner two away from the SAD minimum is never unique
+  w = stage::pick_winner(eight, {400, 360, 220, 80, 60, 20, 280, 320}, sads, 0);
+  expect(w.pos == 5 && !w.unique, "the SAD minimum two away is a rival of the cost winner");
 
   // pick_winner on its own: ties to the lower position, strict margin
-  w = stage::pick_winner({0, 1, 2, 3}, {50, 10, 30, 10}, 0);
+  w = stage::pick_winner({0, 1, 2, 3}, {50, 10, 30, 10}, {50, 10, 30, 10}, 0);
   expect(w.pos == 1 && !w.unique, "pick_winner tie two away");
-  w = stage::pick_winner({0, 1, 2, 4}, {50, 10, 11, 21}, 10);
+  w = stage::pick_winner({0, 1, 2, 4}, {50, 10, 11, 21}, {50, 10, 11, 21}, 10);
   expect(w.pos == 1 && w.unique, "pick_winner 21 > 10 + 10");
-  w = stage::pick_winner({}, {}, 0);
+  w = stage::pick_winner({}, {}, {}, 0);
   expect(!w.found, "pick_winner with no legal position");
+}
+
+// Triangle wave of period 36 camera pixels
+int wave36(int x) { return 7 * std::abs(((x % 36) + 36) % 36 - 18); }
+int wave36_right(int x) { return wave36(x + 10); }
+
+// A split range searches 2..17 and 37..52. The texture repeats every 36
+// pixels, so the true d 10 has its only alias d 46 in the other window.
+void case_split_uniqueness() {
+  const stage::Plane left = columns(128, 16, wave36);
+  const stage::Plane right = columns(128, 16, wave36_right);
+  const std::vector<int> split = stage::local_positions(4, 50, 63);
+  expect(split.size() == 32 && split[15] == 17 && split[16] == 37, "split range 2..17 and 37..52");
+  std::vector<int> first(split.begin(), split.begin() + 16);
+
+  stage::Winner w = stage::local_search(left, right, 62, 8, 1, 0, first, 0, false, 0, 45);
+  expect(w.pos == 10 && w.sad == 0 && w.unique, "first window alone: d 10 unique");
+  w = stage::local_search(left, right, 62, 8, 1, 0, split, 0, false, 0, 45);
+  expect(w.pos == 10 && w.sad == 0 && !w.unique, "split range: the alias d 46 in the second window is a rival");
+  w = stage::local_search(right, left, 52, 8, -1, 0, split, 0, false, 0, 45);
+  expect(w.pos == 10 && !w.unique, "split range right to left: d 46 in the second window is a rival");
+  // a prior at 10 does not hide the alias
+  w = stage::local_search(left, right, 62, 8, 1, 0, split, 8, true, 10, 45);
+  expect(w.pos == 10 && !w.unique, "split range with a prior at d 10 stays ambiguous");
+}
+
+// Outcomes of a searched block: kept, consistency reject, ambiguous
+void case_verdict() {
+  auto winner = [](int pos, bool unique) {
+    stage::Winner w;
+    w.found = true;
+    w.pos = pos;
+    w.unique = unique;
+    return w;
+  };
+  stage::Verdict v = stage::judge_pair(winner(6, true), winner(7, true));
+  expect(v.kept && !v.ambiguous && !v.reject, "unique pair one apart is kept");
+  v = stage::judge_pair(winner(6, true), winner(9, true));
+  expect(!v.kept && !v.ambiguous && v.reject, "unique pair three apart is a consistency reject");
+  v = stage::judge_pair(winner(6, false), winner(9, true));
+  expect(!v.kept && v.ambiguous && !v.reject, "forward not unique: ambiguous, not a reject");
+  v = stage::judge_pair(winner(6, true), winner(6, false));
+  expect(!v.kept && v.ambiguous && !v.reject, "backward not unique with equal positions: ambiguous, not kept");
+  v = stage::judge_pair(stage::Winner{}, stage::Winner{});
+  expect(!v.kept && !v.ambiguous && !v.reject, "no legal position: none of the three");
+  bool threw = false;
+  try {
+    stage::judge_pair(winner(6, true), stage::Winner{});
+  } catch (const std::logic_error&) {
+    threw = true;
+  }
+  expect(threw, "a backward search without a legal position is a model error");
 }
 
 void case_cleanup() {
@@ -416,7 +506,10 @@ void check_const_plane(const Scene& sc, const FrameResult& r, const std::string&
 }
 
 // Counters against the transactions: every searched global block is kept,
-// rejected or has no legal position, and the kept flags match the counts
+// rejected for consistency, ambiguous or without a legal position, and the
+// kept flags match the counts
+int g_frames_reject_and_amb = 0;
+
 int check_counts(const Scene& sc, const FrameResult& r, const std::string& tag) {
   const int wd = sc.width / 2, gcells = sc.d_max / 2 + 1;
   const int offd = sc.regs.offset >= 0 ? sc.regs.offset / 2 : -((-sc.regs.offset + 1) / 2);
@@ -431,18 +524,23 @@ int check_counts(const Scene& sc, const FrameResult& r, const std::string& tag) 
     kept += q.lr_kept;
     amb += q.amb;
     if (q.amb && (!p.search || !legal)) ++amb_bad;
+    if (q.amb && q.lr_kept) ++amb_bad;
   }
-  expect(amb_bad == 0, tag + " amb only on searched blocks with a legal position (" + std::to_string(amb_bad) + " others)");
+  expect(amb_bad == 0, tag + " amb only on searched, unkept blocks with a legal position (" +
+                           std::to_string(amb_bad) + " others)");
   expect(amb == r.detail.g_ambiguous, tag + " amb bits match the model's own count");
-  expect(kept == r.stats.g_keep && r.stats.g_search == r.stats.g_keep + r.stats.g_reject + no_legal,
+  expect(kept == r.stats.g_keep && r.stats.g_search == r.stats.g_keep + r.stats.g_reject + amb + no_legal,
          tag + " g_search " + std::to_string(r.stats.g_search) + " = g_keep " + std::to_string(r.stats.g_keep) +
-             " + g_reject " + std::to_string(r.stats.g_reject) + " + " + std::to_string(no_legal) +
-             " without a legal position, " + std::to_string(kept) + " kept in the rows");
+             " + g_reject " + std::to_string(r.stats.g_reject) + " + " + std::to_string(amb) + " ambiguous + " +
+             std::to_string(no_legal) + " without a legal position, " + std::to_string(kept) + " kept in the rows");
+  if (r.stats.g_reject > 0 && amb > 0) ++g_frames_reject_and_amb;
   int lkept = 0;
   for (const SparseTx& t : r.sparse) lkept += t.lr_kept;
-  expect(lkept == r.stats.l_keep && r.stats.l_search == r.stats.l_keep + r.stats.l_reject,
+  expect(lkept == r.stats.l_keep &&
+             r.stats.l_search == r.stats.l_keep + r.stats.l_reject + r.detail.l_ambiguous,
          tag + " l_search " + std::to_string(r.stats.l_search) + " = l_keep " + std::to_string(r.stats.l_keep) +
-             " + l_reject " + std::to_string(r.stats.l_reject) + ", " + std::to_string(lkept) + " kept in the rows");
+             " + l_reject " + std::to_string(r.stats.l_reject) + " + " + std::to_string(r.detail.l_ambiguous) +
+             " ambiguous, " + std::to_string(lkept) + " kept in the rows");
   return no_legal;
 }
 
@@ -491,6 +589,8 @@ void run_scene(const std::string& path, double* worst_ms) {
       expect(f == 0 || r.stats.g_search == 0, tag + " masked flat frame searches nothing");
       expect(f > 0 || (r.stats.g_search > 0 && r.detail.g_ambiguous == r.stats.g_search && r.stats.l_search == 0),
              tag + " unmasked flat frame: every searched global block ambiguous, no local search");
+      expect(r.stats.g_reject == 0 && r.stats.g_keep == 0 && r.stats.l_reject == 0,
+             tag + " flat frame: ambiguous blocks count no keep and no reject");
     }
     if (starts_with(name, "mask_mixed")) {
       expect(r.detail.mask_on == (f > 0), tag + " mask on from the second frame");
@@ -506,10 +606,11 @@ void run_scene(const std::string& path, double* worst_ms) {
     const Accuracy a = measure_accuracy(r, sc.truth[f], 6, misses);
     tot.add(a);
     std::printf("  %-34s kept %4d within 1 px %6.2f%%  grid valid %6.2f%%  dense ok %6.2f%%  dense valid %6.2f%%  "
-                "g %d/%d/%d l %d/%d/%d tex %d split %d\n",
+                "g %d/%d/%d amb %d l %d/%d/%d amb %d tex %d split %d\n",
                 tag.c_str(), a.kept, 100 * a.sparse_accuracy(), 100 * a.sparse_valid(), 100 * a.dense_accuracy(),
-                100 * a.dense_valid(), r.stats.g_search, r.stats.g_keep, r.stats.g_reject, r.stats.l_search,
-                r.stats.l_keep, r.stats.l_reject, r.stats.textured, r.detail.split_windows);
+                100 * a.dense_valid(), r.stats.g_search, r.stats.g_keep, r.stats.g_reject, r.detail.g_ambiguous,
+                r.stats.l_search, r.stats.l_keep, r.stats.l_reject, r.detail.l_ambiguous, r.stats.textured,
+                r.detail.split_windows);
   }
 
   const Accuracy& a = tot;
@@ -673,6 +774,8 @@ int main(int argc, char** argv) {
   case_local_range();
   case_search_ties();
   case_uniqueness();
+  case_split_uniqueness();
+  case_verdict();
   case_untextured_accuracy();
   case_cleanup();
   case_random_rows();
@@ -686,6 +789,7 @@ int main(int argc, char** argv) {
   }
   expect(argc > 1, "scene files given");
   expect(!prior_scene.empty(), "occluding_box_256x128 scene present for the prior cases");
+  expect(g_frames_reject_and_amb > 0, "some scene frame has both consistency rejects and ambiguous global blocks");
   if (!prior_scene.empty()) {
     run_prior_cases(prior_scene);
     case_margin_order(prior_scene);

@@ -10,7 +10,7 @@ The reference model is a C++17 transaction model of Clarkston-SDE written from `
 | `csd_scene.h`, `csd_scene.cpp` | reader of the scene files of `dv/tests/cases/scenes.py` |
 | `test/` | the model's own self-test (`make test-model`) and the accuracy report (`make accuracy`) |
 
-A harness builds the four `.cpp` files with `-O2 -std=c++17`, reads a scene with `read_scene`, and calls `run_frame(regs, frame, ctl)` for each frame. `Regs` holds the register fields, MARGIN_G and MARGIN_L included, and `GresTx.amb` is the ambiguity bit of the global row. `FrameCtl` carries what only the testbench knows: the first bad line for `tuser[1]`, prior rows that arrive late or with a read error, and a failed prior write. A 256 by 128 frame takes a few tens of milliseconds.
+A harness builds the four `.cpp` files with `-O2 -std=c++17`, reads a scene with `read_scene`, and calls `run_frame(regs, frame, ctl)` for each frame. `Regs` holds the register fields, MARGIN_G and MARGIN_L included, and `GresTx.amb` is the ambiguity bit of the global row. `Stats` holds the event counts of a frame. They stay far below the 20-bit saturation of the STAT registers, because a full-size frame has 172,800 local blocks. `FrameCtl` carries what only the testbench knows: the first bad line for `tuser[1]`, prior rows that arrive late or with a read error, and a failed prior write. A 256 by 128 frame takes a few tens of milliseconds. The specification rules out a right-to-left search without a legal position, so `judge_pair` throws on one.
 
 `make accuracy` runs every scene of `dv/tests/cases/scenes.json` at 128x64 and 256x128 on the test build, at 640x128 on the layout build and at 1920x128 on the full-size build (D_MAX 255, 128 global cells). It prints kept disparities within one pixel and valid textured pixels per scene with the targets each one misses, and it fails only when a scene cannot be generated or run. A frame without any texture must keep nothing, so there every kept disparity counts as wrong. Scenes that miss a target at a size are listed under `accuracy_known` in `scenes.json` with the reason, and `make test-model` fails both on an unlisted miss and on a listed scene that meets the targets.
 
@@ -18,10 +18,6 @@ A harness builds the four `.cpp` files with `-O2 -std=c++17`, reads a scene with
 
 The model takes these readings where the specification leaves a choice. The RTL should agree with them or the specification should say otherwise.
 
-- The uniqueness test compares costs with the prior term included, as the winner does.
-- A local block under an ambiguous global block counts nothing, like a block without candidates.
-- The right-to-left local search uses the positions of the one or two windows, each legal when its left window centre lies in the line. Positions removed from the left-to-right search for their own centre are not removed again.
-- A right-to-left local search with no legal position counts as one `l_reject`.
 - A kept sample that is alone in its row, or the first or last of the row, has its flag set at its own pixel. Pixels strictly before the first and after the last sample have flag 0.
 - An invalid dense sample still carries the median value in `d`.
 - `PeakTx.textured` is the class after cleanup.
