@@ -8,6 +8,7 @@ The reference model is a C++17 transaction model of Clarkston-SDE written from `
 | `csd_stages.h`, `csd_stages.cpp` | the arithmetic of each stage as free functions |
 | `csd_check.h`, `csd_check.cpp` | path, fused-row and pair invariants, frame checks, accuracy against ground truth |
 | `csd_scene.h`, `csd_scene.cpp` | reader of the scene files of `dv/tests/cases/scenes.py` |
+| `csd_depth.h`, `csd_depth.cpp` | disparity and command streams of the depth build and its DRAM map, from the line paths and flags of a frame result |
 | `test/` | the model's own self-test, `make -f dv/model/test/test.mk test-model` |
 
 A harness builds the four `.cpp` files with `-O2 -std=c++17`, reads a scene with `read_scene`, and calls `run_frame(regs, frame, ctl)` for each frame. `FrameCtl` carries what only the testbench knows: the first bad line for `tuser[1]`, prior rows that arrive late or with a read error, and a failed prior write. A 256 by 128 frame takes a few tens of milliseconds.
@@ -23,3 +24,6 @@ The model takes these readings where the specification leaves a choice. The RTL 
 - `PeakTx.textured` is the class after cleanup.
 - A frame writes its prior only while its own prior enable is set, and a bad frame still writes it.
 - For a truncated frame, reads below the last complete line return that line, the row and path counts still follow `FRAME_H`, and eye lines are produced only for the complete lines.
+- A depth line's disparity is valid in [0, D_MAX] of the build. The `DMAX` register sets only the eyes' shift and borders and has no effect on the depth outputs (`top-depth_map` runs with `DMAX` 32).
+- A depth line that leaves late goes to the DRAM map as it left, every pixel zero.
+- A frame with map enable writes every line that entered, including those of a frame closed by missing lines. `MAP_DONE` is expected for a frame only when all `FRAME_H` lines were written.
