@@ -287,7 +287,9 @@ class Env {
   int progress = 0;
 
   Cameras cams;
-  EyeSink sinks[2];
+  EyeSink sinks[2];  // in the depth build, the tready policies of disp and cmd
+  int eyes = 2;      // eye streams compared with the model, 0 in the depth build
+  const char* out_name[2] = {"eye0", "eye1"};  // the streams eye_count counts
   Dram dram;
   TestCfg cfg;
 

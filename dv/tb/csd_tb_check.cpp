@@ -184,7 +184,7 @@ bool Env::compare_frames() {
     }
 
     // Eye lines
-    for (int eye = 0; eye < 2; ++eye) {
+    for (int eye = 0; eye < eyes; ++eye) {
       std::vector<const EyeLineRec*> lines;
       for (const EyeLineRec& line : sinks[eye].lines) {
         if (line.epoch == frame.epoch && line.frame == frame.ordinal) {

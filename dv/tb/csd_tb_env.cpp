@@ -468,8 +468,13 @@ void Env::drive_inputs() {
   for (EyeSink& sink : sinks) {
     sink.choose_ready();
   }
+#ifdef CSD_TB_DEPTH
+  dut->disp_tready = sinks[0].ready_now;
+  dut->cmd_tready = sinks[1].ready_now;
+#else
   dut->eye0_tready = sinks[0].ready_now;
   dut->eye1_tready = sinks[1].ready_now;
+#endif
   dut->psel = apb_psel;
   dut->penable = apb_penable;
   dut->pwrite = apb_pwrite;
@@ -861,9 +866,9 @@ void Env::watchdog() {
         continue;
       }
       if (cycle > frame.line_ts[got] + watchdog_limit()) {
-        fail("watchdog: eye%d line %d of frame %d not out %llu cycles after its camera line "
+        fail("watchdog: %s line %d of frame %d not out %llu cycles after its camera line "
              "(%d of %d lines out)",
-             eye, got, frame.ordinal, static_cast<unsigned long long>(cycle - frame.line_ts[got]),
+             out_name[eye], got, frame.ordinal, static_cast<unsigned long long>(cycle - frame.line_ts[got]),
              got, want);
         stopped = true;
         return;

@@ -3,7 +3,7 @@
 TB_DIR := $(BUILD)/harness/tb
 TB_BIN := $(TB_DIR)/csd_tb
 TB_SV := dv/tb/csd_tb_mon.sv
-TB_CPP := $(sort $(wildcard dv/tb/*.cpp))
+TB_CPP := $(filter-out dv/tb/csd_tb_depth%,$(sort $(wildcard dv/tb/*.cpp)))
 TB_HDR := $(wildcard dv/tb/*.h)
 CHK_SV := $(filter-out rtl/csd_depth%,$(sort $(wildcard rtl/*_chk.sv)))
 
@@ -23,8 +23,27 @@ RTL_EXTRA_PKG := $(filter %_pkg.sv,$(RTL_EXTRA))
 RTL_EXTRA_MOD := $(filter-out %_pkg.sv %_chk.sv,$(RTL_EXTRA))
 TB_RTL := $(firstword $(RTL_SRCS)) $(RTL_EXTRA_PKG) $(wordlist 2,999,$(RTL_SRCS)) $(RTL_EXTRA_MOD)
 
-.PHONY: tb
-tb: $(TB_BIN)
+# The same harness around csd_depth_top, in its own folder. Verilator names
+# its model Vcsd_top too (--prefix), so the shared agents compile unchanged,
+# and CSD_TB_DEPTH selects the few lines that touch the output ports.
+# TB_TOP=csd_depth_top makes the tb target build this one.
+TB_TOP ?= csd_top
+TB_DEPTH_DIR := $(BUILD)/harness/depth
+TB_DEPTH_BIN := $(TB_DEPTH_DIR)/csd_tb
+TB_DEPTH_SV := dv/tb/csd_tb_mon.sv dv/tb/csd_tb_depth_mon.sv
+TB_DEPTH_CPP := $(filter-out dv/tb/csd_tb_tests.cpp,$(sort $(wildcard dv/tb/*.cpp)))
+CHK_DEPTH_SV := $(filter-out rtl/csd_synth%,$(sort $(wildcard rtl/*_chk.sv)))
+RTL_DEPTH_F := rtl/csd_depth_top.f
+RTL_DEPTH_SRCS := $(shell cat $(RTL_DEPTH_F) 2> /dev/null)
+RTL_DEPTH_EXTRA := $(filter-out $(RTL_DEPTH_SRCS) rtl/csd_synth% rtl/csd_top.sv,$(sort $(wildcard rtl/*.sv)))
+TB_DEPTH_RTL := $(firstword $(RTL_DEPTH_SRCS)) $(filter %_pkg.sv,$(RTL_DEPTH_EXTRA)) \
+  $(wordlist 2,999,$(RTL_DEPTH_SRCS)) $(filter-out %_pkg.sv %_chk.sv,$(RTL_DEPTH_EXTRA))
+TB_DEPTH_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -DCSD_CFG_TEST \
+  --x-assign unique --x-initial unique --top-module csd_depth_top --prefix Vcsd_top
+
+.PHONY: tb tb-depth
+tb: $(if $(filter csd_depth_top,$(TB_TOP)),$(TB_DEPTH_BIN),$(TB_BIN))
+tb-depth: $(TB_DEPTH_BIN)
 
 $(TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk
 	@mkdir -p $(TB_DIR)
@@ -33,3 +52,16 @@ $(TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_CPP) $(TB_HDR) $(MODEL_CPP
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
 	  --Mdir $(TB_DIR) -o csd_tb > $(TB_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DIR)/build.log; exit 1; }
+
+# A monitor bind that names a net csd_depth_top lacks would only leave an
+# implicit wire and a warning behind, so that warning fails the build.
+$(TB_DEPTH_BIN): $(RTL_DEPTH_F) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) $(TB_DEPTH_CPP) $(TB_HDR) \
+    $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk
+	@mkdir -p $(TB_DEPTH_DIR)
+	$(VERILATOR) $(TB_DEPTH_FLAGS) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) \
+	  $(abspath $(TB_DEPTH_CPP) $(MODEL_CPP)) \
+	  -CFLAGS "-O2 -std=c++17 -DCSD_TB_DEPTH -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  --Mdir $(TB_DEPTH_DIR) -o csd_tb > $(TB_DEPTH_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TB_DEPTH_DIR)/build.log; exit 1; }
+	@if grep -E '%Warning-IMPLICIT.*csd_tb' $(TB_DEPTH_DIR)/build.log; then \
+	  rm -f $@; echo "a monitor bind names a net that csd_depth_top lacks"; exit 1; fi

@@ -1,0 +1,474 @@
+// Top-level tests of csd_depth_top and the harness entry point
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vcsd_top.h"
+#include "csd_tb.h"
+#include "csd_tb_depth.h"
+#include "verilated.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kResetCycles = 16;
+constexpr uint64_t kMapBase0 = 0x130000000ull;
+constexpr uint64_t kMapBase1 = 0x140000000ull;
+
+TestCfg small_cfg() {
+  TestCfg cfg;
+  cfg.width = 128;
+  cfg.height = 64;
+  cfg.period = 512;
+  cfg.out_delay = 48 * 512;
+  cfg.gap_lines = 56;
+  return cfg;
+}
+
+TestCfg full_cfg() {
+  TestCfg cfg;
+  cfg.width = 256;
+  cfg.height = 128;
+  cfg.period = 832;
+  cfg.out_delay = 48 * 832;
+  cfg.gap_lines = 56;
+  return cfg;
+}
+
+// Reset, scene and registers
+const csd::Scene* start(Env& env, Depth& depth, TestCfg& cfg, const char* scene_name, bool map_en,
+                        uint32_t irq_enable = 0) {
+  env.cfg = cfg;
+  env.reset_all(kResetCycles);
+  const csd::Scene* scene = env.load_scene(scene_name, cfg.width, cfg.height);
+  if (!scene) {
+    return nullptr;
+  }
+  cfg.regs = scene->regs;
+  cfg.prior_en = cfg.prior_en || scene->regs.prior_en;
+  env.program(cfg);
+  depth.program_map(map_en, kMapBase0, kMapBase1);
+  if (irq_enable) {
+    depth.write(REG_IRQ_ENABLE, irq_enable);
+  }
+  return scene;
+}
+
+FramePlan frame_of(const TestCfg& cfg, const csd::Scene* scene, int index) {
+  FramePlan plan;
+  const size_t n = scene->frames.size();
+  plan.image = &scene->frames[index % n];
+  plan.truth = index % n < scene->truth.size() ? &scene->truth[index % n] : nullptr;
+  plan.gap_lines = cfg.gap_lines;
+  return plan;
+}
+
+void expect_reg(Env& env, const char* name, uint32_t addr, uint32_t want, bool want_err = false) {
+  bool slverr = false;
+  const uint32_t got = env.apb_read(addr, &slverr);
+  if (got != want || slverr != want_err) {
+    env.fail("register %s (0x%03x) reads 0x%08x pslverr %d, expected 0x%08x pslverr %d", name, addr,
+             got, slverr ? 1 : 0, want, want_err ? 1 : 0);
+  }
+}
+
+// Map snapshots on the way may carry it a few cycles past the point
+bool run_to(Env& env, Depth& depth, int plan, int line, int pixel) {
+  const uint64_t when = env.plans[plan].start + static_cast<uint64_t>(line) * env.cfg.period + pixel;
+  while (env.cycle < when && !env.stopped) {
+    depth.take_due();
+    env.tick();
+  }
+  return !env.stopped;
+}
+
+int finish(Env& env, Depth& depth, const char* name) {
+  env.compare_frames();
+  depth.compare();
+  return env.finish(name);
+}
+
+// Checks shared by the tests
+int stream_and_check(Env& env, Depth& depth, const TestCfg& cfg, const char* name,
+                     bool ready_always, bool counters_clean) {
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  depth.check_latency(cfg, ready_always);
+  env.check_counters(counters_clean);
+  return finish(env, depth, name);
+}
+
+void report_first_access(Env& env, Depth& depth, int which, const char* reset) {
+  const uint64_t release = env.rst_edge[which];
+  auto show = [&](const char* channel, uint64_t at) {
+    if (at > release) {
+      std::printf("first AXI %s request after %s: %llu cycles after its release\n", channel, reset,
+                  static_cast<unsigned long long>(at - release));
+    } else {
+      std::printf("no AXI %s request after %s\n", channel, reset);
+    }
+  };
+  show("write", depth.first_aw_after[which]);
+  show("read", depth.first_ar_after[which]);
+}
+
+// Tests
+
+int test_smoke(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", false);
+  if (!scene) {
+    return finish(env, depth, "depth_smoke");
+  }
+  expect_reg(env, "ID", REG_ID, 0x43530100);
+  expect_reg(env, "FRAME_W", REG_FRAME_W, cfg.width);
+  expect_reg(env, "MAP_BASE1_HI", kRegMapBase1Hi, static_cast<uint32_t>(kMapBase1 >> 32));
+  expect_reg(env, "CTRL", REG_CTRL, cfg.prior_en ? kCtrlPrior : 0);
+  for (int f = 0; f < 2; ++f) {
+    env.plan_frame(frame_of(cfg, scene, f));
+  }
+  return stream_and_check(env, depth, cfg, "depth_smoke", true, true);
+}
+
+int test_backpressure(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
+  if (!scene) {
+    return finish(env, depth, "depth_backpressure");
+  }
+  env.sinks[DS_DISP].ready_always = false;
+  env.sinks[DS_DISP].ready_percent = 50;
+  env.sinks[DS_CMD].ready_always = false;
+  env.sinks[DS_CMD].ready_percent = 80;
+  int second = 0;
+  for (int f = 0; f < 2; ++f) {
+    FramePlan plan = frame_of(cfg, scene, f);
+    plan.skew = -30;
+    second = env.plan_frame(plan);
+  }
+  // Each stream stopped for a line period
+  if (!run_to(env, depth, second, 60, 0)) {
+    return finish(env, depth, "depth_backpressure");
+  }
+  env.sinks[DS_DISP].ready_percent = 0;
+  env.run(cfg.period);
+  env.sinks[DS_DISP].ready_percent = 50;
+  if (!run_to(env, depth, second, 70, 0)) {
+    return finish(env, depth, "depth_backpressure");
+  }
+  env.sinks[DS_CMD].ready_percent = 0;
+  env.run(cfg.period);
+  env.sinks[DS_CMD].ready_percent = 80;
+  return stream_and_check(env, depth, cfg, "depth_backpressure", false, true);
+}
+
+int test_input_errors(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
+  if (!scene) {
+    return finish(env, depth, "depth_input_errors");
+  }
+  env.plan_frame(frame_of(cfg, scene, 0));
+  FramePlan plan = frame_of(cfg, scene, 1);
+  plan.faults[30] = {Fault::short_line, cfg.width / 2};
+  env.plan_frame(plan);
+  env.plan_frame(frame_of(cfg, scene, 0));
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  // A line short on both cameras counts two
+  const uint32_t line_err = env.apb_read(REG_CNT_LINE_ERR);
+  std::printf("CNT_LINE_ERR %u (2 expected)\n", line_err);
+  if (line_err != 2) {
+    env.fail("CNT_LINE_ERR reads %u after one line short on both cameras, expected 2", line_err);
+  }
+  depth.check_latency(cfg, true);
+  env.check_counters(false);
+  return finish(env, depth, "depth_input_errors");
+}
+
+int test_cut_frame(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true, kIrqMapDone);
+  if (!scene) {
+    return finish(env, depth, "depth_cut_frame");
+  }
+  env.plan_frame(frame_of(cfg, scene, 0));
+  // Next frame straight after the cut
+  FramePlan cut = frame_of(cfg, scene, 1);
+  cut.lines_sent = 40;
+  cut.gap_lines = 0;
+  env.plan_frame(cut);
+  // Next frame at the usual cadence. csd_in learns of the missing lines only
+  // from its tuser[0], so the lower lines of the cut frame may leave late.
+  cut = frame_of(cfg, scene, 0);
+  cut.lines_sent = 40;
+  cut.gap_lines = cfg.gap_lines + cfg.height - cut.lines_sent;
+  cut.late_lines_ok = true;
+  env.plan_frame(cut);
+  env.plan_frame(frame_of(cfg, scene, 1));
+  env.plan_frame(frame_of(cfg, scene, 0));
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  const uint32_t line_err = env.apb_read(REG_CNT_LINE_ERR);
+  std::printf("CNT_LINE_ERR %u (2 expected, one per frame closed by missing lines)\n", line_err);
+  if (line_err != 2) {
+    env.fail("CNT_LINE_ERR reads %u, expected 2", line_err);
+  }
+  depth.check_latency(cfg, true);
+  env.check_counters(false);
+  return finish(env, depth, "depth_cut_frame");
+}
+
+int test_rst_pipe(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
+  if (!scene) {
+    return finish(env, depth, "depth_rst_pipe");
+  }
+  env.plan_frame(frame_of(cfg, scene, 0));
+  FramePlan cut = frame_of(cfg, scene, 1);
+  cut.compare = false;
+  cut.expect_lines = 0;
+  const int cut_plan = env.plan_frame(cut);
+  env.plan_frame(frame_of(cfg, scene, 0));
+  env.plan_frame(frame_of(cfg, scene, 1));
+
+  // During line 12 of the cut frame on the streams and to DRAM. A camera
+  // pixel and an APB access come in the first cycle after release.
+  if (!run_to(env, depth, cut_plan, 60, 100)) {
+    return finish(env, depth, "depth_rst_pipe");
+  }
+  env.assert_rst(0, true);
+  env.run(kResetCycles);
+  env.assert_rst(0, false);
+  expect_reg(env, "OUT_DELAY in the first cycle after rst_n", REG_OUT_DELAY, cfg.out_delay);
+  expect_reg(env, "CTRL after rst_n", REG_CTRL, (cfg.prior_en ? kCtrlPrior : 0) | kCtrlMap);
+  expect_reg(env, "MAP_BASE0_LO after rst_n", kRegMapBase0Lo, static_cast<uint32_t>(kMapBase0));
+  const int result = stream_and_check(env, depth, cfg, "depth_rst_pipe", true, true);
+  report_first_access(env, depth, 0, "rst_n");
+  return result;
+}
+
+int test_rst_axi(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  cfg.prior_en = true;
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
+  if (!scene) {
+    return finish(env, depth, "depth_rst_axi");
+  }
+  env.plan_frame(frame_of(cfg, scene, 0));
+  FramePlan hit = frame_of(cfg, scene, 1);
+  hit.compare = false;
+  hit.expect_lines = cfg.height;
+  hit.prior_write_failed = true;
+  const int hit_plan = env.plan_frame(hit);
+  env.plan_frame(frame_of(cfg, scene, 0));
+  env.plan_frame(frame_of(cfg, scene, 1));
+  // Map writes cut, no MAP_DONE
+  depth.map_done_want[hit_plan] = false;
+
+  // Released just before the map write of the hit frame's line 15, after
+  // its prior reads. An APB access comes in the first cycle after release.
+  if (!run_to(env, depth, hit_plan, 63, 65)) {
+    return finish(env, depth, "depth_rst_axi");
+  }
+  env.assert_rst(1, true);
+  env.run(kResetCycles);
+  env.assert_rst(1, false);
+  expect_reg(env, "CTRL in the first cycle after aresetn", REG_CTRL, kCtrlPrior | kCtrlMap);
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  depth.check_latency(cfg, true);
+  env.check_counters(false);
+  env.compare_frames();
+  env.check_prior_memory();
+  depth.compare();
+  report_first_access(env, depth, 1, "aresetn");
+  return env.finish("depth_rst_axi");
+}
+
+int test_rst_apb(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true, kIrqMapDone);
+  if (!scene) {
+    return finish(env, depth, "depth_rst_apb");
+  }
+  const int first = env.plan_frame(frame_of(cfg, scene, 0));
+  env.plan_frame(frame_of(cfg, scene, 1));
+  env.plan_frame(frame_of(cfg, scene, 0));
+
+  // During line 32 of the first frame. The frame keeps its parameter set, so
+  // its map completes and raises MAP_DONE.
+  if (!run_to(env, depth, first, 80, 40)) {
+    return finish(env, depth, "depth_rst_apb");
+  }
+  env.assert_rst(2, true);
+  env.run(kResetCycles);
+  env.assert_rst(2, false);
+  expect_reg(env, "ID in the first cycle after presetn", REG_ID, 0x43530100);
+  expect_reg(env, "OUT_DELAY after presetn", REG_OUT_DELAY, 151104);
+  expect_reg(env, "CTRL after presetn", REG_CTRL, 0);
+  expect_reg(env, "MAP_BASE0_LO after presetn", kRegMapBase0Lo, 0);
+  expect_reg(env, "MAP_BASE1_HI after presetn", kRegMapBase1Hi, 0);
+  expect_reg(env, "IRQ_ENABLE after presetn", REG_IRQ_ENABLE, 0);
+  env.program(cfg);
+  depth.program_map(true, kMapBase0, kMapBase1);
+  depth.write(REG_IRQ_ENABLE, kIrqMapDone);
+  return stream_and_check(env, depth, cfg, "depth_rst_apb", true, true);
+}
+
+int test_dram_latency(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  cfg.prior_en = true;
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
+  if (!scene) {
+    return finish(env, depth, "depth_dram_latency");
+  }
+  // Prior reads of 2.4 to 4 us
+  env.dram.min_latency = 1000;
+  env.dram.max_latency = 1700;
+  const int rows = cfg.height / 4;
+  env.plan_frame(frame_of(cfg, scene, 0));
+  const int before = env.plan_frame(frame_of(cfg, scene, 1));
+  FramePlan late = frame_of(cfg, scene, 0);
+  late.late_rows = {rows - 2, rows - 1};
+  env.plan_frame(late);
+
+  // The last two rows of the third frame 40 line periods late. Reads return
+  // in order, so the second waits behind the first.
+  env.dram.late_rows = {rows - 2, rows - 1};
+  env.dram.late_delay = 40 * cfg.period;
+  if (!run_to(env, depth, before, cfg.height + 2, 0)) {
+    return finish(env, depth, "depth_dram_latency");
+  }
+  env.dram.late_active = true;
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  const uint32_t late_prior = env.apb_read(REG_CNT_LATE_PRIOR);
+  std::printf("CNT_LATE_PRIOR %u (2 expected)\n", late_prior);
+  if (late_prior != 2) {
+    env.fail("CNT_LATE_PRIOR reads %u, expected 2", late_prior);
+  }
+  depth.check_latency(cfg, true);
+  env.check_counters(false);
+  env.compare_frames();
+  env.check_prior_memory();
+  depth.compare();
+  return env.finish("depth_dram_latency");
+}
+
+int test_offset(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* positive = start(env, depth, cfg, "offset_pos", true);
+  const csd::Scene* negative =
+      positive ? env.load_scene("offset_neg", cfg.width, cfg.height) : nullptr;
+  if (!positive || !negative) {
+    return finish(env, depth, "depth_offset");
+  }
+  const int first = env.plan_frame(frame_of(cfg, positive, 0));
+  env.plan_frame(frame_of(cfg, negative, 0));
+  env.plan_frame(frame_of(cfg, negative, 1));
+  // New OFFSET in the gap
+  if (!run_to(env, depth, first, cfg.height + 2, 0)) {
+    return finish(env, depth, "depth_offset");
+  }
+  env.apb_write(REG_OFFSET, static_cast<uint32_t>(negative->regs.offset) & 0x1FF);
+  std::printf("OFFSET %d, then %d\n", positive->regs.offset, negative->regs.offset);
+  return stream_and_check(env, depth, cfg, "depth_offset", true, true);
+}
+
+int test_map(Env& env, Depth& depth) {
+  TestCfg cfg = full_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true, kIrqMapDone);
+  if (!scene) {
+    return finish(env, depth, "depth_map");
+  }
+  // High address bits set
+  const uint64_t base0 = 0x3000A8000ull;
+  const uint64_t base1 = 0x0C0000000ull;
+  depth.program_map(true, base0, base1);
+
+  // DMAX below the scene's disparities, which the depth outputs ignore
+  env.apb_write(REG_DMAX, 32);
+  expect_reg(env, "MAP_BASE0_LO", kRegMapBase0Lo, static_cast<uint32_t>(base0));
+  expect_reg(env, "MAP_BASE0_HI", kRegMapBase0Hi, static_cast<uint32_t>(base0 >> 32));
+  env.plan_frame(frame_of(cfg, scene, 0));
+  const int second = env.plan_frame(frame_of(cfg, scene, 1));
+  env.plan_frame(frame_of(cfg, scene, 0));
+  // Map enable cleared in mid-frame takes effect at the third frame
+  if (!run_to(env, depth, second, 20, 0)) {
+    return finish(env, depth, "depth_map");
+  }
+  depth.write(REG_CTRL, cfg.prior_en ? kCtrlPrior : 0);
+  std::printf("MAP_STRIDE %d bytes, buffers at 0x%llx and 0x%llx\n", csd::map_stride(kBuildW),
+              static_cast<unsigned long long>(base0), static_cast<unsigned long long>(base1));
+  return stream_and_check(env, depth, cfg, "depth_map", true, true);
+}
+
+struct DepthTest {
+  const char* name;
+  int (*fn)(Env&, Depth&);
+  const char* what;
+};
+
+const std::vector<DepthTest>& depth_tests() {
+  static const std::vector<DepthTest> list = {
+      {"depth_smoke", test_smoke, "two frames at W 128 through csd_depth_top, map off"},
+      {"depth_backpressure", test_backpressure, "random tready on disp and cmd, each stopped for a line period"},
+      {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
+      {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
+      {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
+      {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
+      {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
+      {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late"},
+      {"depth_offset", test_offset, "OFFSET of +16, then -20"},
+      {"depth_map", test_map, "map at W 256 to both buffers with MAP_DONE, then map enable cleared, DMAX 32"},
+  };
+  return list;
+}
+
+}  // namespace
+
+}  // namespace tb
+
+int main(int argc, char** argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->errorLimit(1000000);
+
+  std::string test;
+  uint64_t seed = 1;
+  std::string run_dir = "build/harness/run";
+  for (int i = 1; i < argc; ++i) {
+    const char* arg = argv[i];
+    if (!std::strncmp(arg, "+test=", 6)) {
+      test = arg + 6;
+    } else if (!std::strncmp(arg, "+seed=", 6)) {
+      seed = std::strtoull(arg + 6, nullptr, 0);
+    } else if (!std::strncmp(arg, "+run_dir=", 9)) {
+      run_dir = arg + 9;
+    }
+  }
+  for (const tb::DepthTest& entry : tb::depth_tests()) {
+    if (test == entry.name) {
+      std::printf("test %s (csd_depth_top): %s, seed %llu\n", entry.name, entry.what,
+                  static_cast<unsigned long long>(seed));
+      tb::Env env(context.get(), seed, run_dir + "/" + test);
+      tb::Depth depth(env);
+      return entry.fn(env, depth);
+    }
+  }
+  std::printf("unknown test '%s', known:", test.c_str());
+  for (const tb::DepthTest& entry : tb::depth_tests()) {
+    std::printf(" %s", entry.name);
+  }
+  std::printf("\n");
+  return 2;
+}
