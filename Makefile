@@ -113,6 +113,7 @@ test:
 	  --unit "$(UNIT_TESTS)" \
 	  --top "$(TOP_TESTS)" \
 	  --tb-target tb \
+	  --tb-target "tb-depth:$(TOP_DEPTH_TESTS)" \
 	  --known dv/known_failures.txt \
 	  --logs $(BUILD)/tests \
 	  --jobs $(JOBS)

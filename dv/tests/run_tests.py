@@ -60,7 +60,12 @@ def main():
     parser.add_argument("--make", required=True)
     parser.add_argument("--unit", default="")
     parser.add_argument("--top", default="")
-    parser.add_argument("--tb-target", default="tb")
+    parser.add_argument(
+        "--tb-target",
+        action="append",
+        help="harness build target, or TARGET:TESTS for the harness that the listed "
+        "top tests use; the first plain TARGET serves every other top test (default tb)",
+    )
     parser.add_argument("--known", required=True)
     parser.add_argument("--logs", required=True)
     parser.add_argument("--jobs", type=int, default=1)
@@ -77,25 +82,44 @@ def main():
         results.append(run_target(args.make, target, args.logs))
         report(results[-1], known)
 
-    # The top-level harness is built once, then its tests run in parallel
-    if top_tests:
-        name, status, seconds, log_path = run_target(args.make, args.tb_target, args.logs)
-        if status != "ok":
-            print(f"harness build failed ({status}), see {log_path}")
-            for line in tail(log_path, TAIL_LINES):
-                print("    " + line)
-            for target in top_tests:
-                results.append((target, "harness did not build", 0.0, log_path))
+    # Each top-level harness is built once, then the tests run in parallel
+    harness = {}
+    default = None
+    for spec in args.tb_target or ["tb"]:
+        target, _, names = spec.partition(":")
+        for name in names.split():
+            harness.setdefault(name, target)
+        if not names.strip() and default is None:
+            default = target
+    needed = []
+    for test in top_tests:
+        target = harness.get(test, default or "tb")
+        harness[test] = target
+        if target not in needed:
+            needed.append(target)
+    built = set()
+    for target in needed:
+        name, status, seconds, log_path = run_target(args.make, target, args.logs)
+        if status == "ok":
+            built.add(target)
+            continue
+        print(f"harness build failed ({status}), see {log_path}")
+        for line in tail(log_path, TAIL_LINES):
+            print("    " + line)
+        for test in top_tests:
+            if harness[test] == target:
+                results.append((test, "harness did not build", 0.0, log_path))
                 report(results[-1], known)
-        else:
-            with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-                jobs = [
-                    pool.submit(run_target, args.make, t, args.logs, ["TB_PREREQ="])
-                    for t in top_tests
-                ]
-                for job in jobs:
-                    results.append(job.result())
-                    report(results[-1], known)
+    runnable = [t for t in top_tests if harness[t] in built]
+    if runnable:
+        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+            jobs = [
+                pool.submit(run_target, args.make, t, args.logs, ["TB_PREREQ="])
+                for t in runnable
+            ]
+            for job in jobs:
+                results.append(job.result())
+                report(results[-1], known)
 
     passed = sum(1 for r in results if r[1] == "ok")
     failed = len(results) - passed

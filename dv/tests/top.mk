@@ -14,3 +14,18 @@ $(addprefix top-,$(TOP_NAMES)): top-%: $(TB_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# Top-level tests of csd_depth_top, on the harness of make tb-depth
+TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_input_errors depth_cut_frame \
+  depth_rst_pipe depth_rst_axi depth_rst_apb depth_dram_latency depth_offset depth_map
+TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
+TOP_TESTS += $(TOP_DEPTH_TESTS)
+
+# Emptied with TB_PREREQ by make test, which builds both harnesses first
+TB_DEPTH_PREREQ ?= $(if $(TB_PREREQ),$(TB_DEPTH_BIN))
+
+.PHONY: $(TOP_DEPTH_TESTS)
+$(TOP_DEPTH_TESTS): top-%: $(TB_DEPTH_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_DEPTH_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
