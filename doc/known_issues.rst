@@ -41,8 +41,6 @@ Not built
      - line, branch and cover-point coverage is not collected yet.
    * - unbounded proof for ``csd_tstore``
      - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound.
-   * - top-level tests of ``csd_depth_top``
-     - the depth build is linted and its output unit has its own testbench (``make test-depth_out``), but the harness drives ``csd_top`` only.
    * - luma-only Y/C ring in the depth build
      - the depth build keeps the full Y/C ring, so it saves no line memory.
    * - gate-level simulation
@@ -73,7 +71,11 @@ Weaknesses
    * - ``csd_synth``, ``csd_path``
      - after a frame closed by missing lines, the renderer's path hold stays on the old frame until the next frame's first line is queued or walked, and ``csd_path`` releases the new frame once that hold has passed the old frame's line count; this is covered by ``top-input_errors`` and the path unit test only.
    * - ``csd_depth_out``
-     - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above, and the depth top is not simulated, so a frame closed by missing lines may stall the depth build's outputs.
+     - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above. ``top-depth_cut_frame`` closes two frames at 40 of 64 lines, one with the next frame straight after and one at the usual cadence, and sees every line of both streams leave exactly ``OUT_DELAY`` after its camera line and equal the model, with 22 late lines in the second case, but other cut positions are not run.
+   * - depth build ``MAP_DONE``
+     - the specification does not say whether a frame closed by missing lines, a frame with an input error or a frame with late lines raises ``MAP_DONE``. The depth tests print ``MAP_DONE`` for such frames without checking it (seen: raised after a short line, not raised after a cut).
+   * - depth build map under ``aresetn``
+     - in ``top-depth_rst_axi`` the map line whose write would have started just after ``aresetn`` is never written and ``CNT_OVERRUN`` stays 0. The specification counts an overrun for a line that cannot be buffered for DRAM but does not say whether a line lost to ``aresetn`` is one.
    * - ``csd_synth``
      - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost; the two eyes can drift at most 8 lines apart.
    * - ``csd_in``
