@@ -329,9 +329,10 @@ int test_dram_latency(Env& env, Depth& depth) {
   if (!scene) {
     return finish(env, depth, "depth_dram_latency");
   }
-  // Prior reads of 2.4 to 4 us
+  // Prior reads of 2.4 to 4 us, every AXI channel ready half the time
   env.dram.min_latency = 1000;
   env.dram.max_latency = 1700;
+  env.dram.ready_percent = 50;
   const int rows = cfg.height / 4;
   env.plan_frame(frame_of(cfg, scene, 0));
   const int before = env.plan_frame(frame_of(cfg, scene, 1));
@@ -425,7 +426,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
-      {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late"},
+      {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late, AXI ready half the time"},
       {"depth_offset", test_offset, "OFFSET of +16, then -20"},
       {"depth_map", test_map, "map at W 256 to both buffers with MAP_DONE, then map enable cleared, DMAX 32"},
   };
