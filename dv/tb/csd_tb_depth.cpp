@@ -197,6 +197,16 @@ int Depth::frame_index(int epoch, int ordinal) const {
   return -1;
 }
 
+std::vector<std::pair<int, int>> Depth::late_lines(int stream) const {
+  std::vector<std::pair<int, int>> late;
+  for (const EyeLineRec& line : sinks[stream].lines) {
+    if (line.err && all_zero(line.pix)) {
+      late.push_back({frame_index(line.epoch, line.frame), line.line});
+    }
+  }
+  return late;
+}
+
 int Depth::lines_wanted(const InFrame& frame) const {
   if (frame.expect_lines >= 0) {
     return frame.expect_lines;

@@ -100,6 +100,7 @@ class Depth {
   bool compare();
 
   int frame_index(int epoch, int ordinal) const;
+  std::vector<std::pair<int, int>> late_lines(int stream) const;  // frame, line
   int lines_wanted(const InFrame& frame) const;
   const char* name(int stream) const { return stream == DS_DISP ? "disp" : "cmd"; }
 

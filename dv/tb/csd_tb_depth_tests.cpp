@@ -219,6 +219,18 @@ int test_cut_frame(Env& env, Depth& depth) {
   if (line_err != 2) {
     env.fail("CNT_LINE_ERR reads %u, expected 2", line_err);
   }
+
+  // One count per late line, the same lines on both streams
+  const uint32_t late_count = env.apb_read(REG_CNT_LATE_LINE);
+  const auto late_disp = depth.late_lines(DS_DISP);
+  std::printf("CNT_LATE_LINE %u, late lines seen: disp %zu, cmd %zu\n", late_count,
+              late_disp.size(), depth.late_lines(DS_CMD).size());
+  if (late_count != late_disp.size()) {
+    env.fail("CNT_LATE_LINE reads %u with %zu late lines on disp", late_count, late_disp.size());
+  }
+  if (late_disp != depth.late_lines(DS_CMD)) {
+    env.fail("disp and cmd have different late lines");
+  }
   depth.check_latency(cfg, true);
   env.check_counters(false);
   return finish(env, depth, "depth_cut_frame");
