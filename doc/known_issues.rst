@@ -75,7 +75,7 @@ Weaknesses
    * - depth build ``MAP_DONE``
      - the specification does not say whether a frame closed by missing lines, a frame with an input error or a frame with late lines raises ``MAP_DONE``. The depth tests print ``MAP_DONE`` for such frames without checking it (seen: raised after a short line, not raised after a cut).
    * - depth build map under ``aresetn``
-     - in ``top-depth_rst_axi`` the map line whose write would have started just after ``aresetn`` is never written and ``CNT_OVERRUN`` stays 0. The specification counts an overrun for a line that cannot be buffered for DRAM but does not say whether a line lost to ``aresetn`` is one.
+     - in ``top-depth_rst_axi`` the map write of line 16 would have started within a cycle or two of the release of ``aresetn``. That line is never written and ``CNT_OVERRUN`` stays 0, while the other 63 lines of the frame match the model. The specification counts an overrun for a line that cannot be buffered for DRAM but does not say whether a line lost to ``aresetn`` is one.
    * - ``csd_synth``
      - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost; the two eyes can drift at most 8 lines apart.
    * - ``csd_in``

@@ -455,6 +455,24 @@ bool Depth::compare() {
         summary += std::string(" map_done ") + (snap.map_done == forced->second ? "ok" : "BAD") +
                    "(" + std::to_string(snap.map_done) + "/" + std::to_string(forced->second) + ")";
       }
+      // Map lines that still match, for information
+      if (snap.taken && fcfg.map_en) {
+        try {
+          const csd::DepthFrame want = csd::depth_frame(build, frame.regs, env.expected[f], frame.ctl);
+          std::string differ;
+          int same = 0;
+          for (size_t y = 0; y < want.lines.size() && y < snap.lines.size(); ++y) {
+            if (snap.lines[y] == csd::map_line_bytes(want.lines[y])) {
+              ++same;
+            } else if (differ.size() < 40) {
+              differ += " " + std::to_string(y);
+            }
+          }
+          summary += " map lines as the model " + std::to_string(same) + "/" +
+                     std::to_string(snap.lines.size()) + (differ.empty() ? "" : ", not" + differ);
+        } catch (const std::exception&) {
+        }
+      }
       std::printf("  frame %d.%d: not compared (input faults or reset)%s\n", frame.epoch,
                   frame.ordinal, summary.c_str());
       continue;

@@ -284,8 +284,8 @@ int test_rst_axi(Env& env, Depth& depth) {
   // Map writes cut, no MAP_DONE
   depth.map_done_want[hit_plan] = false;
 
-  // Released just before the map write of the hit frame's line 15, after
-  // its prior reads. An APB access comes in the first cycle after release.
+  // Released about when the map write of the hit frame's line 16 would
+  // start, after its prior reads. An APB access comes in the first cycle.
   if (!run_to(env, depth, hit_plan, 63, 65)) {
     return finish(env, depth, "depth_rst_axi");
   }
