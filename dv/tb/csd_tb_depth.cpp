@@ -380,7 +380,7 @@ void Depth::check_latency(const TestCfg& test_cfg, bool ready_always) {
         continue;
       }
       const int64_t offset = latency - frame->out_delay;
-      if (ready_always && offset != 0) {
+      if (offset != 0) {
         if (off < kMismatchesShown) {
           std::printf("  latency %s frame %d.%d line %d: presented %+lld cycles from OUT_DELAY "
                       "(camera line at %llu, first beat at %llu)\n",
@@ -414,7 +414,7 @@ void Depth::check_latency(const TestCfg& test_cfg, bool ready_always) {
       env.fail("latency %s: %lld cycles exceeds %d line periods", name(s),
                static_cast<long long>(worst), kLatencyPeriods);
     }
-    if (off) {
+    if (off && ready_always) {
       env.fail("latency %s: %d lines not presented exactly OUT_DELAY after their camera line "
                "with the sink ready",
                name(s), off);
