@@ -6,7 +6,16 @@ Each line below is a failing test, a missed or unmeasured target, a feature not 
 Failing tests
 -------------
 
-No test of ``make test`` is known to fail. ``dv/known_failures.txt`` lists any that do, and it is empty.
+``dv/known_failures.txt`` lists the tests of ``make test`` that are known to fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - test
+     - failure
+   * - ``top-depth_stream_stall``
+     - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late. Line 18 of the second frame leaves as a late line on both streams, because its path words appear at the ``csd_path`` observation point 83 cycles after its release time, and every later line of that frame carries ``tuser[1]``. A stall of four line periods passes and one of five delays the ready stream, so the stalled stream's backlog appears to hold the path buffer for both streams.
 
 Targets
 -------

@@ -167,6 +167,35 @@ int test_backpressure(Env& env, Depth& depth) {
   return stream_and_check(env, depth, cfg, "depth_backpressure", false, true);
 }
 
+int test_stream_stall(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
+  if (!scene) {
+    return finish(env, depth, "depth_stream_stall");
+  }
+  const int first = env.plan_frame(frame_of(cfg, scene, 0));
+  const int second = env.plan_frame(frame_of(cfg, scene, 1));
+
+  // Six line periods of backlog on one stream while the other one's sink
+  // stays ready, then the other way round
+  constexpr int kStallPeriods = 6;
+  env.sinks[DS_DISP].ready_always = false;
+  env.sinks[DS_CMD].ready_always = false;
+  if (!run_to(env, depth, first, 60, 0)) {
+    return finish(env, depth, "depth_stream_stall");
+  }
+  env.sinks[DS_DISP].ready_percent = 0;
+  env.run(kStallPeriods * cfg.period);
+  env.sinks[DS_DISP].ready_percent = 100;
+  if (!run_to(env, depth, second, 60, 0)) {
+    return finish(env, depth, "depth_stream_stall");
+  }
+  env.sinks[DS_CMD].ready_percent = 0;
+  env.run(kStallPeriods * cfg.period);
+  env.sinks[DS_CMD].ready_percent = 100;
+  return stream_and_check(env, depth, cfg, "depth_stream_stall", false, true);
+}
+
 int test_input_errors(Env& env, Depth& depth) {
   TestCfg cfg = small_cfg();
   const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true);
@@ -433,6 +462,7 @@ const std::vector<DepthTest>& depth_tests() {
   static const std::vector<DepthTest> list = {
       {"depth_smoke", test_smoke, "two frames at W 128 through csd_depth_top, map off"},
       {"depth_backpressure", test_backpressure, "random tready on disp and cmd, each stopped for a line period"},
+      {"depth_stream_stall", test_stream_stall, "each stream stopped for six line periods while the other's sink is ready"},
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},

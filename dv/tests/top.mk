@@ -16,7 +16,7 @@ $(addprefix top-,$(TOP_NAMES)): top-%: $(TB_PREREQ)
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # Top-level tests of csd_depth_top, on the harness of make tb-depth
-TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_input_errors depth_cut_frame \
+TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_input_errors depth_cut_frame \
   depth_rst_pipe depth_rst_axi depth_rst_apb depth_dram_latency depth_offset depth_map
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
