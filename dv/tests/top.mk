@@ -29,3 +29,18 @@ top-full: $(TB_FULL_BIN)
 	@mkdir -p $(BUILD)/harness/run_full
 	$(TB_FULL_BIN) +test=full +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_FULL_ARGS)
+
+# Top-level tests of csd_depth_top, on the harness of make tb-depth
+TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_input_errors depth_cut_frame \
+  depth_rst_pipe depth_rst_axi depth_rst_apb depth_dram_latency depth_offset depth_map
+TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
+TOP_TESTS += $(TOP_DEPTH_TESTS)
+
+# Emptied with TB_PREREQ by make test, which builds both harnesses first
+TB_DEPTH_PREREQ ?= $(if $(TB_PREREQ),$(TB_DEPTH_BIN))
+
+.PHONY: $(TOP_DEPTH_TESTS)
+$(TOP_DEPTH_TESTS): top-%: $(TB_DEPTH_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_DEPTH_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
