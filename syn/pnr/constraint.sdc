@@ -1,7 +1,10 @@
 # One 425 MHz clock; ASAP7 works in picoseconds
 set clk_period 2353
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+# Jitter does not move a hold check, which launches and captures on one
+# edge, so hold keeps only a margin for skew that the flow does not see.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port clock
 # The registers of the neighbouring units hang on the same clock tree, so the
@@ -11,7 +14,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # the flow would fill the inputs and the reset with hold buffers.
 create_clock -name clk_io -period $clk_period
 set_clock_latency -source 150 [get_clocks clk_io]
-set_clock_uncertainty 50 [get_clocks clk_io]
+set_clock_uncertainty -setup 50 [get_clocks clk_io]
+set_clock_uncertainty -hold 20 [get_clocks clk_io]
 
 # Unit ports face registers of the neighbouring units: 30% of the period
 # is allowed outside for setup, and a small positive minimum for hold.
