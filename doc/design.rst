@@ -220,6 +220,15 @@ The matchers' budgets are 7 P per block-row for csd_gmatch and 3.5 P per fine ro
 
 csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot that row *j* overwrites. The wait is bounded, because csd_dense needs one line period per row against 3.5 for csd_lmatch, so an easy scene never overwrites rows that are still read.
 
+Line memory
+-----------
+
+csd_lbuf writes every camera pair into two rings, with one single-port RAM per line and camera, and a line is readable in both once its last word is written. The Y/C ring keeps ``YC_LINES`` = 52 lines of 8-pixel Y/C words for csd_lmatch's five-row luma tiles and the renderer's words. The decimated ring keeps ``DEC_LINES`` = 32 lines of 8-pixel decimated words for csd_gmatch's eight-row tiles, each line in the slot given by the low bits of its ``seq``. A four-line window of decimated left luma feeds csd_interest. A ring of *n* lines holds the line being written and the *n* - 1 lines before it, and a line start that leaves a reader's hold *n* or more lines behind is an overrun.
+
+The writer always gets its RAM, a renderer word comes next (the two eyes alternate when they ask for one line), and a luma tile is granted only when none of its five lines is being written or asked for by a renderer port. The grants compare the requested ``seq`` values with each other and with the line of the word being written, on their low bits, which is exact for lines inside the ring. Each Y/C RAM keeps the low ``seq`` bits of its line as a tag, and the granted reads find their RAMs by tag alongside the grant, so a line outside the ring reads no RAM and returns zeros.
+
+The depth build renders nothing from the Y/C ring, and csd_lmatch reads only ``L = Y >> 2`` from it. Its csd_lbuf (parameter ``LUMA_ONLY``) therefore keeps 8-bit luma without chroma, has no renderer word ports, and keeps only ``LUMA_LINES`` = 28 lines: csd_lmatch's hold is line 4j of the last fine row *j* it started and moves only when the next row starts, so under the schedule above it lags most while row 4g + 3 (held at line 16g + 12) waits for global block-row g + 1, done at 16g + 39, when line 16g + 39 starts 27 lines after the held line. The line metadata for release stays in its own ``META_DEPTH`` = 64 entry FIFO, more than the largest ``OUT_DELAY`` in lines plus 2 (``50 P - W - 64`` cycles is under 50 lines), and the renderer's hold, csd_depth_out's in the depth build, is checked against the 52-line window in both builds. The luma ring holds 860,160 bits at full size and 286,720 at ``W_MAX`` = 640, against 3,993,600 and 1,331,200 for the Y/C ring.
+
 Errors and overruns
 -------------------
 

@@ -228,7 +228,11 @@ module csd_depth_top
       .in_csr_evt        (unit_csr_evt[EVT_IN])
   );
 
-  csd_lbuf u_lbuf (
+  // Only csd_lmatch reads camera lines here, as 8-bit luma, so the line buffers
+  // keep a luma-only ring sized for it in place of the Y/C ring
+  csd_lbuf #(
+      .LUMA_ONLY(1'b1)
+  ) u_lbuf (
       .clk                    (clk),
       .rst_n                  (pipe_rst_n),
       .csr_all_params         (csr_all_params),

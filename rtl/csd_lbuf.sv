@@ -4,10 +4,14 @@
 // camera to the interest operator out of a 4-line window. A line is announced once its
 // last word is written, with the sequence number readers address it by, and its metadata
 // is queued for the renderer. Reader holds are checked at every line start for overruns.
+// LUMA_ONLY, set by the depth build, keeps a ring of LUMA_LINES lines of 8-bit luma in
+// place of the Y/C ring, for the local matcher alone, and closes the renderer word ports.
 
 module csd_lbuf
   import csd_pkg::*;
-(
+#(
+    parameter bit LUMA_ONLY = 1'b0
+) (
     input logic        clk,
     input logic        rst_n,
     input csd_params_t csr_all_params[2],
@@ -58,7 +62,9 @@ module csd_lbuf
     output csd_evt_t lbuf_csr_evt
 );
 
-  localparam int unsigned YC_SLOT_W = $clog2(YC_LINES);
+  localparam int unsigned YC_RING = LUMA_ONLY ? LUMA_LINES : YC_LINES;
+  localparam int unsigned YC_SLOT_W = $clog2(YC_RING);
+  localparam int unsigned YC_TAG_W = YC_SLOT_W + 1;
   localparam int unsigned DEC_SLOT_W = $clog2(DEC_LINES);
   localparam int unsigned YC_AW = $clog2(YC_WORDS_MAX);
   localparam int unsigned DEC_AW = $clog2(DEC_WORDS_MAX);
@@ -129,7 +135,7 @@ module csd_lbuf
       wr_slot_q <= '0;
     end else if (line_end) begin
       wr_seq_q  <= wr_seq_q + 1'b1;
-      wr_slot_q <= (wr_slot_q == YC_SLOT_W'(YC_LINES - 1)) ? '0 : wr_slot_q + 1'b1;
+      wr_slot_q <= (wr_slot_q == YC_SLOT_W'(YC_RING - 1)) ? '0 : wr_slot_q + 1'b1;
     end
   end
 
@@ -138,6 +144,7 @@ module csd_lbuf
   logic                                      yc_word_done;
   logic                                      yc_wr_en_q;
   logic        [YC_SLOT_W-1:0]               yc_wr_slot_q;
+  logic        [ YC_TAG_W-1:0]               yc_wr_seq_q;
   logic        [    YC_AW-1:0]               yc_wr_word_q;
   csd_ycword_t [     CAMS-1:0]               yc_wr_data_q;
 
@@ -153,6 +160,7 @@ module csd_lbuf
     end
     if (yc_word_done) begin
       yc_wr_slot_q <= wr_slot_q;
+      yc_wr_seq_q  <= wr_seq_q[YC_TAG_W-1:0];
       yc_wr_word_q <= pix_s1.x[PHASE_W+:YC_AW];
       for (int cam = 0; cam < CAMS; cam++) begin
         yc_wr_data_q[cam] <= {pix_yc[cam], yc_acc_q[cam]};
@@ -289,18 +297,23 @@ module csd_lbuf
   // Rings.
   // The per-RAM client maps are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CAMS-1:0][ YC_LINES-1:0][3:0] yc_ram_use;
-  logic [CAMS-1:0][ YC_LINES-1:0]      yc_ram_want;
+  logic [CAMS-1:0][  YC_RING-1:0][3:0] yc_ram_use;
+  logic [CAMS-1:0][  YC_RING-1:0]      yc_ram_want;
   logic [CAMS-1:0][DEC_LINES-1:0][1:0] dec_ram_use;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  csd_lbuf_ycring u_yc (
+  csd_lbuf_ycring #(
+      .LUMA_ONLY(LUMA_ONLY),
+      .LINES    (YC_RING)
+  ) u_yc (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .head_seq               (wr_seq_q[YC_SLOT_W-1:0]),
+      .head_seq               (wr_seq_q[YC_TAG_W-1:0]),
       .head_slot              (wr_slot_q),
+      .head_adv               (line_end),
       .wr_en                  (yc_wr_en_q),
       .wr_slot                (yc_wr_slot_q),
+      .wr_seq                 (yc_wr_seq_q),
       .wr_word                (yc_wr_word_q),
       .wr_data                (yc_wr_data_q),
       .lmatch_lbuf_tile_req   (lmatch_lbuf_tile_req),
@@ -364,10 +377,12 @@ module csd_lbuf
 
   // A held line is overwritten when it lies a whole ring or more behind the new
   // line. A hold ahead of the writer gives a negative distance and is safe.
+  // The renderer's hold is checked against the 52-line release window in both
+  // builds; in the depth build it guards the line metadata, not the luma ring.
   logic hold_over;
 
   assign hold_over = hold_check_s2 && (
-      (lm_hold_on_s2 && !lm_hold_dist_s2[LSEQ_W-1] && (lm_hold_dist_s2 >= LSEQ_W'(YC_LINES)))
+      (lm_hold_on_s2 && !lm_hold_dist_s2[LSEQ_W-1] && (lm_hold_dist_s2 >= LSEQ_W'(YC_RING)))
       || (sy_hold_on_s2 && !sy_hold_dist_s2[LSEQ_W-1]
           && (sy_hold_dist_s2 >= LSEQ_W'(YC_LINES)))
       || (gm_hold_on_s2 && !gm_hold_dist_s2[LSEQ_W-1]

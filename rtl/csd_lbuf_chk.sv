@@ -4,7 +4,10 @@
 /* verilator lint_off UNUSEDSIGNAL */
 module csd_lbuf_chk
   import csd_pkg::*;
-(
+#(
+    parameter  bit          LUMA_ONLY = 1'b0,
+    localparam int unsigned YC_RING   = LUMA_ONLY ? LUMA_LINES : YC_LINES
+) (
     input logic        clk,
     input logic        rst_n,
     input csd_params_t csr_all_params[2],
@@ -18,15 +21,21 @@ module csd_lbuf_chk
     input csd_dcol_t      lbuf_interest_col,
 
     // Read ports
-    input logic                      gmatch_lbuf_tile_req,
-    input logic                      lbuf_gmatch_tile_gnt,
-    input logic                      lbuf_gmatch_tile_rvalid,
-    input logic                      lmatch_lbuf_tile_req,
-    input logic                      lbuf_lmatch_tile_gnt,
-    input logic                      lbuf_lmatch_tile_rvalid,
-    input logic [EYES-1:0][CAMS-1:0] synth_lbuf_rd_req,
-    input logic [EYES-1:0][CAMS-1:0] lbuf_synth_rd_gnt,
-    input logic [EYES-1:0][CAMS-1:0] lbuf_synth_rd_rvalid,
+    input logic                                 gmatch_lbuf_tile_req,
+    input csd_dtile_addr_t                      gmatch_lbuf_tile_addr,
+    input csd_hold_t                            gmatch_lbuf_hold,
+    input logic                                 lbuf_gmatch_tile_gnt,
+    input logic                                 lbuf_gmatch_tile_rvalid,
+    input logic                                 lmatch_lbuf_tile_req,
+    input csd_ltile_addr_t                      lmatch_lbuf_tile_addr,
+    input csd_hold_t                            lmatch_lbuf_hold,
+    input logic                                 lbuf_lmatch_tile_gnt,
+    input logic                                 lbuf_lmatch_tile_rvalid,
+    input logic            [EYES-1:0][CAMS-1:0] synth_lbuf_rd_req,
+    input csd_ycrd_addr_t  [EYES-1:0][CAMS-1:0] synth_lbuf_rd_addr,
+    input csd_hold_t                            synth_lbuf_hold,
+    input logic            [EYES-1:0][CAMS-1:0] lbuf_synth_rd_gnt,
+    input logic            [EYES-1:0][CAMS-1:0] lbuf_synth_rd_rvalid,
 
     // Metadata and events
     input logic     lbuf_synth_meta_valid,
@@ -34,11 +43,12 @@ module csd_lbuf_chk
     input csd_evt_t lbuf_csr_evt,
 
     // Internals
-    input logic [             CAMS-1:0][ YC_LINES-1:0][3:0] yc_ram_use,
-    input logic [             CAMS-1:0][ YC_LINES-1:0]      yc_ram_want,
+    input logic [           LSEQ_W-1:0]                     wr_seq_q,
+    input logic [             CAMS-1:0][  YC_RING-1:0][3:0] yc_ram_use,
+    input logic [             CAMS-1:0][  YC_RING-1:0]      yc_ram_want,
     input logic [             CAMS-1:0][DEC_LINES-1:0][1:0] dec_ram_use,
     input logic                                             yc_wr_en_q,
-    input logic [ $clog2(YC_LINES)-1:0]                     yc_wr_slot_q,
+    input logic [  $clog2(YC_RING)-1:0]                     yc_wr_slot_q,
     input logic                                             dec_wr_en_q,
     input logic [$clog2(DEC_LINES)-1:0]                     dec_wr_slot_q,
     input logic [                  1:0]                     win_rd,
@@ -87,9 +97,78 @@ module csd_lbuf_chk
     end
   end
 
+  // Every granted read is of a line in its ring: the line being written (wr_seq_q)
+  // or one of the ring length - 1 lines before it. A line further back has been
+  // overwritten, and a line not yet begun would read the slot of an old one. The
+  // readers' holds keep this from happening, so a break fails every test. The one
+  // exception is a reader whose own hold has fallen out of the ring: that is an
+  // overrun, counted at the next line start, and the reader then reads what the
+  // ring holds (top-delay_over does this on purpose).
+  function automatic logic in_ring(input logic [LSEQ_W-1:0] seq, input logic [LSEQ_W-1:0] head,
+                                   input int unsigned lines);
+    logic [LSEQ_W-1:0] back;
+    back = head - seq;
+    return back < LSEQ_W'(lines);
+  endfunction
+
+  function automatic logic hold_lost(input csd_hold_t hold, input logic [LSEQ_W-1:0] head,
+                                     input int unsigned lines);
+    logic [LSEQ_W-1:0] back;
+    back = head - hold.seq;
+    return hold.valid && !back[LSEQ_W-1] && (back >= LSEQ_W'(lines));
+  endfunction
+
+  for (genvar row = 0; row < 8; row++) begin : g_dec_ring
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lbuf_gmatch_tile_gnt && !hold_lost(gmatch_lbuf_hold, wr_seq_q, DEC_LINES)
+        |-> in_ring(gmatch_lbuf_tile_addr.seq0 + LSEQ_W'(row), wr_seq_q, DEC_LINES))
+    else
+      $error(
+          "csd_lbuf: decimated tile row %0d granted on line %0d, outside the ring (line %0d being written)",
+          row,
+          gmatch_lbuf_tile_addr.seq0 + LSEQ_W'(row),
+          wr_seq_q
+      );
+  end
+
+  for (genvar row = 0; row < 5; row++) begin : g_yc_ring
+    assert property (@(posedge clk) disable iff (!rst_n)
+        lbuf_lmatch_tile_gnt && !hold_lost(lmatch_lbuf_hold, wr_seq_q, YC_RING)
+        |-> in_ring(lmatch_lbuf_tile_addr.seq0 + LSEQ_W'(row), wr_seq_q, YC_RING))
+    else
+      $error(
+          "csd_lbuf: luma tile row %0d granted on line %0d, outside the ring (line %0d being written)",
+          row,
+          lmatch_lbuf_tile_addr.seq0 + LSEQ_W'(row),
+          wr_seq_q
+      );
+  end
+
+  for (genvar eye = 0; eye < EYES; eye++) begin : g_word_eye
+    for (genvar cam = 0; cam < CAMS; cam++) begin : g_word_cam
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lbuf_synth_rd_gnt[eye][cam] && !hold_lost(synth_lbuf_hold, wr_seq_q, YC_LINES)
+          |-> in_ring(synth_lbuf_rd_addr[eye][cam].seq, wr_seq_q, YC_RING))
+      else
+        $error(
+            "csd_lbuf: word of eye %0d camera %0d granted on line %0d, outside the ring (line %0d being written)",
+            eye,
+            cam,
+            synth_lbuf_rd_addr[eye][cam].seq,
+            wr_seq_q
+        );
+    end
+  end
+
+  // The luma-only ring of the depth build has no renderer word ports
+  if (LUMA_ONLY) begin : g_luma_only
+    assert property (@(posedge clk) disable iff (!rst_n) synth_lbuf_rd_req == '0)
+    else $error("csd_lbuf: renderer word read in the luma-only build");
+  end
+
   // At most one client on a RAM in a cycle, and the writer always gets its RAM
   for (genvar cam = 0; cam < CAMS; cam++) begin : g_ram_cam
-    for (genvar slot = 0; slot < YC_LINES; slot++) begin : g_yc
+    for (genvar slot = 0; slot < YC_RING; slot++) begin : g_yc
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(yc_ram_use[cam][slot]))
       else $error("csd_lbuf: two clients on Y/C RAM %0d of camera %0d", slot, cam);
     end
@@ -99,7 +178,7 @@ module csd_lbuf_chk
     end
     // A renderer port that asks for a RAM gets it, or its twin does, unless the
     // writer has it
-    for (genvar slot = 0; slot < YC_LINES; slot++) begin : g_want
+    for (genvar slot = 0; slot < YC_RING; slot++) begin : g_want
       assert property (@(posedge clk) disable iff (!rst_n)
           yc_ram_want[cam][slot] && !yc_ram_use[cam][slot][0]
           |-> yc_ram_use[cam][slot][1] || yc_ram_use[cam][slot][2])
@@ -168,7 +247,9 @@ module csd_lbuf_chk
 endmodule
 /* verilator lint_on UNUSEDSIGNAL */
 
-bind csd_lbuf csd_lbuf_chk u_csd_lbuf_chk (
+bind csd_lbuf csd_lbuf_chk #(
+    .LUMA_ONLY(LUMA_ONLY)
+) u_csd_lbuf_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
     .csr_all_params         (csr_all_params),
@@ -179,17 +260,24 @@ bind csd_lbuf csd_lbuf_chk u_csd_lbuf_chk (
     .lbuf_interest_col_valid(lbuf_interest_col_valid),
     .lbuf_interest_col      (lbuf_interest_col),
     .gmatch_lbuf_tile_req   (gmatch_lbuf_tile_req),
+    .gmatch_lbuf_tile_addr  (gmatch_lbuf_tile_addr),
+    .gmatch_lbuf_hold       (gmatch_lbuf_hold),
     .lbuf_gmatch_tile_gnt   (lbuf_gmatch_tile_gnt),
     .lbuf_gmatch_tile_rvalid(lbuf_gmatch_tile_rvalid),
     .lmatch_lbuf_tile_req   (lmatch_lbuf_tile_req),
+    .lmatch_lbuf_tile_addr  (lmatch_lbuf_tile_addr),
+    .lmatch_lbuf_hold       (lmatch_lbuf_hold),
     .lbuf_lmatch_tile_gnt   (lbuf_lmatch_tile_gnt),
     .lbuf_lmatch_tile_rvalid(lbuf_lmatch_tile_rvalid),
     .synth_lbuf_rd_req      (synth_lbuf_rd_req),
+    .synth_lbuf_rd_addr     (synth_lbuf_rd_addr),
+    .synth_lbuf_hold        (synth_lbuf_hold),
     .lbuf_synth_rd_gnt      (lbuf_synth_rd_gnt),
     .lbuf_synth_rd_rvalid   (lbuf_synth_rd_rvalid),
     .lbuf_synth_meta_valid  (lbuf_synth_meta_valid),
     .synth_lbuf_meta_pop    (synth_lbuf_meta_pop),
     .lbuf_csr_evt           (lbuf_csr_evt),
+    .wr_seq_q               (wr_seq_q),
     .yc_ram_use             (yc_ram_use),
     .yc_ram_want            (yc_ram_want),
     .dec_ram_use            (dec_ram_use),

@@ -32,6 +32,9 @@ package csd_pkg;
   localparam int unsigned DEC_WORDS_MAX = W_MAX / 2 / WORD_PIX;
   localparam int unsigned YC_LINES = 52;
   localparam int unsigned DEC_LINES = 32;
+  // Luma ring of the depth build: the local matcher's hold lags the line being
+  // written by at most 27 lines under the schedule of the design specification
+  localparam int unsigned LUMA_LINES = 28;
   localparam int unsigned META_DEPTH = 64;
   localparam int unsigned SKID_DEPTH = 64;
   localparam int unsigned CAMS = 2;

@@ -4,11 +4,14 @@
 // reference array of every line written gives the expected tiles, words and
 // interest columns, and the expected grants follow the port rules of the design
 // specification. Phases with frozen holds and a stalled renderer check overrun
-// counting and the metadata FIFO.
+// counting and the metadata FIFO. Each fixed stretch of lines has a reader ask,
+// against the rule, for the line being written, which must lose every meeting
+// with the writer. LUMA_ONLY runs the luma-only ring of the depth build, with
+// no renderer word reads.
 
-
-
-module tb_csd_lbuf;
+module tb_csd_lbuf #(
+    parameter bit LUMA_ONLY = 1'b0
+);
   import csd_pkg::*;
 
   localparam int REF_LINES = 1024;
@@ -16,6 +19,10 @@ module tb_csd_lbuf;
   localparam int WATCHDOG = 2_000_000;
   localparam int W = W_MAX;
   localparam int META_CAP = META_DEPTH;
+  localparam int RING = LUMA_ONLY ? LUMA_LINES : YC_LINES;
+  // Oldest line that a luma tile or a word may read, behind the newest announced
+  localparam int LM_SPAN = RING - 8;
+  localparam int SY_SPAN = YC_LINES - 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -57,7 +64,9 @@ module tb_csd_lbuf;
   logic                                 meta_pop = 1'b0;
   csd_evt_t                             evt;
 
-  csd_lbuf dut (
+  csd_lbuf #(
+      .LUMA_ONLY(LUMA_ONLY)
+  ) dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .csr_all_params         (csr_all_params),
@@ -121,6 +130,7 @@ module tb_csd_lbuf;
   // Coverage of the port rules
   int gm_grants = 0, lm_grants = 0, sy_grants = 0;
   int lm_waits = 0, eye_meetings = 0, wild_denials = 0, wild_cycles = 0, gm_wild_denials = 0;
+  int lm_wild_denials = 0;
   int cols_seen = 0, metas_popped = 0;
 
   function automatic int ref_slot(int seq);
@@ -141,12 +151,12 @@ module tb_csd_lbuf;
   endfunction
 
   task automatic set_holds(int l);
-    lm_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - 44))};
-    sy_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - 44))};
+    lm_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - LM_SPAN))};
+    sy_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - SY_SPAN))};
     gm_hold = '{valid: 1'b1, seq: LSEQ_W'(clamp0(newest - 28))};
     // Each frozen hold crosses its ring length one line after it is set, so the
     // first line starting at distance ring - 1 must not count and the next must
-    if (l >= 100 && l < 109) lm_hold.seq = LSEQ_W'(101 - YC_LINES + 1);
+    if (l >= 100 && l < 109) lm_hold.seq = LSEQ_W'(101 - RING + 1);
     if (l >= 120 && l < 129) gm_hold.seq = LSEQ_W'(121 - DEC_LINES + 1);
     if (l >= 140 && l < 149) sy_hold.seq = LSEQ_W'(141 - YC_LINES + 1);
     if (l >= 150 && l < 159) begin
@@ -176,7 +186,7 @@ module tb_csd_lbuf;
       if (x == 0) begin
         // The DUT samples the holds one cycle after the first pixel
         if (held_over(
-                lm_hold, seq, YC_LINES
+                lm_hold, seq, RING
             ) || held_over(
                 sy_hold, seq, YC_LINES
             ) || held_over(
@@ -248,6 +258,7 @@ module tb_csd_lbuf;
   } gm_exp_t;
   typedef struct {
     int         due;
+    bit         check;
     csd_ltile_t data;
   } lm_exp_t;
   typedef struct {
@@ -262,6 +273,7 @@ module tb_csd_lbuf;
   bit                           turn    [CAMS];
   bit                           sy_wild;
   bit                           gm_wild;
+  bit                           lm_wild;
   bit                           gm_done;
   bit                           lm_done;
   bit      [EYES-1:0][CAMS-1:0] sy_done;
@@ -320,7 +332,7 @@ module tb_csd_lbuf;
         errors++;
       end else begin
         lm_exp_t e = lm_exp_q.pop_front();
-        if (lm_tile !== e.data) begin
+        if (e.check && lm_tile !== e.data) begin
           $display("ERROR %0d: luma tile data mismatch", cycle);
           errors++;
         end
@@ -427,13 +439,14 @@ module tb_csd_lbuf;
 
   // Readers: random requests held until granted, aimed at few lines so they meet
   task automatic drive_readers();
-    int hot = newest - $urandom_range(0, 40);
+    int hot = newest - $urandom_range(0, LM_SPAN - 4);
     // Requests granted in the previous cycle are withdrawn now
     if (gm_done) gm_req = 1'b0;
     if (lm_done) lm_req = 1'b0;
     sy_req  = sy_req & ~sy_done;
     sy_wild = 1'b0;
     gm_wild = 1'b0;
+    lm_wild = 1'b0;
     if (newest < 12) begin
       gm_req = 1'b0;
       lm_req = 1'b0;
@@ -450,9 +463,9 @@ module tb_csd_lbuf;
     if (!lm_req && $urandom_range(0, 2) == 0) begin
       int s;
       if ($urandom_range(0, 1) == 0) s = hot - $urandom_range(0, 4);
-      else s = newest - 4 - $urandom_range(0, 40);
+      else s = newest - 4 - $urandom_range(0, LM_SPAN - 4);
       if (s > newest - 4) s = newest - 4;
-      if (s < clamp0(newest - 44)) s = clamp0(newest - 44);
+      if (s < clamp0(newest - LM_SPAN)) s = clamp0(newest - LM_SPAN);
       lm_req = 1'b1;
       lm_addr.seq0 = LSEQ_W'(s);
       lm_addr.word_l = YCW_W'($urandom_range(0, W / 8 - 1));
@@ -460,10 +473,10 @@ module tb_csd_lbuf;
     end
     for (int eye = 0; eye < EYES; eye++) begin
       for (int cam = 0; cam < CAMS; cam++) begin
-        if (!sy_req[eye][cam] && $urandom_range(0, 2) == 0) begin
-          int s = ($urandom_range(0, 1) == 0) ? hot : newest - $urandom_range(0, 44);
+        if (!LUMA_ONLY && !sy_req[eye][cam] && $urandom_range(0, 2) == 0) begin
+          int s = ($urandom_range(0, 1) == 0) ? hot : newest - $urandom_range(0, SY_SPAN);
           if (s > newest) s = newest;
-          if (s < clamp0(newest - 44)) s = clamp0(newest - 44);
+          if (s < clamp0(newest - SY_SPAN)) s = clamp0(newest - SY_SPAN);
           sy_req[eye][cam] = 1'b1;
           sy_addr[eye][cam].seq = LSEQ_W'(s);
           sy_addr[eye][cam].word = YCW_W'($urandom_range(0, W / 8 - 1));
@@ -471,15 +484,25 @@ module tb_csd_lbuf;
       end
     end
     // Writer priority: for a few lines one word port and the decimated tile port
-    // ask for the line being written, against the rule, and must lose to the writer
+    // ask for the line being written, against the rule, and must lose to the writer.
+    // The tile's last row is that line, so no row lies outside the ring.
     if (lines_written > 101 && lines_written <= 109) begin
-      sy_wild = 1'b1;
-      sy_req[1][1] = 1'b1;
-      sy_addr[1][1].seq = LSEQ_W'(lines_written - 1);
-      sy_addr[1][1].word = YCW_W'($urandom_range(0, W / 8 - 1));
+      if (!LUMA_ONLY) begin
+        sy_wild = 1'b1;
+        sy_req[1][1] = 1'b1;
+        sy_addr[1][1].seq = LSEQ_W'(lines_written - 1);
+        sy_addr[1][1].word = YCW_W'($urandom_range(0, W / 8 - 1));
+      end
       gm_wild = 1'b1;
       gm_req = 1'b1;
-      gm_addr.seq0 = LSEQ_W'(lines_written - 4);
+      gm_addr.seq0 = LSEQ_W'(lines_written - 8);
+    end
+    // Then the luma tile port, alone, with the line being written as its last row
+    if (lines_written > 111 && lines_written <= 119) begin
+      lm_wild = 1'b1;
+      lm_req = 1'b1;
+      lm_addr.seq0 = LSEQ_W'(lines_written - 5);
+      sy_req = '0;
     end
   endtask
 
@@ -515,6 +538,10 @@ module tb_csd_lbuf;
       end
     end
     if (lm_req && !lm_expect_gnt) lm_waits++;
+    if (lm_wild && lm_expect_gnt && !lm_gnt) begin
+      lm_wild_denials++;
+      lm_expect_gnt = 1'b0;
+    end
 
     // A wild request may also lose to the writer, in one cycle per word written
     if (sy_wild) begin
@@ -546,7 +573,7 @@ module tb_csd_lbuf;
     end
     if (lm_gnt) begin
       lm_grants++;
-      lm_exp_q.push_back('{due: cycle + LBUF_RD_LAT,
+      lm_exp_q.push_back('{due: cycle + LBUF_RD_LAT, check: !lm_wild,
                          data: lm_expect(lm_seq0, int'(lm_addr.word_l), int'(lm_addr.word_r))});
     end
     for (int eye = 0; eye < EYES; eye++) begin
@@ -631,12 +658,15 @@ module tb_csd_lbuf;
     end
     // The wild requests cover eight whole lines, and every word written in them
     // must have beaten the reader exactly once
-    if (wild_denials != 8 * W / 8 || gm_wild_denials != 8 * W / 16) begin
-      $display("ERROR writer won %0d word and %0d tile meetings, expected %0d and %0d",
-               wild_denials, gm_wild_denials, W, W / 2);
+    if (wild_denials != (LUMA_ONLY ? 0 : 8 * W / 8) || gm_wild_denials != 8 * W / 16
+        || lm_wild_denials != 8 * W / 8) begin
+      $display(
+          "ERROR writer won %0d word, %0d decimated and %0d luma tile meetings, expected %0d, %0d and %0d",
+          wild_denials, gm_wild_denials, lm_wild_denials, LUMA_ONLY ? 0 : W, W / 2, W);
       errors++;
     end
-    if (lm_waits == 0 || eye_meetings == 0 || drops == 0 || overruns_expected <= drops) begin
+    if ((!LUMA_ONLY && (lm_waits == 0 || eye_meetings == 0)) || (LUMA_ONLY && sy_grants != 0)
+        || drops == 0 || overruns_expected <= drops) begin
       $display(
           "ERROR stimulus too narrow: wild denials %0d, luma waits %0d, meetings %0d, drops %0d",
           wild_denials, lm_waits, eye_meetings, drops);
@@ -645,8 +675,10 @@ module tb_csd_lbuf;
     $display("csd_lbuf: %0d lines, %0d columns, grants gm %0d lm %0d words %0d, %0d metadata pops",
              lines_written, cols_seen, gm_grants, lm_grants, sy_grants, metas_popped);
     $display("csd_lbuf: luma waits %0d, eye meetings %0d", lm_waits, eye_meetings);
-    $display("csd_lbuf: writer won %0d word and %0d tile meetings in %0d cycles", wild_denials,
-             gm_wild_denials, wild_cycles);
+    $display("csd_lbuf: writer won %0d word, %0d decimated and %0d luma tile meetings",
+             wild_denials, gm_wild_denials, lm_wild_denials);
+    if (LUMA_ONLY) $display("csd_lbuf: luma-only ring of %0d lines", RING);
+    else $display("csd_lbuf: Y/C ring of %0d lines", RING);
     $display("csd_lbuf: overruns %0d (%0d metadata drops)", overruns_seen, drops);
     if (errors == 0) $display("PASS csd_lbuf");
     else $display("FAIL csd_lbuf");
