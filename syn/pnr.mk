@@ -14,9 +14,7 @@ pnr:
 	  $(MAKE) --no-print-directory -f syn/pnr.mk pnr-$$unit || status=1; \
 	done; \
 	echo "Unit layouts"; \
-	for unit in $(PNR_UNITS); do \
-	  cat $(PNR_BUILD)/$$unit/summary.txt 2>/dev/null || echo "FAIL pnr-$$unit: no summary"; \
-	done; \
+	python3 syn/pnr_report.py --table $(PNR_BUILD) $(PNR_UNITS); \
 	exit $$status
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
@@ -28,6 +26,7 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	  || { tail -20 $(PNR_BUILD)/$*/flow.log; \
 	       echo "FAIL pnr-$*: flow stopped, see $(PNR_BUILD)/$*/flow.log" > $(PNR_BUILD)/$*/summary.txt; \
 	       cat $(PNR_BUILD)/$*/summary.txt; exit 1; }
+	@$(MAKE) --no-print-directory -f syn/pnr.mk pnr-paths-$* > /dev/null || echo "FAIL pnr-paths-$*"
 	@python3 syn/pnr_report.py $(PNR_BUILD)/$* $* > $(PNR_BUILD)/$*/summary.txt; \
 	status=$$?; cat $(PNR_BUILD)/$*/summary.txt; exit $$status
 

@@ -1,82 +1,91 @@
 #!/usr/bin/env python3
-"""Summarize one unit's layout run: cells, macros, slack and route DRC.
+"""Summarize unit layouts: slack per corner, size and route DRC.
 
-The flow's final report lists the worst hold (min) and setup (max) path over
-both corners, each tagged with its corner. The flow itself stops when a net
-is left unrouted. A missing report or field is a failure.
+pnr_report.py WORK UNIT prints one unit's verdict line from its run in WORK.
+pnr_report.py --table BUILD UNIT... prints the Markdown table of the README
+for the runs in BUILD/UNIT. A missing report or field is a failure.
 """
 
 import json
-import re
 import sys
 
-
-def worst_path(report, section):
-    """Slack, corner, start and end point of the worst path in a section.
-
-    A section lists one path per path group (asynchronous and clk).
-    """
-    match = re.search(r"finish report_checks -path_delay %s\n(.*?)\n=====" % section,
-                      report, re.S)
-    if not match:
-        return None
-    worst = None
-    for block in re.split(r"(?=^Startpoint: )", match.group(1), flags=re.M):
-        slack = re.search(r"(-?\d+\.\d+)\s+slack", block)
-        if not slack:
-            continue
-        corner = re.search(r"^Corner: (\S+)", block, re.M)
-        start = re.search(r"^Startpoint: (\S+)", block, re.M)
-        end = re.search(r"^Endpoint: (\S+)", block, re.M)
-        path = {"slack": float(slack.group(1)),
-                "corner": corner.group(1) if corner else "?",
-                "start": start.group(1) if start else "?",
-                "end": end.group(1) if end else "?"}
-        if worst is None or path["slack"] < worst["slack"]:
-            worst = path
-    return worst
+CORNERS = ("WC", "BC")
 
 
-def main():
-    work, unit = sys.argv[1], sys.argv[2]
+def figures(work, unit):
+    """Figures of one finished layout, or an error string."""
     base = "%s/%%s/asap7/%s/base" % (work, unit)
     try:
         with open(base % "logs" + "/6_report.json") as handle:
             finish = json.load(handle)
         with open(base % "logs" + "/5_2_route.json") as handle:
             route = json.load(handle)
-        with open(base % "reports" + "/6_finish.rpt") as handle:
-            report = handle.read()
+        with open(base % "reports" + "/csd_corners.txt") as handle:
+            lines = [line.split() for line in handle if line.strip()]
     except (OSError, ValueError) as error:
-        print("FAIL pnr-%s: %s" % (unit, error))
-        return 1
-
-    paths = {}
-    for section in ("min", "max"):
-        path = worst_path(report, section)
-        if path is None:
-            print("FAIL pnr-%s: no %s path with a slack in 6_finish.rpt" % (unit, section))
-            return 1
-        paths[section] = path
-
+        return str(error)
+    slack = {(check, corner): float(value) for check, corner, value in lines}
+    for check in ("setup", "hold"):
+        for corner in CORNERS:
+            if (check, corner) not in slack:
+                return "no %s slack at %s in csd_corners.txt" % (check, corner)
     try:
-        cells = finish["finish__design__instance__count__stdcell"]
-        macros = finish["finish__design__instance__count__macros"]
-        drc = route["detailedroute__route__drc_errors"]
+        result = {
+            "cells": finish["finish__design__instance__count__stdcell"],
+            "macros": finish["finish__design__instance__count__macros"],
+            "area": finish["finish__design__instance__area"],
+            "util": finish["finish__design__instance__utilization"],
+            "drc": route["detailedroute__route__drc_errors"],
+        }
     except KeyError as error:
-        print("FAIL pnr-%s: no metric %s" % (unit, error))
-        return 1
+        return "no metric %s" % error
+    result["slack"] = slack
+    result["ok"] = min(slack.values()) >= 0 and result["drc"] == 0
+    return result
 
-    setup, hold = paths["max"], paths["min"]
-    ok = setup["slack"] >= 0 and hold["slack"] >= 0 and drc == 0
-    print("%s pnr-%s: %d cells, %d macros, setup WS %.1f ps (%s), hold WS %.1f ps (%s), "
-          "%d route DRC errors" % ("PASS" if ok else "FAIL", unit, cells, macros,
-                                   setup["slack"], setup["corner"], hold["slack"],
-                                   hold["corner"], drc))
-    for name, path in (("setup", setup), ("hold", hold)):
-        if path["slack"] < 0:
-            print("  worst %s path: %s -> %s" % (name, path["start"], path["end"]))
-    return 0 if ok else 1
+
+def verdict(work, unit):
+    result = figures(work, unit)
+    if isinstance(result, str):
+        print("FAIL pnr-%s: %s" % (unit, result))
+        return 1
+    slack = result["slack"]
+    print("%s pnr-%s: %d cells, %d macros, %.0f um2 at %.1f%%, setup WC %.1f BC %.1f ps, "
+          "hold WC %.1f BC %.1f ps, %d route DRC errors"
+          % ("PASS" if result["ok"] else "FAIL", unit, result["cells"], result["macros"],
+             result["area"], 100 * result["util"], slack["setup", "WC"], slack["setup", "BC"],
+             slack["hold", "WC"], slack["hold", "BC"], result["drc"]))
+    return 0 if result["ok"] else 1
+
+
+def table(build, units):
+    print("| unit | cells | macros | area (um2) | utilization | setup WC / BC (ps) "
+          "| hold WC / BC (ps) | route DRC | verdict |")
+    print("|---|---|---|---|---|---|---|---|---|")
+    status = 0
+    for unit in units:
+        result = figures("%s/%s" % (build, unit), unit)
+        if isinstance(result, str):
+            print("| %s | | | | | | | | no finished layout (%s) |" % (unit, result))
+            status = 1
+            continue
+        slack = result["slack"]
+        print("| %s | %d | %d | %.0f | %.1f%% | %.1f / %.1f | %.1f / %.1f | %d | %s |"
+              % (unit, result["cells"], result["macros"], result["area"], 100 * result["util"],
+                 slack["setup", "WC"], slack["setup", "BC"], slack["hold", "WC"],
+                 slack["hold", "BC"], result["drc"], "pass" if result["ok"] else "fail"))
+        if not result["ok"]:
+            status = 1
+    return status
+
+
+def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "--table":
+        return table(sys.argv[2], sys.argv[3:])
+    if len(sys.argv) != 3:
+        print("usage: pnr_report.py WORK UNIT | --table BUILD UNIT...")
+        return 1
+    return verdict(sys.argv[1], sys.argv[2])
 
 
 if __name__ == "__main__":

@@ -14,3 +14,18 @@ report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} >> $out
 report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout cap slew} >> $out
+
+# Worst slack per corner, for syn/pnr_report.py
+set handle [open $::env(REPORTS_DIR)/csd_corners.txt w]
+foreach corner {WC BC} {
+  foreach {check flag} {setup -max hold -min} {
+    with_output_to_variable text {
+      report_worst_slack $flag -corner $corner -digits 1
+    }
+    if {![regexp {worst slack\s+(-?[\d.]+)} $text -> slack]} {
+      error "no worst slack for $check at $corner: $text"
+    }
+    puts $handle "$check $corner $slack"
+  }
+}
+close $handle
