@@ -230,7 +230,7 @@ Cameras are never stalled, and backpressure enters only at the eye outputs. When
 Unit interfaces
 ---------------
 
-Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to.
+Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow.
 
 .. list-table::
    :header-rows: 1

@@ -96,7 +96,7 @@ Input errors
    * - missing lines (``tuser[0]`` before *H* lines)
      - closes the frame at its last complete line, which every unit treats as the bottom edge, then starts the new frame
      - line error
-   * - extra lines (more than *H* lines)
+   * - extra lines (more than *H* lines, and any other line a camera sends after its frame ended with *H* lines or was closed by missing lines and before its next ``tuser[0]``)
      - drops them
      - line error
    * - skid overflow (one camera more than 64 pixels ahead)
@@ -239,7 +239,7 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
      - 0
      - per-frame statistics, 16 bits
 
-Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
+Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and the lines it drops count nothing. Every error is counted however closely errors follow each other: both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
 FRAME_DONE is set when the last line of a frame has left both eyes, ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP / STAT_L_SEARCH``, divided by software.
 
@@ -258,6 +258,8 @@ Where requests meet
    * - interrupt event in the cycle of a write of one to its status bit
      - the bit stays set (the event wins)
    * - two units with an event for one counter in one cycle
+     - both are counted
+   * - line errors of both cameras in one cycle
      - both are counted
    * - csd_in writer and a reader on one line RAM
      - cannot happen, readers never address the line being written

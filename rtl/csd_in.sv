@@ -6,6 +6,11 @@
 // frame are dropped, and a frame is closed early at a tuser[0] before H lines
 // or at a skid overflow. Line timestamps are taken at the left camera front
 // and wait in a small FIFO until the aligner starts that line.
+//
+// Line errors leave as event pulses without a queue, one event source per
+// camera: each camera has at most one error per cycle, and the frame closed
+// by missing lines, which has no camera, never shares a cycle with a camera
+// error and goes out with the left camera's. So no burst can lose a count.
 
 module csd_in
   import csd_pkg::*;
@@ -42,14 +47,17 @@ module csd_in
     output csd_frame_end_t            in_all_eof,
     output logic           [TS_W-1:0] in_all_now,
     output logic           [TS_W-1:0] in_csr_period,
-    output csd_evt_t                  in_csr_evt
+
+    // Events: overruns, frames closed by missing lines and left camera line
+    // errors on the first source, right camera line errors on the second
+    output csd_evt_t in_csr_evt,
+    output csd_evt_t in_csr_evt_r
 );
 
   localparam int unsigned CAM_L = 0;
   localparam int unsigned CAM_R = 1;
   localparam int unsigned TS_DEPTH = 16;
   localparam int unsigned TS_CNT_W = $clog2(TS_DEPTH + 1);
-  localparam int unsigned PEND_W = 4;
   localparam csd_yc_t BLACK_YC = '{c: BLACK_C, y: BLACK_Y};
 
   // Camera fronts
@@ -107,14 +115,18 @@ module csd_in
   logic           [    TS_W-1:0]       line_ts_q;
   logic           [      XW-1:0]       width_m2_q;
   logic           [  LINE_W-1:0]       height_m1_q;
-  logic           [  PEND_W-1:0]       err_pend_q;
-  logic           [    PEND_W:0]       err_sum;
 
   // Aligner decision
   logic           [    CAMS-1:0]       pop;
   logic           [    CAMS-1:0]       pad_d;
   logic           [    CAMS-1:0]       disc_d;
-  logic           [         1:0]       err_new;
+  logic           [    CAMS-1:0]       err_cam;
+  logic                                err_missing;
+  logic           [    CAMS-1:0]       err_lane;
+  // Errors found this cycle, counted apart from the lanes for the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [         2:0]       err_new;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                start_frame;
   logic                                emit;
   logic                                line_done;
@@ -146,6 +158,7 @@ module csd_in
   logic                                sof_valid_s1;
   logic                                sof_frame_s1;
   csd_evt_t                            evt_s1;
+  csd_evt_t                            evt_r_s1;
 
   // Camera fronts
   assign cam_tvalid = {camr_tvalid, caml_tvalid};
@@ -265,6 +278,8 @@ module csd_in
     pop = '0;
     pad_d = pad_q;
     disc_d = disc_q;
+    err_cam = '0;
+    err_missing = 1'b0;
     err_new = '0;
     start_frame = 1'b0;
     emit = 1'b0;
@@ -298,7 +313,8 @@ module csd_in
           if (!disc_q[cam] && head_live[cam] && !head_sof[cam]) begin
             pop[cam] = 1'b1;
             disc_d[cam] = !head_last[cam];
-            err_new = err_new + 2'd1;
+            err_cam[cam] = 1'b1;
+            err_new = err_new + 3'd1;
           end
         end
 
@@ -314,7 +330,8 @@ module csd_in
         end
         if (missing) begin
           close_early = 1'b1;
-          err_new = 2'd1;
+          err_missing = 1'b1;
+          err_new = err_new + 3'd1;
         end else begin
           emit = (&head_live) && !(|disc_q);
         end
@@ -323,7 +340,8 @@ module csd_in
         for (int cam = 0; cam < CAMS; cam++) begin
           if (!pad_q[cam] && head_live[cam] && head_sof[cam]) begin
             pad_d[cam] = 1'b1;
-            err_new = err_new + 2'd1;
+            err_cam[cam] = 1'b1;
+            err_new = err_new + 3'd1;
           end
         end
         emit = (&(pad_q | (head_live & ~head_sof)));
@@ -337,11 +355,13 @@ module csd_in
           pop[cam] = 1'b1;
           if (head_last[cam] && !x_last_q) begin
             pad_d[cam] = 1'b1;
-            err_new = err_new + 2'd1;
+            err_cam[cam] = 1'b1;
+            err_new = err_new + 3'd1;
           end
           if (!head_last[cam] && x_last_q) begin
             disc_d[cam] = 1'b1;
-            err_new = err_new + 2'd1;
+            err_cam[cam] = 1'b1;
+            err_new = err_new + 3'd1;
           end
         end
       end
@@ -353,7 +373,12 @@ module csd_in
 
   assign line_done = emit && x_last_q;
   assign frame_done = line_done && line_last_q;
-  assign bad_d = bad_q || (in_frame_q && (err_new != '0));
+
+  // Line error lanes, one per event source
+  assign err_lane[CAM_L] = err_cam[CAM_L] || err_missing;
+  assign err_lane[CAM_R] = err_cam[CAM_R];
+
+  assign bad_d = bad_q || (in_frame_q && (err_lane != '0));
 
   // Aligner state
   always_ff @(posedge clk or negedge rst_n) begin
@@ -404,24 +429,12 @@ module csd_in
         line_q <= '0;
         frame_q <= next_frame_q;
         next_frame_q <= !next_frame_q;
-        bad_q <= (err_new != '0);
+        bad_q <= (err_lane != '0);
       end
 
       if (emit && (line_start_q || start_frame)) begin
         line_ts_q <= ts_head;
       end
-    end
-  end
-
-  // Line error events, at most one per cycle
-  assign err_sum = (PEND_W + 1)'(err_pend_q) + (PEND_W + 1)'(err_new)
-                 - (PEND_W + 1)'(err_pend_q != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_pend_q <= '0;
-    end else if ((err_new != '0) || (err_pend_q != '0)) begin
-      err_pend_q <= err_sum[PEND_W] ? '1 : err_sum[PEND_W-1:0];
     end
   end
 
@@ -440,6 +453,7 @@ module csd_in
       sof_valid_s1 <= 1'b0;
       sof_frame_s1 <= 1'b0;
       evt_s1 <= '0;
+      evt_r_s1 <= '0;
     end else begin
       pix_valid_s1  <= emit;
       pix_valid_s2  <= pix_valid_s1;
@@ -457,9 +471,10 @@ module csd_in
       evt_s1 <= '{
           frame: frame_q,
           overrun: overflow_q,
-          line_err: (err_pend_q != '0),
+          line_err: err_lane[CAM_L],
           default: 1'b0
       };
+      evt_r_s1 <= '{frame: frame_q, line_err: err_lane[CAM_R], default: 1'b0};
     end
   end
 
@@ -524,5 +539,6 @@ module csd_in
   assign in_all_now = now_q;
   assign in_csr_period = period_q;
   assign in_csr_evt = evt_s1;
+  assign in_csr_evt_r = evt_r_s1;
 
 endmodule

@@ -24,6 +24,11 @@ module csd_in_chk
     input csd_frame_end_t            in_all_eof,
     input logic           [TS_W-1:0] in_all_now,
     input csd_evt_t                  in_csr_evt,
+    input csd_evt_t                  in_csr_evt_r,
+    input logic           [CAMS-1:0] err_cam,
+    input logic                      err_missing,
+    input logic           [CAMS-1:0] err_lane,
+    input logic           [     2:0] err_new,
     input logic           [CAMS-1:0] cam_overflow,
     input logic                      overflow_q,
     input logic                      in_frame_q,
@@ -46,6 +51,7 @@ module csd_in_chk
   logic              eol_prev_q;
   logic [LINE_W-1:0] line_prev_q;
   logic [  TS_W-1:0] now_prev_q;
+  logic [       2:0] err_new_q;
 
   // Reference counters for the pair stream
   always_ff @(posedge clk or negedge rst_n) begin
@@ -60,8 +66,10 @@ module csd_in_chk
       eol_prev_q <= 1'b0;
       line_prev_q <= '0;
       now_prev_q <= '0;
+      err_new_q <= '0;
     end else begin
       running_q   <= 1'b1;
+      err_new_q   <= err_new;
       sof_prev_q  <= in_all_sof_valid;
       eol_prev_q  <= in_lbuf_pix_valid && in_lbuf_pix.eol;
       line_prev_q <= in_lbuf_pix.line;
@@ -164,12 +172,44 @@ module csd_in_chk
       running_q |-> in_all_now == now_prev_q + 1'b1)
   else $error("csd_in: time base skipped");
 
-  // Only input events
+  // Line errors are exact. Every error the aligner finds in a cycle is its own
+  // lane bit, never merged with another (a camera errs at most once a cycle,
+  // and a frame closed by missing lines shares no cycle with a left camera
+  // error), and each lane bit is one line_err pulse in the next cycle. No
+  // count is kept in between, so there is nothing to saturate or overflow.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    32'(err_new) == $countones(err_lane))
+  else $error("csd_in: %0d line errors in one cycle merged into %0d events", err_new,
+              $countones(err_lane));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(err_missing && err_cam[0]))
+  else $error("csd_in: missing lines and a left camera error in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    running_q |-> 32'(in_csr_evt.line_err) + 32'(in_csr_evt_r.line_err) == 32'(err_new_q))
+  else $error("csd_in: %0d line errors found, %0d line_err events sent", err_new_q,
+              32'(in_csr_evt.line_err) + 32'(in_csr_evt_r.line_err));
+
+  assert property (@(posedge clk) disable iff (!rst_n) err_lane[0] |=> in_csr_evt.line_err)
+  else $error("csd_in: left lane line error not sent");
+
+  assert property (@(posedge clk) disable iff (!rst_n) err_lane[1] |=> in_csr_evt_r.line_err)
+  else $error("csd_in: right lane line error not sent");
+
+  // Only input events, and only line errors from the right camera's source
   assert property (@(posedge clk) disable iff (!rst_n)
     !(in_csr_evt.late_prior || in_csr_evt.late_line || in_csr_evt.dram_err || in_csr_evt.g_search
       || in_csr_evt.g_keep || in_csr_evt.g_reject || in_csr_evt.l_search || in_csr_evt.l_keep
       || in_csr_evt.l_reject || in_csr_evt.textured || in_csr_evt.frame_done || in_csr_evt.map_done))
   else $error("csd_in: foreign event");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(in_csr_evt_r.overrun || in_csr_evt_r.late_prior || in_csr_evt_r.late_line
+      || in_csr_evt_r.dram_err || in_csr_evt_r.g_search || in_csr_evt_r.g_keep
+      || in_csr_evt_r.g_reject || in_csr_evt_r.l_search || in_csr_evt_r.l_keep
+      || in_csr_evt_r.l_reject || in_csr_evt_r.textured || in_csr_evt_r.frame_done
+      || in_csr_evt_r.map_done))
+  else $error("csd_in: foreign event on the right camera's source");
 
 endmodule
 
@@ -189,6 +229,11 @@ bind csd_in csd_in_chk u_csd_in_chk (
     .in_all_eof        (in_all_eof),
     .in_all_now        (in_all_now),
     .in_csr_evt        (in_csr_evt),
+    .in_csr_evt_r      (in_csr_evt_r),
+    .err_cam           (err_cam),
+    .err_missing       (err_missing),
+    .err_lane          (err_lane),
+    .err_new           (err_new),
     .cam_overflow      (cam_overflow),
     .overflow_q        (overflow_q),
     .in_frame_q        (in_frame_q),

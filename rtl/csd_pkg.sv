@@ -321,7 +321,9 @@ package csd_pkg;
   localparam int unsigned EVT_PATH = 6;
   localparam int unsigned EVT_OUT = 7;
   localparam int unsigned EVT_TSTORE = 8;
-  localparam int unsigned EVT_SRC = 9;
+  // csd_in's right camera line errors, so that both cameras' can count in one cycle
+  localparam int unsigned EVT_IN_R = 9;
+  localparam int unsigned EVT_SRC = 10;
 
   // Register map, byte addresses
   localparam logic [11:0] REG_ID = 12'h000;

@@ -219,7 +219,8 @@ module csd_top
     .in_all_eof         (in_all_eof),
     .in_all_now         (in_all_now),
     .in_csr_period      (in_csr_period),
-    .in_csr_evt         (unit_csr_evt[EVT_IN])
+    .in_csr_evt         (unit_csr_evt[EVT_IN]),
+    .in_csr_evt_r       (unit_csr_evt[EVT_IN_R])
   );
 
   csd_lbuf u_lbuf (

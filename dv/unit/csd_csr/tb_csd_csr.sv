@@ -573,7 +573,7 @@ module tb_csd_csr;
     expect_read("CNT_LATE_PRIOR", 6);
     expect_read("CNT_DRAM_ERR", 2);
 
-    // Saturation at 0xFFFF with all nine sources every cycle
+    // Saturation at 0xFFFF with all sources every cycle
     @(negedge clk);
     for (int source = 0; source < EVT_SRC; source++) begin
       unit_csr_evt[source].overrun = 1'b1;
@@ -723,7 +723,8 @@ module tb_csd_csr;
     expect_read("STAT_G_SEARCH", 0);
     sof(1'b0);
     repeat (4) @(negedge clk);
-    expect_read("STAT_G_SEARCH", 18);
+    // g_search from every source, twice
+    expect_read("STAT_G_SEARCH", 32'(2 * EVT_SRC));
     expect_read("STAT_G_KEEP", 2);
     expect_read("STAT_G_REJECT", 0);
     expect_read("STAT_L_SEARCH", 3);

@@ -60,6 +60,7 @@ module tb_csd_in;
   logic           [TS_W-1:0] in_all_now;
   logic           [TS_W-1:0] in_csr_period;
   csd_evt_t                  in_csr_evt;
+  csd_evt_t                  in_csr_evt_r;
 
   // Stimulus and model state
   beat_t                     cam_queue          [2]   [$];
@@ -79,6 +80,7 @@ module tb_csd_in;
   int                        errors;
   int                        got_line_err;
   int                        got_overrun;
+  int                        got_two_err;
   int                        exp_line_err;
   int                        exp_overrun;
   longint                    left_start_last;
@@ -114,7 +116,8 @@ module tb_csd_in;
       .in_all_eof        (in_all_eof),
       .in_all_now        (in_all_now),
       .in_csr_period     (in_csr_period),
-      .in_csr_evt        (in_csr_evt)
+      .in_csr_evt        (in_csr_evt),
+      .in_csr_evt_r      (in_csr_evt_r)
   );
 
   task automatic fail(input string msg);
@@ -209,8 +212,15 @@ module tb_csd_in;
       if (in_all_now != TS_W'(cyc)) begin
         fail($sformatf("in_all_now %0d, expected %0d", in_all_now, cyc));
       end
+      // Line errors arrive on two event sources, one per camera
       if (in_csr_evt.line_err) begin
         got_line_err++;
+      end
+      if (in_csr_evt_r.line_err) begin
+        got_line_err++;
+      end
+      if (in_csr_evt.line_err && in_csr_evt_r.line_err) begin
+        got_two_err++;
       end
       if (in_csr_evt.overrun) begin
         got_overrun++;
@@ -352,7 +362,7 @@ module tb_csd_in;
                            input int skew, input int gap_pct, input int blank_min,
                            input int blank_max, input int frame_blank, input bit starts = 1'b1,
                            input int stall_line = -1, input int stall_pos = 0,
-                           input int stall_len = 0);
+                           input int stall_len = 0, input int extra_blank = -1);
     ExpFrame frame;
     int      n;
     int      shift_l;
@@ -434,7 +444,11 @@ module tb_csd_in;
         // Extra lines are dropped, one error per camera line
         exp_line_err += 2;
       end
-      tcur += offs[max_len-1] + 1 + blank_min + $urandom % (blank_max - blank_min + 1);
+      if (i >= h && extra_blank >= 0) begin
+        tcur += offs[max_len-1] + 1 + extra_blank;
+      end else begin
+        tcur += offs[max_len-1] + 1 + blank_min + $urandom % (blank_max - blank_min + 1);
+      end
     end
     if (stall_line >= 0) begin
       tcur += stall_len;
@@ -482,8 +496,13 @@ module tb_csd_in;
     repeat (DRAIN_CYCLES) @(posedge clk);
   endtask
 
-  task automatic check_scenario(input string name, input bit check_period = 1'b1);
+  task automatic check_scenario(input string name, input bit check_period = 1'b1,
+                                input int min_two_err = 0);
     run_until_idle();
+    if (got_two_err < min_two_err) begin
+      fail($sformatf("%s: %0d cycles with two line errors, at least %0d expected", name,
+                     got_two_err, min_two_err));
+    end
     if (exp_frames.size() != 0) begin
       fail($sformatf("%s: %0d expected frames never started", name, exp_frames.size()));
       exp_frames = {};
@@ -506,9 +525,11 @@ module tb_csd_in;
       fail($sformatf(
            "%s: period %0d, expected %0d", name, in_csr_period, left_start_last - left_start_prev));
     end
-    $display("scenario %-28s frames %0d lines %0d line_err %0d overrun %0d errors so far %0d",
-             name, frames_checked, lines_checked, got_line_err, got_overrun, errors);
+    $display(
+        "scenario %-28s frames %0d lines %0d line_err %0d (%0d cycles with two) overrun %0d errors so far %0d",
+        name, frames_checked, lines_checked, got_line_err, got_two_err, got_overrun, errors);
     got_line_err = 0;
+    got_two_err = 0;
     got_overrun = 0;
     exp_line_err = 0;
     exp_overrun = 0;
@@ -672,6 +693,56 @@ module tb_csd_in;
     check_scenario("transfer after reset");
     if (first_ts != 0) begin
       fail($sformatf("first line after reset stamped %0d", first_ts));
+    end
+
+    // Error storm. Both cameras err on every line, on the same line and on
+    // consecutive ones, from the first pair of the frame on; then 120 extra
+    // one-pixel lines on both cameras back to back, two errors in every
+    // cycle; then a frame with missing lines that also errs on every line,
+    // restarted at once by a frame whose first line is short on both
+    // cameras, a frame that errs up to a skid overflow, and a clean frame.
+    // Every error must reach the event outputs, none merged or dropped.
+    for (int k = 0; k < 2; k++) begin
+      int sk;
+      sk = (k == 0) ? 0 : 23;
+      full_lines(64, 16 + 120, len_l, len_r);
+      for (int i = 0; i < 16; i++) begin
+        case (i % 6)
+          0: begin len_l[i] = 1; len_r[i] = 1; end
+          1: begin len_l[i] = 65; len_r[i] = 65; end
+          2: begin len_l[i] = 20; len_r[i] = 67; end
+          3: begin len_l[i] = 63; len_r[i] = 63; end
+          4: begin len_l[i] = 90; len_r[i] = 2; end
+          default: begin len_l[i] = 64 + 1 + $urandom % 8; len_r[i] = 1 + $urandom % 63; end
+        endcase
+      end
+      for (int i = 16; i < 16 + 120; i++) begin
+        len_l[i] = 1;
+        len_r[i] = 1;
+      end
+      add_frame(64, 16, len_l, len_r, sk, 0, 40, 60, 0, 1'b1, -1, 0, 0, 0);
+      full_lines(64, 5, len_l, len_r);
+      for (int i = 0; i < 5; i++) begin
+        len_l[i] = (i % 2 == 0) ? 64 - 1 - i : 64 + 1 + i;
+        len_r[i] = (i % 2 == 0) ? 64 + 2 + i : 1 + i;
+      end
+      add_frame(64, 16, len_l, len_r, sk, 0, 40, 60, 0);
+      full_lines(64, 16, len_l, len_r);
+      len_l[0] = 1;
+      len_r[0] = 1;
+      len_l[1] = 70;
+      len_r[1] = 70;
+      add_frame(64, 16, len_l, len_r, sk, 0, 40, 60, 30);
+      full_lines(64, 16, len_l, len_r);
+      for (int i = 0; i < 4; i++) begin
+        len_l[i] = 30 + i;
+        len_r[i] = 64 + 5 + i;
+      end
+      add_frame(64, 16, len_l, len_r, 0, 0, 40, 60, 200, 1'b1, 4, 20, 200);
+      full_lines(64, 16, len_l, len_r);
+      add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+      // The extra lines alone give about 100 cycles with an error on each camera
+      check_scenario($sformatf("error storm, skew %0d", sk), 1'b1, 90);
     end
 
     // Random frames with random line errors
