@@ -225,6 +225,8 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
+csd_in learns that lines are missing only from the next ``tuser[0]``, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. csd_depth_out then takes the line queued just before it as the frame's last. It counts the frame end when that line retires, or at once if it has retired already. While the line is still queued or waiting in the line control, and the new frame has the other parity, it is also marked last, so both readers' path holds move on to the new frame, as in csd_synth. A line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after: the two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once.
+
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 
 Unit interfaces

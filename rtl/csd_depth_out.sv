@@ -3,7 +3,8 @@
 // release time and, W / 2 + LEAD_BASE cycles before it, is handed on time or
 // late to the walker and the command reader, which read its path ahead of the
 // release. An entry retires once its line has left both streams, which is when
-// late lines and frame ends are counted.
+// late lines and frame ends are counted. A frame closed early is ended by the
+// next frame's first line, as in csd_synth.
 
 module csd_depth_out
   import csd_pkg::*;
@@ -77,6 +78,15 @@ module csd_depth_out
   logic                                          rt_last;
   logic            [                 LSEQ_W-1:0] rt_seq;
   logic            [                STREAMS-1:0] line_done;
+
+  // Frames closed early
+  logic            [            LINEQ_DEPTH-1:0] queue_cut_q;
+  logic            [                   QA_W-1:0] prev_slot;
+  logic                                          prev_live;
+  logic                                          cut;
+  logic                                          cut_mark;
+  logic                                          cut_done_now;
+  logic                                          rt_cut;
 
   // Line control
   ctl_state_e                                    state_q;
@@ -169,6 +179,24 @@ module csd_depth_out
   assign rt_frame = queue_meta_q[rt_ptr_q[QA_W-1:0]].frame;
   assign rt_last = queue_meta_q[rt_ptr_q[QA_W-1:0]].last;
   assign rt_seq = queue_meta_q[rt_ptr_q[QA_W-1:0]].seq;
+  assign rt_cut = queue_cut_q[rt_ptr_q[QA_W-1:0]];
+
+  // A frame closed early by missing lines or a skid overflow has no line marked
+  // last, because csd_in learns of the cut only at the next start of frame. Its
+  // last line is the one queued before the next frame's line 0, and that line
+  // ends the frame: frame_done comes when it retires, or at once when it has
+  // retired already. While it is still queued or waiting in the line control,
+  // and the next frame has the other parity, it is also marked last, so that
+  // both readers move their path hold on to the new frame, as csd_synth does.
+  // A line already handed on keeps its descriptors; the hold then rests just
+  // past the cut frame's last line, which csd_path takes as a finished frame.
+  // Lines are never added, dropped or moved, so only the lines that entered
+  // leave, each at its own release time.
+  assign prev_slot = wr_ptr_q[QA_W-1:0] - 1'b1;
+  assign prev_live = (wr_ptr_q != rt_ptr_q) && !(retire && (rt_ptr_q + 1'b1 == wr_ptr_q));
+  assign cut = push && seen_q && (lbuf_synth_meta.line == '0) && !queue_meta_q[prev_slot].last;
+  assign cut_mark = cut && prev_live && (queue_meta_q[prev_slot].frame != lbuf_synth_meta.frame);
+  assign cut_done_now = cut && !prev_live;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -177,6 +205,7 @@ module csd_depth_out
       ctl_ptr_q <= '0;
       seen_q <= 1'b0;
       queue_late_q <= '0;
+      queue_cut_q <= '0;
       for (int s = 0; s < STREAMS; s++) begin
         done_ptr_q[s] <= '0;
       end
@@ -184,6 +213,10 @@ module csd_depth_out
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
         seen_q   <= 1'b1;
+        queue_cut_q[wr_ptr_q[QA_W-1:0]] <= 1'b0;
+      end
+      if (cut && prev_live) begin
+        queue_cut_q[prev_slot] <= 1'b1;
       end
       if (retire) begin
         rt_ptr_q <= rt_ptr_q + 1'b1;
@@ -203,6 +236,9 @@ module csd_depth_out
   always_ff @(posedge clk) begin
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
+    end
+    if (cut_mark) begin
+      queue_meta_q[prev_slot].last <= 1'b1;
     end
   end
 
@@ -252,6 +288,10 @@ module csd_depth_out
       default: begin
       end
     endcase
+    // The line in control, or the one it is loading, ends a frame closed early
+    if (cut_mark && (ctl_ptr_q[QA_W-1:0] == prev_slot)) begin
+      line_q.last <= 1'b1;
+    end
   end
 
   // Path check and deadline, registered every cycle
@@ -541,10 +581,14 @@ module csd_depth_out
       evt_q <= '0;
     end else begin
       evt_q <= '0;
+      if (cut_done_now) begin
+        evt_q.frame <= queue_meta_q[prev_slot].frame;
+        evt_q.frame_done <= 1'b1;
+      end
       if (retire) begin
         evt_q.frame <= rt_frame;
         evt_q.late_line <= queue_late_q[rt_ptr_q[QA_W-1:0]];
-        evt_q.frame_done <= rt_last;
+        evt_q.frame_done <= rt_last || rt_cut || cut_done_now;
       end
     end
   end

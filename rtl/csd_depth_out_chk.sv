@@ -1,5 +1,8 @@
 // Checker for csd_depth_out
 
+// Resets are sampled by disable iff, which is not a synchronous use in the design
+/* verilator lint_off SYNCASYNCNET */
+
 module csd_depth_out_chk
   import csd_pkg::*;
   import csd_depth_out_pkg::*;
@@ -28,9 +31,11 @@ module csd_depth_out_chk
     input logic              flag_word_needed,
     input logic              flag_word_here,
 
-    // Map copy
+    // Map copy, of which only the word index is checked
     input logic          map_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
     input csd_map_word_t map_word,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Holds and queue
     input csd_hold_t                         lbuf_hold,

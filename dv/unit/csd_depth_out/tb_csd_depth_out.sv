@@ -24,7 +24,10 @@ module tb_csd_depth_out;
     longint    avail_at;
     bit        err;
     bit        last;
+    bit        ends;
+    bit        no_path;
     int        width;
+    int        height;
     int        offset;
     bit        map_en;
     bit        late;
@@ -50,6 +53,17 @@ module tb_csd_depth_out;
     int    err_line;
     bit    serial;
     bit    gapless;
+    // Frames closed early, by frame of the phase: lines that entered (0 for a
+    // whole frame), an error on the last of them (tuser[0] in mid-line), no
+    // path at all (no complete block-row), paths that all come after their
+    // lines' deadlines, and the line periods between the last line and the
+    // next frame's first (-1 for the usual frame gap)
+    int    cut_lines[8];
+    bit    cut_err[8];
+    bit    cut_nopath[8];
+    bit    cut_late[8];
+    int    cut_gap[8];
+    bit    fixed_timing;
   } phase_t;
 
   // ---------------------------------------------------------------- DUT
@@ -133,6 +147,7 @@ module tb_csd_depth_out;
   // Path availability: lines below avail_g are readable
   int             avail_g = 0;
   int             avail_next = 0;
+  int             shown_fnum = -1;
   int             hold_g = 0;
 
   // Output progress per stream: line, beat, last handshake, presentation
@@ -149,6 +164,9 @@ module tb_csd_depth_out;
   int             oldest_out = 0;
   int             oldest_out_hist        [        4] = '{0, 0, 0, 0};
   int             fdone_ev_g = 0;
+  int             settled = 0;
+  int             map_lines_of           [int];
+  int             cov_cut                [4] = '{0, 0, 0, 0};
 
   function automatic void fail(string msg);
     errors++;
@@ -268,15 +286,31 @@ module tb_csd_depth_out;
   task automatic run_phase(phase_t p);
     int period;
     int delay;
+    int gap_after;
+    longint prev_last_ts;
     ph = p;
+    gap_after = -1;
+    prev_last_ts = 0;
     $display("phase %s: W %0d, offset %0d, map %0d, tready %0d%%/%0d%%", p.name, p.width, p.offset,
              p.map_en, p.ready_pct[0], p.ready_pct[1]);
+    // One period and delay for the whole phase, so that lines on either side
+    // of a cut keep their spacing. The delay exceeds two periods by more than
+    // the line buffer's write lag, so a line that leaves late is decided
+    // after the next line has been queued.
+    if (p.fixed_timing) begin
+      period = p.width + 64 + $urandom_range(0, 40);
+      delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(60, 200);
+    end
     for (int f = 0; f < p.frames; f++) begin
       int fnum = fnum_next++;
       int nl = (f == p.frames - 1 && p.short_lines != 0) ? p.short_lines : p.lines;
+      bit cut = (f < 8) && (p.cut_lines[f] != 0);
       longint t0;
-      period = p.width + 64 + $urandom_range(0, 40);
-      delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
+      if (cut) nl = p.cut_lines[f];
+      if (!p.fixed_timing) begin
+        period = p.width + 64 + $urandom_range(0, 40);
+        delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
+      end
       // Parameter set of this parity is free once frame fnum - 2 has left
       while (frames_done < fnum - 1 || (p.serial && frames_done < fnum)) @(posedge clk);
       params[fnum&1].width <= XW'(p.width);
@@ -284,9 +318,16 @@ module tb_csd_depth_out;
       params[fnum&1].out_delay <= DLY_W'(delay);
       params[fnum&1].map_en <= p.map_en;
       t0 = cyc + 4;
-      // At most two frames in flight: a frame starts four line periods after
-      // the previous frame's last line is due out, whatever that frame's delay
-      if (last_release + 4 * period > t0) t0 = last_release + 4 * period;
+      if (gap_after >= 0) begin
+        // After a frame closed early the next one starts where its missing
+        // lines would have been
+        if (prev_last_ts + (gap_after + 1) * period > t0) t0 = prev_last_ts + (gap_after + 1) * period;
+      end else begin
+        // At most two frames in flight: a frame starts four line periods after
+        // the previous frame's last line is due out, whatever that frame's delay
+        if (last_release + 4 * period > t0) t0 = last_release + 4 * period;
+      end
+      gap_after = cut ? p.cut_gap[f] : -1;
       for (int y = 0; y < nl; y++) begin
         int g = n_lines++;
         if (g >= MAX_LINES) $fatal(1, "TB: too many lines");
@@ -297,14 +338,29 @@ module tb_csd_depth_out;
         lines[g].ts = t0 + y * period;
         lines[g].meta_at = lines[g].ts + p.width + $urandom_range(0, 20);
         lines[g].release_at = lines[g].ts + delay;
-        lines[g].err = (y == p.err_line);
-        lines[g].last = (y == nl - 1);
+        lines[g].err = (y == p.err_line) || (cut && p.cut_err[f] && y == nl - 1);
+        // csd_in marks no line of a frame closed early as last
+        lines[g].last = (y == nl - 1) && !cut;
+        lines[g].ends = (y == nl - 1);
+        lines[g].no_path = cut && p.cut_nopath[f];
         lines[g].width = p.width;
+        lines[g].height = p.lines;
         lines[g].offset = p.offset;
         lines[g].map_en = p.map_en;
         lines[g].avail_at = -1;
         make_path(g, (p.path_mode >= 0) ? p.path_mode : $urandom_range(0, 4));
         last_release = lines[g].release_at;
+        prev_last_ts = lines[g].ts;
+      end
+      if (cut) begin
+        string how;
+        how = $sformatf("  frame %0d closed after %0d lines", fnum, nl);
+        if (p.cut_err[f]) how = {how, ", last line short"};
+        if (p.cut_nopath[f]) how = {how, ", no path"};
+        if (p.cut_late[f]) how = {how, ", paths late"};
+        if (p.cut_gap[f] < 0) how = {how, ", next frame after the usual gap"};
+        else how = {how, $sformatf(", next frame %0d line periods later", p.cut_gap[f])};
+        $display("%s", how);
       end
       // Availability by intervals, lines 0-1, 2-5, 6-9 and so on
       for (int y0 = 0; y0 < nl;) begin
@@ -312,7 +368,7 @@ module tb_csd_depth_out;
         int g0 = n_lines - nl + y0;
         longint plan;
         if (y1 > nl) y1 = nl;
-        if ($urandom_range(0, 99) < p.late_pct) begin
+        if ($urandom_range(0, 99) < p.late_pct || (cut && p.cut_late[f])) begin
           plan = lines[g0].release_at - lead_of(p.width) + 1 + $urandom_range(0, 40);
         end else begin
           plan = lines[g0].release_at - lead_of(p.width) - 10 - $urandom_range(0, period);
@@ -329,15 +385,37 @@ module tb_csd_depth_out;
   // ---------------------------------------------------------------- drivers
   assign now = TS_W'(cyc + NOW_BASE);
 
+  // A hold just past the last line of a frame closed early needs nothing more
+  // of that frame, and stands for the next frame's first line
+  function automatic bit just_past(int g, bit frame, int line);
+    return lines[g].frame == frame && lines[g].ends && !lines[g].last
+        && lines[g].line + 1 == line;
+  endfunction
+
   function automatic int find_g(bit frame, int line, int from);
+    if (from > 0 && just_past(from - 1, frame, line)) return from;
     for (int g = from; g < n_lines; g++) begin
       if (lines[g].frame == frame && lines[g].line == line) return g;
+      if (just_past(g, frame, line)) return g + 1;
     end
     return n_lines;
   endfunction
 
-  function automatic int find_read_g(int line);
-    for (int g = hold_g; g < avail_g; g++) begin
+  // Each port reads its lines in order, and a read names the line only, so a
+  // read is taken to be of the first line at or after the port's last one, at
+  // or after the hold and available, that is not known to be late. Around a
+  // short frame two frames' lines of one number can both be in that window.
+  int rd_g[EYES] = '{0, 0};
+
+  function automatic int find_read_g(int p, int line);
+    int from = (rd_g[p] > hold_g) ? rd_g[p] : hold_g;
+    for (int g = from; g < avail_g; g++) begin
+      if (lines[g].line == line && !lines[g].no_path && !(g < settled && lines[g].late)) begin
+        rd_g[p] = g;
+        return g;
+      end
+    end
+    for (int g = from; g < avail_g; g++) begin
       if (lines[g].line == line) return g;
     end
     return -1;
@@ -368,27 +446,39 @@ module tb_csd_depth_out;
       hold_g = find_g(path_hold.frame, int'(path_hold.line), hold_g);
     end
 
-    // Availability: a later frame only once the DUT has let go of the earlier one
-    while (avail_next < n_lines && lines[avail_next].avail_plan <= cyc
+    // Once the hold is in a frame that has not been reported, that frame is
+    // reported with no line readable. The report names a frame by its parity,
+    // so the frame before, left standing, would speak for the frame after,
+    // which the DUT may reach at once when the frame in between is short and
+    // leaves late (design.rst, path read port).
+    if (hold_g < n_lines && lines[hold_g].fnum > shown_fnum) begin
+      shown_fnum = lines[hold_g].fnum;
+      path_avail <= '{valid: 1'b1, frame: lines[hold_g].frame, line: '0};
+    end
+
+    // Availability: a later frame only once the DUT has let go of the earlier
+    // one. A frame with no path at all is passed over, so its lines leave late.
+    while (avail_next < n_lines
+           && (lines[avail_next].no_path || lines[avail_next].avail_plan <= cyc)
            && (lines[avail_next].line != 0 || avail_next == 0 || hold_g >= avail_next)) begin
-      lines[avail_next].avail_at = cyc + 1;
+      if (!lines[avail_next].no_path) begin
+        lines[avail_next].avail_at = cyc + 1;
+        shown_fnum = lines[avail_next].fnum;
+        path_avail <= '{
+            valid: 1'b1,
+            frame: lines[avail_next].frame,
+            line: LINE_W'(lines[avail_next].line + 1)
+        };
+      end
       avail_next++;
     end
-    if (avail_next != avail_g) begin
-      int last_g = avail_next - 1;
-      avail_g = avail_next;
-      path_avail <= '{
-          valid: 1'b1,
-          frame: lines[last_g].frame,
-          line: LINE_W'(lines[last_g].line + 1)
-      };
-    end
+    avail_g = avail_next;
 
     // Read ports, one cycle of latency, junk when idle
     for (int p = 0; p < EYES; p++) begin
       path_rd_data[p] <= {$urandom, $urandom};
       if (rst_n && path_rd_en[p]) begin
-        int g = find_read_g(int'(path_rd_addr[p].line));
+        int g = find_read_g(p, int'(path_rd_addr[p].line));
         int k = int'(path_rd_addr[p].index);
         if (g < 0) begin
           fail($sformatf(
@@ -425,7 +515,6 @@ module tb_csd_depth_out;
   endfunction
 
   // ---------------------------------------------------------------- monitors
-  int settled = 0;
 
   task automatic monitor_cycle();
     begin
@@ -546,6 +635,8 @@ module tb_csd_depth_out;
           end
           map_checked++;
           if (map_idx == nw - 1) begin
+            if (map_lines_of.exists(lines[map_g].fnum)) map_lines_of[lines[map_g].fnum]++;
+            else map_lines_of[lines[map_g].fnum] = 1;
             map_idx = 0;
             map_g++;
           end else begin
@@ -568,7 +659,8 @@ module tb_csd_depth_out;
         end
       end
       if (evt.frame_done) begin
-        while (fdone_ev_g < n_lines && !lines[fdone_ev_g].last) fdone_ev_g++;
+        // A frame closed early ends at its last line that entered
+        while (fdone_ev_g < n_lines && !lines[fdone_ev_g].ends) fdone_ev_g++;
         if (fdone_ev_g >= n_lines) begin
           fail("frame_done event without a frame");
         end else begin
@@ -582,6 +674,15 @@ module tb_csd_depth_out;
       end
       if (evt.overrun || evt.line_err || evt.dram_err || evt.map_done) begin
         fail("unexpected event bit");
+      end
+
+      // Where the last line of a frame closed early is when the cut is learned:
+      // waiting in the queue, in the line control, handed on, or gone
+      if (u_dut.cut) begin
+        if (!u_dut.prev_live) cov_cut[3]++;
+        else if (u_dut.ctl_ptr_q == u_dut.wr_ptr_q) cov_cut[2]++;
+        else if (u_dut.ctl_ptr_q[2:0] == u_dut.prev_slot) cov_cut[1]++;
+        else cov_cut[0]++;
       end
 
       // The lbuf hold never passes a line that has not left both streams, and
@@ -640,6 +741,14 @@ module tb_csd_depth_out;
     p.err_line = -1;
     p.serial = 1'b0;
     p.gapless = (r0 == 100) && (r1 == 100);
+    for (int f = 0; f < 8; f++) begin
+      p.cut_lines[f] = 0;
+      p.cut_err[f] = 1'b0;
+      p.cut_nopath[f] = 1'b0;
+      p.cut_late[f] = 1'b0;
+      p.cut_gap[f] = -1;
+    end
+    p.fixed_timing = 1'b0;
     return p;
   endfunction
 
@@ -649,6 +758,7 @@ module tb_csd_depth_out;
 
   initial begin
     phase_t p;
+    int     delayed_before[2];
     params[0] = '0;
     params[1] = '0;
     path_avail = '0;
@@ -683,6 +793,53 @@ module tb_csd_depth_out;
     run_phase(p);
     drain();
 
+    // Frames closed early by missing lines: only the lines that entered leave,
+    // each exactly at its release time with tuser[1] from the first affected
+    // line on, the frame ends at its last line that entered, and the next
+    // frame follows, unshifted. One cut frame is followed at once, its last
+    // line short; one has no path at all and leaves as late lines; one is
+    // followed after the usual gap, when its last line has long left; one
+    // leaves late and is followed at once, so the cut is learned while its
+    // last line still waits in the queue behind the line before.
+    p = mk("cut", 8, 8, 128, 5, 1'b1, 100, 100, 0);
+    p.fixed_timing = 1'b1;
+    p.cut_lines[1] = 5;
+    p.cut_err[1] = 1'b1;
+    p.cut_gap[1] = 0;
+    p.cut_lines[3] = 3;
+    p.cut_nopath[3] = 1'b1;
+    p.cut_gap[3] = 1;
+    p.cut_lines[5] = 6;
+    p.cut_gap[5] = -1;
+    p.cut_lines[6] = 4;
+    p.cut_late[6] = 1'b1;
+    p.cut_gap[6] = 0;
+    ph_gapless = p.gapless;
+    delayed_before = delayed_releases;
+    run_phase(p);
+    drain();
+    if (delayed_releases != delayed_before) begin
+      fail($sformatf("%0d lines left after their release time around the cut frames",
+                     delayed_releases[0] + delayed_releases[1] - delayed_before[0] - delayed_before[1]));
+    end
+
+    // Again under backpressure, with a frame of one line and a cut frame
+    // whose last line is still waiting for its path when the cut is learned
+    p = mk("cut-backpressure", 6, 8, 96, -7, 1'b1, 92, 88, -1);
+    p.fixed_timing = 1'b1;
+    p.cut_lines[0] = 1;
+    p.cut_gap[0] = 0;
+    p.cut_lines[2] = 7;
+    p.cut_err[2] = 1'b1;
+    p.cut_gap[2] = 2;
+    p.cut_lines[4] = 2;
+    p.cut_nopath[4] = 1'b1;
+    p.cut_gap[4] = 0;
+    p.late_pct = 30;
+    ph_gapless = 1'b0;
+    run_phase(p);
+    drain();
+
     // Backpressure, positive offset
     p = mk("backpressure", 3, 8, 128, 7, 1'b1, 60, 45, -1);
     p.serial = 1'b1;
@@ -714,6 +871,34 @@ module tb_csd_depth_out;
     if (frames_done != fnum_next)
       fail($sformatf("%0d frame_done events for %0d frames", frames_done, fnum_next));
     if (late_total == 0) fail("no late line was exercised");
+    // Map lines per frame: every line of a whole frame, only the lines that
+    // entered of a frame closed early, so csd_tstore sees fewer than H and
+    // raises no MAP_DONE for it
+    for (int g = 0; g < n_lines; g++) begin
+      if (lines[g].ends && lines[g].map_en) begin
+        int written;
+        written = map_lines_of.exists(lines[g].fnum) ? map_lines_of[lines[g].fnum] : 0;
+        if (written != lines[g].line + 1) begin
+          fail($sformatf("frame %0d: %0d map lines written, %0d entered", lines[g].fnum, written,
+                         lines[g].line + 1));
+        end
+        if (!lines[g].last) begin
+          string bad_lines;
+          bad_lines = "";
+          for (int k = g - lines[g].line; k <= g; k++) begin
+            if (lines[k].bad) bad_lines = {bad_lines, $sformatf(" %0d", lines[k].line)};
+          end
+          $display("frame %0d closed early: %0d of %0d lines in the map, no MAP_DONE, tuser[1] on lines%s",
+                   lines[g].fnum, written, lines[g].height, (bad_lines == "") ? " none" : bad_lines);
+          if (written >= lines[g].height) fail("cut frame has a complete map");
+        end
+      end
+    end
+    $display("cut frames learned with the last line queued %0d, in control %0d, handed on %0d, gone %0d",
+             cov_cut[0], cov_cut[1], cov_cut[2], cov_cut[3]);
+    foreach (cov_cut[i]) begin
+      if (cov_cut[i] == 0) fail($sformatf("cut frame case %0d not exercised", i));
+    end
     $display("lines %0d, disparity lines %0d, command lines %0d, map words %0d, late lines %0d",
              n_lines, lines_checked[0], lines_checked[1], map_checked, late_total);
     $display("exact releases %0d/%0d, delayed after a slow previous line %0d/%0d",
