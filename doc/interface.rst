@@ -96,7 +96,7 @@ Input errors
    * - missing lines (``tuser[0]`` before *H* lines)
      - closes the frame at its last complete line, which every unit treats as the bottom edge, then starts the new frame
      - line error
-   * - extra lines (more than *H* lines)
+   * - extra lines (more than *H* lines, and any other line a camera sends after its frame ended with *H* lines or was closed by missing lines and before its next ``tuser[0]``)
      - drops them
      - line error
    * - skid overflow (one camera more than 64 pixels ahead)
@@ -239,7 +239,7 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
      - 0
      - per-frame statistics, 20 bits, saturating at 0xFFFFF
 
-Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
+Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and the lines it drops count nothing. Every error is counted however closely errors follow each other: both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
 FRAME_DONE is set when the last line of a frame has left both eyes, ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results.
 
@@ -258,6 +258,8 @@ Where requests meet
    * - interrupt event in the cycle of a write of one to its status bit
      - the bit stays set (the event wins)
    * - two units with an event for one counter in one cycle
+     - both are counted
+   * - line errors of both cameras in one cycle
      - both are counted
    * - csd_in writer and a reader on one line RAM
      - cannot happen, readers never address the line being written
@@ -288,7 +290,9 @@ The disparity of left pixel *x* is read off the line's rounded path. With ``r(x)
 
 A line whose path is not available W/2 + 64 cycles before its release time, the lead of the disparity walker, leaves on time with every beat zero and ``tuser[1]`` set, and counts one late line.
 
-When ``CTRL`` map enable is set in the frame's parameter set, every disparity beat is also written to DRAM as 16 bits ``{7'b0, valid, d}``. Frame parity *p* writes buffer ``MAP_BASEp``, line *y* at ``MAP_BASEp + y * MAP_STRIDE`` with ``MAP_STRIDE`` the smallest power of two that holds ``2 * W_MAX`` bytes (4,096 at full size). MAP_DONE is raised when every line of a frame has been written without error. A line that cannot be buffered for DRAM is dropped and counts one overrun, and that frame raises no MAP_DONE.
+A frame closed early, by missing lines or a skid overflow, leaves with the lines that entered and nothing more. Each of them leaves at its own release time, as in a whole frame, and the next frame's lines follow at theirs, none shifted or dropped. The cut itself sets ``tuser[1]`` on none of the lines that entered complete: as in any frame, ``tuser[1]`` starts at the first line with an error (a last line cut short by ``tuser[0]``) or a late path. A frame of fewer than 16 lines has no complete block-row and so no path, and all its lines leave as late lines. FRAME_DONE is set, as for the eyes, when the frame's last line has left both streams; for a frame closed early that is the last line that entered, and the flag is set no earlier than the next frame's first line has been written into the line buffer, which is when the cut becomes known.
+
+When ``CTRL`` map enable is set in the frame's parameter set, every disparity beat is also written to DRAM as 16 bits ``{7'b0, valid, d}``, late lines included. Frame parity *p* writes buffer ``MAP_BASEp``, line *y* at ``MAP_BASEp + y * MAP_STRIDE`` with ``MAP_STRIDE`` the smallest power of two that holds ``2 * W_MAX`` bytes (4,096 at full size). MAP_DONE is raised when all *H* lines of a frame (``FRAME_H`` of its parameter set) have been written without error. A line that cannot be buffered for DRAM is dropped and counts one overrun, and that frame raises no MAP_DONE. A frame closed early writes only the lines that entered, fewer than *H*, and raises no MAP_DONE either.
 
 Resets
 ------
