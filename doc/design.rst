@@ -168,6 +168,37 @@ The path of line *y* is interpolated (section V.1) between the base paths of fin
 
 A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by more than half a pixel, has exactly W - 1 ML and W - 1 MR, and ends at (W - 1, W - 1). For a = 0 it equals base *j*. The flags of line *y* are ``fA(x)`` for a = 0 and ``fA(x) & fB(x)`` otherwise, packed 32 to a word for words 0 to W/32 - 1.
 
+Path storage
+------------
+
+csd_path keeps base paths in a ring of 16 slots and line paths in an interval buffer of two intervals, both in one-port RAMs through ``csd_ram_sp``, so that every array maps to the platform's macros at the full and the layout size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - organization
+     - full size (W_MAX 1920)
+     - layout (W_MAX 640)
+   * - ring, commands
+     - slot *s* in bank *s* mod *B* at rows *s* / *B*, a power of two words a slot, 256 words a bank
+     - 8 banks of 2 slots, 8 macros 256x32
+     - 4 banks of 4 slots, 4 macros 256x32
+   * - ring, flags
+     - the same with *W*/32 words a slot
+     - 4 banks of 4 slots, 4 macros 256x32
+     - 2 banks of 8 slots, 2 macros 256x32
+   * - interval buffer
+     - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words ``fA`` and ``fA & fB``
+     - 4 RAMs of 120 words, 24 macros 256x32
+     - 4 RAMs of 40 words, 4 macros 64x256
+
+An interval build fetches word *k* of both its bases every eighth cycle. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word and one flag word a cycle, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag words): there is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every word read from the ring with a plain model of it.
+
+The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles, and each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after the renderer has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
+
+The ring's written-word bitmap, one bit per slot and command word (1,920 bits at full size, 640 at the layout size), stays in flops: it sets one bit per written word, clears a slot's row at the start of a base and is read for two slots per fetch, which needs a masked write and two read ports, and it is below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
+
 Eye rendering
 -------------
 

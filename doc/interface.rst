@@ -338,10 +338,10 @@ The testbench compares these transactions inside ``csd_top`` with the reference 
      - ``dense_path_fused_valid``, ``dense_path_fused``
      - ``csd_fused_t``
    * - line paths
-     - ``path_mon_word_valid``, ``path_mon_word``
-     - ``csd_path_word_t``
+     - ``u_path.line_obs_valid``, ``u_path.line_obs_word``, one per interpolator lane, at the interval buffer's write port
+     - ``csd_path_word_t [4]``
    * - eye pixels
      - ``eye0_*``, ``eye1_*`` ports
      -
 
-Each stream sends a row in column order, one beat per cycle at most, with ``last`` on the final beat of the row. The global rows carry *W*/32 beats, the sparse and prior rows *W*/4, the fused rows *W*, and the line paths (2W - 2 + 31) / 32 words per line in line order.
+Each stream sends a row in column order, one beat per cycle at most, with ``last`` on the final beat of the row. The global rows carry *W*/32 beats, the sparse and prior rows *W*/4, the fused rows *W*, and the line paths (2W - 2 + 31) / 32 words per line. The four lines of an interval are written side by side, lane *a* holding line 4i - 2 + *a* and only lines inside the frame valid, and the testbench hands them to the comparison in line order once the interval's last word is written.

@@ -163,8 +163,6 @@ module csd_depth_top
   csd_fused_t                             dense_path_fused;
   logic                                   dense_tstore_prior_valid;
   csd_prior_beat_t                        dense_tstore_prior;
-  logic                                   path_mon_word_valid;
-  csd_path_word_t                         path_mon_word;
   logic            [  EYES-1:0]           synth_path_rd_en;
   csd_path_addr_t  [  EYES-1:0]           synth_path_rd_addr;
   csd_path_data_t  [  EYES-1:0]           path_synth_rd_data;
@@ -173,8 +171,7 @@ module csd_depth_top
   logic                                   depth_tstore_map_valid;
   csd_map_word_t                          depth_tstore_map;
 
-  // The renderer's camera word ports and the line-path observation point
-  // have no reader in this build
+  // The renderer's camera word ports have no reader in this build
   logic                                   unused_ok;
 
   // Counter events
@@ -361,8 +358,6 @@ module csd_depth_top
       .in_all_eof            (in_all_eof),
       .dense_path_fused_valid(dense_path_fused_valid),
       .dense_path_fused      (dense_path_fused),
-      .path_mon_word_valid   (path_mon_word_valid),
-      .path_mon_word         (path_mon_word),
       .synth_path_rd_en      (synth_path_rd_en),
       .synth_path_rd_addr    (synth_path_rd_addr),
       .path_synth_rd_data    (path_synth_rd_data),
@@ -373,8 +368,7 @@ module csd_depth_top
 
   assign synth_lbuf_rd_req = '0;
   assign synth_lbuf_rd_addr = '0;
-  assign unused_ok = ^{lbuf_synth_rd_gnt, lbuf_synth_rd_rvalid, lbuf_synth_rd_data,
-                       path_mon_word_valid, path_mon_word};
+  assign unused_ok = ^{lbuf_synth_rd_gnt, lbuf_synth_rd_rvalid, lbuf_synth_rd_data};
 
   csd_depth_out u_depth_out (
       .clk                   (clk),

@@ -5,6 +5,11 @@
 // lanes (a = 0, 1/4, 1/2, 3/4) build them together into a two-interval
 // buffer as soon as both bases exist and the renderer has let go of the
 // buffer slot. Lines above base 0 and below the last base copy it.
+//
+// The words written into the interval buffer, one per lane, are the
+// observation point of the line paths (line_obs_valid, line_obs_word): the
+// bound checker and the testbench read them there, and nothing in the design
+// does.
 
 module csd_path
   import csd_pkg::*;
@@ -18,10 +23,6 @@ module csd_path
     // Fused rows
     input logic       dense_path_fused_valid,
     input csd_fused_t dense_path_fused,
-
-    // Built line paths, observation point
-    output logic           path_mon_word_valid,
-    output csd_path_word_t path_mon_word,
 
     // Renderer read port
     input  logic           [EYES-1:0] synth_path_rd_en,
@@ -37,7 +38,6 @@ module csd_path
   localparam int unsigned BASE_SLOTS = 16;
   localparam int unsigned SLOT_W = $clog2(BASE_SLOTS);
   localparam int unsigned LANES_I = 4;
-  localparam int unsigned LANE_W = $clog2(LANES_I);
   localparam int unsigned STEPS = 4;
   localparam int unsigned STEPS_PER_WORD = CMD_WORD / STEPS;
   localparam int unsigned STEP_W = $clog2(STEPS_PER_WORD);
@@ -200,13 +200,8 @@ module csd_path
     logic [LINE_W-1:0] last_line;
   } ibuf_tag_t;
 
-  ibuf_tag_t [         1:0] ibuf_tag_q;
-  ibuf_tag_t                target_tag;
-  logic                     mon_busy_q;
-  logic                     mon_slot_q;
-  logic      [  LANE_W-1:0] mon_lane_q;
-  logic      [ PWORD_W-1:0] mon_index_q;
-  logic      [CMD_WORD-1:0] mon_cmds;
+  ibuf_tag_t [1:0] ibuf_tag_q;
+  ibuf_tag_t       target_tag;
 
   // The renderer is never more than one frame behind the builder, so a slot of
   // another frame than the hold is free exactly when it is older than the build.
@@ -229,7 +224,7 @@ module csd_path
     end
   end
 
-  assign slot_free = slot_released && !(mon_busy_q && mon_slot_q == int_id_q[0]);
+  assign slot_free = slot_released;
   assign renderer_caught_up = !synth_path_hold.valid || synth_path_hold.frame == build_frame_q;
 
   assign build_start_d = !build_busy_q && active_q[build_frame_q] && int_id_q <= int_last
@@ -367,7 +362,6 @@ module csd_path
   logic [CMD_WORD-1:0]               flags_ab_out_q;
   logic [ PWORD_W-1:0]               out_word_q;
   logic [ LANES_I-1:0][CMD_WORD-1:0] ibuf_cmds;
-  logic [ LANES_I-1:0][CMD_WORD-1:0] ibuf_flags;
   logic [CMD_WORD-1:0]               out_mask;
 
   always_ff @(posedge clk) begin
@@ -381,8 +375,7 @@ module csd_path
   assign out_mask = (out_word_q == words_q - 1'b1) ? LAST_WORD_MASK : '1;
 
   for (genvar a = 0; a < LANES_I; a++) begin : g_out
-    assign ibuf_cmds[a]  = lane_word[a] & out_mask;
-    assign ibuf_flags[a] = (a == 0) ? flags_a_out_q : flags_ab_out_q;
+    assign ibuf_cmds[a] = lane_word[a] & out_mask;
   end
 
   assign build_done_d = lane_word_valid[0] && out_word_q == words_q - 1'b1;
@@ -437,94 +430,39 @@ module csd_path
   csd_path_ibuf #(
       .LANES_I(LANES_I)
   ) u_ibuf (
-      .clk                (clk),
-      .ctrl_ibuf_we       (lane_word_valid[0]),
-      .ctrl_ibuf_slot     (int_id_q[0]),
-      .ctrl_ibuf_index    (out_word_q),
-      .ctrl_ibuf_cmds     (ibuf_cmds),
-      .ctrl_ibuf_flags    (ibuf_flags),
-      .synth_path_rd_en   (synth_path_rd_en),
-      .synth_path_rd_addr (synth_path_rd_addr),
-      .path_synth_rd_data (path_synth_rd_data),
-      .ctrl_ibuf_mon_en   (mon_busy_q),
-      .ctrl_ibuf_mon_slot (mon_slot_q),
-      .ctrl_ibuf_mon_lane (mon_lane_q),
-      .ctrl_ibuf_mon_index(mon_index_q),
-      .ibuf_ctrl_mon_cmds (mon_cmds)
+      .clk               (clk),
+      .ctrl_ibuf_we      (lane_word_valid[0]),
+      .ctrl_ibuf_slot    (int_id_q[0]),
+      .ctrl_ibuf_index   (out_word_q),
+      .ctrl_ibuf_cmds    (ibuf_cmds),
+      .ctrl_ibuf_flags_a (flags_a_out_q),
+      .ctrl_ibuf_flags_ab(flags_ab_out_q),
+      .synth_path_rd_en  (synth_path_rd_en),
+      .synth_path_rd_addr(synth_path_rd_addr),
+      .path_synth_rd_data(path_synth_rd_data)
   );
 
-  // Monitor readout, lines of the interval in order
-  logic [PWORD_W-1:0] mon_words_q;
-  logic               mon_frame_q;
-  logic [ LINE_W-1:0] mon_first_q;
-  logic [ LINE_W-1:0] mon_lines_q;
-  logic [ LINE_W+1:0] mon_line_d;
-  logic               mon_line_ok_d;
-  logic               mon_word_last_d;
-  logic               mon_valid_s1;
-  logic [ LINE_W-1:0] mon_line_s1;
-  logic [PWORD_W-1:0] mon_index_s1;
-  logic               mon_last_s1;
-  logic               mon_frame_s1;
+  // Observation point: the words of lines inside the frame as they are
+  // written, one per lane, lane a holding line 4i - 2 + a of interval i
+  // verilator lint_off UNUSEDSIGNAL
+  logic           [LANES_I-1:0] line_obs_valid;
+  csd_path_word_t [LANES_I-1:0] line_obs_word;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign mon_line_d = (LINE_W + 2)'(mon_first_q) + (LINE_W + 2)'(mon_lane_q);
-  assign mon_line_ok_d = mon_line_d >= (LINE_W + 2)'(2)
-                         && mon_line_d < (LINE_W + 2)'(mon_lines_q) + (LINE_W + 2)'(2);
-  assign mon_word_last_d = mon_index_q == mon_words_q - 1'b1;
+  for (genvar a = 0; a < LANES_I; a++) begin : g_obs
+    logic [LINE_W+1:0] obs_line;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mon_busy_q   <= 1'b0;
-      mon_slot_q   <= 1'b0;
-      mon_lane_q   <= '0;
-      mon_index_q  <= '0;
-      mon_words_q  <= '0;
-      mon_frame_q  <= 1'b0;
-      mon_first_q  <= '0;
-      mon_lines_q  <= '0;
-      mon_valid_s1 <= 1'b0;
-    end else begin
-      mon_valid_s1 <= mon_busy_q && mon_line_ok_d;
-      if (build_done_d) begin
-        mon_busy_q  <= 1'b1;
-        mon_slot_q  <= int_id_q[0];
-        mon_lane_q  <= '0;
-        mon_index_q <= '0;
-        mon_words_q <= words_q;
-        mon_frame_q <= frame_q;
-        mon_first_q <= LINE_W'({int_id_q, 2'b00});
-        mon_lines_q <= lines_q;
-      end else if (mon_busy_q) begin
-        if (mon_word_last_d) begin
-          mon_index_q <= '0;
-          mon_lane_q  <= mon_lane_q + 1'b1;
-          if (mon_lane_q == '1) begin
-            mon_busy_q <= 1'b0;
-          end
-        end else begin
-          mon_index_q <= mon_index_q + 1'b1;
-        end
-      end
-    end
+    assign obs_line = (LINE_W + 2)'({int_id_q, 2'b00}) + (LINE_W + 2)'(a);
+    assign line_obs_valid[a] = lane_word_valid[0] && obs_line >= (LINE_W + 2)'(2)
+                               && obs_line < (LINE_W + 2)'(lines_q) + (LINE_W + 2)'(2);
+    assign line_obs_word[a] = '{
+            frame: frame_q,
+            line: LINE_W'(obs_line - (LINE_W + 2)'(2)),
+            index: out_word_q,
+            last: out_word_q == words_q - 1'b1,
+            cmds: ibuf_cmds[a]
+        };
   end
-
-  always_ff @(posedge clk) begin
-    if (mon_busy_q) begin
-      mon_line_s1  <= LINE_W'(mon_line_d - (LINE_W + 2)'(2));
-      mon_index_s1 <= mon_index_q;
-      mon_last_s1  <= mon_word_last_d;
-      mon_frame_s1 <= mon_frame_q;
-    end
-  end
-
-  assign path_mon_word_valid = mon_valid_s1;
-  assign path_mon_word = '{
-          frame: mon_frame_s1,
-          line: mon_line_s1,
-          index: mon_index_s1,
-          last: mon_last_s1,
-          cmds: mon_cmds
-      };
 
   // Ring overrun: a new base lands on the oldest base still to be used
   logic [SLOT_W-1:0] oldest_slot;

@@ -4,7 +4,8 @@
 // is MR except the ML of pixel x + 1, which sits at position x + r(x), so the
 // builder only clears bits and writes a word when the next ML leaves it.
 // Words that no ML touches are never written, and a per-slot bitmap of
-// written words makes them read as all MR.
+// written words makes them read as all MR. The ring itself is a few banked
+// one-port RAMs per array, commands and flags, with a short write queue each.
 
 module csd_path_base
   import csd_pkg::*;
@@ -208,64 +209,151 @@ module csd_path_base
     end
   end
 
-  // Ring RAMs, one command and one flag bank per slot
-  logic [SLOTS-1:0][CMD_WORD-1:0] cmd_rdata;
-  logic [SLOTS-1:0][CMD_WORD-1:0] flag_rdata;
+  // Ring RAMs
+  // Commands (k = 0) and flags (k = 1) each sit in BANKS RAMs: slot s is
+  // held by bank s mod BANKS at rows s / BANKS, a power of two words per slot,
+  // 256 words per bank, so every bank maps to one 256x32 macro. The two bases
+  // of an interval are consecutive slots and so sit in two banks, read in the
+  // same cycle. Reads come first; the builder's writes queue behind a read of
+  // their bank, and a queued word is written before any read can reach it,
+  // because its slot is still being built or has only just been completed
+  // (see the storage section of design.rst).
+  localparam int unsigned RAM_WORDS = 256;
+  localparam int unsigned CMD_SLOTS_PER_BANK = ((RAM_WORDS >> CMD_AW) < SLOTS / 2)
+                                               ? (RAM_WORDS >> CMD_AW) : SLOTS / 2;
+  localparam int unsigned FLAG_SLOTS_PER_BANK = ((RAM_WORDS >> FLAG_AW) < SLOTS / 2)
+                                                ? (RAM_WORDS >> FLAG_AW) : SLOTS / 2;
+  // A base takes at most one command write a cycle, and a window of n cycles
+  // crosses at most (n + 2W) / 32 + 4 words of two rows, against n - n / 8
+  // free cycles of the bank, which leaves at most W_MAX / 128 + 1 queued
+  // (four at least).
+  localparam int unsigned CMD_QUEUE = (W_MAX / 128 + 1 > 4) ? W_MAX / 128 + 1 : 4;
+  // One flag word per 32 pixels waits for one read at most
+  localparam int unsigned FLAG_QUEUE = 2;
 
-  for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-    logic cmd_write;
-    logic flag_write;
-    logic slot_read;
+  logic [1:0]                 wr_req;
+  logic [1:0][  SLOT_W-1:0]   wr_slot;
+  logic [1:0][  CMD_AW-1:0]   wr_index;
+  logic [1:0][CMD_WORD-1:0]   wr_word;
+  logic [1:0][CMD_WORD-1:0]   rd_data_a;
+  logic [1:0][CMD_WORD-1:0]   rd_data_b;
 
-    assign cmd_write = cmd_we_s3 && slot_s3 == SLOT_W'(s);
-    assign flag_write = flag_we_s3 && slot_s3 == SLOT_W'(s);
-    assign slot_read = ctrl_base_rd_en
-                       && (ctrl_base_rd_slot_a == SLOT_W'(s) || ctrl_base_rd_slot_b == SLOT_W'(s));
+  assign wr_req   = {flag_we_s3, cmd_we_s3};
+  assign wr_slot  = {slot_s3, slot_s3};
+  assign wr_index = {CMD_AW'(flag_index_s3), cmd_index_s3[CMD_AW-1:0]};
+  assign wr_word  = {flag_word_s3, cmd_word_s3};
 
-    csd_ram_sp #(
-        .WIDTH(CMD_WORD),
-        .DEPTH(PATH_WORDS_MAX)
-    ) u_cmd_ram (
-        .clk      (clk),
-        .ram_en   (cmd_write || slot_read),
-        .ram_we   (cmd_write),
-        .ram_addr (cmd_write ? cmd_index_s3[CMD_AW-1:0] : ctrl_base_rd_index[CMD_AW-1:0]),
-        .ram_wdata(cmd_word_s3),
-        .ram_rdata(cmd_rdata[s])
+  for (genvar k = 0; k < 2; k++) begin : g_ring
+    localparam int unsigned AW = (k == 0) ? CMD_AW : FLAG_AW;
+    localparam int unsigned PER_BANK = (k == 0) ? CMD_SLOTS_PER_BANK : FLAG_SLOTS_PER_BANK;
+    localparam int unsigned BANKS = SLOTS / PER_BANK;
+    localparam int unsigned BANK_W = $clog2(BANKS);
+    localparam int unsigned QUEUE = (k == 0) ? CMD_QUEUE : FLAG_QUEUE;
+    localparam int unsigned ENTRY_W = SLOT_W + AW + CMD_WORD;
+
+    if (PER_BANK < 2 || BANKS < 2) begin : g_bad_shape
+      $error("csd_path_base: ring banks need two to eight slots each");
+    end
+
+    // Write queue, with the incoming word written at once when its bank is free
+    logic [ ENTRY_W-1:0] in_entry;
+    logic [ ENTRY_W-1:0] queue_head;
+    logic [ ENTRY_W-1:0] head;
+    logic                queue_empty;
+    logic                queue_full;
+    logic [$clog2(QUEUE+1)-1:0] queue_count;
+    logic                head_valid;
+    logic [  SLOT_W-1:0] head_slot;
+    logic [      AW-1:0] head_index;
+    logic [CMD_WORD-1:0] head_word;
+    logic                head_write;
+    logic                queue_push;
+    logic                queue_pop;
+    logic [   BANKS-1:0] bank_read;
+    logic [  BANK_W-1:0] bank_a;
+    logic [  BANK_W-1:0] bank_b;
+    logic [  BANK_W-1:0] bank_a_q;
+    logic [  BANK_W-1:0] bank_b_q;
+    logic [BANKS-1:0][CMD_WORD-1:0] bank_rdata;
+    logic                unused_queue;
+
+    assign in_entry = {wr_slot[k], AW'(wr_index[k]), wr_word[k]};
+    assign head = queue_empty ? in_entry : queue_head;
+    assign head_valid = !queue_empty || wr_req[k];
+    assign {head_slot, head_index, head_word} = head;
+    assign bank_a = ctrl_base_rd_slot_a[BANK_W-1:0];
+    assign bank_b = ctrl_base_rd_slot_b[BANK_W-1:0];
+    assign head_write = head_valid && !bank_read[head_slot[BANK_W-1:0]];
+    assign queue_pop = !queue_empty && head_write;
+    assign queue_push = wr_req[k] && !(queue_empty && head_write);
+    assign unused_queue = ^{queue_full, queue_count};
+
+    csd_fifo #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(QUEUE)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .fifo_push (queue_push),
+        .fifo_wdata(in_entry),
+        .fifo_pop  (queue_pop),
+        .fifo_rdata(queue_head),
+        .fifo_empty(queue_empty),
+        .fifo_full (queue_full),
+        .fifo_count(queue_count)
     );
 
-    csd_ram_sp #(
-        .WIDTH(CMD_WORD),
-        .DEPTH(FLAG_WORDS)
-    ) u_flag_ram (
-        .clk      (clk),
-        .ram_en   (flag_write || slot_read),
-        .ram_we   (flag_write),
-        .ram_addr (flag_write ? flag_index_s3 : ctrl_base_rd_index[FLAG_AW-1:0]),
-        .ram_wdata(flag_word_s3),
-        .ram_rdata(flag_rdata[s])
-    );
+    for (genvar b = 0; b < BANKS; b++) begin : g_bank
+      logic                      bank_write;
+      logic [BANK_W-1:0]         bank_id;
+      logic [$clog2(PER_BANK << AW)-1:0] rd_addr;
+
+      assign bank_id = BANK_W'(b);
+      assign bank_read[b] = ctrl_base_rd_en && (bank_a == bank_id || bank_b == bank_id);
+      assign bank_write = head_write && head_slot[BANK_W-1:0] == bank_id;
+      assign rd_addr = (bank_a == bank_id)
+                       ? {ctrl_base_rd_slot_a[SLOT_W-1:BANK_W], ctrl_base_rd_index[AW-1:0]}
+                       : {ctrl_base_rd_slot_b[SLOT_W-1:BANK_W], ctrl_base_rd_index[AW-1:0]};
+
+      csd_ram_sp #(
+          .WIDTH(CMD_WORD),
+          .DEPTH(PER_BANK << AW)
+      ) u_ram (
+          .clk      (clk),
+          .ram_en   (bank_write || bank_read[b]),
+          .ram_we   (bank_write),
+          .ram_addr (bank_write ? {head_slot[SLOT_W-1:BANK_W], head_index} : rd_addr),
+          .ram_wdata(head_word),
+          .ram_rdata(bank_rdata[b])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      if (ctrl_base_rd_en) begin
+        bank_a_q <= bank_a;
+        bank_b_q <= bank_b;
+      end
+    end
+
+    assign rd_data_a[k] = bank_rdata[bank_a_q];
+    assign rd_data_b[k] = bank_rdata[bank_b_q];
   end
 
   // Read data, unwritten words read as all MR
-  logic [SLOT_W-1:0] rd_slot_a_q;
-  logic [SLOT_W-1:0] rd_slot_b_q;
   logic              rd_written_a_q;
   logic              rd_written_b_q;
 
   always_ff @(posedge clk) begin
     if (ctrl_base_rd_en) begin
-      rd_slot_a_q <= ctrl_base_rd_slot_a;
-      rd_slot_b_q <= ctrl_base_rd_slot_b;
       rd_written_a_q <= written_q[ctrl_base_rd_slot_a][ctrl_base_rd_index[CMD_AW-1:0]];
       rd_written_b_q <= written_q[ctrl_base_rd_slot_b][ctrl_base_rd_index[CMD_AW-1:0]];
     end
   end
 
-  assign base_ctrl_cmds_a = rd_written_a_q ? cmd_rdata[rd_slot_a_q] : '1;
-  assign base_ctrl_cmds_b = rd_written_b_q ? cmd_rdata[rd_slot_b_q] : '1;
-  assign base_ctrl_flags_a = flag_rdata[rd_slot_a_q];
-  assign base_ctrl_flags_b = flag_rdata[rd_slot_b_q];
+  assign base_ctrl_cmds_a = rd_written_a_q ? rd_data_a[0] : '1;
+  assign base_ctrl_cmds_b = rd_written_b_q ? rd_data_b[0] : '1;
+  assign base_ctrl_flags_a = rd_data_a[1];
+  assign base_ctrl_flags_b = rd_data_b[1];
 
   assign base_chk_word_valid = cmd_we_s3;
   assign base_chk_word_index = cmd_index_s3;

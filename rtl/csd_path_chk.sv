@@ -12,9 +12,9 @@ module csd_path_chk
     input logic        rst_n,
     input csd_params_t csr_all_params[2],
 
-    // Line paths on the monitor
-    input logic           path_mon_word_valid,
-    input csd_path_word_t path_mon_word,
+    // Line path words as written, one per lane (the observation point)
+    input logic           [LANES_I-1:0] line_valid,
+    input csd_path_word_t [LANES_I-1:0] line_word,
 
     // Base builder writes
     input logic                base_start_valid,
@@ -37,70 +37,82 @@ module csd_path_chk
     input logic                         build_start,
     input logic           [PWORD_W-1:0] build_words,
     input logic                         build_done,
-    input logic                         mon_busy,
     input csd_path_mark_t               path_synth_avail
 );
 
   localparam int unsigned CNT_W_C = XW + 2;
   localparam int unsigned EXACT_W = XW + 5;
 
-  // Line path shape: W - 1 ML and W - 1 MR, nothing past command 2W - 3
-  logic [      XW-1:0] mon_width;
-  logic [ CNT_W_C-1:0] mon_cmds_total;
-  logic [CMD_WORD-1:0] mon_live_mask;
-  logic [ CNT_W_C-1:0] mon_ml_q;
-  logic [ CNT_W_C-1:0] mon_mr_q;
-  logic [ CNT_W_C-1:0] mon_ml_d;
-  logic [ CNT_W_C-1:0] mon_mr_d;
-  logic [ PWORD_W-1:0] mon_index_q;
-  logic [ PWORD_W-1:0] mon_words;
+  // Line path shape: W - 1 ML and W - 1 MR, nothing past command 2W - 3,
+  // words of each lane in order
+  for (genvar a = 0; a < LANES_I; a++) begin : g_line
+    logic [      XW-1:0] width;
+    logic [ CNT_W_C-1:0] cmds_total;
+    logic [CMD_WORD-1:0] live_mask;
+    logic [ CNT_W_C-1:0] ml_q;
+    logic [ CNT_W_C-1:0] mr_q;
+    logic [ CNT_W_C-1:0] ml_d;
+    logic [ CNT_W_C-1:0] mr_d;
+    logic [ PWORD_W-1:0] index_q;
+    logic [ PWORD_W-1:0] words;
+    csd_path_word_t      word;
 
-  assign mon_width = csr_all_params[path_mon_word.frame].width;
-  assign mon_words = PWORD_W'(mon_width >> 4);
+    assign word  = line_word[a];
+    assign width = csr_all_params[word.frame].width;
+    assign words = PWORD_W'(width >> 4);
 
-  always_comb begin
-    int live;
-    live = 2 * int'(mon_width) - 2 - CMD_WORD * int'(path_mon_word.index);
-    if (live >= int'(CMD_WORD)) begin
-      mon_live_mask = '1;
-    end else if (live <= 0) begin
-      mon_live_mask = '0;
-    end else begin
-      mon_live_mask = (CMD_WORD'(1) << live) - 1'b1;
+    always_comb begin
+      int live;
+      live = 2 * int'(width) - 2 - CMD_WORD * int'(word.index);
+      if (live >= int'(CMD_WORD)) begin
+        live_mask = '1;
+      end else if (live <= 0) begin
+        live_mask = '0;
+      end else begin
+        live_mask = (CMD_WORD'(1) << live) - 1'b1;
+      end
+      ml_d = ml_q + CNT_W_C'($countones(~word.cmds & live_mask));
+      mr_d = mr_q + CNT_W_C'($countones(word.cmds & live_mask));
+      cmds_total = CNT_W_C'(width) - 1'b1;
     end
-    mon_ml_d = mon_ml_q + CNT_W_C'($countones(~path_mon_word.cmds & mon_live_mask));
-    mon_mr_d = mon_mr_q + CNT_W_C'($countones(path_mon_word.cmds & mon_live_mask));
-    mon_cmds_total = CNT_W_C'(mon_width) - 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        ml_q <= '0;
+        mr_q <= '0;
+        index_q <= '0;
+      end else if (line_valid[a]) begin
+        ml_q <= word.last ? '0 : ml_d;
+        mr_q <= word.last ? '0 : mr_d;
+        index_q <= word.last ? '0 : word.index + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[a] |-> (word.cmds & ~live_mask) == '0)
+    else $error("csd_path: lane %0d command bits past 2W-3", a);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[a] |-> word.index == index_q)
+    else $error("csd_path: lane %0d words out of order", a);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[a] |-> word.last == (word.index == words - 1'b1))
+    else $error("csd_path: lane %0d last flag not on the final word", a);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[a] |-> ml_d <= cmds_total && mr_d <= cmds_total)
+    else $error("csd_path: lane %0d path leaves the W by W square", a);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[a] && word.last |-> ml_d == cmds_total && mr_d == cmds_total)
+    else $error("csd_path: lane %0d path does not end at (W-1, W-1)", a);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mon_ml_q <= '0;
-      mon_mr_q <= '0;
-      mon_index_q <= '0;
-    end else if (path_mon_word_valid) begin
-      mon_ml_q <= path_mon_word.last ? '0 : mon_ml_d;
-      mon_mr_q <= path_mon_word.last ? '0 : mon_mr_d;
-      mon_index_q <= path_mon_word.last ? '0 : path_mon_word.index + 1'b1;
-    end
+  // The lanes of an interval are written together
+  for (genvar a = 1; a < LANES_I; a++) begin : g_lane_pair
+    assert property (@(posedge clk) disable iff (!rst_n)
+      line_valid[a] && line_valid[a-1]
+      |-> line_word[a].index == line_word[a-1].index
+          && line_word[a].line == line_word[a-1].line + 1'b1)
+    else $error("csd_path: lanes %0d and %0d not written side by side", a - 1, a);
   end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    path_mon_word_valid |-> (path_mon_word.cmds & ~mon_live_mask) == '0)
-  else $error("csd_path: command bits past 2W-3");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    path_mon_word_valid |-> path_mon_word.index == mon_index_q)
-  else $error("csd_path: monitor words out of order");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    path_mon_word_valid |-> path_mon_word.last == (path_mon_word.index == mon_words - 1'b1))
-  else $error("csd_path: last flag not on the final word");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    path_mon_word_valid |-> mon_ml_d <= mon_cmds_total && mon_mr_d <= mon_cmds_total)
-  else $error("csd_path: path leaves the W by W square");
-  assert property (@(posedge clk) disable iff (!rst_n)
-    path_mon_word_valid && path_mon_word.last
-    |-> mon_ml_d == mon_cmds_total && mon_mr_d == mon_cmds_total)
-  else $error("csd_path: path does not end at (W-1, W-1)");
 
   // Base paths hold W - 1 ML; positions past 2W - 3 are never cleared
   logic               base_frame_q;
@@ -212,10 +224,6 @@ module csd_path_chk
   assert property (@(posedge clk) disable iff (!rst_n) build_done |-> build_cycles_q <= build_limit_q)
   else $error("csd_path: interval build over its cycle budget");
 
-  // The monitor copy is read out before the next interval is complete
-  assert property (@(posedge clk) disable iff (!rst_n) build_done |-> !mon_busy)
-  else $error("csd_path: monitor readout still busy at the end of a build");
-
   // Availability grows within a frame
   csd_path_mark_t avail_q;
 
@@ -242,8 +250,8 @@ bind csd_path csd_path_chk #(
     .clk                (clk),
     .rst_n              (rst_n),
     .csr_all_params     (csr_all_params),
-    .path_mon_word_valid(path_mon_word_valid),
-    .path_mon_word      (path_mon_word),
+    .line_valid         (line_obs_valid),
+    .line_word          (line_obs_word),
     .base_start_valid   (start_valid),
     .base_start_frame   (start_frame),
     .base_done_valid    (done_valid),
@@ -260,6 +268,155 @@ bind csd_path csd_path_chk #(
     .build_start        (build_start_d),
     .build_words        (build_words),
     .build_done         (build_done_d),
-    .mon_busy           (mon_busy_q),
     .path_synth_avail   (path_synth_avail)
+);
+
+// Ring of base paths against a plain model of it: every word read for the
+// interpolators is the word last written to that slot and index, or all MR
+// for a word not written since the slot's row started. The model takes the
+// builder's writes when they are made, so a write still waiting in a bank's
+// queue when its word is read shows up here. Slots that the builder is
+// writing are not compared (ring overrun).
+
+// verilator lint_off UNUSEDSIGNAL
+module csd_path_base_chk
+  import csd_pkg::*;
+#(
+    parameter int unsigned SLOTS = 16
+) (
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         start,
+    input logic                         done,
+    input logic [    $clog2(SLOTS)-1:0] slot,
+    input logic                         cmd_we,
+    input logic [          PWORD_W-1:0] cmd_index,
+    input logic [         CMD_WORD-1:0] cmd_word,
+    input logic                         flag_we,
+    input logic [$clog2(W_MAX / 32)-1:0] flag_index,
+    input logic [         CMD_WORD-1:0] flag_word,
+    input logic                         rd_en,
+    input logic [    $clog2(SLOTS)-1:0] rd_slot_a,
+    input logic [    $clog2(SLOTS)-1:0] rd_slot_b,
+    input logic [          PWORD_W-1:0] rd_index,
+    input logic [         CMD_WORD-1:0] cmds_a,
+    input logic [         CMD_WORD-1:0] cmds_b,
+    input logic [         CMD_WORD-1:0] flags_a,
+    input logic [         CMD_WORD-1:0] flags_b
+);
+
+  localparam int unsigned FLAG_WORDS = W_MAX / CMD_WORD;
+  localparam int unsigned CMD_AW = $clog2(PATH_WORDS_MAX);
+  localparam int unsigned FLAG_AW = $clog2(FLAG_WORDS);
+
+  logic [CMD_WORD-1:0] cmd_mem   [SLOTS][PATH_WORDS_MAX];
+  logic                cmd_known [SLOTS][PATH_WORDS_MAX];
+  logic [CMD_WORD-1:0] flag_mem  [SLOTS][FLAG_WORDS];
+  logic                flag_known[SLOTS][FLAG_WORDS];
+  logic                building_q;
+  logic [$clog2(SLOTS)-1:0] building_slot_q;
+
+  // Expected read data, taken in the read cycle and compared in the next
+  logic                check_q;
+  logic                check_a_q;
+  logic                check_b_q;
+  logic                flag_check_a_q;
+  logic                flag_check_b_q;
+  logic [CMD_WORD-1:0] want_cmds_a_q;
+  logic [CMD_WORD-1:0] want_cmds_b_q;
+  logic [CMD_WORD-1:0] want_flags_a_q;
+  logic [CMD_WORD-1:0] want_flags_b_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      building_q <= 1'b0;
+      check_q <= 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        for (int i = 0; i < PATH_WORDS_MAX; i++) begin
+          cmd_known[s][i] <= 1'b0;
+        end
+        for (int i = 0; i < FLAG_WORDS; i++) begin
+          flag_known[s][i] <= 1'b0;
+        end
+      end
+    end else begin
+      check_q <= rd_en;
+      if (rd_en) begin
+        check_a_q <= !(building_q && rd_slot_a == building_slot_q)
+                     && !(start && rd_slot_a == slot);
+        check_b_q <= !(building_q && rd_slot_b == building_slot_q)
+                     && !(start && rd_slot_b == slot);
+        want_cmds_a_q <= cmd_known[rd_slot_a][CMD_AW'(rd_index)]
+                         ? cmd_mem[rd_slot_a][CMD_AW'(rd_index)] : '1;
+        want_cmds_b_q <= cmd_known[rd_slot_b][CMD_AW'(rd_index)]
+                         ? cmd_mem[rd_slot_b][CMD_AW'(rd_index)] : '1;
+        flag_check_a_q <= 32'(rd_index) < FLAG_WORDS && flag_known[rd_slot_a][FLAG_AW'(rd_index)];
+        flag_check_b_q <= 32'(rd_index) < FLAG_WORDS && flag_known[rd_slot_b][FLAG_AW'(rd_index)];
+        if (32'(rd_index) < FLAG_WORDS) begin
+          want_flags_a_q <= flag_mem[rd_slot_a][FLAG_AW'(rd_index)];
+          want_flags_b_q <= flag_mem[rd_slot_b][FLAG_AW'(rd_index)];
+        end
+      end
+      if (start) begin
+        building_q <= 1'b1;
+        building_slot_q <= slot;
+        for (int i = 0; i < PATH_WORDS_MAX; i++) begin
+          cmd_known[slot][i] <= 1'b0;
+        end
+        for (int i = 0; i < FLAG_WORDS; i++) begin
+          flag_known[slot][i] <= 1'b0;
+        end
+      end
+      if (done) begin
+        building_q <= 1'b0;
+      end
+      if (cmd_we) begin
+        cmd_mem[slot][CMD_AW'(cmd_index)] <= cmd_word;
+        cmd_known[slot][CMD_AW'(cmd_index)] <= 1'b1;
+      end
+      if (flag_we) begin
+        flag_mem[slot][flag_index] <= flag_word;
+        flag_known[slot][flag_index] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_q && check_a_q |-> cmds_a == want_cmds_a_q)
+  else $error("csd_path: ring read of base A gave %08x, %08x was written", cmds_a, want_cmds_a_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_q && check_b_q |-> cmds_b == want_cmds_b_q)
+  else $error("csd_path: ring read of base B gave %08x, %08x was written", cmds_b, want_cmds_b_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_q && check_a_q && flag_check_a_q |-> flags_a == want_flags_a_q)
+  else $error("csd_path: ring flags of base A %08x, %08x was written", flags_a, want_flags_a_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    check_q && check_b_q && flag_check_b_q |-> flags_b == want_flags_b_q)
+  else $error("csd_path: ring flags of base B %08x, %08x was written", flags_b, want_flags_b_q);
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind csd_path_base csd_path_base_chk #(
+    .SLOTS(SLOTS)
+) u_csd_path_base_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (start_s3),
+    .done      (done_s3),
+    .slot      (slot_s3),
+    .cmd_we    (cmd_we_s3),
+    .cmd_index (cmd_index_s3),
+    .cmd_word  (cmd_word_s3),
+    .flag_we   (flag_we_s3),
+    .flag_index(flag_index_s3),
+    .flag_word (flag_word_s3),
+    .rd_en     (ctrl_base_rd_en),
+    .rd_slot_a (ctrl_base_rd_slot_a),
+    .rd_slot_b (ctrl_base_rd_slot_b),
+    .rd_index  (ctrl_base_rd_index),
+    .cmds_a    (base_ctrl_cmds_a),
+    .cmds_b    (base_ctrl_cmds_b),
+    .flags_a   (base_ctrl_flags_a),
+    .flags_b   (base_ctrl_flags_b)
 );

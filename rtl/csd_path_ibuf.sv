@@ -1,4 +1,12 @@
-// Interval buffer: two intervals of four line paths, one copy per eye and one for the monitor
+// Interval buffer: two intervals of four line paths, one copy per eye
+//
+// A copy is one RAM per interval slot. Word `index` of a slot holds that word
+// of the interval's four lines side by side, with the interval's two flag
+// words (fA for lane 0, fA & fB for lanes 1 to 3). The interpolators write
+// the four lanes of a word in one access, and a renderer read is one access
+// to the slot that holds its line. The slot being built is never the one
+// being read, because a slot is rebuilt only once the renderer has released
+// its lines and its new lines become readable only when the build is done.
 
 module csd_path_ibuf
   import csd_pkg::*;
@@ -12,102 +20,71 @@ module csd_path_ibuf
     input logic                             ctrl_ibuf_slot,
     input logic [PWORD_W-1:0]               ctrl_ibuf_index,
     input logic [LANES_I-1:0][CMD_WORD-1:0] ctrl_ibuf_cmds,
-    input logic [LANES_I-1:0][CMD_WORD-1:0] ctrl_ibuf_flags,
+    input logic [CMD_WORD-1:0]              ctrl_ibuf_flags_a,
+    input logic [CMD_WORD-1:0]              ctrl_ibuf_flags_ab,
 
     // Renderer reads
     input  logic           [EYES-1:0] synth_path_rd_en,
     input  csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
-    output csd_path_data_t [EYES-1:0] path_synth_rd_data,
-
-    // Monitor reads
-    input  logic                       ctrl_ibuf_mon_en,
-    input  logic                       ctrl_ibuf_mon_slot,
-    input  logic [$clog2(LANES_I)-1:0] ctrl_ibuf_mon_lane,
-    input  logic [        PWORD_W-1:0] ctrl_ibuf_mon_index,
-    output logic [       CMD_WORD-1:0] ibuf_ctrl_mon_cmds
+    output csd_path_data_t [EYES-1:0] path_synth_rd_data
 );
 
   localparam int unsigned SLOTS_I = 2;
   localparam int unsigned LANE_W = $clog2(LANES_I);
-  localparam int unsigned LINES_I = SLOTS_I * LANES_I;
-  localparam int unsigned LINE_SEL_W = $clog2(LINES_I);
   localparam int unsigned AW = $clog2(PATH_WORDS_MAX);
+  localparam int unsigned RAM_W = (LANES_I + 2) * CMD_WORD;
 
-  logic unused_bits;
+  logic [RAM_W-1:0] wdata;
+  logic             unused_bits;
 
-  assign unused_bits = ^{ctrl_ibuf_index, ctrl_ibuf_mon_index};
+  assign wdata = {ctrl_ibuf_flags_ab, ctrl_ibuf_flags_a, ctrl_ibuf_cmds};
+  assign unused_bits = ^{ctrl_ibuf_index, synth_path_rd_addr};
 
   // Line y sits in slot ((y + 2) >> 2) & 1, lane (y + 2) & 3
-  logic           [LINE_SEL_W-1:0]                 rd_line_sel   [EYES];
-  logic           [      EYES-1:0][LINE_SEL_W-1:0] rd_line_sel_q;
-  csd_path_data_t [      EYES-1:0][   LINES_I-1:0] eye_rdata;
-
   for (genvar e = 0; e < EYES; e++) begin : g_eye
-    logic [LINE_W-1:0] shifted_line;
+    logic [ LINE_W-1:0]                  shifted_line;
+    logic                                rd_slot;
+    logic                                rd_slot_q;
+    logic [ LANE_W-1:0]                  rd_lane_q;
+    logic [SLOTS_I-1:0][RAM_W-1:0]       slot_rdata;
+    logic [  RAM_W-1:0]                  rdata;
 
-    assign shifted_line   = synth_path_rd_addr[e].line + LINE_W'(2);
-    assign rd_line_sel[e] = {shifted_line[LANE_W], shifted_line[LANE_W-1:0]};
+    assign shifted_line = synth_path_rd_addr[e].line + LINE_W'(2);
+    assign rd_slot = shifted_line[LANE_W];
 
     always_ff @(posedge clk) begin
       if (synth_path_rd_en[e]) begin
-        rd_line_sel_q[e] <= rd_line_sel[e];
+        rd_slot_q <= rd_slot;
+        rd_lane_q <= shifted_line[LANE_W-1:0];
       end
     end
 
-    for (genvar l = 0; l < LINES_I; l++) begin : g_line
-      logic line_write;
-      logic line_read;
+    for (genvar s = 0; s < SLOTS_I; s++) begin : g_slot
+      logic slot_write;
+      logic slot_read;
 
-      assign line_write = ctrl_ibuf_we && ctrl_ibuf_slot == 1'(l / LANES_I);
-      assign line_read  = synth_path_rd_en[e] && rd_line_sel[e] == LINE_SEL_W'(l);
+      assign slot_write = ctrl_ibuf_we && ctrl_ibuf_slot == 1'(s);
+      assign slot_read  = synth_path_rd_en[e] && rd_slot == 1'(s);
 
       csd_ram_sp #(
-          .WIDTH($bits(csd_path_data_t)),
+          .WIDTH(RAM_W),
           .DEPTH(PATH_WORDS_MAX)
-      ) u_eye_ram (
+      ) u_ram (
           .clk      (clk),
-          .ram_en   (line_write || line_read),
-          .ram_we   (line_write),
-          .ram_addr (line_write ? ctrl_ibuf_index[AW-1:0] : synth_path_rd_addr[e].index[AW-1:0]),
-          .ram_wdata({ctrl_ibuf_cmds[l%LANES_I], ctrl_ibuf_flags[l%LANES_I]}),
-          .ram_rdata(eye_rdata[e][l])
+          .ram_en   (slot_write || slot_read),
+          .ram_we   (slot_write),
+          .ram_addr (slot_write ? ctrl_ibuf_index[AW-1:0] : synth_path_rd_addr[e].index[AW-1:0]),
+          .ram_wdata(wdata),
+          .ram_rdata(slot_rdata[s])
       );
     end
 
-    assign path_synth_rd_data[e] = eye_rdata[e][rd_line_sel_q[e]];
+    assign rdata = slot_rdata[rd_slot_q];
+    assign path_synth_rd_data[e] = '{
+            cmds: rdata[rd_lane_q*CMD_WORD+:CMD_WORD],
+            flags: (rd_lane_q == '0) ? rdata[LANES_I*CMD_WORD+:CMD_WORD]
+                                     : rdata[(LANES_I+1)*CMD_WORD+:CMD_WORD]
+        };
   end
-
-  // Monitor copy, commands only
-  logic [LINE_SEL_W-1:0] mon_sel_q;
-  logic [LINES_I-1:0][CMD_WORD-1:0] mon_rdata;
-
-  always_ff @(posedge clk) begin
-    if (ctrl_ibuf_mon_en) begin
-      mon_sel_q <= {ctrl_ibuf_mon_slot, ctrl_ibuf_mon_lane};
-    end
-  end
-
-  for (genvar l = 0; l < LINES_I; l++) begin : g_mon
-    logic line_write;
-    logic line_read;
-
-    assign line_write = ctrl_ibuf_we && ctrl_ibuf_slot == 1'(l / LANES_I);
-    assign line_read = ctrl_ibuf_mon_en
-                       && {ctrl_ibuf_mon_slot, ctrl_ibuf_mon_lane} == LINE_SEL_W'(l);
-
-    csd_ram_sp #(
-        .WIDTH(CMD_WORD),
-        .DEPTH(PATH_WORDS_MAX)
-    ) u_mon_ram (
-        .clk      (clk),
-        .ram_en   (line_write || line_read),
-        .ram_we   (line_write),
-        .ram_addr (line_write ? ctrl_ibuf_index[AW-1:0] : ctrl_ibuf_mon_index[AW-1:0]),
-        .ram_wdata(ctrl_ibuf_cmds[l%LANES_I]),
-        .ram_rdata(mon_rdata[l])
-    );
-  end
-
-  assign ibuf_ctrl_mon_cmds = mon_rdata[mon_sel_q];
 
 endmodule

@@ -163,8 +163,6 @@ module csd_top
   csd_fused_t      dense_path_fused;
   logic            dense_tstore_prior_valid;
   csd_prior_beat_t dense_tstore_prior;
-  logic            path_mon_word_valid;
-  csd_path_word_t  path_mon_word;
   logic           [EYES-1:0] synth_path_rd_en;
   csd_path_addr_t [EYES-1:0] synth_path_rd_addr;
   csd_path_data_t [EYES-1:0] path_synth_rd_data;
@@ -355,8 +353,6 @@ module csd_top
     .in_all_eof             (in_all_eof),
     .dense_path_fused_valid (dense_path_fused_valid),
     .dense_path_fused       (dense_path_fused),
-    .path_mon_word_valid    (path_mon_word_valid),
-    .path_mon_word          (path_mon_word),
     .synth_path_rd_en       (synth_path_rd_en),
     .synth_path_rd_addr     (synth_path_rd_addr),
     .path_synth_rd_data     (path_synth_rd_data),

@@ -5,6 +5,8 @@ SYN_UNITS ?= csd_lmatch csd_gmatch csd_lbuf csd_synth csd_path csd_dense csd_tst
   csd_interest csd_csr
 SYN_JOBS ?= 2
 SYN_BUILD := build/synth/asap7
+# Another build, for example SYN_DEFINES="-D CSD_CFG_LAYOUT" SYN_BUILD=build/synth/asap7_layout
+SYN_DEFINES ?=
 SYN_REPORT := build/synth/report.txt
 SYN_COMMON := rtl/csd_pkg.sv rtl/csd_rst_sync.sv rtl/csd_ram_sp.sv rtl/csd_fifo.sv
 SYN_YOSYS_SCRIPTS := $(addprefix syn/synth/,synth.tcl abc.script abc.constr)
@@ -24,6 +26,7 @@ syn_files = $(SYN_COMMON) $(wildcard rtl/$(1)_pkg.sv) \
 
 # Environment of the Yosys and OpenSTA scripts
 syn_env = SYNTH_TOP=$(1) SYNTH_OUT=$(SYN_BUILD)/$(1) SYNTH_FILES="$(call syn_files,$(1))" \
+  SYNTH_DEFINES="$(SYN_DEFINES)" \
   SYNTH_LIBS="$(SYN_LIBS)" SYNTH_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
   SYNTH_DFF_LIB=$(SYN_NLDM)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib SYNTH_PERIOD=2353 \
   SYNTH_ABC_SCRIPT=syn/synth/abc.script SYNTH_ABC_CONSTR=syn/synth/abc.constr \

@@ -2,7 +2,9 @@
 
 module csd_tb_mon
   import csd_pkg::*;
-(
+#(
+    parameter int unsigned PATH_LANES = 4
+) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   pipe_rst_n,
@@ -18,8 +20,8 @@ module csd_tb_mon
     input csd_prior_beat_t        dense,
     input logic                   fused_valid,
     input csd_fused_t             fused,
-    input logic                   path_valid,
-    input csd_path_word_t         path,
+    input logic  [PATH_LANES-1:0] path_valid,
+    input csd_path_word_t [PATH_LANES-1:0] path,
     input logic                   eye0_tvalid,
     input logic                   eye0_tready,
     input logic            [23:0] eye0_tdata,
@@ -130,9 +132,27 @@ module csd_tb_mon
       csd_tb_fused(int'(fused.frame), int'(fused.row), int'(fused.x), int'(fused.last),
                    int'(fused.r), int'(fused.flag));
     end
-    if (path_valid) begin
-      csd_tb_path(int'(path.frame), int'(path.line), int'(path.index), int'(path.last),
-                  int'(path.cmds));
+  end
+
+  // Line paths are seen where csd_path writes them, the four lines of an
+  // interval side by side, a word of each per write. They are handed on line
+  // by line once the interval's last word is in.
+  localparam int unsigned PATH_AW = $clog2(PATH_WORDS_MAX);
+  int unsigned path_cmds[PATH_LANES][PATH_WORDS_MAX];
+
+  always @(posedge clk) begin
+    for (int a = 0; a < PATH_LANES; a++) begin
+      if (path_valid[a]) begin
+        path_cmds[a][PATH_AW'(path[a].index)] = path[a].cmds;
+      end
+    end
+    for (int a = 0; a < PATH_LANES; a++) begin
+      if (path_valid[a] && path[a].last) begin
+        for (int i = 0; i <= int'(path[a].index); i++) begin
+          csd_tb_path(int'(path[a].frame), int'(path[a].line), i, int'(i == int'(path[a].index)),
+                      int'(path_cmds[a][i]));
+        end
+      end
     end
   end
 
@@ -198,8 +218,8 @@ bind csd_top csd_tb_mon u_csd_tb_mon (
     .dense       (dense_tstore_prior),
     .fused_valid (dense_path_fused_valid),
     .fused       (dense_path_fused),
-    .path_valid  (path_mon_word_valid),
-    .path        (path_mon_word),
+    .path_valid  (u_path.line_obs_valid),
+    .path        (u_path.line_obs_word),
     .eye0_tvalid (eye0_tvalid),
     .eye0_tready (eye0_tready),
     .eye0_tdata  (eye0_tdata),

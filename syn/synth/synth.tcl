@@ -23,8 +23,9 @@ foreach lib [concat $libs $macro_libs] {
   read_liberty -overwrite -setattr liberty_cell -lib $lib
 }
 
-# Elaboration
-read_slang -D SYNTHESIS -D CSD_ASAP7_MACROS --ignore-assertions --compat=vcs \
+# Elaboration; SYNTH_DEFINES selects another build (-D CSD_CFG_LAYOUT)
+set defines [expr {[info exists ::env(SYNTH_DEFINES)] ? $::env(SYNTH_DEFINES) : ""}]
+read_slang -D SYNTHESIS -D CSD_ASAP7_MACROS {*}$defines --ignore-assertions --compat=vcs \
   --top $top {*}$::env(SYNTH_FILES)
 setattr -unset init
 hierarchy -check -top $top

@@ -70,6 +70,19 @@ def random_row(rng, width, style):
         return [width - 1] * width
     if style == "ident":
         return list(range(width))
+    if style in ("stairs_head", "stairs_tail"):
+        # A word or more per pixel at one end of the row, so that the builder
+        # writes a ring word every cycle there
+        n = rng.randrange(1, width // 32 + 2)
+        steps = [rng.randrange(32, 48) for _ in range(n)]
+        r = []
+        cur = 0
+        for x in range(width):
+            k = x if style == "stairs_head" else x - (width - n)
+            if 0 <= k < n:
+                cur = min(cur + steps[k], width - 1)
+            r.append(cur)
+        return r
     if style == "jump":
         cut = rng.randrange(width)
         high = rng.randrange(width)
@@ -140,7 +153,7 @@ def main():
             script.append(f"E {parity} {lines}")
         bases = []
         flags = []
-        styles = ["walk"] * 6 + ["zero", "full", "ident", "jump"]
+        styles = ["walk"] * 6 + ["zero", "full", "ident", "jump", "stairs_head", "stairs_tail"]
         for j in range(rows):
             r = random_row(rng, width, rng.choice(styles))
             f = [rng.randrange(2) if rng.random() < 0.5 else 1 for _ in range(width)]

@@ -1,5 +1,5 @@
 // Unit testbench for csd_path: scripted fused rows, a renderer model on the read port,
-// and the monitor stream compared with the expected line paths
+// and the line paths at the observation point compared with the expected ones
 
 module tb_csd_path;
   import csd_pkg::*;
@@ -13,8 +13,6 @@ module tb_csd_path;
   csd_frame_end_t            eof = '0;
   logic                      fused_valid = 1'b0;
   csd_fused_t                fused = '0;
-  logic                      mon_valid;
-  csd_path_word_t            mon_word;
   logic           [EYES-1:0] rd_en = '0;
   csd_path_addr_t [EYES-1:0] rd_addr = '0;
   csd_path_data_t [EYES-1:0] rd_data;
@@ -32,8 +30,6 @@ module tb_csd_path;
       .in_all_eof            (eof),
       .dense_path_fused_valid(fused_valid),
       .dense_path_fused      (fused),
-      .path_mon_word_valid   (mon_valid),
-      .path_mon_word         (mon_word),
       .synth_path_rd_en      (rd_en),
       .synth_path_rd_addr    (rd_addr),
       .path_synth_rd_data    (rd_data),
@@ -65,34 +61,53 @@ module tb_csd_path;
     end
   endtask
 
-  // Monitor stream against the expected file, not checked for a frame cut by a reset
+  // Line paths at the observation point, put in line order once an interval's
+  // last word is written, against the expected file; not checked for a frame
+  // cut by a reset
+  localparam int unsigned LANES = 4;
   int   mon_fd;
   logic discard = 1'b0;
   int   resets = 0;
+  int unsigned obs_cmds[LANES][PATH_WORDS_MAX];
 
   always @(posedge clk) begin
-    if (rst_n && mon_valid && !discard) begin
-      int p, y, i, l;
-      int unsigned c;
-      if ($fscanf(mon_fd, "%d %h %h %d %h\n", p, y, i, l, c) != 5) begin
-        fail("monitor word past the expected stream");
-      end else if (mon_word.frame != 1'(p) || mon_word.line != LINE_W'(y) || mon_word.index != PWORD_W'(i)
-                   || mon_word.last != 1'(l) || mon_word.cmds != c) begin
-        fail($sformatf(
-             "monitor frame %0d line %0d word %0d last %0d cmds %08x, expected %0d %0d %0d %0d %08x",
-             mon_word.frame,
-             mon_word.line,
-             mon_word.index,
-             mon_word.last,
-             mon_word.cmds,
-             p,
-             y,
-             i,
-             l,
-             c
-             ));
+    if (rst_n && !discard) begin
+      for (int a = 0; a < LANES; a++) begin
+        if (u_dut.line_obs_valid[a]) begin
+          obs_cmds[a][$clog2(PATH_WORDS_MAX)'(u_dut.line_obs_word[a].index)] =
+              u_dut.line_obs_word[a].cmds;
+        end
       end
-      mon_seen++;
+      for (int a = 0; a < LANES; a++) begin
+        csd_path_word_t w;
+        w = u_dut.line_obs_word[a];
+        if (u_dut.line_obs_valid[a] && w.last) begin
+          for (int i = 0; i <= int'(w.index); i++) begin
+            int p, y, wi, l;
+            int unsigned c;
+            if ($fscanf(mon_fd, "%d %h %h %d %h\n", p, y, wi, l, c) != 5) begin
+              fail("line path word past the expected stream");
+            end else if (w.frame != 1'(p) || w.line != LINE_W'(y) || i != wi
+                         || (i == int'(w.index)) != (l != 0) || obs_cmds[a][i] != c) begin
+              fail($sformatf(
+                   {"line path frame %0d line %0d word %0d last %0d cmds %08x, ",
+                    "expected %0d %0d %0d %0d %08x"},
+                   w.frame,
+                   w.line,
+                   i,
+                   i == int'(w.index),
+                   obs_cmds[a][i],
+                   p,
+                   y,
+                   wi,
+                   l,
+                   c
+                   ));
+            end
+            mon_seen++;
+          end
+        end
+      end
     end
     if (rst_n && evt.overrun) begin
       overruns++;
@@ -286,14 +301,14 @@ module tb_csd_path;
     begin
       int p;
       if ($fscanf(mon_fd, "%d", p) == 1) begin
-        fail("monitor stream ended early");
+        fail("line path stream ended early");
       end
     end
     if (overruns != 0) begin
       fail($sformatf("%0d overruns counted", overruns));
     end
     $display(
-        "csd_path: %0d monitor words, %0d words read per eye, %0d frames, %0d resets in mid-frame",
+        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d resets in mid-frame",
         mon_seen, words_read, frames_rendered, resets);
     if (errors == 0 && mon_seen > 0 && resets > 0) begin
       $display("PASS test-csd_path");
@@ -308,13 +323,13 @@ module tb_csd_path;
   initial begin
     repeat (WATCHDOG) @(posedge clk);
     $display(
-        "ERROR: watchdog after %0d cycles, %0d frames rendered, line %0d, %0d rows sent, %0d monitor words",
+        "ERROR: watchdog after %0d cycles, %0d frames rendered, line %0d, %0d rows sent, %0d line path words",
         WATCHDOG, frames_rendered, render_line, rows_sent, mon_seen);
     $display("dut: build frame %0d interval %0d busy %0d active %b bases %0d/%0d avail %p eof %b",
              u_dut.build_frame_q, u_dut.int_id_q, u_dut.build_busy_q, u_dut.active_q,
              u_dut.bases_done_q[0], u_dut.bases_done_q[1], avail, u_dut.eof_seen_q);
-    $display("hold %p built %p finished %p free %0d mon %0d", hold, u_dut.built_q,
-             u_dut.finished_q, u_dut.slot_free, u_dut.mon_busy_q);
+    $display("hold %p built %p finished %p free %0d", hold, u_dut.built_q,
+             u_dut.finished_q, u_dut.slot_free);
     $display("FAIL test-csd_path");
     $finish;
   end

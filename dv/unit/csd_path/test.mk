@@ -3,7 +3,7 @@ PATH_BUILD := build/dense_path/csd_path
 PATH_SEEDS ?= 1 2 3 4
 UNIT_TESTS += test-csd_path
 
-PATH_SRCS := rtl/csd_pkg.sv rtl/csd_ram_sp.sv rtl/csd_path_interp.sv rtl/csd_path_base.sv rtl/csd_path_ibuf.sv \
+PATH_SRCS := rtl/csd_pkg.sv rtl/csd_ram_sp.sv rtl/csd_fifo.sv rtl/csd_fifo_chk.sv rtl/csd_path_interp.sv rtl/csd_path_base.sv rtl/csd_path_ibuf.sv \
              rtl/csd_path.sv rtl/csd_path_chk.sv dv/unit/csd_path/tb_csd_path.sv
 
 .PHONY: test-csd_path
