@@ -8,7 +8,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/csd_pkg.sv"
 
 // The line-path stream is an observation point, read only by the testbench
 // monitor that is bound into csd_top.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/csd_top.sv" -match "*path_mon_word*"
 
 // The tile arbiter's burst owner and burst end are read only by the bound
 // checker of csd_lmatch.
