@@ -6,9 +6,6 @@
 // leaves some of them unused.
 lint_off -rule UNUSEDPARAM -file "*rtl/csd_pkg.sv"
 
-// The line-path stream is an observation point, read only by the testbench
-// monitor that is bound into csd_top.
-
 // The tile arbiter's burst owner and burst end are read only by the bound
 // checker of csd_lmatch.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/csd_lmatch.sv" -match "*tile_owner*"
