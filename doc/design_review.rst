@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
 
 First review
 ------------
@@ -44,7 +44,7 @@ First review
      - dense row *j* reads rows *j* - 3 to *j* + 3 while the lanes write row *j* + 4, so a seven-row ring overwrites row *j* - 3
      - high
      - csd_dense keeps eight sparse rows per field and csd_lmatch two candidate rows
-     - ``test-csd_dense``, ``test-lmatch``
+     - ``test-csd_dense``, ``test-lmatch``, ``top-full`` (no overrun at W = 1920)
    * - 7
      - eight lanes at W = 640 are about 120k cells before the other units, past what the machine routes
      - high
@@ -54,27 +54,27 @@ First review
      - at 8 line periods per block-row, blocks 49 to 59 are searched with the next block-row's peaks; row 4g + 8's prior overwrites row 4g's slot while it is read
      - medium
      - global budget 7 line periods, peaks double-buffered, prior of row *j* read at line 4j - 4 into one of eight slots
-     - ``test-gmatch`` (budget), ``test-csd_tstore``
+     - ``test-gmatch`` (budget), ``test-csd_tstore``, ``top-full`` (every block textured at W = 1920, global rows bit-exact)
    * - 9
      - line 4j + 2 needs base row 4j + 6, one line later than the latency table allowed
      - medium
      - schedule corrected; with finding 6 of the second review the minimum ``OUT_DELAY`` is 46 line periods
-     - latency measurement in every top-level test
+     - ``top-min_delay`` (every eye line at 46 line periods), latency measurement in every top-level test
    * - 10
      - eight lanes fetching right-to-left tiles in lockstep on one port reach about 175 cycles per block
      - medium
      - the tile port grants a lane its whole burst, so lanes drift apart; budget 180 cycles per block
-     - ``test-lmatch`` (worst-case row timed)
+     - ``test-lmatch`` (worst-case row timed), ``top-full`` (two windows on about 60% of the blocks at W = 1920, no overrun)
    * - 11
      - the depth build's luma ring is overwritten long before release and no timestamp is left
      - high
      - line metadata has its own FIFO, deep for the largest ``OUT_DELAY``
-     - ``test-csd_lbuf`` (metadata FIFO), ``test-depth_out``
+     - ``test-csd_lbuf`` (metadata FIFO, luma-only ring), ``test-depth_out``, the ``top-depth_*`` tests (every depth line's delay)
    * - 12
      - at ``OUT_DELAY`` 48 line periods four or more base paths are live, and two slots overwrite base *r* before its interval is built
      - medium
      - csd_path keeps a ring of base paths sized from the Y/C ring
-     - ``test-csd_path``
+     - ``test-csd_path``, ``top-max_delay`` (every eye line at ``OUT_DELAY_MAX``)
    * - 13
      - W = 640, P = 1,100: the reset ``OUT_DELAY`` is 137 lines, far past the ring
      - medium
@@ -123,3 +123,48 @@ Second review
      - medium
      - minimum 46 line periods, Y/C ring of 52 lines, maximum ``50 P - W - 64``, which holds the reset value at P = 3,148
      - ``test-csd_csr`` (maximum formula), latency measurement in the top-level tests
+
+Third review: uniqueness test
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - a flat block, or a periodic object whose global blocks were ambiguous in the previous frame, has a prior from the background; the prior term adds ``4 ALPHA_G`` to every rival, so from the second frame the block passes as unique at the prior's value and is kept 16 pixels wrong
+     - high
+     - uniqueness is judged on the SAD alone, the winner still on the cost
+     - ``test-model``, ``test-gmatch`` and ``test-lmatch`` (a prior that makes a flat and a periodic block unique by cost but not by SAD)
+   * - 2
+     - a plane whose disparity changes by 0.25 pixel per pixel has a broad cost minimum, so positions two away stay within ``MARGIN_G`` and most global blocks are ambiguous, and the veto then drops local blocks that would match well
+     - medium
+     - none yet; a rule that tolerates a broad minimum was not found. Listed in ``known_issues.rst``
+     - not covered; the generated scenes slope by at most 0.08 pixel per pixel
+   * - 3
+     - a full-size frame has 172,800 local blocks and the 16-bit statistics wrap; vetoed blocks are left out of ``l_search``, so kept over searched overstates the valid fraction
+     - medium
+     - statistics are 20 bits and saturate; the valid fraction is ``STAT_L_KEEP`` over all local blocks of the frame
+     - ``test-csd_csr`` (120,000 events and saturation)
+   * - 4
+     - in a flat frame every block is rejected as ambiguous and ``g_reject`` counts them all, so consistency rejects can no longer be read off
+     - low
+     - ``g_reject`` and ``l_reject`` count consistency rejects only, ambiguous blocks count neither
+     - ``test-model`` (count identity on every frame), ``test-gmatch``, ``test-lmatch``
+   * - 5
+     - with the mask on, an isolated periodic block cleaned to untextured is not searched, so it is not ambiguous and does not veto its local blocks, which then keep an alias
+     - low
+     - none; listed in ``known_issues.rst``
+     - not covered
+   * - 6
+     - every candidate of a local block is wrong (an object narrower than a global block); the window has no true match in range, but the best wrong match is unique and consistent and is kept
+     - low
+     - none; the matching has no limit on the SAD itself. Listed in ``known_issues.rst``
+     - not covered
+
+The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.

@@ -1,6 +1,7 @@
-// OUT_DELAY at the specification's minimum of 46 line periods, test build:
-// every eye line of every frame must leave exactly OUT_DELAY cycles after its
-// camera line with the sinks always ready, with no late line and bit-exact.
+// OUT_DELAY at the specification's minimum of 46 line periods and at its
+// maximum of 50 P - W - 64, test build: every eye line of every frame must
+// leave exactly OUT_DELAY cycles after its camera line with the sinks always
+// ready, with no late line, no overrun and bit-exact.
 
 #include <algorithm>
 #include <cstdio>
@@ -17,7 +18,7 @@ namespace {
 
 constexpr int kResetCycles = 16;
 
-int test_min_delay(Env& env) {
+int run_delay(Env& env, const char* name, bool at_max) {
   // The largest frame of the test build at the specification's minimum line
   // period for it, max(W + 64, ceil(90 W / (7 LANES))) = 823 cycles, with the
   // depth edge that makes csd_lmatch search two windows. +period=832 runs it
@@ -27,8 +28,8 @@ int test_min_delay(Env& env) {
   cfg.height = 128;
   const int min_period = std::max(cfg.width + 64, (90 * cfg.width + 7 * kBuildLanes - 1) / (7 * kBuildLanes));
   cfg.period = std::atoi(plusarg(env, "period", std::to_string(min_period)).c_str());
-  cfg.out_delay = 46 * cfg.period;
-  cfg.gap_lines = 52;  // frame period H + 46 + 4 = 178 lines at least
+  cfg.out_delay = at_max ? 50 * cfg.period - cfg.width - 64 : 46 * cfg.period;
+  cfg.gap_lines = 56;  // frame period H + 50 + 4 = 182 lines at least
   cfg.prior_en = true;
   const int frame_count = 3;
   const std::string scene_name = plusarg(env, "scene", "depth_edge_wide");
@@ -37,13 +38,14 @@ int test_min_delay(Env& env) {
   env.reset_all(kResetCycles);
   const csd::Scene* scene = env.load_scene(scene_name, cfg.width, cfg.height);
   if (!scene) {
-    return env.finish("min_delay");
+    return env.finish(name);
   }
   cfg.regs = scene->regs;
   env.program(cfg);
   expect_reg_value(env, "OUT_DELAY", REG_OUT_DELAY, cfg.out_delay);
-  std::printf("W %d, H %d, P %d, OUT_DELAY %d = 46 P, %d frames of %s with the prior\n", cfg.width,
-              cfg.height, cfg.period, cfg.out_delay, frame_count, scene_name.c_str());
+  std::printf("W %d, H %d, P %d, OUT_DELAY %d (%s), %d frames of %s with the prior\n", cfg.width,
+              cfg.height, cfg.period, cfg.out_delay, at_max ? "50 P - W - 64" : "46 P", frame_count,
+              scene_name.c_str());
   for (int f = 0; f < frame_count; ++f) {
     FramePlan plan;
     const size_t n = scene->frames.size();
@@ -56,7 +58,13 @@ int test_min_delay(Env& env) {
   const uint64_t probe = env.plans[0].start + 6ull * cfg.period;
   env.run_until([&]() { return env.cycle >= probe; }, probe + 1, "line 6 of frame 0");
   if (!env.stopped && (env.apb_read(REG_STATUS) & 1)) {
-    env.fail("STATUS.DELAY_OVER set with OUT_DELAY at 46 line periods");
+    env.fail("STATUS.DELAY_OVER set with OUT_DELAY at %d", cfg.out_delay);
+  }
+  if (!env.stopped && at_max) {
+    const uint32_t limit = env.apb_read(REG_OUT_DELAY_MAX);
+    if (limit != static_cast<uint32_t>(cfg.out_delay)) {
+      env.fail("OUT_DELAY_MAX reads %u, expected %d", limit, cfg.out_delay);
+    }
   }
   env.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
   env.run(64);
@@ -103,11 +111,16 @@ int test_min_delay(Env& env) {
   env.compare_frames();
   env.check_prior_memory();
   report_schedule(env, cfg.period);
-  return env.finish("min_delay");
+  return env.finish(name);
 }
+
+int test_min_delay(Env& env) { return run_delay(env, "min_delay", false); }
+int test_max_delay(Env& env) { return run_delay(env, "max_delay", true); }
 
 const TestRegistrar reg_min_delay("min_delay", test_min_delay,
                                   "OUT_DELAY 46 P at the minimum P, every eye line exactly on time");
+const TestRegistrar reg_max_delay("max_delay", test_max_delay,
+                                  "OUT_DELAY 50 P - W - 64 at the minimum P, every eye line exactly on time");
 
 }  // namespace
 
