@@ -72,6 +72,7 @@ module csd_lmatch
   logic              [       XW-1:0]             width_q;
   logic signed       [ OFFSET_W-1:0]             offset_q;
   logic              [  ALPHA_W-1:0]             alpha_q;
+  logic              [ MARGIN_W-1:0]             margin_q;
   logic              [   LINE_W-1:0]             height_q;
   logic              [     FB_W-1:0]             blocks_q;
   logic              [   FROW_W-1:0]             rows_q;
@@ -234,6 +235,7 @@ module csd_lmatch
       width_q <= '0;
       offset_q <= '0;
       alpha_q <= '0;
+      margin_q <= '0;
       height_q <= '0;
       blocks_q <= '0;
       rows_q <= '0;
@@ -252,6 +254,7 @@ module csd_lmatch
             width_q <= csr_all_params[pick_frame].width;
             offset_q <= csr_all_params[pick_frame].offset;
             alpha_q <= csr_all_params[pick_frame].alpha_l;
+            margin_q <= csr_all_params[pick_frame].margin_l;
             height_q <= csr_all_params[pick_frame].height;
             blocks_q <= FB_W'(csr_all_params[pick_frame].width >> 2);
             rows_q <= FROW_W'(csr_all_params[pick_frame].height >> 2);
@@ -322,6 +325,7 @@ module csd_lmatch
       ctx_q.width  <= width_q;
       ctx_q.offset <= offset_q;
       ctx_q.alpha  <= alpha_q;
+      ctx_q.margin <= margin_q;
       if (row_go) begin
         ctx_q.tile_seq0 <= seq0_q[frame_q] + LSEQ_W'(tile_line_d);
         for (int r = 0; r < WIN_ROWS; r++) begin

@@ -3,7 +3,9 @@
 // is shifted through the cells while the reference columns are broadcast, so
 // every cell adds one five-row column difference per cycle and all cells
 // finish together. The prior penalty is preloaded as a ramp, and a pipelined
-// minimum tree picks the lowest cost with ties to the lower position.
+// minimum tree picks the lowest cost with ties to the lower position. The
+// uniqueness test compares every cell with the winner's cost plus the margin
+// in the stage after the tree, so its flag leaves together with the winner.
 
 module csd_lmatch_cells
   import csd_pkg::*;
@@ -13,9 +15,10 @@ module csd_lmatch_cells
     input logic rst_n,
 
     // Pass parameters, one cycle before the first stream column
-    input logic                           pass_start,
-    input csd_lmatch_pass_t               pass_cfg,
-    input logic             [ALPHA_W-1:0] pass_alpha,
+    input logic                            pass_start,
+    input csd_lmatch_pass_t                pass_cfg,
+    input logic             [ ALPHA_W-1:0] pass_alpha,
+    input logic             [MARGIN_W-1:0] pass_margin,
 
     // Stream columns, registered in the lane
     input logic            stream_valid_s1,
@@ -31,7 +34,8 @@ module csd_lmatch_cells
     output logic           cells_res_valid,
     output logic           cells_res_rl,
     output logic           cells_res_found,
-    output logic [D_W-1:0] cells_res_d
+    output logic [D_W-1:0] cells_res_d,
+    output logic           cells_res_unique
 );
 
   typedef struct packed {
@@ -41,22 +45,40 @@ module csd_lmatch_cells
   } cand_t;
 
   typedef struct packed {
-    logic           rl;
-    logic           split;
-    logic [D_W-1:0] base_a;
-    logic [D_W-1:0] base_b;
+    logic                rl;
+    logic                split;
+    logic [D_W-1:0]      base_a;
+    logic [D_W-1:0]      base_b;
+    logic [MARGIN_W-1:0] margin;
   } info_t;
 
   localparam int unsigned REL_W = COL_W + 1;
   localparam int unsigned PROD_W = ALPHA_W + 4;
+  localparam int unsigned THR_W = COST_W + 1;
+
+  function automatic logic upper_wins(input logic lower_ok, input logic [COST_W-1:0] lower_cost,
+                                      input logic upper_ok, input logic [COST_W-1:0] upper_cost);
+    return upper_ok && (!lower_ok || (upper_cost < lower_cost));
+  endfunction
 
   function automatic cand_t pick(input cand_t lower, input cand_t upper);
-    return (upper.ok && (!lower.ok || (upper.cost < lower.cost))) ? upper : lower;
+    return upper_wins(lower.ok, lower.cost, upper.ok, upper.cost) ? upper : lower;
+  endfunction
+
+  // Cell k is a neighbour of the winner w when it holds w - 1, w or w + 1. In
+  // two windows, cells 15 and 16 hold positions at least two apart.
+  function automatic logic near(input logic [CELL_W-1:0] k, input logic [CELL_W-1:0] w,
+                                input logic split);
+    return (k == w)
+        || ((k == w + 1'b1) && (w != CELL_W'(LCELLS - 1))
+            && !(split && (w == CELL_W'(HALF_CELLS - 1))))
+        || ((k + 1'b1 == w) && (w != '0) && !(split && (w == CELL_W'(HALF_CELLS))));
   endfunction
 
   // Pass setup
   csd_lmatch_pass_t                            cfg_q;
   logic             [ ALPHA_W-1:0]             alpha_q;
+  logic             [MARGIN_W-1:0]             margin_q;
   logic             [     D_W-1:0]             dist_a_q;
   logic             [     D_W-1:0]             dist_b_q;
   logic signed      [   REL_W-1:0]             rel_lo_a_q;
@@ -115,9 +137,16 @@ module csd_lmatch_cells
   cand_t                                       level4_s8      [     2];
   info_t                                       info_s8;
   logic                                        valid_s8;
+  logic                                        root_upper_s8;
+  logic             [   THR_W-1:0]             thr_lower_s8;
+  logic             [   THR_W-1:0]             thr_upper_s8;
   cand_t                                       win_s9;
+  logic             [   THR_W-1:0]             thr_s9;
   info_t                                       info_s9;
   logic                                        valid_s9;
+
+  // Far cells within the margin
+  logic             [  LCELLS-1:0]             close_s10;
   logic                                        unused_cells;
 
   function automatic cand_t leaf(input logic [CELL_W-1:0] k);
@@ -139,6 +168,7 @@ module csd_lmatch_cells
     if (pass_start) begin
       cfg_q <= pass_cfg;
       alpha_q <= pass_alpha;
+      margin_q <= pass_margin;
       dist_a_q <= (pass_cfg.base_a >= pass_cfg.prior.d) ? pass_cfg.base_a - pass_cfg.prior.d
                                                          : pass_cfg.prior.d - pass_cfg.base_a;
       dist_b_q <= (pass_cfg.base_b >= pass_cfg.prior.d) ? pass_cfg.base_b - pass_cfg.prior.d
@@ -310,8 +340,16 @@ module csd_lmatch_cells
       info_s6.split <= cfg_q.split;
       info_s6.base_a <= cfg_q.base_a;
       info_s6.base_b <= cfg_q.base_b;
+      info_s6.margin <= margin_q;
     end
   end
+
+  // Both thresholds are summed beside the root comparison, which only selects one
+  assign root_upper_s8 = upper_wins(
+      level4_s8[0].ok, level4_s8[0].cost, level4_s8[1].ok, level4_s8[1].cost
+  );
+  assign thr_lower_s8 = THR_W'(level4_s8[0].cost) + THR_W'(info_s8.margin);
+  assign thr_upper_s8 = THR_W'(level4_s8[1].cost) + THR_W'(info_s8.margin);
 
   // Minimum over the cells, two levels per stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -349,7 +387,8 @@ module csd_lmatch_cells
       info_s8 <= info_s7;
     end
     if (valid_s8) begin
-      win_s9  <= pick(level4_s8[0], level4_s8[1]);
+      win_s9  <= root_upper_s8 ? level4_s8[1] : level4_s8[0];
+      thr_s9  <= root_upper_s8 ? thr_upper_s8 : thr_lower_s8;
       info_s9 <= info_s8;
     end
     if (valid_s9) begin
@@ -363,7 +402,23 @@ module csd_lmatch_cells
     end
   end
 
-  // Only the winner's position leaves the tree, and the span is used by the mask alone
-  assign unused_cells = ^{win_s9.cost, cfg_q.span, cfg_q.legal_lo, cfg_q.legal_hi};
+  // Uniqueness test. The next pass reaches the accumulators four cycles after
+  // done_s6 at the earliest, because a pass streams at least five positions, so
+  // they still hold this pass here.
+  always_ff @(posedge clk) begin
+    if (valid_s9) begin
+      for (int k = 0; k < LCELLS; k++) begin
+        close_s10[k] <= ok_s6[k] && !near(CELL_W'(k), win_s9.index, info_s9.split) &&
+            (THR_W'(acc_s6[k]) <= thr_s9);
+      end
+    end
+  end
+
+  // Valid with the winner
+  assign cells_res_unique = (close_s10 == '0);
+
+  // Only the winner's position leaves the tree, the span is used by the mask alone,
+  // and the margin is spent on the threshold
+  assign unused_cells = ^{win_s9.cost, cfg_q.span, cfg_q.legal_lo, cfg_q.legal_hi, info_s9.margin};
 
 endmodule

@@ -2,7 +2,8 @@
 // For each block of the row, in column order, it gathers the global, spatial
 // and prior candidates, moves the search range inside [0, D_MAX], splits a
 // wide range into two windows and counts the legal positions. Searchable
-// blocks go to any free lane, and the others are written out as invalid.
+// blocks go to any free lane, and the others are written out as invalid,
+// among them every block whose own global block is ambiguous.
 
 module csd_lmatch_disp
   import csd_pkg::*;
@@ -63,6 +64,7 @@ module csd_lmatch_disp
     logic [CANDS-1:0]          cand_ok;
     logic [CANDS-1:0][D_W-1:0] cand_d;
     logic                      any;
+    logic                      veto;
     val_t [3:0]                low;
     val_t [3:0]                high;
     val_t                      lo;
@@ -99,8 +101,9 @@ module csd_lmatch_disp
     return (b < a) ? b : a;
   endfunction
 
-  // Global results, two block-rows
+  // Global results and ambiguity bits, two block-rows
   csd_gres_t   [2**GIDX_W-1:0]             gres_q       [     2];
+  logic        [2**GIDX_W-1:0]             gres_amb_q   [     2];
   logic        [          1:0]             gres_done_q;
   logic        [          1:0]             gres_frame_q;
   logic        [          1:0][BROW_W-1:0] gres_brow_q;
@@ -162,6 +165,8 @@ module csd_lmatch_disp
     if (gmatch_lmatch_gres_valid) begin
       gres_q[gmatch_lmatch_gres.brow[0]][gmatch_lmatch_gres.block[GIDX_W-1:0]]
           <= gmatch_lmatch_gres.lr;
+      gres_amb_q[gmatch_lmatch_gres.brow[0]][gmatch_lmatch_gres.block[GIDX_W-1:0]]
+          <= gmatch_lmatch_gres.amb;
     end
   end
 
@@ -223,12 +228,13 @@ module csd_lmatch_disp
     end
   end
 
-  // Gather the seven candidates of the block
+  // Gather the seven candidates of the block and the ambiguity of its own global block
   always_comb begin
     logic [GROW_W-1:0] gb;
     flow_in = '0;
     gb = GROW_W'(w_block_q >> 3);
     flow_in.block = w_block_q;
+    flow_in.veto = gres_amb_q[gres_bank_q][gb[GIDX_W-1:0]];
     flow_in.x = XW'({w_block_q, 2'b10});
     flow_in.prior = prior_win_q[0];
     for (int n = 0; n < 3; n++) begin
@@ -338,8 +344,9 @@ module csd_lmatch_disp
   end
 
   // Hand-off: searchable blocks to the lowest free lane, the rest to the row buffer
-  assign last_flow  = flow_q[STAGES-1];
-  assign out_search = last_flow.any && ((last_flow.len_a + last_flow.len_b) >= col_t'(4));
+  assign last_flow = flow_q[STAGES-1];
+  assign out_search = last_flow.any && !last_flow.veto
+                   && ((last_flow.len_a + last_flow.len_b) >= col_t'(4));
 
   always_comb begin
     free_any  = 1'b0;
@@ -379,6 +386,7 @@ module csd_lmatch_disp
 
   // Right-to-left global results, tile fields of the context and the carried flow are not read here
   logic unused_disp;
-  assign unused_disp = ^{gmatch_lmatch_gres.rl, ctx.alpha, ctx.tile_seq0, ctx.row_map, last_flow};
+  assign unused_disp = ^{gmatch_lmatch_gres.rl, ctx.alpha, ctx.margin, ctx.tile_seq0, ctx.row_map,
+                         last_flow};
 
 endmodule

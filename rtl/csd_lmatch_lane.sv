@@ -99,6 +99,7 @@ module csd_lmatch_lane
   logic signed      [      COL_W-1:0] lr_ref_q;
   logic signed      [      COL_W-1:0] lr_legal_lo_q;
   logic             [        D_W-1:0] lr_d1_q;
+  logic                               lr_unique_q;
 
   // Right-to-left slot
   rl_state_t                          rl_state_q;
@@ -107,6 +108,7 @@ module csd_lmatch_lane
   logic             [     SPAN_W-1:0] rl_span_q;
   logic signed      [      COL_W-1:0] rl_xo_q;
   logic             [        D_W-1:0] rl_d1_q;
+  logic                               rl_lr_unique_q;
   logic signed      [      COL_W-1:0] rl_xr_q;
   logic signed      [      COL_W-1:0] rl_xd_q;
   logic signed      [      COL_W-1:0] rl_strip_a_q;
@@ -120,8 +122,8 @@ module csd_lmatch_lane
   csd_lmatch_res_t                    rl_res_q;
 
   // Buffers, index 0 for left-to-right passes and 1 for right-to-left
-  csd_lmatch_word_t [STRIP_WORDS-1:0] strip_q         [2];
-  csd_lmatch_word_t [  REF_WORDS-1:0] refbuf_q        [2];
+  csd_lmatch_word_t [STRIP_WORDS-1:0] strip_q          [2];
+  csd_lmatch_word_t [  REF_WORDS-1:0] refbuf_q         [2];
 
   // Pass issue
   logic                               lr_pass_req;
@@ -161,11 +163,13 @@ module csd_lmatch_lane
   logic                               cells_res_rl;
   logic                               cells_res_found;
   logic             [        D_W-1:0] cells_res_d;
+  logic                               cells_res_unique;
 
   logic                               fill_lr_last;
   logic                               fill_rl_last;
   logic                               lr_to_rl;
   logic                               close_enough;
+  logic                               pair_kept;
 
   assign fill_lr_last = tile_lane_fill_valid && tile_lane_fill.last && !tile_lane_fill.rl;
   assign fill_rl_last = tile_lane_fill_valid && tile_lane_fill.last && tile_lane_fill.rl;
@@ -237,6 +241,7 @@ module csd_lmatch_lane
       L_RUN: begin
         if (cells_res_valid && !cells_res_rl) begin
           lr_d1_q <= cells_res_d;
+          lr_unique_q <= cells_res_unique;
         end
       end
       default: begin
@@ -313,6 +318,7 @@ module csd_lmatch_lane
           rl_span_q <= lr_span_q;
           rl_xo_q <= lr_xo_q;
           rl_d1_q <= lr_d1_q;
+          rl_lr_unique_q <= lr_unique_q;
         end
       end
       R_SETUP1: begin
@@ -335,13 +341,14 @@ module csd_lmatch_lane
   assign close_enough = (cells_res_d == rl_d1_q)
                      || ({1'b0, cells_res_d} == {1'b0, rl_d1_q} + 1'b1)
                      || ({1'b0, rl_d1_q} == {1'b0, cells_res_d} + 1'b1);
+  assign pair_kept = cells_res_found && close_enough && rl_lr_unique_q && cells_res_unique;
 
   always_ff @(posedge clk) begin
     if ((rl_state_q == R_RUN) && cells_res_valid && cells_res_rl) begin
       rl_res_q.block <= rl_job_q.block;
       rl_res_q.searched <= 1'b1;
-      rl_res_q.lr.kept <= cells_res_found && close_enough;
-      rl_res_q.lr.d <= (cells_res_found && close_enough) ? rl_d1_q : '0;
+      rl_res_q.lr.kept <= pair_kept;
+      rl_res_q.lr.d <= pair_kept ? rl_d1_q : '0;
       rl_res_q.rl_col <= FB_W'(rl_xr_q[COL_W-1:2]);
       rl_res_q.rl_d <= cells_res_d;
     end
@@ -506,6 +513,7 @@ module csd_lmatch_lane
       .pass_start      (pass_go),
       .pass_cfg        (pass_cfg),
       .pass_alpha      (ctx.alpha),
+      .pass_margin     (ctx.margin),
       .stream_valid_s1 (col_valid_s1),
       .stream_split_s1 (col_split_s1),
       .stream_col_a_s1 (col_a_s1),
@@ -517,7 +525,8 @@ module csd_lmatch_lane
       .cells_res_valid (cells_res_valid),
       .cells_res_rl    (cells_res_rl),
       .cells_res_found (cells_res_found),
-      .cells_res_d     (cells_res_d)
+      .cells_res_d     (cells_res_d),
+      .cells_res_unique(cells_res_unique)
   );
 
   // The right-to-left slot takes its prior from the store, and the tile fields are for csd_lmatch_tile

@@ -94,6 +94,7 @@ package csd_lmatch_pkg;
     logic [XW-1:0]                   width;
     logic signed [OFFSET_W-1:0]      offset;
     logic [ALPHA_W-1:0]              alpha;
+    logic [MARGIN_W-1:0]             margin;
     logic [LSEQ_W-1:0]               tile_seq0;
     logic [WIN_ROWS-1:0][RROW_W-1:0] row_map;
   } csd_lmatch_ctx_t;

@@ -245,6 +245,6 @@ module csd_lmatch_tile
   assign tile_ctrl_idle = !busy_q && (tag_valid_q == '0) && (tile_lane_fill_valid == '0);
 
   logic unused_tile;
-  assign unused_tile = ^{ctx.offset, ctx.alpha};
+  assign unused_tile = ^{ctx.offset, ctx.alpha, ctx.margin};
 
 endmodule

@@ -6,7 +6,8 @@ LMATCH_VERILATOR ?= verilator
 LMATCH_RTL := rtl/csd_pkg.sv rtl/csd_lmatch_pkg.sv rtl/csd_ram_sp.sv \
   rtl/csd_lmatch_cells.sv rtl/csd_lmatch_lane.sv rtl/csd_lmatch_tile.sv \
   rtl/csd_lmatch_prior.sv rtl/csd_lmatch_disp.sv rtl/csd_lmatch_rowbuf.sv rtl/csd_lmatch.sv
-LMATCH_SIM := $(LMATCH_RTL) rtl/csd_lmatch_chk.sv $(LMATCH_TB_DIR)/tb_lmatch.sv
+LMATCH_CHK := rtl/csd_lmatch_chk.sv rtl/csd_lmatch_cells_chk.sv
+LMATCH_SIM := $(LMATCH_RTL) $(LMATCH_CHK) $(LMATCH_TB_DIR)/tb_lmatch.sv
 LMATCH_VFLAGS := --cc --exe --build -j 4 --assert --top-module tb_lmatch \
   -CFLAGS -O1 --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 2000
 
@@ -40,11 +41,11 @@ test-lmatch:
 lint-lmatch:
 	@rc=0; \
 	$(LMATCH_VERILATOR) --lint-only -Wall +define+CSD_CFG_TEST --top-module csd_lmatch \
-	  $(LMATCH_TB_DIR)/lint.vlt $(LMATCH_RTL) rtl/csd_lmatch_chk.sv || rc=1; \
+	  $(LMATCH_TB_DIR)/lint.vlt $(LMATCH_RTL) $(LMATCH_CHK) || rc=1; \
 	$(LMATCH_VERILATOR) --lint-only -Wall --top-module csd_lmatch \
-	  $(LMATCH_TB_DIR)/lint.vlt $(LMATCH_RTL) rtl/csd_lmatch_chk.sv || rc=1; \
-	slang -q --top csd_lmatch -DCSD_CFG_TEST $(LMATCH_RTL) rtl/csd_lmatch_chk.sv || rc=1; \
-	slang -q --top csd_lmatch $(LMATCH_RTL) rtl/csd_lmatch_chk.sv || rc=1; \
+	  $(LMATCH_TB_DIR)/lint.vlt $(LMATCH_RTL) $(LMATCH_CHK) || rc=1; \
+	slang -q --top csd_lmatch -DCSD_CFG_TEST $(LMATCH_RTL) $(LMATCH_CHK) || rc=1; \
+	slang -q --top csd_lmatch $(LMATCH_RTL) $(LMATCH_CHK) || rc=1; \
 	if [ $$rc -eq 0 ]; then echo "PASS lint-lmatch"; else echo "FAIL lint-lmatch"; exit 1; fi
 
 # Deliberate test bugs on copies of the RTL, each must make the testbench fail

@@ -1,0 +1,31 @@
+// Checker for csd_lmatch_cells
+
+// The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use
+// verilator lint_off SYNCASYNCNET
+
+// The uniqueness test reads the accumulators and legal flags in the cycle
+// after the winner is picked, so no column of the next pass may reach them
+// from done_s6 until then.
+module csd_lmatch_cells_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic done_s6,
+    input logic valid_s7,
+    input logic valid_s8,
+    input logic ref_on_s5
+);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (done_s6 || valid_s7 || valid_s8) |-> !ref_on_s5)
+  else $error("csd_lmatch: next pass overwrote the costs before the uniqueness test");
+
+endmodule
+
+bind csd_lmatch_cells csd_lmatch_cells_chk u_csd_lmatch_cells_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .done_s6  (done_s6),
+    .valid_s7 (valid_s7),
+    .valid_s8 (valid_s8),
+    .ref_on_s5(ref_on_s5)
+);
