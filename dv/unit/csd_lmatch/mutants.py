@@ -15,6 +15,14 @@ counts as caught when the run fails (a mismatch, a coverage error or a checker a
 | three_legal_enough  | three legal positions are enough for a search            |
 | no_prior_penalty    | the prior penalty is never added                         |
 | free_mark_ignored   | a row starts whatever the free mark says                 |
+| margin_inclusive    | a runner-up at exactly c1 + MARGIN_L counts as unique    |
+| margin_dropped      | the uniqueness threshold is c1, whatever MARGIN_L says   |
+| window_gap_adjacent | cell 16 counts as a neighbour of cell 15 in two windows  |
+| window_gap_back     | cell 15 counts as a neighbour of cell 16 in two windows  |
+| lr_unique_ignored   | the left-to-right uniqueness flag is not used            |
+| rl_unique_ignored   | the right-to-left uniqueness flag is not used            |
+| veto_ignored        | an ambiguous global block does not veto its blocks       |
+| veto_neighbour      | the veto is taken from the global block to the right     |
 """
 
 import os
@@ -28,7 +36,7 @@ OUT = os.path.join(ROOT, 'build', 'lmatch', 'mut')
 TB = os.path.join(ROOT, 'dv', 'unit', 'csd_lmatch')
 
 BUGS = {
-    'tie_to_higher': ('csd_lmatch_cells.sv', '(upper.cost < lower.cost)', '(upper.cost <= lower.cost)'),
+    'tie_to_higher': ('csd_lmatch_cells.sv', '(upper_cost < lower_cost)', '(upper_cost <= lower_cost)'),
     'no_move_up': ('csd_lmatch_disp.sv', 'flow_next[3].hi = flow_q[2].hi - flow_q[2].lo;',
                    'flow_next[3].hi = flow_q[2].hi;'),
     'rl_keep_smaller': ('csd_lmatch_rowbuf.sv', '(rl_old.d >= w1_d_q)', '(rl_old.d <= w1_d_q)'),
@@ -38,11 +46,25 @@ BUGS = {
     'no_prior_penalty': ('csd_lmatch_cells.sv', "pen_q[k] <= cfg_q.prior.valid ? ramp_a_pen_q : '0;",
                          "pen_q[k] <= '0;"),
     'free_mark_ignored': ('csd_lmatch.sv', '(next_row_q < dense_lmatch_free.row);', "1'b1;"),
+    'margin_inclusive': ('csd_lmatch_cells.sv', "(THR_W'(acc_s6[k]) <= thr_s9)",
+                         "(THR_W'(acc_s6[k]) < thr_s9)"),
+    'margin_dropped': ('csd_lmatch_cells.sv', 'root_upper_s8 ? thr_upper_s8 : thr_lower_s8;',
+                       "THR_W'(root_upper_s8 ? level4_s8[1].cost : level4_s8[0].cost);"),
+    'window_gap_adjacent': ('csd_lmatch_cells.sv', "!(split && (w == CELL_W'(HALF_CELLS - 1)))",
+                            "1'b1"),
+    'window_gap_back': ('csd_lmatch_cells.sv', "!(split && (w == CELL_W'(HALF_CELLS)))", "1'b1"),
+    'lr_unique_ignored': ('csd_lmatch_lane.sv', 'rl_lr_unique_q <= lr_unique_q;',
+                          "rl_lr_unique_q <= 1'b1;"),
+    'rl_unique_ignored': ('csd_lmatch_lane.sv', '&& rl_lr_unique_q && cells_res_unique;',
+                          '&& rl_lr_unique_q;'),
+    'veto_ignored': ('csd_lmatch_disp.sv', 'last_flow.any && !last_flow.veto', 'last_flow.any'),
+    'veto_neighbour': ('csd_lmatch_disp.sv', 'gres_amb_q[gres_bank_q][gb[GIDX_W-1:0]];',
+                       "gres_amb_q[gres_bank_q][gb[GIDX_W-1:0] + 1'b1];"),
 }
 
 RTL = ['csd_pkg.sv', 'csd_lmatch_pkg.sv', 'csd_ram_sp.sv', 'csd_lmatch_cells.sv', 'csd_lmatch_lane.sv',
        'csd_lmatch_tile.sv', 'csd_lmatch_prior.sv', 'csd_lmatch_disp.sv', 'csd_lmatch_rowbuf.sv',
-       'csd_lmatch.sv', 'csd_lmatch_chk.sv']
+       'csd_lmatch.sv', 'csd_lmatch_chk.sv', 'csd_lmatch_cells_chk.sv']
 
 
 def run(name):

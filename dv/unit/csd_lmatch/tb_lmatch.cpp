@@ -24,6 +24,7 @@ static const int GCELLS = D_MAX / 2 + 1;
 static int bits_for(int n) { int b = 0; while ((1 << b) < n) b++; return b; }
 static const int XW = bits_for(W_MAX + 1), LINE_W = bits_for(H_MAX + 1);
 static const int BUDGET = 180;  // cycles per block per lane, design.rst "Schedule and budgets"
+static const int MARGIN_L_RESET = 45;
 
 static int clampi(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v); }
 
@@ -33,6 +34,7 @@ static int clampi(int v, int lo, int hi) { return v < lo ? lo : (v > hi ? hi : v
 struct Gres {
   bool kept;
   int k;
+  bool amb = false;
 };
 
 struct PriorRow {
@@ -42,7 +44,7 @@ struct PriorRow {
 
 struct Frame {
   std::string name;
-  int w = 256, h = 64, off = 0, alpha = 8;
+  int w = 256, h = 64, off = 0, alpha = 8, margin = MARGIN_L_RESET;
   int lines = 0;               // complete lines, eof value
   int free_mode = 0;           // 0 open, 1 one row ahead, 2 hold a row back
   int hold_row = 0, hold_cycles = 0;
@@ -75,7 +77,63 @@ struct ModelStats {
   int split = 0, few_legal = 0, no_cand = 0, meetings = 0, rl_none = 0;
   int range_zero = 0, range_dmax = 0;
   int prior_none_rows = 0, prior_lr_used = 0, prior_rl_used = 0;
+  // uniqueness, counted per searched block
+  int lr_not_unique = 0, rl_not_unique = 0;
+  int flat = 0;          // every legal left-to-right cost equal
+  int far_tie = 0;       // a position two or more away costs exactly c1
+  int adj_tie_kept = 0;  // d_win + 1 costs c1 and the pair is kept
+  int at_margin = 0;     // nearest far cost is c1 + MARGIN_L
+  int over_margin = 0;   // nearest far cost is c1 + MARGIN_L + 1
+  int other_window = 0;  // two windows, every far position within the margin in the other window
+  int window_gap = 0;    // winner lo + 15, hi - 15 within the margin
+  int window_gap_back = 0;  // winner hi - 15, lo + 15 within the margin
+  int lr_only = 0;       // pair close, right-to-left unique, left-to-right not
+  int rl_only = 0;       // pair close, left-to-right unique, right-to-left not
+  // veto by the ambiguity bit
+  int vetoed = 0;        // own global block ambiguous, otherwise searchable
+  int amb_neighbour = 0; // searched, a neighbouring global block ambiguous
 };
+
+// One search direction: winner, its cost and the uniqueness test (design.rst "Local matching")
+struct Dir {
+  int d = -1;
+  long c1 = 0;
+  bool unique = true;
+  long far_min = -1;
+  bool far_tie = false, flat = false, adj_tie = false, other_window = false;
+  bool window_gap = false, window_gap_back = false;
+};
+
+// Positions ds in ascending order with their costs cs. In two windows the
+// first one ends at lo + 15.
+static Dir judge(const std::vector<int>& ds, const std::vector<long>& cs, bool split, int lo, int hi,
+                 long margin) {
+  Dir r;
+  for (size_t i = 0; i < ds.size(); i++)
+    if (r.d < 0 || cs[i] < r.c1) {
+      r.d = ds[i];
+      r.c1 = cs[i];
+    }
+  if (r.d < 0) return r;
+  bool all_equal = true, same_close = false, other_close = false;
+  for (size_t i = 0; i < ds.size(); i++) {
+    if (cs[i] != r.c1) all_equal = false;
+    if (ds[i] == r.d + 1 && cs[i] == r.c1) r.adj_tie = true;
+    if (std::abs(ds[i] - r.d) < 2) continue;
+    if (r.far_min < 0 || cs[i] < r.far_min) r.far_min = cs[i];
+    if (cs[i] == r.c1) r.far_tie = true;
+    if (cs[i] <= r.c1 + margin) {
+      r.unique = false;
+      if (split && ((r.d <= lo + 15) != (ds[i] <= lo + 15))) other_close = true;
+      else same_close = true;
+      if (split && r.d == lo + 15 && ds[i] == hi - 15) r.window_gap = true;
+      if (split && r.d == hi - 15 && ds[i] == lo + 15) r.window_gap_back = true;
+    }
+  }
+  r.flat = all_equal && r.far_min >= 0;
+  r.other_window = other_close && !same_close;
+  return r;
+}
 
 struct Model {
   std::vector<std::vector<Beat>> rows;
@@ -109,6 +167,10 @@ static Model run_model(const Frame& f) {
       bool pl_valid = !pr.none && pr.lr_v[b];
       int pl = pl_valid ? pr.lr_d[b] : 0;
       if (pl_valid) cands.push_back(pl);
+      const int gb = b >> 3;
+      const bool veto = f.gres[j >> 2][gb].amb;
+      const bool amb_nb = (gb > 0 && f.gres[j >> 2][gb - 1].amb) ||
+                          (gb + 1 < NG && f.gres[j >> 2][gb + 1].amb);
       if (cands.empty()) {
         m.st.no_cand++;
         continue;
@@ -132,40 +194,65 @@ static Model run_model(const Frame& f) {
         m.st.few_legal++;
         continue;
       }
+      if (veto) {
+        m.st.vetoed++;
+        continue;
+      }
+      if (amb_nb) m.st.amb_neighbour++;
       m.st.search++;
       if (pl_valid) m.st.prior_lr_used++;
       if (hi - lo + 1 > 32) m.st.split++;
       if (lo == 0 && hi == 4) m.st.range_zero++;
       if (hi == D_MAX) m.st.range_dmax++;
+      const bool split = hi - lo + 1 > 32;
       // left to right
-      int d1 = -1;
-      long best = 0;
+      std::vector<long> costs;
       for (int d : legal) {
         long sad = 0;
         for (int r = -2; r <= 2; r++)
           for (int i = -4; i <= 4; i++)
             sad += std::abs(lum(f.L, x + i, y + r) - lum(f.R, x + i - d - f.off, y + r));
-        long cost = sad + (pl_valid ? (long)f.alpha * std::abs(d - pl) : 0);
-        if (d1 < 0 || cost < best) { best = cost; d1 = d; }
+        costs.push_back(sad + (pl_valid ? (long)f.alpha * std::abs(d - pl) : 0));
       }
+      const Dir lr = judge(legal, costs, split, lo, hi, f.margin);
+      const int d1 = lr.d;
       // right to left over the same positions
       const int xr = x - d1 - f.off;
       bool pr_valid = !pr.none && pr.rl_v[xr >> 2];
       int prd = pr_valid ? pr.rl_d[xr >> 2] : 0;
       if (pr_valid) m.st.prior_rl_used++;
-      int d2 = -1;
-      best = 0;
+      std::vector<int> rl_legal;
+      costs.clear();
       for (int d : pos) {
         if (xr + d + f.off < 0 || xr + d + f.off > W - 1) continue;
         long sad = 0;
         for (int r = -2; r <= 2; r++)
           for (int i = -4; i <= 4; i++)
             sad += std::abs(lum(f.R, xr + i, y + r) - lum(f.L, xr + i + d + f.off, y + r));
-        long cost = sad + (pr_valid ? (long)f.alpha * std::abs(d - prd) : 0);
-        if (d2 < 0 || cost < best) { best = cost; d2 = d; }
+        rl_legal.push_back(d);
+        costs.push_back(sad + (pr_valid ? (long)f.alpha * std::abs(d - prd) : 0));
       }
+      const Dir rl = judge(rl_legal, costs, split, lo, hi, f.margin);
+      const int d2 = rl.d;
       if (d2 < 0) m.st.rl_none++;
-      bool kept = d2 >= 0 && std::abs(d1 - d2) <= 1;
+      const bool close = d2 >= 0 && std::abs(d1 - d2) <= 1;
+      const bool kept = close && lr.unique && rl.unique;
+
+      // what the uniqueness test saw
+      if (!lr.unique) m.st.lr_not_unique++;
+      if (d2 >= 0 && !rl.unique) m.st.rl_not_unique++;
+      if (lr.flat) m.st.flat++;
+      if (lr.far_tie || (d2 >= 0 && rl.far_tie)) m.st.far_tie++;
+      if (kept && (lr.adj_tie || rl.adj_tie)) m.st.adj_tie_kept++;
+      if (lr.far_min == lr.c1 + f.margin || (d2 >= 0 && rl.far_min == rl.c1 + f.margin))
+        m.st.at_margin++;
+      if (lr.far_min == lr.c1 + f.margin + 1 || (d2 >= 0 && rl.far_min == rl.c1 + f.margin + 1))
+        m.st.over_margin++;
+      if (lr.other_window || (d2 >= 0 && rl.other_window)) m.st.other_window++;
+      if (lr.window_gap || (d2 >= 0 && rl.window_gap)) m.st.window_gap++;
+      if (lr.window_gap_back || (d2 >= 0 && rl.window_gap_back)) m.st.window_gap_back++;
+      if (close && !lr.unique && rl.unique) m.st.lr_only++;
+      if (close && lr.unique && !rl.unique) m.st.rl_only++;
       if (kept) {
         m.st.keep++;
         row[b].lrk = true;
@@ -223,7 +310,55 @@ static void make_gres(Frame& f, const std::vector<int>& band_d, double keep_prob
       int d = band_d[std::min(bands - 1, (32 * b + 16) * bands / f.w)];
       int k = clampi(d / 2 + urand(-jitter, jitter), 0, GCELLS - 1);
       f.gres[g][b] = Gres{frand() < keep_prob, k};
+      if (!f.gres[g][b].kept) f.gres[g][b].amb = frand() < 0.4;
     }
+}
+
+// Every global block kept, k taken in turn from the list
+static void set_gres(Frame& f, const std::vector<int>& ks) {
+  f.gres.assign(f.h / 16, std::vector<Gres>(f.w / 32));
+  for (auto& row : f.gres)
+    for (int b = 0; b < (int)row.size(); b++) row[b] = Gres{true, ks[b % ks.size()]};
+}
+
+// Right image from the left one, shifted by d (the true disparity) plus OFFSET
+static void shift_right(Frame& f, int d, int noise) {
+  f.R.assign(f.w * f.h, 0);
+  for (int y = 0; y < f.h; y++)
+    for (int x = 0; x < f.w; x++) {
+      int v = f.L[y * f.w + clampi(x + d + f.off, 0, f.w - 1)] + (noise ? urand(-noise, noise) : 0);
+      f.R[y * f.w + x] = (uint8_t)clampi(v, 0, 255);
+    }
+}
+
+// Left image patterns over columns [x0, x1)
+static void paint_flat(Frame& f, int x0, int x1, int value) {
+  for (int y = 0; y < f.h; y++)
+    for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)value;
+}
+
+static void paint_periodic(Frame& f, int x0, int x1, int period) {
+  std::vector<int> tile(f.h * period);
+  for (auto& v : tile) v = urand(0, 255);
+  for (int y = 0; y < f.h; y++)
+    for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)tile[y * period + x % period];
+}
+
+static void paint_texture(Frame& f, int x0, int x1) {
+  for (int y = 0; y < f.h; y++)
+    for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)urand(0, 255);
+}
+
+// One luma level per column, so SAD(d) = 45 |d - d_true| away from the edges
+static void paint_ramp(Frame& f, int x0, int x1) {
+  for (int y = 0; y < f.h; y++)
+    for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)clampi(x, 0, 255);
+}
+
+// Copy the nine columns around x to x + shift in every line of one image
+static void copy_columns(std::vector<uint8_t>& img, int w, int h, int x, int shift) {
+  for (int y = 0; y < h; y++)
+    for (int i = -4; i <= 4; i++) img[y * w + x + shift + i] = img[y * w + x + i];
 }
 
 static void make_prior(Frame& f, double none_prob, double valid_prob, int jitter,
@@ -323,6 +458,7 @@ struct Tb {
       set_field(top->prm_height, LINE_W, fr.h);
       set_field(top->prm_offset, 9, fr.off & 0x1FF);
       set_field(top->prm_alpha, 8, fr.alpha);
+      set_field(top->prm_margin, 12, fr.margin);
     };
     if (!sof_done) {
       set_params(f);
@@ -420,6 +556,7 @@ struct Tb {
         top->gres_block = gres_col;
         top->gres_last = gres_col == NG - 1;
         top->gres_kept = f.gres[gres_row][gres_col].kept;
+        top->gres_amb = f.gres[gres_row][gres_col].amb;
         top->gres_k = f.gres[gres_row][gres_col].k;
         if (++gres_col == NG) {
           gres_sent[gres_row] = 1;
@@ -733,7 +870,10 @@ int main(int argc, char** argv) {
       make_images(f, bands, 2);
       f.gres.assign(f.h / 16, std::vector<Gres>(f.w / 32));
       for (auto& row : f.gres)
-        for (auto& g : row) g = Gres{frand() < 0.7, urand(0, GCELLS - 1)};
+        for (auto& g : row) {
+          g = Gres{frand() < 0.7, urand(0, GCELLS - 1)};
+          if (!g.kept) g.amb = frand() < 0.4;
+        }
       make_prior(f, 0.3, 0.4, 2, bands);
       f.gres_late = true;
       f.gres_gap = 150;
@@ -754,6 +894,101 @@ int main(int argc, char** argv) {
       make_images(f, bands, 2);
       make_gres(f, bands, 1.0, 1);
       make_prior(f, 0.2, 0.6, 1, bands);
+      frames.push_back(f);
+    }
+
+    // Uniqueness and veto, directed. The true disparity is 10 unless noted.
+    const std::vector<int> d10 = {10};
+    {  // untextured: every position costs the same, or only the prior tells them apart
+      Frame f = base_frame("flat", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_flat(f, 0, f.w, 128);
+      shift_right(f, 10, 0);
+      set_gres(f, {5});
+      make_prior(f, 0.0, 1.0, 0, d10);
+      for (int j = 0; j < f.h / 4; j += 2) f.prior[j].none = true;
+      frames.push_back(f);
+    }
+    {  // period 8 with candidates 10 and 16: positions 10 and 18 tie inside the range
+      Frame f = base_frame("periodic", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_periodic(f, 0, f.w, 8);
+      shift_right(f, 10, 0);
+      set_gres(f, {5, 8});
+      make_prior(f, 1.0, 0.0, 0, d10);
+      frames.push_back(f);
+    }
+    {  // ramp and a prior at 11 with ALPHA_L 45: 10 and 11 tie, 9 and 12 cost 90 more
+      Frame f = base_frame("adjacent_tie", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_ramp(f, 0, f.w);
+      shift_right(f, 10, 0);
+      set_gres(f, {5});
+      make_prior(f, 0.0, 1.0, 0, std::vector<int>{11});
+      f.alpha = 45;
+      frames.push_back(f);
+    }
+    // Ramp and a prior at 11 with ALPHA_L 7: c1 = 7 at 10, and the nearest far
+    // position, 12, costs 97 = c1 + 90
+    for (int n = 0; n < 2; n++) {
+      Frame f = base_frame(n ? "margin_over" : "margin_exact", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_ramp(f, 0, f.w);
+      shift_right(f, 10, 0);
+      set_gres(f, {5});
+      make_prior(f, 0.0, 1.0, 0, std::vector<int>{11});
+      f.alpha = 7;
+      f.margin = n ? 89 : 90;
+      frames.push_back(f);
+    }
+    {  // MARGIN_L 0: flat, periodic and textured columns, candidates 10 and 16
+      Frame f = base_frame("margin_zero", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_flat(f, 0, 80, 90);
+      paint_periodic(f, 80, 168, 8);
+      paint_texture(f, 168, f.w);
+      shift_right(f, 10, 0);
+      set_gres(f, {5, 8});
+      make_prior(f, 0.5, 0.5, 0, d10);
+      f.margin = 0;
+      frames.push_back(f);
+    }
+    // Two windows 0 .. 15 and 35 .. 50, period 20 at d = 15: cells 15 and 16
+    // tie. In rows with a prior at 35 and ALPHA_L 2, cell 16 wins and cell 15
+    // costs 40 more.
+    {
+      Frame f = base_frame("two_windows", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_periodic(f, 0, f.w, 20);
+      shift_right(f, 15, 0);
+      set_gres(f, {1, 24});
+      make_prior(f, 0.0, 1.0, 0, std::vector<int>{35});
+      for (int j = 0; j < f.h / 4; j += 2) f.prior[j].none = true;
+      f.alpha = 2;
+      f.gnt_prob = 0.8;
+      frames.push_back(f);
+    }
+    {  // one direction ambiguous: a copied right window makes d = 22 tie left to right
+       // only, a copied left window makes it tie right to left only
+      Frame f = base_frame("one_way", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_texture(f, 0, f.w);
+      shift_right(f, 10, 2);
+      for (int b : {10, 30, 50}) copy_columns(f.R, f.w, f.h, 4 * b + 2 - 10, -12);
+      for (int b : {20, 40}) copy_columns(f.L, f.w, f.h, 4 * b + 2, 12);
+      set_gres(f, {5, 11});
+      make_prior(f, 1.0, 0.0, 0, d10);
+      frames.push_back(f);
+    }
+    {  // ambiguous global blocks, a different set in every block-row, none in the last
+      Frame f = base_frame("veto", 256, 64, 0);
+      std::vector<int> bands = {6, 14, 9, 20};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 1.0, 1);
+      const std::vector<std::vector<int>> amb = {{2, 5}, {0, 7}, {3}, {}};
+      for (int g = 0; g < 4; g++)
+        for (int gb : amb[g]) f.gres[g][gb] = Gres{false, 0, true};
+      make_prior(f, 0.3, 0.6, 1, bands);
       frames.push_back(f);
     }
   } else {
@@ -835,6 +1070,49 @@ int main(int argc, char** argv) {
     total.prior_none_rows += m.st.prior_none_rows;
     total.prior_lr_used += m.st.prior_lr_used;
     total.prior_rl_used += m.st.prior_rl_used;
+    const ModelStats& u = m.st;
+    std::printf("  uniqueness: not unique lr %d rl %d, flat %d, far tie %d, adjacent tie kept %d, "
+                "at margin %d, over margin %d, other window %d, window gap %d and %d, lr only %d, "
+                "rl only %d; vetoed %d, ambiguous neighbour %d\n",
+                u.lr_not_unique, u.rl_not_unique, u.flat, u.far_tie, u.adj_tie_kept, u.at_margin,
+                u.over_margin, u.other_window, u.window_gap, u.window_gap_back, u.lr_only,
+                u.rl_only, u.vetoed, u.amb_neighbour);
+    total.lr_not_unique += u.lr_not_unique;
+    total.rl_not_unique += u.rl_not_unique;
+    total.vetoed += u.vetoed;
+    total.amb_neighbour += u.amb_neighbour;
+
+    // Directed frames: the reference model must see the case each was built for
+    auto want = [&](bool cond, const char* what) {
+      if (!cond) {
+        char buf[200];
+        std::snprintf(buf, sizeof buf, "frame %s does not show %s", f.name.c_str(), what);
+        tb.error(buf);
+      }
+    };
+    if (f.name == "flat") {
+      want(u.search > 0 && u.keep == 0, "every searched block rejected");
+      want(u.flat > 0, "a flat window");
+    } else if (f.name == "periodic") {
+      want(u.far_tie > u.search / 2, "a far exact tie in most blocks");
+    } else if (f.name == "adjacent_tie") {
+      want(u.adj_tie_kept > u.search / 2, "an adjacent tie kept in most blocks");
+    } else if (f.name == "margin_exact") {
+      want(u.at_margin > u.search / 2, "the runner-up at c1 + MARGIN_L in most blocks");
+    } else if (f.name == "margin_over") {
+      want(u.over_margin > u.search / 2 && u.keep > u.search / 2,
+           "the runner-up at c1 + MARGIN_L + 1 kept in most blocks");
+    } else if (f.name == "margin_zero") {
+      want(f.margin == 0 && u.flat > 0 && u.far_tie > 0 && u.keep > 0,
+           "flat and tied blocks rejected and textured ones kept at MARGIN_L 0");
+    } else if (f.name == "two_windows") {
+      want(u.split > 0 && u.window_gap > 0 && u.window_gap_back > 0 && u.other_window > 0,
+           "a runner-up in the other window, across the gap both ways");
+    } else if (f.name == "one_way") {
+      want(u.lr_only > 0 && u.rl_only > 0, "one direction alone not unique, both ways");
+    } else if (f.name == "veto") {
+      want(u.vetoed > 0 && u.amb_neighbour > 0, "a vetoed block and an ambiguous neighbour");
+    }
     ooo_total += ooo;
     if (!done) break;
     if (f.free_mode == 2) {
@@ -868,6 +1146,10 @@ int main(int argc, char** argv) {
     if (total.prior_none_rows == 0) tb.error("no prior row answered with none");
     if (total.prior_lr_used == 0) tb.error("no valid left-to-right prior sample used");
     if (total.prior_rl_used == 0) tb.error("no valid right-to-left prior sample used");
+    if (total.lr_not_unique == 0) tb.error("no left-to-right direction failed the uniqueness test");
+    if (total.rl_not_unique == 0) tb.error("no right-to-left direction failed the uniqueness test");
+    if (total.vetoed == 0) tb.error("no block vetoed by its global block");
+    if (total.amb_neighbour == 0) tb.error("no block searched beside an ambiguous global block");
   }
   if (!timing_ok) tb.error("worst-case row over its budget");
 

@@ -11,6 +11,7 @@ module tb_lmatch
     input logic [1:0][  LINE_W-1:0] prm_height,
     input logic [1:0][OFFSET_W-1:0] prm_offset,
     input logic [1:0][ ALPHA_W-1:0] prm_alpha,
+    input logic [1:0][MARGIN_W-1:0] prm_margin,
 
     // Frame and line events
     input logic              sof_valid,
@@ -29,6 +30,7 @@ module tb_lmatch
     input logic [BROW_W-1:0] gres_brow,
     input logic [  GB_W-1:0] gres_block,
     input logic              gres_last,
+    input logic              gres_amb,
     input logic              gres_kept,
     input logic [  GK_W-1:0] gres_k,
 
@@ -101,6 +103,8 @@ module tb_lmatch
       params[p].offset = prm_offset[p];
       params[p].alpha_l = prm_alpha[p];
       params[p].alpha_g = 8'd99;
+      params[p].margin_l = prm_margin[p];
+      params[p].margin_g = 12'd999;
       params[p].dmax = D_W'(D_MAX);
     end
     eof = '0;
@@ -115,6 +119,7 @@ module tb_lmatch
     gres.brow = gres_brow;
     gres.block = gres_block;
     gres.last = gres_last;
+    gres.amb = gres_amb;
     gres.lr.kept = gres_kept;
     gres.lr.k = gres_k;
     gres.rl.kept = 1'b1;
