@@ -100,7 +100,7 @@ With MIN and MAX the smallest and largest candidate, the range starts as ``lo = 
 
 The winner *d*\ :sub:`1` has the lowest cost, ties to the lower *d*. Right to left, the reference window is centred on ``xr = x - d1 - OFFSET`` in the right image, the same window positions (before the left-to-right legality filter) are searched against the left window at ``xr + d + OFFSET`` (legal when inside [0, *W* - 1]), the prior is the right-to-left sample at (``xr >> 2``, *j*), and the winner is *d*\ :sub:`2`. A right-to-left search with no legal position gives no pair.
 
-Each direction is tested for uniqueness as in the global matcher, over its own legal positions and with ``MARGIN_L``: it is unique when every legal position *d* with ``|d - d_win| >= 2`` costs more than ``c1 + MARGIN_L``. The reset value is 45, one luma level for each of the 45 window pixels. An untextured window matches every position at the same cost and is rejected here. The pair is kept when both directions are unique and ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates, four legal positions and an unambiguous global block) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block that fails the check one ``l_reject``.
+Each direction is tested for uniqueness as in the global matcher, over its own legal positions and with ``MARGIN_L``: it is unique when every legal position *d* with ``|d - d_win| >= 2`` costs more than ``c1 + MARGIN_L``. This holds over both windows of a split range, which are at least two positions apart, so no position of the other window is a neighbour of the winner. The reset value is 45, one luma level for each of the 45 window pixels. An untextured window matches every position at the same cost and is rejected here. The pair is kept when both directions are unique and ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates, four legal positions and an unambiguous global block) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block that fails the check one ``l_reject``.
 
 Prior
 -----
@@ -255,6 +255,8 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
      - show-ahead FIFO of line metadata, one entry per line written, popped by ``synth_lbuf_meta_pop``.
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior.
+   * - ``gmatch_lmatch_gres``
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block`` and ``rl`` to right block ``block``. csd_lmatch keeps ``lr`` and ``amb`` of the latest block-row of each parity.
    * - ``dense_lmatch_free``
      - csd_lmatch may send sparse row *j* of frame *f* only while ``valid`` is set, ``frame`` is *f* and *j* is below ``row``.
    * - path read port
