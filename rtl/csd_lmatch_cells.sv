@@ -3,9 +3,10 @@
 // is shifted through the cells while the reference columns are broadcast, so
 // every cell adds one five-row column difference per cycle and all cells
 // finish together. The prior penalty is preloaded as a ramp, and a pipelined
-// minimum tree picks the lowest cost with ties to the lower position. The
-// uniqueness test compares every cell with the winner's cost plus the margin
-// in the stage after the tree, so its flag leaves together with the winner.
+// minimum tree picks the lowest cost with ties to the lower position. Each
+// cell also sums its SAD without the penalty, and the uniqueness test compares
+// every cell's SAD with the winner's SAD plus the margin in the stage after the
+// tree, so its flag leaves together with the winner.
 
 module csd_lmatch_cells
   import csd_pkg::*;
@@ -41,6 +42,7 @@ module csd_lmatch_cells
   typedef struct packed {
     logic              ok;
     logic [COST_W-1:0] cost;
+    logic [SAD_W-1:0]  sad;
     logic [CELL_W-1:0] index;
   } cand_t;
 
@@ -54,7 +56,7 @@ module csd_lmatch_cells
 
   localparam int unsigned REL_W = COL_W + 1;
   localparam int unsigned PROD_W = ALPHA_W + 4;
-  localparam int unsigned THR_W = COST_W + 1;
+  localparam int unsigned THR_W = ((SAD_W > MARGIN_W) ? SAD_W : MARGIN_W) + 1;
 
   function automatic logic upper_wins(input logic lower_ok, input logic [COST_W-1:0] lower_cost,
                                       input logic upper_ok, input logic [COST_W-1:0] upper_cost);
@@ -126,6 +128,7 @@ module csd_lmatch_cells
   logic                                        first_s5;
   logic                                        last_s5;
   logic             [  COST_W-1:0]             acc_s6         [LCELLS];
+  logic             [   SAD_W-1:0]             sad_s6         [LCELLS];
   logic             [  LCELLS-1:0]             ok_s6;
   info_t                                       info_s6;
   logic                                        done_s6;
@@ -150,7 +153,7 @@ module csd_lmatch_cells
   logic                                        unused_cells;
 
   function automatic cand_t leaf(input logic [CELL_W-1:0] k);
-    return '{ok: ok_s6[k], cost: acc_s6[k], index: k};
+    return '{ok: ok_s6[k], cost: acc_s6[k], sad: sad_s6[k], index: k};
   endfunction
 
   // Pass setup, first cycle: distances to the prior, legal bounds relative to each base
@@ -327,11 +330,12 @@ module csd_lmatch_cells
     end
   end
 
-  // Accumulate, starting from the penalty on the first column
+  // Accumulate the cost from the penalty and the SAD from zero
   always_ff @(posedge clk) begin
     if (ref_on_s5) begin
       for (int k = 0; k < LCELLS; k++) begin
         acc_s6[k] <= (first_s5 ? COST_W'(pen_q[k]) : acc_s6[k]) + COST_W'(colsad_s5[k]);
+        sad_s6[k] <= (first_s5 ? '0 : sad_s6[k]) + SAD_W'(colsad_s5[k]);
       end
     end
     if (first_s5) begin
@@ -348,8 +352,8 @@ module csd_lmatch_cells
   assign root_upper_s8 = upper_wins(
       level4_s8[0].ok, level4_s8[0].cost, level4_s8[1].ok, level4_s8[1].cost
   );
-  assign thr_lower_s8 = THR_W'(level4_s8[0].cost) + THR_W'(info_s8.margin);
-  assign thr_upper_s8 = THR_W'(level4_s8[1].cost) + THR_W'(info_s8.margin);
+  assign thr_lower_s8 = THR_W'(level4_s8[0].sad) + THR_W'(info_s8.margin);
+  assign thr_upper_s8 = THR_W'(level4_s8[1].sad) + THR_W'(info_s8.margin);
 
   // Minimum over the cells, two levels per stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -402,14 +406,14 @@ module csd_lmatch_cells
     end
   end
 
-  // Uniqueness test. The next pass reaches the accumulators four cycles after
-  // done_s6 at the earliest, because a pass streams at least five positions, so
-  // they still hold this pass here.
+  // Uniqueness test on the SAD alone, around the cost winner. The next pass
+  // reaches the accumulators four cycles after done_s6 at the earliest, because
+  // a pass streams at least five positions, so they still hold this pass here.
   always_ff @(posedge clk) begin
     if (valid_s9) begin
       for (int k = 0; k < LCELLS; k++) begin
         close_s10[k] <= ok_s6[k] && !near(CELL_W'(k), win_s9.index, info_s9.split) &&
-            (THR_W'(acc_s6[k]) <= thr_s9);
+            (THR_W'(sad_s6[k]) <= thr_s9);
       end
     end
   end
@@ -419,6 +423,7 @@ module csd_lmatch_cells
 
   // Only the winner's position leaves the tree, the span is used by the mask alone,
   // and the margin is spent on the threshold
-  assign unused_cells = ^{win_s9.cost, cfg_q.span, cfg_q.legal_lo, cfg_q.legal_hi, info_s9.margin};
+  assign unused_cells = ^{win_s9.cost, win_s9.sad, cfg_q.span, cfg_q.legal_lo, cfg_q.legal_hi,
+                          info_s9.margin};
 
 endmodule

@@ -3,7 +3,7 @@
 // The assertions sample rst_n in disable iff, which Verilator reports as a synchronous use
 // verilator lint_off SYNCASYNCNET
 
-// The uniqueness test reads the accumulators and legal flags in the cycle
+// The uniqueness test reads the SAD accumulators and legal flags in the cycle
 // after the winner is picked, so no column of the next pass may reach them
 // from done_s6 until then.
 module csd_lmatch_cells_chk (
@@ -17,7 +17,7 @@ module csd_lmatch_cells_chk (
 
   assert property (@(posedge clk) disable iff (!rst_n)
     (done_s6 || valid_s7 || valid_s8) |-> !ref_on_s5)
-  else $error("csd_lmatch: next pass overwrote the costs before the uniqueness test");
+  else $error("csd_lmatch: next pass overwrote the SADs before the uniqueness test");
 
 endmodule
 

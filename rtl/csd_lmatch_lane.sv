@@ -169,6 +169,7 @@ module csd_lmatch_lane
   logic                               fill_rl_last;
   logic                               lr_to_rl;
   logic                               close_enough;
+  logic                               both_unique;
   logic                               pair_kept;
 
   assign fill_lr_last = tile_lane_fill_valid && tile_lane_fill.last && !tile_lane_fill.rl;
@@ -341,12 +342,14 @@ module csd_lmatch_lane
   assign close_enough = (cells_res_d == rl_d1_q)
                      || ({1'b0, cells_res_d} == {1'b0, rl_d1_q} + 1'b1)
                      || ({1'b0, rl_d1_q} == {1'b0, cells_res_d} + 1'b1);
-  assign pair_kept = cells_res_found && close_enough && rl_lr_unique_q && cells_res_unique;
+  assign both_unique = cells_res_found && rl_lr_unique_q && cells_res_unique;
+  assign pair_kept = both_unique && close_enough;
 
   always_ff @(posedge clk) begin
     if ((rl_state_q == R_RUN) && cells_res_valid && cells_res_rl) begin
       rl_res_q.block <= rl_job_q.block;
       rl_res_q.searched <= 1'b1;
+      rl_res_q.reject <= both_unique && !close_enough;
       rl_res_q.lr.kept <= pair_kept;
       rl_res_q.lr.d <= pair_kept ? rl_d1_q : '0;
       rl_res_q.rl_col <= FB_W'(rl_xr_q[COL_W-1:2]);

@@ -30,6 +30,7 @@ package csd_lmatch_pkg;
   localparam int unsigned COLSAD_W = $clog2(WIN_ROWS * 255 + 1);
   localparam int unsigned PEN_W = ALPHA_W + D_W;
   localparam int unsigned COST_W = PEN_W + 1;
+  localparam int unsigned SAD_W = $clog2(WIN_ROWS * WIN_COLS * 255 + 1);
 
   // Stream length of a pass is the span plus the window width less one
   localparam int unsigned PASS_EXTRA = WIN_COLS - 1;
@@ -47,10 +48,12 @@ package csd_lmatch_pkg;
     csd_prior_t        prior;
   } csd_lmatch_job_t;
 
-  // Finished block, right-to-left sample valid when lr.kept
+  // Finished block, right-to-left sample valid when lr.kept. A consistency
+  // reject has both directions unique and too far apart.
   typedef struct packed {
     logic [FB_W-1:0] block;
     logic            searched;
+    logic            reject;
     csd_sparse_t     lr;
     logic [FB_W-1:0] rl_col;
     logic [D_W-1:0]  rl_d;

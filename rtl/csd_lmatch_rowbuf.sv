@@ -175,7 +175,7 @@ module csd_lmatch_rowbuf
       if (w0_valid_q && w0_res_q.searched) begin
         lmatch_csr_evt.l_search <= 1'b1;
         lmatch_csr_evt.l_keep   <= w0_res_q.lr.kept;
-        lmatch_csr_evt.l_reject <= !w0_res_q.lr.kept;
+        lmatch_csr_evt.l_reject <= w0_res_q.reject;
       end
     end
   end
