@@ -5,24 +5,28 @@ Each bug below is applied to a copy of rtl/ under build/lmatch/mut/<name>/, neve
 product. The copy is built and run with the unit testbench at the test size, and the bug
 counts as caught when the run fails (a mismatch, a coverage error or a checker assertion).
 
-| name                | deliberate test bug                                      |
-|---------------------|----------------------------------------------------------|
-| tie_to_higher       | equal costs go to the higher disparity                   |
-| no_move_up          | a range below zero is clamped instead of moved           |
-| rl_keep_smaller     | two right-to-left samples meeting keep the smaller one   |
-| no_edge_replication | words left of the image keep their own pixels            |
-| no_row_replacement  | rows below the last line are not replaced                |
-| three_legal_enough  | three legal positions are enough for a search            |
-| no_prior_penalty    | the prior penalty is never added                         |
-| free_mark_ignored   | a row starts whatever the free mark says                 |
-| margin_inclusive    | a runner-up at exactly c1 + MARGIN_L counts as unique    |
-| margin_dropped      | the uniqueness threshold is c1, whatever MARGIN_L says   |
-| window_gap_adjacent | cell 16 counts as a neighbour of cell 15 in two windows  |
-| window_gap_back     | cell 15 counts as a neighbour of cell 16 in two windows  |
-| lr_unique_ignored   | the left-to-right uniqueness flag is not used            |
-| rl_unique_ignored   | the right-to-left uniqueness flag is not used            |
-| veto_ignored        | an ambiguous global block does not veto its blocks       |
-| veto_neighbour      | the veto is taken from the global block to the right     |
+| name                 | deliberate test bug                                      |
+|----------------------|----------------------------------------------------------|
+| tie_to_higher        | equal costs go to the higher disparity                   |
+| no_move_up           | a range below zero is clamped instead of moved           |
+| rl_keep_smaller      | two right-to-left samples meeting keep the smaller one   |
+| no_edge_replication  | words left of the image keep their own pixels            |
+| no_row_replacement   | rows below the last line are not replaced                |
+| three_legal_enough   | three legal positions are enough for a search            |
+| no_prior_penalty     | the prior penalty is never added                         |
+| free_mark_ignored    | a row starts whatever the free mark says                 |
+| margin_inclusive     | a runner-up at exactly s1 + MARGIN_L counts as unique    |
+| margin_dropped       | the uniqueness threshold is s1, whatever MARGIN_L says   |
+| prior_in_uniqueness  | the uniqueness test sees the cost, prior term included   |
+| threshold_lower_half | the threshold comes from the lower half of the tree      |
+| window_gap_adjacent  | cell 16 counts as a neighbour of cell 15 in two windows  |
+| window_gap_back      | cell 15 counts as a neighbour of cell 16 in two windows  |
+| lr_unique_ignored    | the left-to-right uniqueness flag is not used            |
+| rl_unique_ignored    | the right-to-left uniqueness flag is not used            |
+| veto_ignored         | an ambiguous global block does not veto its blocks       |
+| veto_neighbour       | the veto is taken from the global block to the right     |
+| reject_if_ambiguous  | a far-apart pair counts l_reject even when ambiguous     |
+| reject_every_loss    | every searched block that is not kept counts l_reject    |
 """
 
 import os
@@ -46,10 +50,14 @@ BUGS = {
     'no_prior_penalty': ('csd_lmatch_cells.sv', "pen_q[k] <= cfg_q.prior.valid ? ramp_a_pen_q : '0;",
                          "pen_q[k] <= '0;"),
     'free_mark_ignored': ('csd_lmatch.sv', '(next_row_q < dense_lmatch_free.row);', "1'b1;"),
-    'margin_inclusive': ('csd_lmatch_cells.sv', "(THR_W'(acc_s6[k]) <= thr_s9)",
-                         "(THR_W'(acc_s6[k]) < thr_s9)"),
+    'margin_inclusive': ('csd_lmatch_cells.sv', "(THR_W'(sad_s6[k]) <= thr_s9)",
+                         "(THR_W'(sad_s6[k]) < thr_s9)"),
     'margin_dropped': ('csd_lmatch_cells.sv', 'root_upper_s8 ? thr_upper_s8 : thr_lower_s8;',
-                       "THR_W'(root_upper_s8 ? level4_s8[1].cost : level4_s8[0].cost);"),
+                       "THR_W'(root_upper_s8 ? level4_s8[1].sad : level4_s8[0].sad);"),
+    'prior_in_uniqueness': ('csd_lmatch_cells.sv', "(first_s5 ? '0 : sad_s6[k])",
+                            "(first_s5 ? SAD_W'(pen_q[k]) : sad_s6[k])"),
+    'threshold_lower_half': ('csd_lmatch_cells.sv', 'root_upper_s8 ? thr_upper_s8 : thr_lower_s8;',
+                             'thr_lower_s8;'),
     'window_gap_adjacent': ('csd_lmatch_cells.sv', "!(split && (w == CELL_W'(HALF_CELLS - 1)))",
                             "1'b1"),
     'window_gap_back': ('csd_lmatch_cells.sv', "!(split && (w == CELL_W'(HALF_CELLS)))", "1'b1"),
@@ -60,6 +68,10 @@ BUGS = {
     'veto_ignored': ('csd_lmatch_disp.sv', 'last_flow.any && !last_flow.veto', 'last_flow.any'),
     'veto_neighbour': ('csd_lmatch_disp.sv', 'gres_amb_q[gres_bank_q][gb[GIDX_W-1:0]];',
                        "gres_amb_q[gres_bank_q][gb[GIDX_W-1:0] + 1'b1];"),
+    'reject_if_ambiguous': ('csd_lmatch_lane.sv', 'rl_res_q.reject <= both_unique && !close_enough;',
+                            'rl_res_q.reject <= cells_res_found && !close_enough;'),
+    'reject_every_loss': ('csd_lmatch_rowbuf.sv', 'lmatch_csr_evt.l_reject <= w0_res_q.reject;',
+                          'lmatch_csr_evt.l_reject <= !w0_res_q.lr.kept;'),
 }
 
 RTL = ['csd_pkg.sv', 'csd_lmatch_pkg.sv', 'csd_ram_sp.sv', 'csd_lmatch_cells.sv', 'csd_lmatch_lane.sv',

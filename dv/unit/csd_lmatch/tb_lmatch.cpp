@@ -73,17 +73,21 @@ struct Beat {
 };
 
 struct ModelStats {
-  int search = 0, keep = 0, reject = 0;
+  int search = 0, keep = 0, reject = 0, ambiguous = 0;
   int split = 0, few_legal = 0, no_cand = 0, meetings = 0, rl_none = 0;
   int range_zero = 0, range_dmax = 0;
   int prior_none_rows = 0, prior_lr_used = 0, prior_rl_used = 0;
   // uniqueness, counted per searched block
   int lr_not_unique = 0, rl_not_unique = 0;
-  int flat = 0;          // every legal left-to-right cost equal
-  int far_tie = 0;       // a position two or more away costs exactly c1
+  int flat = 0;          // every legal left-to-right SAD equal
+  int far_tie = 0;       // a position two or more away has exactly the winner's SAD
   int adj_tie_kept = 0;  // d_win + 1 costs c1 and the pair is kept
-  int at_margin = 0;     // nearest far cost is c1 + MARGIN_L
-  int over_margin = 0;   // nearest far cost is c1 + MARGIN_L + 1
+  int at_margin = 0;     // lowest far SAD is s1 + MARGIN_L
+  int over_margin = 0;   // lowest far SAD is s1 + MARGIN_L + 1
+  int cost_only = 0;     // a direction unique by cost, not by SAD
+  int off_min_kept = 0;  // a direction's winner above its lowest SAD, and the pair kept
+  int min_far = 0;       // a direction's lowest SAD two or more from its winner
+  int far_ambiguous = 0; // ambiguous, with both winners and |d1 - d2| > 1
   int other_window = 0;  // two windows, every far position within the margin in the other window
   int window_gap = 0;    // winner lo + 15, hi - 15 within the margin
   int window_gap_back = 0;  // winner hi - 15, lo + 15 within the margin
@@ -94,35 +98,44 @@ struct ModelStats {
   int amb_neighbour = 0; // searched, a neighbouring global block ambiguous
 };
 
-// One search direction: winner, its cost and the uniqueness test (design.rst "Local matching")
+// One search direction: winner by cost, its SAD and the uniqueness test on
+// SADs around it (design.rst "Local matching")
 struct Dir {
   int d = -1;
-  long c1 = 0;
+  long c1 = 0, s1 = 0;
   bool unique = true;
-  long far_min = -1;
+  bool cost_unique = true;  // the same test on costs, for the record only
+  long far_min = -1;        // lowest SAD two or more from the winner
   bool far_tie = false, flat = false, adj_tie = false, other_window = false;
   bool window_gap = false, window_gap_back = false;
+  bool off_min = false, min_far = false;
 };
 
-// Positions ds in ascending order with their costs cs. In two windows the
-// first one ends at lo + 15.
-static Dir judge(const std::vector<int>& ds, const std::vector<long>& cs, bool split, int lo, int hi,
-                 long margin) {
+// Positions ds in ascending order with their SADs ss and costs cs. In two
+// windows the first one ends at lo + 15.
+static Dir judge(const std::vector<int>& ds, const std::vector<long>& ss, const std::vector<long>& cs,
+                 bool split, int lo, int hi, long margin) {
   Dir r;
   for (size_t i = 0; i < ds.size(); i++)
     if (r.d < 0 || cs[i] < r.c1) {
       r.d = ds[i];
       r.c1 = cs[i];
+      r.s1 = ss[i];
     }
   if (r.d < 0) return r;
   bool all_equal = true, same_close = false, other_close = false;
   for (size_t i = 0; i < ds.size(); i++) {
-    if (cs[i] != r.c1) all_equal = false;
+    if (ss[i] != r.s1) all_equal = false;
     if (ds[i] == r.d + 1 && cs[i] == r.c1) r.adj_tie = true;
+    if (ss[i] < r.s1) {
+      r.off_min = true;
+      if (std::abs(ds[i] - r.d) >= 2) r.min_far = true;
+    }
     if (std::abs(ds[i] - r.d) < 2) continue;
-    if (r.far_min < 0 || cs[i] < r.far_min) r.far_min = cs[i];
-    if (cs[i] == r.c1) r.far_tie = true;
-    if (cs[i] <= r.c1 + margin) {
+    if (cs[i] <= r.c1 + margin) r.cost_unique = false;
+    if (r.far_min < 0 || ss[i] < r.far_min) r.far_min = ss[i];
+    if (ss[i] == r.s1) r.far_tie = true;
+    if (ss[i] <= r.s1 + margin) {
       r.unique = false;
       if (split && ((r.d <= lo + 15) != (ds[i] <= lo + 15))) other_close = true;
       else same_close = true;
@@ -206,15 +219,16 @@ static Model run_model(const Frame& f) {
       if (hi == D_MAX) m.st.range_dmax++;
       const bool split = hi - lo + 1 > 32;
       // left to right
-      std::vector<long> costs;
+      std::vector<long> sads, costs;
       for (int d : legal) {
         long sad = 0;
         for (int r = -2; r <= 2; r++)
           for (int i = -4; i <= 4; i++)
             sad += std::abs(lum(f.L, x + i, y + r) - lum(f.R, x + i - d - f.off, y + r));
+        sads.push_back(sad);
         costs.push_back(sad + (pl_valid ? (long)f.alpha * std::abs(d - pl) : 0));
       }
-      const Dir lr = judge(legal, costs, split, lo, hi, f.margin);
+      const Dir lr = judge(legal, sads, costs, split, lo, hi, f.margin);
       const int d1 = lr.d;
       // right to left over the same positions
       const int xr = x - d1 - f.off;
@@ -222,6 +236,7 @@ static Model run_model(const Frame& f) {
       int prd = pr_valid ? pr.rl_d[xr >> 2] : 0;
       if (pr_valid) m.st.prior_rl_used++;
       std::vector<int> rl_legal;
+      sads.clear();
       costs.clear();
       for (int d : pos) {
         if (xr + d + f.off < 0 || xr + d + f.off > W - 1) continue;
@@ -230,13 +245,16 @@ static Model run_model(const Frame& f) {
           for (int i = -4; i <= 4; i++)
             sad += std::abs(lum(f.R, xr + i, y + r) - lum(f.L, xr + i + d + f.off, y + r));
         rl_legal.push_back(d);
+        sads.push_back(sad);
         costs.push_back(sad + (pr_valid ? (long)f.alpha * std::abs(d - prd) : 0));
       }
-      const Dir rl = judge(rl_legal, costs, split, lo, hi, f.margin);
+      const Dir rl = judge(rl_legal, sads, costs, split, lo, hi, f.margin);
       const int d2 = rl.d;
       if (d2 < 0) m.st.rl_none++;
       const bool close = d2 >= 0 && std::abs(d1 - d2) <= 1;
-      const bool kept = close && lr.unique && rl.unique;
+      const bool both_unique = d2 >= 0 && lr.unique && rl.unique;
+      const bool kept = close && both_unique;
+      const bool ambiguous = !lr.unique || (d2 >= 0 && !rl.unique);
 
       // what the uniqueness test saw
       if (!lr.unique) m.st.lr_not_unique++;
@@ -244,10 +262,15 @@ static Model run_model(const Frame& f) {
       if (lr.flat) m.st.flat++;
       if (lr.far_tie || (d2 >= 0 && rl.far_tie)) m.st.far_tie++;
       if (kept && (lr.adj_tie || rl.adj_tie)) m.st.adj_tie_kept++;
-      if (lr.far_min == lr.c1 + f.margin || (d2 >= 0 && rl.far_min == rl.c1 + f.margin))
+      if (lr.far_min == lr.s1 + f.margin || (d2 >= 0 && rl.far_min == rl.s1 + f.margin))
         m.st.at_margin++;
-      if (lr.far_min == lr.c1 + f.margin + 1 || (d2 >= 0 && rl.far_min == rl.c1 + f.margin + 1))
+      if (lr.far_min == lr.s1 + f.margin + 1 || (d2 >= 0 && rl.far_min == rl.s1 + f.margin + 1))
         m.st.over_margin++;
+      if ((lr.cost_unique && !lr.unique) || (d2 >= 0 && rl.cost_unique && !rl.unique))
+        m.st.cost_only++;
+      if (kept && (lr.off_min || rl.off_min)) m.st.off_min_kept++;
+      if (lr.min_far || (d2 >= 0 && rl.min_far)) m.st.min_far++;
+      if (ambiguous && d2 >= 0 && !close) m.st.far_ambiguous++;
       if (lr.other_window || (d2 >= 0 && rl.other_window)) m.st.other_window++;
       if (lr.window_gap || (d2 >= 0 && rl.window_gap)) m.st.window_gap++;
       if (lr.window_gap_back || (d2 >= 0 && rl.window_gap_back)) m.st.window_gap_back++;
@@ -260,8 +283,10 @@ static Model run_model(const Frame& f) {
         Beat& s = row[xr >> 2];
         if (s.rlk) m.st.meetings++;
         if (!s.rlk || d2 > s.rld) { s.rlk = true; s.rld = d2; }
-      } else {
+      } else if (both_unique) {
         m.st.reject++;
+      } else if (ambiguous) {
+        m.st.ambiguous++;
       }
     }
     m.rows.push_back(row);
@@ -928,8 +953,8 @@ int main(int argc, char** argv) {
       f.alpha = 45;
       frames.push_back(f);
     }
-    // Ramp and a prior at 11 with ALPHA_L 7: c1 = 7 at 10, and the nearest far
-    // position, 12, costs 97 = c1 + 90
+    // Ramp and a prior at 11 with ALPHA_L 7: 10 wins with SAD 0, and the far
+    // positions 8 and 12 have SAD 90
     for (int n = 0; n < 2; n++) {
       Frame f = base_frame(n ? "margin_over" : "margin_exact", 256, 32, 0);
       f.L.assign(f.w * f.h, 0);
@@ -989,6 +1014,67 @@ int main(int argc, char** argv) {
       for (int g = 0; g < 4; g++)
         for (int gb : amb[g]) f.gres[g][gb] = Gres{false, 0, true};
       make_prior(f, 0.3, 0.6, 1, bands);
+      frames.push_back(f);
+    }
+    {  // untextured with a prior at 10 both ways and ALPHA_L 30: unique by cost, never by SAD
+      Frame f = base_frame("prior_flat", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_flat(f, 0, f.w, 128);
+      shift_right(f, 10, 0);
+      set_gres(f, {5});
+      make_prior(f, 0.0, 1.0, 0, d10);
+      f.alpha = 30;
+      frames.push_back(f);
+    }
+    {  // ramp, a left-to-right prior at 13 with ALPHA_L 100: 13 wins by cost with
+       // SAD 135 and 10 has SAD 0, so left to right is ambiguous while right to
+       // left takes 10 alone
+      Frame f = base_frame("prior_pull", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_ramp(f, 0, f.w);
+      shift_right(f, 10, 0);
+      set_gres(f, {5});
+      make_prior(f, 0.0, 1.0, 0, std::vector<int>{13});
+      for (auto& pr : f.prior) std::fill(pr.rl_v.begin(), pr.rl_v.end(), 0);
+      f.alpha = 100;
+      f.margin = 40;
+      frames.push_back(f);
+    }
+    // Ramp at d = 0, a prior at 1 both ways with ALPHA_L 60: 1 wins by cost with
+    // SAD 45 beside the SAD minimum at 0, range 0 .. 5, and the lowest far SAD
+    // is 135 at 3, so the test sits at s1 + 90 and not at 0 + 90
+    for (int n = 0; n < 2; n++) {
+      Frame f = base_frame(n ? "pull_margin_over" : "pull_margin_exact", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_ramp(f, 0, f.w);
+      shift_right(f, 0, 0);
+      set_gres(f, {0});
+      make_prior(f, 0.0, 1.0, 0, std::vector<int>{1});
+      f.alpha = 60;
+      f.margin = n ? 89 : 90;
+      frames.push_back(f);
+    }
+    // Consistency rejects beside ambiguous blocks. Around blocks 8, 18 and 30
+    // the left window gets noise and its old content is copied 12 columns to
+    // the right, so left to right keeps 10 and right to left finds 22, both
+    // unique. Columns 140 and up are flat.
+    {
+      Frame f = base_frame("reject_vs_ambiguous", 256, 32, 0);
+      f.L.assign(f.w * f.h, 0);
+      paint_texture(f, 0, f.w);
+      paint_flat(f, 140, f.w, 70);
+      shift_right(f, 10, 2);
+      for (int b : {8, 18, 30}) {
+        const int x = 4 * b + 2;
+        copy_columns(f.L, f.w, f.h, x, 12);
+        for (int y = 0; y < f.h; y++)
+          for (int i = -4; i <= 4; i++) {
+            uint8_t& v = f.L[y * f.w + x + i];
+            v = (uint8_t)clampi(v + urand(-20, 20), 0, 255);
+          }
+      }
+      set_gres(f, {5, 11});
+      make_prior(f, 1.0, 0.0, 0, d10);
       frames.push_back(f);
     }
   } else {
@@ -1053,10 +1139,12 @@ int main(int argc, char** argv) {
     int err0 = tb.errors;
     if (f.reset_before) tb.reset();
     bool done = tb.run_frame(f, next, m, ooo, starts, release, held_first);
-    std::printf("frame %-14s W %4d H %3d OFFSET %4d: %5llu cycles, search %d keep %d reject %d, "
-                "split %d, few-legal %d, no-candidate %d, meetings %d, out-of-order writes %d, %s\n",
+    std::printf("frame %-14s W %4d H %3d OFFSET %4d: %5llu cycles, search %d keep %d reject %d "
+                "ambiguous %d, split %d, few-legal %d, no-candidate %d, meetings %d, "
+                "out-of-order writes %d, %s\n",
                 f.name.c_str(), f.w, f.h, f.off, (unsigned long long)(tb.cycle - t0), m.st.search,
-                m.st.keep, m.st.reject, m.st.split, m.st.few_legal, m.st.no_cand, m.st.meetings, ooo,
+                m.st.keep, m.st.reject, m.st.ambiguous, m.st.split, m.st.few_legal, m.st.no_cand,
+                m.st.meetings, ooo,
                 tb.errors != err0 ? "MISMATCH" : (f.abort_row >= 0 ? "ok, abandoned" : "ok"));
     if (f.abort_row >= 0) std::printf("  abandoned after row %d, counts above are for the whole frame\n",
                                       f.abort_row - 1);
@@ -1073,14 +1161,21 @@ int main(int argc, char** argv) {
     const ModelStats& u = m.st;
     std::printf("  uniqueness: not unique lr %d rl %d, flat %d, far tie %d, adjacent tie kept %d, "
                 "at margin %d, over margin %d, other window %d, window gap %d and %d, lr only %d, "
-                "rl only %d; vetoed %d, ambiguous neighbour %d\n",
+                "rl only %d, unique by cost only %d, winner off the SAD minimum kept %d, "
+                "SAD minimum far %d, ambiguous and far apart %d; vetoed %d, ambiguous neighbour %d\n",
                 u.lr_not_unique, u.rl_not_unique, u.flat, u.far_tie, u.adj_tie_kept, u.at_margin,
                 u.over_margin, u.other_window, u.window_gap, u.window_gap_back, u.lr_only,
-                u.rl_only, u.vetoed, u.amb_neighbour);
+                u.rl_only, u.cost_only, u.off_min_kept, u.min_far, u.far_ambiguous, u.vetoed,
+                u.amb_neighbour);
     total.lr_not_unique += u.lr_not_unique;
     total.rl_not_unique += u.rl_not_unique;
     total.vetoed += u.vetoed;
     total.amb_neighbour += u.amb_neighbour;
+    total.cost_only += u.cost_only;
+    total.off_min_kept += u.off_min_kept;
+    total.min_far += u.min_far;
+    total.far_ambiguous += u.far_ambiguous;
+    if (u.search != u.keep + u.reject + u.ambiguous) tb.error("model left a searched block uncounted");
 
     // Directed frames: the reference model must see the case each was built for
     auto want = [&](bool cond, const char* what) {
@@ -1091,7 +1186,7 @@ int main(int argc, char** argv) {
       }
     };
     if (f.name == "flat") {
-      want(u.search > 0 && u.keep == 0, "every searched block rejected");
+      want(u.search > 0 && u.keep == 0 && u.reject == 0, "every searched block ambiguous");
       want(u.flat > 0, "a flat window");
     } else if (f.name == "periodic") {
       want(u.far_tie > u.search / 2, "a far exact tie in most blocks");
@@ -1112,6 +1207,22 @@ int main(int argc, char** argv) {
       want(u.lr_only > 0 && u.rl_only > 0, "one direction alone not unique, both ways");
     } else if (f.name == "veto") {
       want(u.vetoed > 0 && u.amb_neighbour > 0, "a vetoed block and an ambiguous neighbour");
+    } else if (f.name == "prior_flat") {
+      want(u.flat > u.search / 2 && u.cost_only > u.search / 2 && u.keep == 0 && u.reject == 0,
+           "flat blocks unique by cost alone, none kept or counted as rejects");
+    } else if (f.name == "prior_pull") {
+      want(u.min_far > u.search / 2 && u.cost_only > u.search / 2 &&
+               u.far_ambiguous > u.search / 2 && u.keep == 0 && u.reject == 0,
+           "the SAD minimum far from the cost winner, ambiguous and not counted as rejects");
+    } else if (f.name == "pull_margin_exact") {
+      want(u.at_margin > u.search / 2 && u.cost_only > u.search / 2 && u.keep == 0,
+           "the lowest far SAD at s1 + MARGIN_L in most blocks, none kept");
+    } else if (f.name == "pull_margin_over") {
+      want(u.over_margin > u.search / 2 && u.off_min_kept > u.search / 2,
+           "the winner beside the SAD minimum kept in most blocks");
+    } else if (f.name == "reject_vs_ambiguous") {
+      want(u.reject >= 8 && u.ambiguous >= 8 && u.keep > 0,
+           "at least eight consistency rejects and eight ambiguous blocks");
     }
     ooo_total += ooo;
     if (!done) break;
@@ -1150,6 +1261,10 @@ int main(int argc, char** argv) {
     if (total.rl_not_unique == 0) tb.error("no right-to-left direction failed the uniqueness test");
     if (total.vetoed == 0) tb.error("no block vetoed by its global block");
     if (total.amb_neighbour == 0) tb.error("no block searched beside an ambiguous global block");
+    if (total.cost_only == 0) tb.error("no direction unique by cost but not by SAD");
+    if (total.off_min_kept == 0) tb.error("no pair kept with a winner off its SAD minimum");
+    if (total.min_far == 0) tb.error("no SAD minimum two or more from the cost winner");
+    if (total.far_ambiguous == 0) tb.error("no ambiguous block with winners far apart");
   }
   if (!timing_ok) tb.error("worst-case row over its budget");
 
