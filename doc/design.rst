@@ -100,7 +100,7 @@ With MIN and MAX the smallest and largest candidate, the range starts as ``lo = 
 
 The winner *d*\ :sub:`1` has the lowest cost, ties to the lower *d*. Right to left, the reference window is centred on ``xr = x - d1 - OFFSET`` in the right image, the same window positions (before the left-to-right legality filter) are searched against the left window at ``xr + d + OFFSET`` (legal when inside [0, *W* - 1]), the prior is the right-to-left sample at (``xr >> 2``, *j*), and the winner is *d*\ :sub:`2`. A right-to-left search with no legal position gives no pair.
 
-Each direction is tested for uniqueness as in the global matcher, over its own legal positions and with ``MARGIN_L``: it is unique when every legal position *d* with ``|d - d_win| >= 2`` costs more than ``c1 + MARGIN_L``. This holds over both windows of a split range, which are at least two positions apart, so no position of the other window is a neighbour of the winner. The reset value is 45, one luma level for each of the 45 window pixels. An untextured window matches every position at the same cost and is rejected here. The pair is kept when both directions are unique and ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates, four legal positions and an unambiguous global block) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block that fails the check one ``l_reject``.
+Each direction is tested for uniqueness as in the global matcher, on the SAD alone and with ``MARGIN_L``: it is unique when every legal position *d* of that direction with ``|d - d_win| >= 2`` has ``SAD(d) > s1 + MARGIN_L``, with *s*\ :sub:`1` the SAD of the winner. The positions are all those searched in that direction, in one window or in both windows of a split range, so a rival in the other window counts too. The two windows are at least two positions apart, so no position of the other window is a neighbour of the winner. The right-to-left search always has a legal position (``d1`` brings its window back to *x*). The reset value is 45, one luma level for each of the 45 window pixels. An untextured window matches every position at the same SAD and is rejected here. The pair is kept when both directions are unique and ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates, four legal positions and an unambiguous global block) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block whose two directions are unique but differ by more than one one ``l_reject``. An ambiguous block counts neither.
 
 Prior
 -----

@@ -70,6 +70,8 @@ Weaknesses
      - the array stall enable drives every pipeline enable of the array from one flop and needs a buffer tree in layout; a block-row waits for its prior answer without a time-out, relying on ``csd_tstore`` always answering.
    * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
      - none of them restarts at a start of frame; rows already in work finish.
+   * - ``csd_lmatch``
+     - the uniqueness test reads the SAD accumulators of the cell array one cycle after the minimum tree has picked the winner. This is safe only because every search covers at least five positions, so the next pass reaches the accumulators late enough. A bound checker asserts this in simulation (``test-lmatch``), but it is not proved.
    * - ``csd_synth``, ``csd_path``
      - after a frame closed by missing lines, the renderer's path hold stays on the old frame until the next frame's first line is queued or walked, and ``csd_path`` releases the new frame once that hold has passed the old frame's line count; this is covered by ``top-input_errors`` and the path unit test only.
    * - ``csd_depth_out``
