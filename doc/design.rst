@@ -74,7 +74,7 @@ Right to left, the reference window is centred on ``xr = xp - k1 - offd`` in the
 
 Uniform or periodic texture matches equally well at several positions, and the consistency check cannot see it, because both directions then take the same wrong tie. Each direction is therefore tested for uniqueness. With *c*\ :sub:`1` the winning cost, the direction is unique when every legal position *k* with ``|k - k1| >= 2`` costs more than ``c1 + MARGIN_G``. A direction with no such position is unique. For example, stripes of period 8 camera pixels repeat every 4 decimated positions, so *k* = 1 and *k* = 5 cost the same and the block is rejected. The reset value of ``MARGIN_G`` is 128, one 8-bit luma level for each of the 128 window pixels, which is more than the rounding of the two images to 8 bits can add to a true match.
 
-The pair is kept when both directions are unique and ``|k1 - k2| <= 1``. The block is *ambiguous* when it was searched, had a legal position, and either direction was not unique (the right-to-left direction only when it had a legal position). The left-to-right field holds ``{kept, k1}`` at block *b*, and ``{0, 0}`` when the block was not searched, had no legal position or was rejected. The right-to-left field holds ``{1, k2}`` at right block ``xr >> 4`` for a kept pair. When two kept pairs land on one right block, the larger *k*\ :sub:`2` stays, so the result does not depend on the order of the blocks. A right block that no kept pair reaches holds ``{0, 0}``. Global disparity in camera pixels is ``2k``. The global row also carries the ambiguity of each left block *b*, which csd_lmatch uses below.
+The pair is kept when both directions are unique and ``|k1 - k2| <= 1``. The block is *ambiguous* when it was searched, had a legal position, and either direction was not unique (the right-to-left direction only when it had a legal position; in this matcher it always has one, *k*\ :sub:`1` itself, whose window centre is ``xp``). The left-to-right field holds ``{kept, k1}`` at block *b*, and ``{0, 0}`` when the block was not searched, had no legal position or was rejected. The right-to-left field holds ``{1, k2}`` at right block ``xr >> 4`` for a kept pair. When two kept pairs land on one right block, the larger *k*\ :sub:`2` stays, so the result does not depend on the order of the blocks. A right block that no kept pair reaches holds ``{0, 0}``. Global disparity in camera pixels is ``2k``. The global row also carries the ambiguity of each left block *b*, which csd_lmatch uses below.
 
 Each searched block counts one ``g_search``, each kept pair one ``g_keep``, and each searched block with a legal position that fails the check one ``g_reject``.
 
@@ -254,7 +254,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``lbuf_synth_meta``
      - show-ahead FIFO of line metadata, one entry per line written, popped by ``synth_lbuf_meta_pop``.
    * - prior requests
-     - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior.
+     - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. It serves csd_gmatch first, so csd_gmatch's first beat comes at most ``W_MAX/4 + 8`` cycles after its ``req``, the longest wait being behind a csd_lmatch answer that started in the cycle of the request.
    * - ``dense_lmatch_free``
      - csd_lmatch may send sparse row *j* of frame *f* only while ``valid`` is set, ``frame`` is *f* and *j* is below ``row``.
    * - path read port

@@ -3,8 +3,8 @@
 // Block peaks are collected per block-row into one of two banks, and the prior row of
 // each block-row is fetched into a matching buffer. Every searched block runs a full
 // left-to-right search on the systolic array, then a right-to-left search around the
-// point found, and the consistency check fills the two result fields, which leave as
-// one row of W/32 beats when the block-row is done.
+// point found, and the uniqueness and consistency checks fill the two result fields and
+// the ambiguity bits, which leave as one row of W/32 beats when the block-row is done.
 
 module csd_gmatch
   import csd_pkg::*;
@@ -154,6 +154,7 @@ module csd_gmatch
   logic        [  DECW_W-1:0] row_last_word_q;
   logic signed [ GM_XS_W-1:0] row_offd_q;
   logic        [ ALPHA_W-1:0] row_alpha_q;
+  logic        [MARGIN_W-1:0] row_margin_q;
   logic                       row_prior_none_q;
   logic                       row_release;
   logic                       row_start;
@@ -186,18 +187,24 @@ module csd_gmatch
   logic                       desc_ready;
 
   // Array and results
-  logic                       array_advance;
+  logic   [GM_ADV_COPIES-1:0] array_advance;
   gm_token_t                  array_token;
   gm_column_t                 array_search;
   logic                       best_valid;
   gm_best_t                   best;
   logic                       lr_result;
   logic                       rl_result;
+  logic        [GM_THR_W-1:0] best_thr;
+  logic        [GM_THR_W-1:0] lr_thr_q;
+  logic                       lr_far_found_q;
+  logic       [GM_COST_W-1:0] lr_far_cost_q;
+  logic                       lr_unique;
 
   logic                       rl_ctx_valid_q;
   logic        [    GB_W-1:0] rl_ctx_block_q;
   logic        [    GK_W-1:0] rl_ctx_k1_q;
   logic        [    GB_W-1:0] rl_ctx_rblock_q;
+  logic                       rl_ctx_lr_unique_q;
 
   // Output and events
   logic                       result_busy;
@@ -506,6 +513,7 @@ module csd_gmatch
       row_last_word_q <= DECW_W'((row_params.width >> 4) - 1'b1);
       row_offd_q <= GM_XS_W'($signed(row_params.offset) >>> 1);
       row_alpha_q <= row_params.alpha_g;
+      row_margin_q <= row_params.margin_g;
       row_prior_none_q <= prior_none_q[rowq_head.bank];
     end
   end
@@ -522,8 +530,17 @@ module csd_gmatch
       k1_q <= best.k;
       xr_q <= lr_xr;
       rl_centre_q <= xp_signed - GM_XS_W'(best.k);
+      lr_thr_q <= best_thr;
+      lr_far_found_q <= best.far_found;
+      lr_far_cost_q <= best.far_cost;
     end
   end
+
+  // Uniqueness, every legal position at least two from the winner above c1 + MARGIN_G
+  // The sum is taken from the array's output register and compared a cycle later, for
+  // the left-to-right search here and for the right-to-left one in csd_gmatch_result.
+  assign best_thr = GM_THR_W'(best.cost) + GM_THR_W'(row_margin_q);
+  assign lr_unique = !lr_far_found_q || (GM_THR_W'(lr_far_cost_q) > lr_thr_q);
 
   // Search descriptors
   always_ff @(posedge clk) begin
@@ -560,6 +577,7 @@ module csd_gmatch
       rl_ctx_block_q <= blk_q;
       rl_ctx_k1_q <= k1_q;
       rl_ctx_rblock_q <= GB_W'(xr_q >> 4);
+      rl_ctx_lr_unique_q <= lr_unique;
     end
   end
 
@@ -619,6 +637,10 @@ module csd_gmatch
       .seq_result_rl_found     (best.found),
       .seq_result_k1           (rl_ctx_k1_q),
       .seq_result_k2           (best.k),
+      .seq_result_lr_unique    (rl_ctx_lr_unique_q),
+      .seq_result_rl_thr       (best_thr),
+      .seq_result_rl_far_found (best.far_found),
+      .seq_result_rl_far_cost  (best.far_cost),
       .seq_result_block        (rl_ctx_block_q),
       .seq_result_rblock       (rl_ctx_rblock_q),
       .seq_result_frame        (result_frame),
@@ -654,6 +676,6 @@ module csd_gmatch
   assign unused_fields = ^{in_all_sof_valid, in_all_sof_frame, lbuf_all_line.ts,
       lbuf_all_line.err, lbuf_all_line.last, interest_gmatch_peak.mask_on,
       interest_gmatch_peak.textured, tstore_gmatch_prior.frame, tstore_gmatch_prior.row,
-      row_params, lost_params, best.cost, best.valid, bank_seq_diff};
+      row_params, lost_params, best.valid, bank_seq_diff};
 
 endmodule

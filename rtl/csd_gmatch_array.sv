@@ -4,6 +4,11 @@
 // and move down one cell per cycle, while every cell sees the same search column, so
 // cell k meets the search column displaced by k. Costs are merged into a running
 // minimum that leaves cell 0 one search after another, lowest k winning ties.
+//
+// The feed stops the whole array in a cycle without data. Its enable comes as registered
+// copies of one flop, one copy per group of GM_GROUP cells with that group's search
+// column register and one for the entry registers, so that no copy drives more than a
+// group; every copy takes the same value in the same cycle.
 
 module csd_gmatch_array
   import csd_pkg::*;
@@ -11,11 +16,11 @@ module csd_gmatch_array
 (
     input  logic       clk,
     input  logic       rst_n,
-    input  logic       feed_array_advance,
-    input  gm_token_t  feed_array_token,
-    input  gm_column_t feed_array_search,
-    output logic       array_ctrl_best_valid,
-    output gm_best_t   array_ctrl_best
+    input  logic [GM_ADV_COPIES-1:0] feed_array_advance,
+    input  gm_token_t                feed_array_token,
+    input  gm_column_t               feed_array_search,
+    output logic                     array_ctrl_best_valid,
+    output gm_best_t                 array_ctrl_best
 );
 
   gm_token_t  token_s1;
@@ -26,7 +31,10 @@ module csd_gmatch_array
   gm_column_t search_s1;
   gm_column_t search_s2      [ GM_GROUPS];
   gm_token_t  token_chain    [GCELLS + 1];
-  gm_best_t   best_chain     [GCELLS + 1];
+  gm_best_t   best_chain     [GCELLS + 2];
+  logic       entry_advance;
+
+  assign entry_advance = feed_array_advance[GM_ADV_ENTRY];
 
   // Entry registers
   // The token takes two registers, as the search column does through its fan-out tree.
@@ -35,7 +43,7 @@ module csd_gmatch_array
       entry_valid_s1 <= 1'b0;
       entry_first_s1 <= 1'b0;
       entry_last_s1  <= 1'b0;
-    end else if (feed_array_advance) begin
+    end else if (entry_advance) begin
       entry_valid_s1 <= feed_array_token.valid;
       entry_first_s1 <= feed_array_token.first;
       entry_last_s1  <= feed_array_token.last;
@@ -43,7 +51,7 @@ module csd_gmatch_array
   end
 
   always_ff @(posedge clk) begin
-    if (feed_array_advance) begin
+    if (entry_advance) begin
       entry_data_s1 <= feed_array_token;
       search_s1 <= feed_array_search;
     end
@@ -56,18 +64,20 @@ module csd_gmatch_array
     token_s1.last = entry_last_s1;
   end
 
-  // Search column fan-out, one register per group of cells
-  always_ff @(posedge clk) begin
-    if (feed_array_advance) begin
-      for (int group = 0; group < GM_GROUPS; group++) begin
+  // Search column fan-out, one register per group of cells, under the group's enable
+  for (genvar group = 0; group < GM_GROUPS; group++) begin : g_search_fanout
+    always_ff @(posedge clk) begin
+      if (feed_array_advance[group]) begin
         search_s2[group] <= search_s1;
       end
     end
   end
 
   // Cells, the top one fed by the entry register
+  // Above the top cell the running minimum is empty, for best_in and best_skip alike.
   assign token_chain[GCELLS] = token_s1;
-  assign best_chain[GCELLS]  = '0;
+  assign best_chain[GCELLS] = '0;
+  assign best_chain[GCELLS+1] = '0;
 
   for (genvar position = 0; position < GCELLS; position++) begin : g_cell
     csd_gmatch_cell #(
@@ -75,17 +85,18 @@ module csd_gmatch_array
     ) u_cell (
         .clk          (clk),
         .rst_n        (rst_n),
-        .array_advance(feed_array_advance),
+        .array_advance(feed_array_advance[position/GM_GROUP]),
         .search_col   (search_s2[position/GM_GROUP]),
         .token_in     (token_chain[position+1]),
         .token_q      (token_chain[position]),
         .best_in      (best_chain[position+1]),
+        .best_skip    (best_chain[position+2]),
         .best_q       (best_chain[position])
     );
   end
 
   // A result counts in a cycle that advances the array, because it stays put in a stall
-  assign array_ctrl_best_valid = best_chain[0].valid && feed_array_advance;
+  assign array_ctrl_best_valid = best_chain[0].valid && feed_array_advance[0];
   assign array_ctrl_best = best_chain[0];
 
   logic unused_fields;

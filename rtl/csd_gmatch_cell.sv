@@ -3,7 +3,9 @@
 // Reference columns arrive from the cell above, one per cycle, together with the
 // broadcast search column, and the cell adds their 8-row SAD to an accumulator that
 // starts at the position's prior penalty. On the last column the cell merges its cost
-// into the running minimum handed down by the cell above and passes it on.
+// into the running minimum handed down by the cell above and passes it on, together
+// with the lowest cost at least two positions from the minimum's, for the uniqueness
+// test.
 
 module csd_gmatch_cell
   import csd_pkg::*;
@@ -18,12 +20,14 @@ module csd_gmatch_cell
     input  gm_token_t  token_in,
     output gm_token_t  token_q,
     input  gm_best_t   best_in,
+    input  gm_best_t   best_skip,
     output gm_best_t   best_q
 );
 
   localparam bit TOP = (CELL == GCELLS - 1);
   localparam logic [D_W:0] TWO_K_ABOVE = (D_W + 1)'(2 * (CELL + 1));
   localparam logic [GK_W-1:0] CELL_K = GK_W'(CELL);
+  localparam logic [GK_W:0] CELL_K_FAR = (GK_W + 1)'(CELL + 2);
 
   gm_token_t                             token_d;
   gm_token_t                             token_data_q;
@@ -37,6 +41,8 @@ module csd_gmatch_cell
   logic                                  best_found_q;
   logic      [GM_COST_W-1:0]             best_cost_q;
   logic      [     GK_W-1:0]             best_k_q;
+  logic                                  best_far_found_q;
+  logic      [GM_COST_W-1:0]             best_far_cost_q;
   logic      [  GM_ROWS-1:0][LUMA_W-1:0] diff_s1;
   logic                                  valid_s1;
   logic                                  first_s1;
@@ -52,6 +58,7 @@ module csd_gmatch_cell
   logic                                  legal_q;
   logic                                  dir_q;
   logic                                  take_own;
+  logic                                  far_own;
 
   // Penalty step on the hop from the cell above
   // alpha * |2k - p| changes by +2 alpha, -2 alpha or 0 when k drops by one.
@@ -172,7 +179,13 @@ module csd_gmatch_cell
   // Stage 4, running minimum
   // The cell below finishes one cycle later, so it meets best_q in its own stage 4.
   // Equal costs go to this cell, which has the lower k.
+  // Positions arrive in falling k, so when this cell wins, the positions at least two
+  // from it are the ones at k + 2 and above, whose minimum the cell two above still
+  // holds in best_skip (its next result is a whole search away). Otherwise this cost
+  // joins the far minimum when it is at least two below the winner.
   assign take_own = legal_q && (!best_in.found || (acc_q <= best_in.cost));
+  assign far_own = legal_q && ({1'b0, best_in.k} >= CELL_K_FAR)
+      && (!best_in.far_found || (acc_q < best_in.far_cost));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -189,10 +202,14 @@ module csd_gmatch_cell
         best_found_q <= 1'b1;
         best_cost_q <= acc_q;
         best_k_q <= CELL_K;
+        best_far_found_q <= best_skip.found;
+        best_far_cost_q <= best_skip.cost;
       end else begin
         best_found_q <= best_in.found;
         best_cost_q <= best_in.cost;
         best_k_q <= best_in.k;
+        best_far_found_q <= best_in.far_found || far_own;
+        best_far_cost_q <= far_own ? acc_q : best_in.far_cost;
       end
     end
   end
@@ -203,10 +220,13 @@ module csd_gmatch_cell
     best_q.found = best_found_q;
     best_q.cost = best_cost_q;
     best_q.k = best_k_q;
+    best_q.far_found = best_far_found_q;
+    best_q.far_cost = best_far_cost_q;
   end
 
   logic unused_fields;
   assign unused_fields = ^{best_in.valid, best_in.dir, token_data_q.valid, token_data_q.first,
-      token_data_q.last};
+      token_data_q.last, best_skip.valid, best_skip.dir, best_skip.k, best_skip.far_found,
+      best_skip.far_cost};
 
 endmodule

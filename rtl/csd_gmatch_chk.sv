@@ -2,6 +2,7 @@
 
 module csd_gmatch_chk
   import csd_pkg::*;
+  import csd_gmatch_pkg::*;
 (
     input logic                         clk,
     input logic                         rst_n,
@@ -31,8 +32,14 @@ module csd_gmatch_chk
     input logic                         peak_first,
     input logic                         fill_bank_full,
     input logic                         fin_valid_s1,
-    input logic                         out_busy_q
+    input logic                         out_busy_q,
+    input logic [GM_ADV_COPIES-1:0]     array_advance
 );
+
+  // Longest wait for csd_tstore's first answer beat, in cycles after the request: a
+  // csd_lmatch answer of W/4 beats that started in the cycle of the request, then the
+  // lookup and RAM read of this one (see the prior requests rule in doc/design.rst)
+  localparam int unsigned PRIOR_WAIT_MAX = W_MAX / 4 + 8;
 
   logic                     prior_open_q;
   logic                     prior_frame_q;
@@ -111,6 +118,9 @@ module csd_gmatch_chk
                                     && (tstore_gmatch_prior.frame == prior_frame_q)
                                     && (tstore_gmatch_prior.row == prior_row_q))
   else $error("csd_gmatch: prior beat without a matching request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_tstore_prior_req |-> ##[1:PRIOR_WAIT_MAX] tstore_gmatch_prior_valid)
+  else $error("csd_gmatch: no prior answer within %0d cycles of the request", PRIOR_WAIT_MAX);
 
   // Result rows, W/32 beats in block order with last on the final one
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -137,6 +147,9 @@ module csd_gmatch_chk
       gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.rl.kept |-> gmatch_lmatch_gres.rl.k == '0)
   else $error("csd_gmatch: right-to-left field not {0, 0}");
   assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lmatch_gres_valid && gmatch_lmatch_gres.amb |-> !gmatch_lmatch_gres.lr.kept)
+  else $error("csd_gmatch: ambiguous block kept");
+  assert property (@(posedge clk) disable iff (!rst_n)
       gmatch_lmatch_gres_valid && gmatch_lmatch_gres.lr.kept |-> (lr_first + 15 >= 0)
                                                                  && (lr_first <= gres_wd - 1))
   else $error("csd_gmatch: kept left-to-right result at an illegal position");
@@ -159,6 +172,11 @@ module csd_gmatch_chk
   else $error("csd_gmatch: right-to-left result without its context");
   assert property (@(posedge clk) disable iff (!rst_n) fin_valid_s1 |-> !out_busy_q)
   else $error("csd_gmatch: result written while its row is sent");
+
+  // Array enable copies, equal in every cycle so that the groups stop together
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (array_advance == '0) || (array_advance == '1))
+  else $error("csd_gmatch: array enable copies differ");
 
   // Banks
   assert property (@(posedge clk) disable iff (!rst_n) row_start |-> start_bank_full)
@@ -201,5 +219,6 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .peak_first                (peak_first),
     .fill_bank_full            (bank_full_q[fill_bank_q]),
     .fin_valid_s1              (u_result.fin_valid_s1),
-    .out_busy_q                (u_result.out_busy_q)
+    .out_busy_q                (u_result.out_busy_q),
+    .array_advance             (array_advance)
 );

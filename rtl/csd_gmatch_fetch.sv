@@ -26,9 +26,9 @@ module csd_gmatch_fetch
     input  csd_dtile_t      lbuf_gmatch_tile,
 
     // Array feed
-    output logic       feed_array_advance,
-    output gm_token_t  feed_array_token,
-    output gm_column_t feed_array_search
+    output logic [GM_ADV_COPIES-1:0] feed_array_advance,
+    output gm_token_t                feed_array_token,
+    output gm_column_t               feed_array_search
 );
 
   localparam int unsigned DESC_W = $bits(gm_desc_t);
@@ -131,7 +131,7 @@ module csd_gmatch_fetch
   logic                              feed_first_q;
   logic                              feed_last_q;
   gm_column_t                        feed_search_q;
-  logic                              feed_advance_q;
+  logic            [GM_ADV_COPIES-1:0] feed_advance_q;
 
   // Descriptor queues
   assign fetch_ctrl_desc_ready = !rq_desc_full && !fd_desc_full;
@@ -382,12 +382,23 @@ module csd_gmatch_fetch
       feed_valid_q <= 1'b0;
       feed_first_q <= 1'b0;
       feed_last_q <= 1'b0;
-      feed_advance_q <= 1'b1;
     end else begin
       feed_valid_q <= feed_token_d.valid;
       feed_first_q <= feed_token_d.first;
       feed_last_q <= feed_token_d.last;
-      feed_advance_q <= feed_advance_d;
+    end
+  end
+
+  // Array enable, one flop per copy, all loaded from feed_advance_d
+  // keep stops synthesis from merging the copies back into one flop.
+  for (genvar copy = 0; copy < GM_ADV_COPIES; copy++) begin : g_advance
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        feed_advance_q[copy] <= 1'b1;
+      end else begin
+        feed_advance_q[copy] <= feed_advance_d;
+      end
     end
   end
 

@@ -10,6 +10,10 @@ package csd_gmatch_pkg;
   localparam int unsigned GM_SPAN_W = $clog2(GM_SPAN + 1);
   localparam int unsigned GM_GROUP = 8;
   localparam int unsigned GM_GROUPS = (GCELLS + GM_GROUP - 1) / GM_GROUP;
+
+  // Copies of the array enable, one per group of cells and one for the entry registers
+  localparam int unsigned GM_ADV_COPIES = GM_GROUPS + 1;
+  localparam int unsigned GM_ADV_ENTRY = GM_GROUPS;
   localparam int unsigned GM_WORD_DEPTH = 4;
   localparam int unsigned GM_DESC_DEPTH = 2;
 
@@ -20,6 +24,7 @@ package csd_gmatch_pkg;
   localparam int unsigned GM_PEN_W = ALPHA_W + D_W;
   localparam int unsigned GM_COST_W = ((GM_SAD_W > GM_PEN_W) ? GM_SAD_W : GM_PEN_W) + 1;
   localparam int unsigned GM_STEP_W = ALPHA_W + 1;
+  localparam int unsigned GM_THR_W = GM_COST_W + 1;
 
   // One decimated column of the window
   typedef logic [GM_ROWS-1:0][LUMA_W-1:0] gm_column_t;
@@ -47,13 +52,16 @@ package csd_gmatch_pkg;
     gm_legal_t            legal;
   } gm_token_t;
 
-  // Running minimum travelling down the array
+  // Running minimum travelling down the array, in falling k
+  // far_cost is the lowest cost among the legal positions at least two from k.
   typedef struct packed {
     logic                 valid;
     logic                 dir;
     logic                 found;
     logic [GM_COST_W-1:0] cost;
     logic [GK_W-1:0]      k;
+    logic                 far_found;
+    logic [GM_COST_W-1:0] far_cost;
   } gm_best_t;
 
   // One search, dir 0 for left to right

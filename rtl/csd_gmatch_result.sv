@@ -1,12 +1,14 @@
 // Result fields, row output and events of the global matcher
 //
-// Each right-to-left result is checked against its left-to-right partner, and the pair
-// lands in the left-to-right field at its block and, when kept, in the right-to-left
-// field at its right block, where the larger k stays. A released block-row is sent as
-// W/32 beats, and each field entry is cleared as it leaves.
+// Each right-to-left result is tested for uniqueness and checked against its
+// left-to-right partner, and the pair lands in the left-to-right field and the ambiguity
+// bit at its block and, when kept, in the right-to-left field at its right block, where
+// the larger k stays. A released block-row is sent as W/32 beats, and each entry is
+// cleared as it leaves.
 
 module csd_gmatch_result
   import csd_pkg::*;
+  import csd_gmatch_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -22,6 +24,13 @@ module csd_gmatch_result
     input logic            seq_result_search_only,
     input logic            seq_result_overrun,
     input logic            seq_result_overrun_frame,
+
+    // Uniqueness: the left-to-right verdict, and for the right-to-left result c1 +
+    // MARGIN_G and the lowest cost at least two positions from k2
+    input logic                 seq_result_lr_unique,
+    input logic [ GM_THR_W-1:0] seq_result_rl_thr,
+    input logic                 seq_result_rl_far_found,
+    input logic [GM_COST_W-1:0] seq_result_rl_far_cost,
 
     // Block-row release
     input  logic              seq_result_release,
@@ -43,6 +52,12 @@ module csd_gmatch_result
   logic          [  GK_W-1:0] fin_k2_s1;
   logic                       fin_found_s1;
   logic                       fin_frame_s1;
+  logic                       fin_lr_unique_s1;
+  logic          [GM_THR_W-1:0] fin_thr_s1;
+  logic                       fin_far_found_s1;
+  logic         [GM_COST_W-1:0] fin_far_cost_s1;
+  logic                       fin_rl_unique;
+  logic                       fin_amb;
   logic          [    GK_W:0] fin_k1_wide;
   logic          [    GK_W:0] fin_k2_wide;
   csd_gres_t                  fin_rl_old;
@@ -50,6 +65,7 @@ module csd_gmatch_result
   logic                       fin_rl_wins;
   csd_gres_t                  lr_res_q        [GBLOCKS_MAX];
   csd_gres_t                  rl_res_q        [GBLOCKS_MAX];
+  logic          [GBLOCKS_MAX-1:0] amb_res_q;
   logic                       out_busy_q;
   logic          [  GB_W-1:0] out_block_q;
   logic          [  GB_W-1:0] out_blocks_q;
@@ -79,14 +95,23 @@ module csd_gmatch_result
       fin_k2_s1 <= seq_result_k2;
       fin_found_s1 <= seq_result_rl_found;
       fin_frame_s1 <= seq_result_frame;
+      fin_lr_unique_s1 <= seq_result_lr_unique;
+      fin_thr_s1 <= seq_result_rl_thr;
+      fin_far_found_s1 <= seq_result_rl_far_found;
+      fin_far_cost_s1 <= seq_result_rl_far_cost;
     end
   end
 
   // One extra bit, so that k + 1 does not wrap at the top position
   assign fin_k1_wide = {1'b0, fin_k1_s1};
   assign fin_k2_wide = {1'b0, fin_k2_s1};
-  assign fin_kept = fin_found_s1 && ((fin_k1_wide == fin_k2_wide)
-      || (fin_k1_wide == fin_k2_wide + 1'b1) || (fin_k2_wide == fin_k1_wide + 1'b1));
+  // A right-to-left search without a legal position has no far cost, so it is not
+  // ambiguous, and its missing pair alone rejects the block.
+  assign fin_rl_unique = !fin_far_found_s1 || (GM_THR_W'(fin_far_cost_s1) > fin_thr_s1);
+  assign fin_kept = fin_found_s1 && fin_lr_unique_s1 && fin_rl_unique
+      && ((fin_k1_wide == fin_k2_wide) || (fin_k1_wide == fin_k2_wide + 1'b1)
+          || (fin_k2_wide == fin_k1_wide + 1'b1));
+  assign fin_amb = !fin_lr_unique_s1 || (fin_found_s1 && !fin_rl_unique);
   assign fin_rl_old = rl_res_q[BLK_AW'(fin_rblock_s1)];
   assign fin_rl_wins = !fin_rl_old.kept || (fin_k2_s1 > fin_rl_old.k);
 
@@ -99,13 +124,16 @@ module csd_gmatch_result
         lr_res_q[block] <= '0;
         rl_res_q[block] <= '0;
       end
+      amb_res_q <= '0;
     end else begin
       if (out_busy_q) begin
         lr_res_q[BLK_AW'(out_block_q)] <= '0;
         rl_res_q[BLK_AW'(out_block_q)] <= '0;
+        amb_res_q[BLK_AW'(out_block_q)] <= 1'b0;
       end
       if (fin_valid_s1) begin
         lr_res_q[BLK_AW'(fin_block_s1)] <= fin_kept ? {1'b1, fin_k1_s1} : '0;
+        amb_res_q[BLK_AW'(fin_block_s1)] <= fin_amb;
         if (fin_kept && fin_rl_wins) begin
           rl_res_q[BLK_AW'(fin_rblock_s1)] <= {1'b1, fin_k2_s1};
         end
@@ -147,6 +175,7 @@ module csd_gmatch_result
       gres_q.last <= out_last;
       gres_q.lr <= lr_res_q[BLK_AW'(out_block_q)];
       gres_q.rl <= rl_res_q[BLK_AW'(out_block_q)];
+      gres_q.amb <= amb_res_q[BLK_AW'(out_block_q)];
     end
   end
 

@@ -1,8 +1,11 @@
 // Unit testbench for csd_gmatch
 //
 // The testbench drives the unit's ports directly. A behavioural decimated tile port
-// serves random images, a prior responder answers row requests, and a cost-and-minimum
-// model written from the design specification predicts every result row and event.
+// serves random images, a prior responder answers row requests, and a cost, minimum and
+// uniqueness model written from the design specification predicts every result row and
+// event. Directed frames build windows with a known cost structure (a far tie, a tie of
+// neighbours, a runner-up at c1 + MARGIN_G and one above it), and the model's own
+// verdict on each such block is checked against the intended one before the unit's is.
 
 module tb_csd_gmatch;
   import csd_pkg::*;
@@ -28,6 +31,29 @@ module tb_csd_gmatch;
   localparam int PRI_INVALID = 2;
   localparam int PRI_MEET = 3;
   localparam int MEET_K = 10;
+
+  // Directed frames
+  localparam int DIR_NONE = 0;
+  localparam int DIR_WINDOWS = 1;
+  localparam int DIR_NOLEGAL = 2;
+
+  // Cases of a directed window, with the verdict they are built for
+  localparam int CASE_LR_AT_MARGIN = 0;
+  localparam int CASE_LR_ABOVE_MARGIN = 1;
+  localparam int CASE_RL_AT_MARGIN = 2;
+  localparam int CASE_RL_ABOVE_MARGIN = 3;
+  localparam int CASE_FAR_TIE = 4;
+  localparam int CASE_NEIGHBOUR_TIE = 5;
+  localparam int CASE_ZERO_AT_MARGIN = 6;
+  localparam int CASE_UNIQUE = 7;
+  localparam int CASES = 8;
+
+  // Intended verdicts
+  localparam int WANT_ANY = 0;
+  localparam int WANT_KEEP = 1;
+  localparam int WANT_AMB = 2;
+  localparam int WANT_NO_LEGAL = 3;
+  localparam int WANT_REJECT = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -102,6 +128,8 @@ module tb_csd_gmatch;
   int            frm_h                 [SLOTS];
   int            frm_offset            [SLOTS];
   int            frm_alpha             [SLOTS];
+  int            frm_margin            [SLOTS];
+  bit            frm_rl_none           [SLOTS];
   int            frm_seq0              [SLOTS];
   bit            frm_live              [SLOTS];
   int            pri_kind              [SLOTS] [BROWS_MAX];
@@ -112,6 +140,7 @@ module tb_csd_gmatch;
   bit            pk_search             [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
   int            pk_row                [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
   int            pk_col                [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
+  int            pk_want               [SLOTS] [BROWS_MAX] [GBLOCKS_MAX];
 
   // Expected results and counts
   csd_gres_row_t exp_q                 [    $];
@@ -137,6 +166,16 @@ module tb_csd_gmatch;
   int            below_seen;
   int            above_seen;
   int            exp_overrun;
+  int            amb_seen;
+  int            rl_amb_seen;
+  int            at_margin_seen;
+  int            above_margin_seen;
+  int            far_tie_seen;
+  int            neighbour_tie_kept;
+  int            no_legal_seen;
+  int            rl_none_seen;
+  int            zero_margin_seen;
+  int            flat_seen;
 
   // Window limits are variables, so that Verilator keeps the model's loops rolled up
   int            cells = GCELLS;
@@ -167,23 +206,35 @@ module tb_csd_gmatch;
 
   // One direction of the global search, from the specification
   // ref_cam holds the reference window centred on xc, and position k reads the other
-  // camera at xc + sgn * (k + offd).
+  // camera at xc + sgn * (k + offd). The direction is unique when every legal position
+  // at least two from the winner costs more than c1 + MARGIN_G; far_gap is the lowest
+  // such cost less c1, or -1 when there is none. no_legal forces a search without any
+  // legal position.
   function automatic int search(int slot, int ref_cam, int sgn, int xc, int yc, bit pv, int p,
-                                output int best_cost, output int tie_count);
+                                bit no_legal, output int best_cost, output int tie_count,
+                                output bit uniq, output int far_gap, output bit flat,
+                                output bit neighbour_tie);
     int wd;
     int offd;
     int best;
     int sad;
-    int cost;
     int centre;
+    int cost[GCELLS];
+    bit legal[GCELLS];
+    int legal_count;
+    int equal_count;
     wd = frm_w[slot] / 2;
     offd = frm_offset[slot] >>> 1;
     best = -1;
     best_cost = 0;
     tie_count = 0;
+    legal_count = 0;
     for (int k = 0; k < cells; k++) begin
       centre = xc + sgn * (k + offd);
-      if (centre < 0 || centre > wd - 1) continue;
+      legal[k] = !no_legal && (centre >= 0) && (centre <= wd - 1);
+      cost[k] = 0;
+      if (!legal[k]) continue;
+      legal_count++;
       sad = 0;
       for (int j = -half_rows; j < half_rows; j++) begin
         for (int i = -half_cols; i < half_cols; i++) begin
@@ -194,15 +245,31 @@ module tb_csd_gmatch;
           sad += (a > b) ? a - b : b - a;
         end
       end
-      cost = sad;
-      if (pv) cost += frm_alpha[slot] * ((2 * k > p) ? 2 * k - p : p - 2 * k);
-      if (best < 0 || cost < best_cost) begin
+      cost[k] = sad;
+      if (pv) cost[k] += frm_alpha[slot] * ((2 * k > p) ? 2 * k - p : p - 2 * k);
+      if (best < 0 || cost[k] < best_cost) begin
         best = k;
-        best_cost = cost;
-      end else if (cost == best_cost) begin
+        best_cost = cost[k];
+      end else if (cost[k] == best_cost) begin
         tie_count++;
       end
     end
+    uniq = 1'b1;
+    far_gap = -1;
+    flat = 1'b0;
+    neighbour_tie = 1'b0;
+    if (best < 0) return best;
+    equal_count = 0;
+    for (int k = 0; k < cells; k++) begin
+      if (!legal[k]) continue;
+      if (cost[k] == best_cost) equal_count++;
+      if (k - best >= 2 || best - k >= 2) begin
+        if (cost[k] <= best_cost + frm_margin[slot]) uniq = 1'b0;
+        if (far_gap < 0 || cost[k] - best_cost < far_gap) far_gap = cost[k] - best_cost;
+      end
+    end
+    flat = (legal_count >= 3) && (equal_count == legal_count);
+    neighbour_tie = (best + 1 < cells) && legal[best+1] && (cost[best+1] == best_cost);
     return best;
   endfunction
 
@@ -212,11 +279,13 @@ module tb_csd_gmatch;
     int offd;
     csd_gres_t lr[GBLOCKS_MAX];
     csd_gres_t rl[GBLOCKS_MAX];
+    bit amb[GBLOCKS_MAX];
     nb   = frm_w[slot] / 32;
     offd = frm_offset[slot] >>> 1;
     for (int b = 0; b < GBLOCKS_MAX; b++) begin
-      lr[b] = '0;
-      rl[b] = '0;
+      lr[b]  = '0;
+      rl[b]  = '0;
+      amb[b] = 1'b0;
     end
     for (int b = 0; b < nb; b++) begin
       int xp;
@@ -228,6 +297,16 @@ module tb_csd_gmatch;
       int ties;
       bit pv;
       int p;
+      bit u1;
+      bit u2;
+      int gap1;
+      int gap2;
+      bit flat1;
+      bit flat2;
+      bit ntie1;
+      bit ntie2;
+      bit kept;
+      int verdict;
       if (lost || !pk_search[slot][g][b]) continue;
       exp_search[slot]++;
       xp = 16 * b + pk_col[slot][g][b];
@@ -235,27 +314,64 @@ module tb_csd_gmatch;
       if (xp < 16 || xp > frm_w[slot] / 2 - 17) edge_blocks++;
       pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_lr_valid[slot][g][xp>>1];
       p  = pri_lr_d[slot][g][xp>>1];
-      k1 = search(slot, 0, -1, xp, yp, pv, p, cost, ties);
+      k1 = search(slot, 0, -1, xp, yp, pv, p, 1'b0, cost, ties, u1, gap1, flat1, ntie1);
       ties_seen += ties;
-      if (k1 < 0) continue;
-      xr = xp - k1 - offd;
-      pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_rl_valid[slot][g][xr>>1];
-      p  = pri_rl_d[slot][g][xr>>1];
-      k2 = search(slot, 1, 1, xr, yp, pv, p, cost, ties);
-      ties_seen += ties;
+      k2 = -1;
+      u2 = 1'b1;
+      gap2 = -1;
+      flat2 = 1'b0;
+      ntie2 = 1'b0;
+      xr = 0;
+      if (k1 >= 0) begin
+        xr = xp - k1 - offd;
+        pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_rl_valid[slot][g][xr>>1];
+        p  = pri_rl_d[slot][g][xr>>1];
+        k2 = search(slot, 1, 1, xr, yp, pv, p, frm_rl_none[slot], cost, ties, u2, gap2, flat2,
+                    ntie2);
+        ties_seen += ties;
+      end
       if (verbose)
         $display(
-            "model f%0d g%0d b%0d xp %0d yp %0d k1 %0d xr %0d k2 %0d",
+            "model f%0d g%0d b%0d xp %0d yp %0d k1 %0d u1 %0d gap1 %0d%s",
             slot,
             g,
             b,
             xp,
             yp,
             k1,
-            xr,
-            k2
+            u1,
+            gap1,
+            $sformatf(" xr %0d k2 %0d u2 %0d gap2 %0d", xr, k2, u2, gap2)
         );
-      if (k2 >= 0 && (k1 - k2 <= 1) && (k2 - k1 <= 1)) begin
+      // Verdict: a search without a legal position is neither kept nor rejected, and a
+      // right-to-left search without one is no pair and not ambiguous.
+      kept = (k1 >= 0) && (k2 >= 0) && u1 && u2 && (k1 - k2 <= 1) && (k2 - k1 <= 1);
+      amb[b] = (k1 >= 0) && (!u1 || (k2 >= 0 && !u2));
+      if (k1 < 0) verdict = WANT_NO_LEGAL;
+      else if (kept) verdict = WANT_KEEP;
+      else if (amb[b]) verdict = WANT_AMB;
+      else verdict = WANT_REJECT;
+      if (pk_want[slot][g][b] != WANT_ANY && pk_want[slot][g][b] != verdict)
+        fail($sformatf(
+             "directed window f%0d g%0d b%0d built for verdict %0d, the specification gives %0d",
+             slot,
+             g,
+             b,
+             pk_want[slot][g][b],
+             verdict
+             ));
+      // Coverage of the uniqueness rule
+      if (k1 < 0) no_legal_seen++;
+      if (k1 >= 0 && k2 < 0) rl_none_seen++;
+      if (amb[b]) amb_seen++;
+      if (k1 >= 0 && u1 && k2 >= 0 && !u2) rl_amb_seen++;
+      if (gap1 == frm_margin[slot] || gap2 == frm_margin[slot]) at_margin_seen++;
+      if (gap1 == frm_margin[slot] + 1 || gap2 == frm_margin[slot] + 1) above_margin_seen++;
+      if (gap1 == 0 || gap2 == 0) far_tie_seen++;
+      if (kept && (ntie1 || ntie2)) neighbour_tie_kept++;
+      if (k1 >= 0 && frm_margin[slot] == 0) zero_margin_seen++;
+      if (flat1 && amb[b]) flat_seen++;
+      if (kept) begin
         exp_keep[slot]++;
         keeps_seen++;
         if (k2 == k1 - 1) below_seen++;
@@ -263,7 +379,7 @@ module tb_csd_gmatch;
         lr[b] = {1'b1, GK_W'(k1)};
         if (rl[xr>>4].kept && k2 != int'(rl[xr>>4].k)) meets_seen++;
         if (!rl[xr>>4].kept || k2 > int'(rl[xr>>4].k)) rl[xr>>4] = {1'b1, GK_W'(k2)};
-      end else begin
+      end else if (k1 >= 0) begin
         exp_reject[slot]++;
       end
     end
@@ -273,6 +389,7 @@ module tb_csd_gmatch;
       beat.brow = BROW_W'(g);
       beat.block = GB_W'(b);
       beat.last = (b == nb - 1);
+      beat.amb = amb[b];
       beat.lr = lr[b];
       beat.rl = rl[b];
       exp_q.push_back(beat);
@@ -355,6 +472,113 @@ module tb_csd_gmatch;
         if (edges && b == nb - 1) pk_col[slot][g][b] = rnd_range(13, 15);
         // Peaks at the touching edges of block pairs send both to one right block
         if (meet) pk_col[slot][g][b] = (b % 2 == 0) ? rnd_range(14, 15) : rnd_range(0, 1);
+        pk_want[slot][g][b] = WANT_ANY;
+      end
+    end
+  endtask
+
+  // Directed windows
+  // Window of camera dst_cam centred on (dx, y) made a copy of the window of src_cam at
+  // (sx, y), with absolute deviations adding up to total. A deviation moves a pixel
+  // towards the middle of the range, so that none is clipped.
+  task automatic copy_window(int slot, int dst_cam, int dx, int src_cam, int sx, int y,
+                             int total);
+    int left;
+    left = total;
+    for (int j = -half_rows; j < half_rows; j++) begin
+      for (int i = -half_cols; i < half_cols; i++) begin
+        int v;
+        int d;
+        v = int'(img[slot][src_cam][y+j][sx+i]);
+        d = (left > 60) ? 60 : left;
+        left -= d;
+        img[slot][dst_cam][y+j][dx+i] = 8'((v < 128) ? v + d : v - d);
+      end
+    end
+    if (left != 0) fail($sformatf("directed window: %0d of deviation left over", left));
+  endtask
+
+  // Window of block b in block-row g built for one case, on random images
+  // k1 gets a copy of the left window with deviation c1, and the far position k1 + 16 a
+  // second copy in the same direction; the neighbour tie uses rows constant over the
+  // window, bounded by columns 128 levels away.
+  task automatic make_window(int slot, int g, int b, int wcase);
+    int xp;
+    int yp;
+    int offd;
+    int xr;
+    int k1;
+    int kf;
+    int k1_max;
+    int c1;
+    int m;
+    xp = 16 * b + pk_col[slot][g][b];
+    yp = 16 * g + pk_row[slot][g][b];
+    offd = frm_offset[slot] >>> 1;
+    m = frm_margin[slot];
+    k1_max = xp - offd - cells / 2 - half_cols;
+    if (k1_max > cells / 2 - 1) k1_max = cells / 2 - 1;
+    k1 = rnd_range(0, k1_max);
+    kf = k1 + cells / 2;
+    xr = xp - k1 - offd;
+    c1 = (wcase == CASE_ZERO_AT_MARGIN || wcase == CASE_NEIGHBOUR_TIE) ? 0 : rnd_range(1, 200);
+    pk_search[slot][g][b] = 1'b1;
+    if (wcase == CASE_NEIGHBOUR_TIE) begin
+      for (int j = -half_rows; j < half_rows; j++) begin
+        byte unsigned v;
+        v = 8'(rnd());
+        for (int i = -half_cols - 1; i <= half_cols; i++) begin
+          img[slot][0][yp+j][xp+i] = (i == -half_cols - 1 || i == half_cols) ? v ^ 8'h80 : v;
+        end
+        for (int i = -half_cols - 2; i <= half_cols; i++) begin
+          img[slot][1][yp+j][xr+i] = (i == -half_cols - 2 || i == half_cols) ? v ^ 8'h80 : v;
+        end
+      end
+      pk_want[slot][g][b] = WANT_KEEP;
+      return;
+    end
+    copy_window(slot, 1, xr, 0, xp, yp, c1);
+    case (wcase)
+      CASE_LR_AT_MARGIN, CASE_ZERO_AT_MARGIN: begin
+        copy_window(slot, 1, xr - cells / 2, 0, xp, yp, c1 + m);
+        pk_want[slot][g][b] = WANT_AMB;
+      end
+      CASE_LR_ABOVE_MARGIN: begin
+        copy_window(slot, 1, xr - cells / 2, 0, xp, yp, c1 + m + 1);
+        pk_want[slot][g][b] = WANT_KEEP;
+      end
+      CASE_RL_AT_MARGIN: begin
+        copy_window(slot, 0, xp + cells / 2, 1, xr, yp, c1 + m);
+        pk_want[slot][g][b] = WANT_AMB;
+      end
+      CASE_RL_ABOVE_MARGIN: begin
+        copy_window(slot, 0, xp + cells / 2, 1, xr, yp, c1 + m + 1);
+        pk_want[slot][g][b] = WANT_KEEP;
+      end
+      CASE_FAR_TIE: begin
+        copy_window(slot, 1, xr - cells / 2, 0, xp, yp, c1);
+        pk_want[slot][g][b] = WANT_AMB;
+      end
+      default: pk_want[slot][g][b] = WANT_KEEP;
+    endcase
+    if (verbose)
+      $display("directed f%0d g%0d b%0d case %0d k1 %0d far %0d c1 %0d margin %0d", slot, g, b,
+               wcase, k1, kf, c1, m);
+  endtask
+
+  // Two directed windows per block-row, blocks 2 and 6, 64 columns apart, so that no
+  // search of one reads the copies of the other; the other blocks are not searched.
+  task automatic make_directed(int slot, int kind);
+    for (int g = 0; g < frm_h[slot] / 16; g++) begin
+      for (int b = 0; b < frm_w[slot] / 32; b++) begin
+        pk_search[slot][g][b] = (kind == DIR_NOLEGAL);
+        pk_want[slot][g][b] = (kind == DIR_NOLEGAL) ? WANT_NO_LEGAL : WANT_ANY;
+      end
+      if (kind == DIR_WINDOWS) begin
+        pk_col[slot][g][2] = rnd_range(6, 10);
+        pk_col[slot][g][6] = rnd_range(6, 8);
+        make_window(slot, g, 2, (2 * g) % CASES);
+        make_window(slot, g, 6, (2 * g + 1) % CASES);
       end
     end
   endtask
@@ -414,8 +638,9 @@ module tb_csd_gmatch;
   int prior_pending[$];
   bit prior_busy;
 
+  // Before rst_n rises the request flop holds its random start value, not a request
   always @(posedge clk) begin
-    if (prior_req) begin
+    if (rst_n && prior_req) begin
       if (prior_busy || prior_pending.size() != 0) fail("second prior request while one is open");
       if (int'(prior_row) % 4 != 2) fail($sformatf("prior request for fine row %0d", prior_row));
       prior_pending.push_back((int'(prior_frame) << FROW_W) | int'(prior_row));
@@ -472,11 +697,12 @@ module tb_csd_gmatch;
   // Result and event monitor
   function automatic string beat_text(csd_gres_row_t beat);
     return $sformatf(
-        "lr %0d/%0d rl %0d/%0d last %0d",
+        "lr %0d/%0d rl %0d/%0d amb %0d last %0d",
         beat.lr.kept,
         beat.lr.k,
         beat.rl.kept,
         beat.rl.k,
+        beat.amb,
         beat.last
     );
   endfunction
@@ -522,7 +748,7 @@ module tb_csd_gmatch;
 
   // Array results for debugging, and stalls for coverage
   always @(posedge clk) begin
-    if (rst_n && !u_dut.array_advance) stall_cycles++;
+    if (rst_n && !u_dut.array_advance[0]) stall_cycles++;
     if (verbose && u_dut.best_valid)
       $display(
           "dut @%0d dir %0d found %0d k %0d cost %0d",
@@ -604,15 +830,23 @@ module tb_csd_gmatch;
     int    prior_gap;
     int    peak_gap;
     bit    flood;
+    int    margin;
+    int    directed;
+    bit    rl_none;
   } frame_cfg_t;
 
   frame_cfg_t plan[$];
 
   function automatic void add_frame(string phase, int w, int h, int offset, int alpha, int img_kind,
                                     int prior_mode, int prior_max, int search_percent, bit edges,
-                                    int gnt, int prior_gap, int peak_gap, bit flood = 1'b0);
+                                    int gnt, int prior_gap, int peak_gap, bit flood = 1'b0,
+                                    int margin = int'(MARGIN_G_RESET), int directed = DIR_NONE,
+                                    bit rl_none = 1'b0);
     frame_cfg_t cfg;
     cfg.flood = flood;
+    cfg.margin = margin;
+    cfg.directed = directed;
+    cfg.rl_none = rl_none;
     cfg.phase = phase;
     cfg.w = w;
     cfg.h = h;
@@ -642,18 +876,23 @@ module tb_csd_gmatch;
     frm_h[slot] = cfg.h;
     frm_offset[slot] = cfg.offset;
     frm_alpha[slot] = cfg.alpha;
-    params[slot].width   <= XW'(cfg.w);
-    params[slot].height  <= LINE_W'(cfg.h);
-    params[slot].offset  <= OFFSET_W'(cfg.offset);
-    params[slot].alpha_g <= ALPHA_W'(cfg.alpha);
+    frm_margin[slot] = cfg.margin;
+    frm_rl_none[slot] = cfg.rl_none;
+    params[slot].width    <= XW'(cfg.w);
+    params[slot].height   <= LINE_W'(cfg.h);
+    params[slot].offset   <= OFFSET_W'(cfg.offset);
+    params[slot].alpha_g  <= ALPHA_W'(cfg.alpha);
+    params[slot].margin_g <= MARGIN_W'(cfg.margin);
     make_images(slot, cfg.img_kind);
     make_priors(slot, cfg.prior_mode, cfg.prior_max);
     make_peaks(slot, cfg.search_percent, cfg.edges, cfg.prior_mode == PRI_MEET);
+    if (cfg.directed != DIR_NONE) make_directed(slot, cfg.directed);
     rows_left[slot] = cfg.h / 16;
     frm_seq0[slot]  = seq_next;
-    $display("frame %0d: %0dx%0d offset %0d alpha %0d image %0d prior %0d search %0d%% gnt %0d%%",
-             slot, cfg.w, cfg.h, cfg.offset, cfg.alpha, cfg.img_kind, cfg.prior_mode,
-             cfg.search_percent, cfg.gnt);
+    $display("frame %0d: %0dx%0d offset %0d alpha %0d margin %0d image %0d prior %0d%s", slot,
+             cfg.w, cfg.h, cfg.offset, cfg.alpha, cfg.margin, cfg.img_kind, cfg.prior_mode,
+             $sformatf(" search %0d%% gnt %0d%% directed %0d", cfg.search_percent, cfg.gnt,
+                       cfg.directed));
     frm_live[slot] = 1'b1;
     @(posedge clk);
     for (int g = 0; g < cfg.h / 16; g++) begin
@@ -759,6 +998,16 @@ module tb_csd_gmatch;
     below_seen = 0;
     above_seen = 0;
     exp_overrun = 0;
+    amb_seen = 0;
+    rl_amb_seen = 0;
+    at_margin_seen = 0;
+    above_margin_seen = 0;
+    far_tie_seen = 0;
+    neighbour_tie_kept = 0;
+    no_legal_seen = 0;
+    rl_none_seen = 0;
+    zero_margin_seen = 0;
+    flat_seen = 0;
     seq_next = SEQ_MOD - 200;
 
     budget_only = 0;
@@ -773,9 +1022,34 @@ module tb_csd_gmatch;
       add_frame("offsets", 256, 64, -37, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b1, 60, 0, 0);
       add_frame("offsets", 192, 48, 45, 16, IMG_SHIFT, PRI_INVALID, 0, 100, 1'b1, 60, 0, 0);
       // Ties on flat and striped images, prior with odd values
+      // Flat windows tie everywhere, and stripes of period 4 tie at far positions, so
+      // these blocks are ambiguous unless the prior separates the positions by more
+      // than the margin.
       add_frame("ties", 128, 32, 0, 1, IMG_FLAT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b1, 100, 0, 0);
       add_frame("ties", 128, 32, -3, 0, IMG_STRIPES, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
       add_frame("ties", 160, 32, 7, 3, IMG_STRIPES, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
+      add_frame("ties", 96, 32, 4, 16, IMG_FLAT, PRI_NONE, 0, 100, 1'b1, 100, 0, 0);
+      add_frame("ties", 160, 32, 7, 40, IMG_STRIPES, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
+                1'b0, 0);
+      // Directed windows: the runner-up at c1 + MARGIN_G and one above it in either
+      // direction, an exact far tie, a tie of neighbours, with the reset margin, with 0
+      // and with a large one
+      add_frame("directed", 256, 128, 0, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
+                int'(MARGIN_G_RESET), DIR_WINDOWS);
+      add_frame("directed", 256, 128, 7, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 70, 10, 10, 1'b0, 0,
+                DIR_WINDOWS);
+      add_frame("directed", 256, 128, -6, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
+                777, DIR_WINDOWS);
+      // No legal position: every window centre left of the line, with the offset at 50
+      add_frame("nolegal", 64, 32, 100, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b0, 100, 0, 0, 1'b0,
+                int'(MARGIN_G_RESET), DIR_NOLEGAL);
+      // A right-to-left search always has its position k1 legal (its window centre is xp),
+      // so a search without a legal position is forced on the unit by clearing the legal
+      // range of every right-to-left descriptor of this phase.
+      add_frame("rl_none", 128, 32, 6, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b1, 100, 0,
+                0, 1'b0, int'(MARGIN_G_RESET), DIR_NONE, 1'b1);
+      add_frame("rl_none", 128, 32, -6, 0, IMG_RANDOM, PRI_NONE, 0, 100, 1'b1, 100, 0, 0, 1'b0, 64,
+                DIR_NONE, 1'b1);
       // Narrow frames, where every window reaches past an edge of the line
       add_frame("narrow", 32, 128, -20, 16, IMG_RANDOM, -1, 254, 100, 1'b0, 100, 0, 0);
       // Tile port mostly busy, so that the feed stops the array
@@ -785,8 +1059,11 @@ module tb_csd_gmatch;
       add_frame("narrow", 64, 128, -3, 0, IMG_RANDOM, PRI_NONE, 0, 100, 1'b1, 100, 0, 0);
       add_frame("narrow", 64, 128, 30, 2, IMG_SHIFT, -1, 254, 100, 1'b1, 100, 0, 0);
       // Kept pairs of neighbouring blocks meeting on one right block
-      add_frame("meet", 256, 32, -4, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0);
-      add_frame("meet", 256, 32, 11, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0);
+      // On the flat image only the prior separates the positions, 2 alpha per step, so
+      // these frames keep pairs with a margin below 4 alpha and reject them above.
+      add_frame("meet", 256, 32, -4, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0, 1'b0, 0);
+      add_frame("meet", 256, 32, 11, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0, 1'b0, 3);
+      add_frame("meet", 256, 32, 5, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0, 1'b0, 4);
       // Overrun: block-rows sent back to back, then a frame at the normal pace
       add_frame("flood", 256, 64, 0, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
                 1'b1);
@@ -797,11 +1074,20 @@ module tb_csd_gmatch;
       add_frame("mask", 256, 48, 255, 16, IMG_SHIFT, -1, 254, 70, 1'b1, 85, 20, 30);
       add_frame("mask", 256, 48, -256, 16, IMG_SHIFT, -1, 254, 70, 1'b1, 85, 20, 30);
       // Random frames, back to back
+      // Margins from the reset value, 0, small ones and the register's largest
       for (int f = 0; f < 12; f++) begin
+        int margin;
+        case (rnd_range(0, 5))
+          0: margin = 0;
+          1: margin = rnd_range(1, 64);
+          2: margin = rnd_range(0, 4095);
+          3: margin = 4095;
+          default: margin = int'(MARGIN_G_RESET);
+        endcase
         add_frame("random", 32 * rnd_range(1, W_MAX / 32), 16 * rnd_range(1, H_MAX / 16), rnd_range(
                   -256, 255), (rnd_range(0, 3) == 0) ? 255 : rnd_range(0, 40), rnd_range(
                   0, IMG_KINDS - 1), -1, rnd_range(0, 254), rnd_range(0, 100), 1'(rnd_range(0, 1)),
-                  rnd_range(40, 100), rnd_range(0, 50), rnd_range(0, 50));
+                  rnd_range(40, 100), rnd_range(0, 50), rnd_range(0, 50), 1'b0, margin);
       end
       // Budget, full width, every block searched, tiles always granted
       add_frame("budget", W_MAX, BUDGET_ROWS * 16, 6, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100,
@@ -816,13 +1102,17 @@ module tb_csd_gmatch;
     for (int f = 0; f < plan.size(); f++) begin
       if (plan[f].phase != phase) begin
         wait_idle();
+        release u_dut.rl_legal;
         check_counts(phase);
         phase = plan[f].phase;
         row_done_cycle.delete();
       end
+      // Frames of one phase run back to back, so a forced phase holds only such frames
+      if (plan[f].rl_none) force u_dut.rl_legal = '0;
       run_frame(f % 2, plan[f]);
     end
     wait_idle();
+    release u_dut.rl_legal;
     check_counts(phase);
     report_budget();
 
@@ -834,8 +1124,24 @@ module tb_csd_gmatch;
     $display("coverage: %0d pairs kept with k2 = k1 - 1, %0d with k2 = k1 + 1", below_seen,
              above_seen);
     $display("coverage: %0d cycles with the array stopped", stall_cycles);
+    $display(
+        "coverage: %0d ambiguous blocks, %0d by the right-to-left search alone, %0d flat",
+        amb_seen, rl_amb_seen, flat_seen);
+    $display(
+        "coverage: runner-up at c1 + MARGIN_G %0d, at c1 + MARGIN_G + 1 %0d, far ties %0d",
+        at_margin_seen, above_margin_seen, far_tie_seen);
+    $display(
+        "coverage: %0d kept with a neighbour tie, %0d searched with MARGIN_G 0",
+        neighbour_tie_kept, zero_margin_seen);
+    $display(
+        "coverage: %0d blocks without a legal position, %0d right-to-left searches without one",
+        no_legal_seen, rl_none_seen);
     if (!budget_only && (keeps_seen == 0 || ties_seen == 0 || edge_blocks == 0 || meets_seen == 0
-                         || below_seen == 0 || above_seen == 0 || stall_cycles == 0))
+                         || below_seen == 0 || above_seen == 0 || stall_cycles == 0
+                         || amb_seen == 0 || rl_amb_seen == 0 || flat_seen == 0
+                         || at_margin_seen == 0 || above_margin_seen == 0 || far_tie_seen == 0
+                         || neighbour_tie_kept == 0 || zero_margin_seen == 0
+                         || no_legal_seen == 0 || rl_none_seen == 0))
       fail("a planned case never happened");
     if (errors == 0) begin
       $display("tb result: PASS");
