@@ -197,7 +197,7 @@ module csd_gmatch
   logic        [GM_THR_W-1:0] best_thr;
   logic        [GM_THR_W-1:0] lr_thr_q;
   logic                       lr_far_found_q;
-  logic       [GM_COST_W-1:0] lr_far_cost_q;
+  logic       [ GM_SAD_W-1:0] lr_far_sad_q;
   logic                       lr_unique;
 
   logic                       rl_ctx_valid_q;
@@ -532,15 +532,16 @@ module csd_gmatch
       rl_centre_q <= xp_signed - GM_XS_W'(best.k);
       lr_thr_q <= best_thr;
       lr_far_found_q <= best.far_found;
-      lr_far_cost_q <= best.far_cost;
+      lr_far_sad_q <= best.far_sad;
     end
   end
 
-  // Uniqueness, every legal position at least two from the winner above c1 + MARGIN_G
+  // Uniqueness, every legal position at least two from the cost winner with a SAD above
+  // s1 + MARGIN_G
   // The sum is taken from the array's output register and compared a cycle later, for
   // the left-to-right search here and for the right-to-left one in csd_gmatch_result.
-  assign best_thr = GM_THR_W'(best.cost) + GM_THR_W'(row_margin_q);
-  assign lr_unique = !lr_far_found_q || (GM_THR_W'(lr_far_cost_q) > lr_thr_q);
+  assign best_thr = GM_THR_W'(best.sad) + GM_THR_W'(row_margin_q);
+  assign lr_unique = !lr_far_found_q || (GM_THR_W'(lr_far_sad_q) > lr_thr_q);
 
   // Search descriptors
   always_ff @(posedge clk) begin
@@ -640,7 +641,7 @@ module csd_gmatch
       .seq_result_lr_unique    (rl_ctx_lr_unique_q),
       .seq_result_rl_thr       (best_thr),
       .seq_result_rl_far_found (best.far_found),
-      .seq_result_rl_far_cost  (best.far_cost),
+      .seq_result_rl_far_sad   (best.far_sad),
       .seq_result_block        (rl_ctx_block_q),
       .seq_result_rblock       (rl_ctx_rblock_q),
       .seq_result_frame        (result_frame),
@@ -676,6 +677,6 @@ module csd_gmatch
   assign unused_fields = ^{in_all_sof_valid, in_all_sof_frame, lbuf_all_line.ts,
       lbuf_all_line.err, lbuf_all_line.last, interest_gmatch_peak.mask_on,
       interest_gmatch_peak.textured, tstore_gmatch_prior.frame, tstore_gmatch_prior.row,
-      row_params, lost_params, best.valid, bank_seq_diff};
+      row_params, lost_params, best.valid, best.cost, best.low_sad, bank_seq_diff};
 
 endmodule

@@ -1,11 +1,11 @@
 // One search position of the global matcher array
 //
 // Reference columns arrive from the cell above, one per cycle, together with the
-// broadcast search column, and the cell adds their 8-row SAD to an accumulator that
-// starts at the position's prior penalty. On the last column the cell merges its cost
-// into the running minimum handed down by the cell above and passes it on, together
-// with the lowest cost at least two positions from the minimum's, for the uniqueness
-// test.
+// broadcast search column, and the cell adds their 8-row SAD to a cost accumulator that
+// starts at the position's prior penalty and to a bare SAD accumulator. On the last
+// column the cell merges its cost into the running minimum handed down by the cell above
+// and passes it on with the winner's SAD and the lowest SAD at least two positions from
+// the winner, which the uniqueness test compares.
 
 module csd_gmatch_cell
   import csd_pkg::*;
@@ -42,7 +42,9 @@ module csd_gmatch_cell
   logic      [GM_COST_W-1:0]             best_cost_q;
   logic      [     GK_W-1:0]             best_k_q;
   logic                                  best_far_found_q;
-  logic      [GM_COST_W-1:0]             best_far_cost_q;
+  logic      [ GM_SAD_W-1:0]             best_sad_q;
+  logic      [ GM_SAD_W-1:0]             best_far_sad_q;
+  logic      [ GM_SAD_W-1:0]             best_low_sad_q;
   logic      [  GM_ROWS-1:0][LUMA_W-1:0] diff_s1;
   logic                                  valid_s1;
   logic                                  first_s1;
@@ -53,12 +55,14 @@ module csd_gmatch_cell
   logic                                  first_s2;
   logic                                  last_s2;
   logic      [GM_COST_W-1:0]             acc_q;
+  logic      [ GM_SAD_W-1:0]             sad_q;
   logic                                  last_s3;
   logic      [ GM_PEN_W-1:0]             pen_q;
   logic                                  legal_q;
   logic                                  dir_q;
   logic                                  take_own;
   logic                                  far_own;
+  logic                                  low_own;
 
   // Penalty step on the hop from the cell above
   // alpha * |2k - p| changes by +2 alpha, -2 alpha or 0 when k drops by one.
@@ -147,11 +151,12 @@ module csd_gmatch_cell
     end
   end
 
-  // Stage 3, accumulate on top of the penalty
+  // Stage 3, cost on top of the penalty and SAD alone
   always_ff @(posedge clk) begin
     if (array_advance && valid_s2) begin
       acc_q <= (first_s2 ? GM_COST_W'(pen_q) : acc_q) + GM_COST_W'(half_sum_s2[0])
           + GM_COST_W'(half_sum_s2[1]);
+      sad_q <= (first_s2 ? '0 : sad_q) + GM_SAD_W'(half_sum_s2[0]) + GM_SAD_W'(half_sum_s2[1]);
     end
   end
 
@@ -180,12 +185,13 @@ module csd_gmatch_cell
   // The cell below finishes one cycle later, so it meets best_q in its own stage 4.
   // Equal costs go to this cell, which has the lower k.
   // Positions arrive in falling k, so when this cell wins, the positions at least two
-  // from it are the ones at k + 2 and above, whose minimum the cell two above still
-  // holds in best_skip (its next result is a whole search away). Otherwise this cost
-  // joins the far minimum when it is at least two below the winner.
+  // from it are the ones at k + 2 and above, whose lowest SAD the cell two above still
+  // holds in best_skip.low_sad (its next result is a whole search away). Otherwise this
+  // SAD joins the far minimum when the cell is at least two below the winner.
   assign take_own = legal_q && (!best_in.found || (acc_q <= best_in.cost));
   assign far_own = legal_q && ({1'b0, best_in.k} >= CELL_K_FAR)
-      && (!best_in.far_found || (acc_q < best_in.far_cost));
+      && (!best_in.far_found || (sad_q < best_in.far_sad));
+  assign low_own = legal_q && (!best_in.found || (sad_q < best_in.low_sad));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,18 +204,21 @@ module csd_gmatch_cell
   always_ff @(posedge clk) begin
     if (array_advance && last_s3) begin
       best_dir_q <= dir_q;
+      best_low_sad_q <= low_own ? sad_q : best_in.low_sad;
       if (take_own) begin
         best_found_q <= 1'b1;
         best_cost_q <= acc_q;
         best_k_q <= CELL_K;
+        best_sad_q <= sad_q;
         best_far_found_q <= best_skip.found;
-        best_far_cost_q <= best_skip.cost;
+        best_far_sad_q <= best_skip.low_sad;
       end else begin
         best_found_q <= best_in.found;
         best_cost_q <= best_in.cost;
         best_k_q <= best_in.k;
+        best_sad_q <= best_in.sad;
         best_far_found_q <= best_in.far_found || far_own;
-        best_far_cost_q <= far_own ? acc_q : best_in.far_cost;
+        best_far_sad_q <= far_own ? sad_q : best_in.far_sad;
       end
     end
   end
@@ -220,13 +229,15 @@ module csd_gmatch_cell
     best_q.found = best_found_q;
     best_q.cost = best_cost_q;
     best_q.k = best_k_q;
+    best_q.sad = best_sad_q;
     best_q.far_found = best_far_found_q;
-    best_q.far_cost = best_far_cost_q;
+    best_q.far_sad = best_far_sad_q;
+    best_q.low_sad = best_low_sad_q;
   end
 
   logic unused_fields;
   assign unused_fields = ^{best_in.valid, best_in.dir, token_data_q.valid, token_data_q.first,
-      token_data_q.last, best_skip.valid, best_skip.dir, best_skip.k, best_skip.far_found,
-      best_skip.far_cost};
+      token_data_q.last, best_skip.valid, best_skip.dir, best_skip.cost, best_skip.k,
+      best_skip.sad, best_skip.far_found, best_skip.far_sad};
 
 endmodule

@@ -24,7 +24,7 @@ package csd_gmatch_pkg;
   localparam int unsigned GM_PEN_W = ALPHA_W + D_W;
   localparam int unsigned GM_COST_W = ((GM_SAD_W > GM_PEN_W) ? GM_SAD_W : GM_PEN_W) + 1;
   localparam int unsigned GM_STEP_W = ALPHA_W + 1;
-  localparam int unsigned GM_THR_W = GM_COST_W + 1;
+  localparam int unsigned GM_THR_W = ((GM_SAD_W > MARGIN_W) ? GM_SAD_W : MARGIN_W) + 1;
 
   // One decimated column of the window
   typedef logic [GM_ROWS-1:0][LUMA_W-1:0] gm_column_t;
@@ -53,15 +53,19 @@ package csd_gmatch_pkg;
   } gm_token_t;
 
   // Running minimum travelling down the array, in falling k
-  // far_cost is the lowest cost among the legal positions at least two from k.
+  // The winner k is chosen by cost and sad is its own SAD. far_sad is the lowest SAD of
+  // the legal positions at least two from k, and low_sad the lowest SAD of all legal
+  // positions so far.
   typedef struct packed {
     logic                 valid;
     logic                 dir;
     logic                 found;
     logic [GM_COST_W-1:0] cost;
     logic [GK_W-1:0]      k;
+    logic [GM_SAD_W-1:0]  sad;
     logic                 far_found;
-    logic [GM_COST_W-1:0] far_cost;
+    logic [GM_SAD_W-1:0]  far_sad;
+    logic [GM_SAD_W-1:0]  low_sad;
   } gm_best_t;
 
   // One search, dir 0 for left to right

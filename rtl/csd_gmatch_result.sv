@@ -25,12 +25,12 @@ module csd_gmatch_result
     input logic            seq_result_overrun,
     input logic            seq_result_overrun_frame,
 
-    // Uniqueness: the left-to-right verdict, and for the right-to-left result c1 +
-    // MARGIN_G and the lowest cost at least two positions from k2
-    input logic                 seq_result_lr_unique,
-    input logic [ GM_THR_W-1:0] seq_result_rl_thr,
-    input logic                 seq_result_rl_far_found,
-    input logic [GM_COST_W-1:0] seq_result_rl_far_cost,
+    // Uniqueness: the left-to-right verdict, and for the right-to-left result s1 +
+    // MARGIN_G and the lowest SAD at least two positions from k2
+    input logic                seq_result_lr_unique,
+    input logic [GM_THR_W-1:0] seq_result_rl_thr,
+    input logic                seq_result_rl_far_found,
+    input logic [GM_SAD_W-1:0] seq_result_rl_far_sad,
 
     // Block-row release
     input  logic              seq_result_release,
@@ -55,8 +55,11 @@ module csd_gmatch_result
   logic                       fin_lr_unique_s1;
   logic          [GM_THR_W-1:0] fin_thr_s1;
   logic                       fin_far_found_s1;
-  logic         [GM_COST_W-1:0] fin_far_cost_s1;
+  logic         [ GM_SAD_W-1:0] fin_far_sad_s1;
   logic                       fin_rl_unique;
+  logic                       fin_unique;
+  logic                       fin_near;
+  logic                       fin_reject;
   logic                       fin_amb;
   logic          [    GK_W:0] fin_k1_wide;
   logic          [    GK_W:0] fin_k2_wide;
@@ -98,19 +101,22 @@ module csd_gmatch_result
       fin_lr_unique_s1 <= seq_result_lr_unique;
       fin_thr_s1 <= seq_result_rl_thr;
       fin_far_found_s1 <= seq_result_rl_far_found;
-      fin_far_cost_s1 <= seq_result_rl_far_cost;
+      fin_far_sad_s1 <= seq_result_rl_far_sad;
     end
   end
 
   // One extra bit, so that k + 1 does not wrap at the top position
   assign fin_k1_wide = {1'b0, fin_k1_s1};
   assign fin_k2_wide = {1'b0, fin_k2_s1};
-  // A right-to-left search without a legal position has no far cost, so it is not
-  // ambiguous, and its missing pair alone rejects the block.
-  assign fin_rl_unique = !fin_far_found_s1 || (GM_THR_W'(fin_far_cost_s1) > fin_thr_s1);
-  assign fin_kept = fin_found_s1 && fin_lr_unique_s1 && fin_rl_unique
-      && ((fin_k1_wide == fin_k2_wide) || (fin_k1_wide == fin_k2_wide + 1'b1)
-          || (fin_k2_wide == fin_k1_wide + 1'b1));
+  // A right-to-left search without a legal position has no far SAD, so it is not
+  // ambiguous. It is no pair either, so the block is neither kept nor a consistency
+  // reject.
+  assign fin_rl_unique = !fin_far_found_s1 || (GM_THR_W'(fin_far_sad_s1) > fin_thr_s1);
+  assign fin_unique = fin_found_s1 && fin_lr_unique_s1 && fin_rl_unique;
+  assign fin_near = (fin_k1_wide == fin_k2_wide) || (fin_k1_wide == fin_k2_wide + 1'b1)
+      || (fin_k2_wide == fin_k1_wide + 1'b1);
+  assign fin_kept = fin_unique && fin_near;
+  assign fin_reject = fin_unique && !fin_near;
   assign fin_amb = !fin_lr_unique_s1 || (fin_found_s1 && !fin_rl_unique);
   assign fin_rl_old = rl_res_q[BLK_AW'(fin_rblock_s1)];
   assign fin_rl_wins = !fin_rl_old.kept || (fin_k2_s1 > fin_rl_old.k);
@@ -196,7 +202,7 @@ module csd_gmatch_result
         evt_q.frame <= fin_frame_s1;
         evt_q.g_search <= 1'b1;
         evt_q.g_keep <= fin_kept;
-        evt_q.g_reject <= !fin_kept;
+        evt_q.g_reject <= fin_reject;
       end else if (seq_result_search_only) begin
         evt_q.frame <= seq_result_frame;
         evt_q.g_search <= 1'b1;

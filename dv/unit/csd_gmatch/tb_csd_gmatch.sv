@@ -3,9 +3,10 @@
 // The testbench drives the unit's ports directly. A behavioural decimated tile port
 // serves random images, a prior responder answers row requests, and a cost, minimum and
 // uniqueness model written from the design specification predicts every result row and
-// event. Directed frames build windows with a known cost structure (a far tie, a tie of
-// neighbours, a runner-up at c1 + MARGIN_G and one above it), and the model's own
-// verdict on each such block is checked against the intended one before the unit's is.
+// event. Directed frames build windows with a known SAD structure (a far tie, ties of
+// neighbours, a runner-up at s1 + MARGIN_G and one above it, a prior that moves the
+// winner off the lowest SAD, a consistency reject), and the model's own verdict on each
+// such block is checked against the intended one before the unit's is.
 
 module tb_csd_gmatch;
   import csd_pkg::*;
@@ -29,13 +30,15 @@ module tb_csd_gmatch;
   localparam int PRI_SAMPLES = 0;
   localparam int PRI_NONE = 1;
   localparam int PRI_INVALID = 2;
-  localparam int PRI_MEET = 3;
-  localparam int MEET_K = 10;
+  localparam int PRI_ALL = 3;
 
   // Directed frames
   localparam int DIR_NONE = 0;
   localparam int DIR_WINDOWS = 1;
   localparam int DIR_NOLEGAL = 2;
+  localparam int DIR_PRIOR = 3;
+  localparam int DIR_MEET = 4;
+  localparam int DIR_COUNTS = 5;
 
   // Cases of a directed window, with the verdict they are built for
   localparam int CASE_LR_AT_MARGIN = 0;
@@ -46,7 +49,12 @@ module tb_csd_gmatch;
   localparam int CASE_NEIGHBOUR_TIE = 5;
   localparam int CASE_ZERO_AT_MARGIN = 6;
   localparam int CASE_UNIQUE = 7;
-  localparam int CASES = 8;
+  localparam int CASE_PRIOR_AWAY = 8;
+  localparam int CASE_CONSISTENCY = 9;
+  localparam int CASE_NEIGHBOUR_BELOW = 10;
+  localparam int CASE_NEIGHBOUR_ABOVE = 11;
+  localparam int CASE_RAMP_TIE = 12;
+  localparam int CASES = 13;
 
   // Intended verdicts
   localparam int WANT_ANY = 0;
@@ -54,6 +62,10 @@ module tb_csd_gmatch;
   localparam int WANT_AMB = 2;
   localparam int WANT_NO_LEGAL = 3;
   localparam int WANT_REJECT = 4;
+  localparam int WANT_KEEP_BELOW = 5;
+  localparam int WANT_KEEP_ABOVE = 6;
+  localparam int WANT_AMB_BY_SAD = 7;
+  localparam int WANT_AMB_AWAY = 8;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -129,6 +141,7 @@ module tb_csd_gmatch;
   int            frm_offset            [SLOTS];
   int            frm_alpha             [SLOTS];
   int            frm_margin            [SLOTS];
+  int            frm_kind              [SLOTS];
   bit            frm_rl_none           [SLOTS];
   int            frm_seq0              [SLOTS];
   bit            frm_live              [SLOTS];
@@ -151,6 +164,9 @@ module tb_csd_gmatch;
   int            got_keep              [SLOTS];
   int            got_reject            [SLOTS];
   int            got_overrun;
+  int            phase_search0         [SLOTS];
+  int            phase_keep0           [SLOTS];
+  int            phase_reject0         [SLOTS];
   int            rows_left             [SLOTS];
   int            rows_sent;
   int            rows_done;
@@ -176,6 +192,10 @@ module tb_csd_gmatch;
   int            rl_none_seen;
   int            zero_margin_seen;
   int            flat_seen;
+  int            reject_seen;
+  int            prior_flat_seen;
+  int            prior_stripes_seen;
+  int            away_amb_seen;
 
   // Window limits are variables, so that Verilator keeps the model's loops rolled up
   int            cells = GCELLS;
@@ -206,20 +226,24 @@ module tb_csd_gmatch;
 
   // One direction of the global search, from the specification
   // ref_cam holds the reference window centred on xc, and position k reads the other
-  // camera at xc + sgn * (k + offd). The direction is unique when every legal position
-  // at least two from the winner costs more than c1 + MARGIN_G; far_gap is the lowest
-  // such cost less c1, or -1 when there is none. no_legal forces a search without any
-  // legal position.
+  // camera at xc + sgn * (k + offd). The winner has the lowest cost, and the direction
+  // is unique when every legal position at least two from it has a SAD above s1 +
+  // MARGIN_G, s1 being the winner's SAD. far_gap is the lowest such SAD less s1, or -1
+  // when there is none. uniq_cost is the same test on costs, which the specification
+  // does not use, and away is set when the winner is not at the lowest SAD. no_legal
+  // forces a search without any legal position.
   function automatic int search(int slot, int ref_cam, int sgn, int xc, int yc, bit pv, int p,
                                 bit no_legal, output int best_cost, output int tie_count,
                                 output bit uniq, output int far_gap, output bit flat,
-                                output bit neighbour_tie);
+                                output bit neighbour_tie, output bit uniq_cost, output bit away);
     int wd;
     int offd;
     int best;
     int sad;
     int centre;
+    int low_sad;
     int cost[GCELLS];
+    int sads[GCELLS];
     bit legal[GCELLS];
     int legal_count;
     int equal_count;
@@ -245,6 +269,7 @@ module tb_csd_gmatch;
           sad += (a > b) ? a - b : b - a;
         end
       end
+      sads[k] = sad;
       cost[k] = sad;
       if (pv) cost[k] += frm_alpha[slot] * ((2 * k > p) ? 2 * k - p : p - 2 * k);
       if (best < 0 || cost[k] < best_cost) begin
@@ -255,19 +280,25 @@ module tb_csd_gmatch;
       end
     end
     uniq = 1'b1;
+    uniq_cost = 1'b1;
+    away = 1'b0;
     far_gap = -1;
     flat = 1'b0;
     neighbour_tie = 1'b0;
     if (best < 0) return best;
     equal_count = 0;
+    low_sad = sads[best];
     for (int k = 0; k < cells; k++) begin
       if (!legal[k]) continue;
-      if (cost[k] == best_cost) equal_count++;
+      if (sads[k] == sads[best]) equal_count++;
+      if (sads[k] < low_sad) low_sad = sads[k];
       if (k - best >= 2 || best - k >= 2) begin
-        if (cost[k] <= best_cost + frm_margin[slot]) uniq = 1'b0;
-        if (far_gap < 0 || cost[k] - best_cost < far_gap) far_gap = cost[k] - best_cost;
+        if (sads[k] <= sads[best] + frm_margin[slot]) uniq = 1'b0;
+        if (cost[k] <= best_cost + frm_margin[slot]) uniq_cost = 1'b0;
+        if (far_gap < 0 || sads[k] - sads[best] < far_gap) far_gap = sads[k] - sads[best];
       end
     end
+    away = (low_sad < sads[best]);
     flat = (legal_count >= 3) && (equal_count == legal_count);
     neighbour_tie = (best + 1 < cells) && legal[best+1] && (cost[best+1] == best_cost);
     return best;
@@ -305,7 +336,13 @@ module tb_csd_gmatch;
       bit flat2;
       bit ntie1;
       bit ntie2;
+      bit uc1;
+      bit uc2;
+      bit away1;
+      bit away2;
       bit kept;
+      bit reject;
+      bit as_built;
       int verdict;
       if (lost || !pk_search[slot][g][b]) continue;
       exp_search[slot]++;
@@ -314,20 +351,23 @@ module tb_csd_gmatch;
       if (xp < 16 || xp > frm_w[slot] / 2 - 17) edge_blocks++;
       pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_lr_valid[slot][g][xp>>1];
       p  = pri_lr_d[slot][g][xp>>1];
-      k1 = search(slot, 0, -1, xp, yp, pv, p, 1'b0, cost, ties, u1, gap1, flat1, ntie1);
+      k1 = search(slot, 0, -1, xp, yp, pv, p, 1'b0, cost, ties, u1, gap1, flat1, ntie1, uc1,
+                  away1);
       ties_seen += ties;
       k2 = -1;
       u2 = 1'b1;
       gap2 = -1;
       flat2 = 1'b0;
       ntie2 = 1'b0;
+      uc2 = 1'b1;
+      away2 = 1'b0;
       xr = 0;
       if (k1 >= 0) begin
         xr = xp - k1 - offd;
         pv = (pri_kind[slot][g] == PRI_SAMPLES) && pri_rl_valid[slot][g][xr>>1];
         p  = pri_rl_d[slot][g][xr>>1];
         k2 = search(slot, 1, 1, xr, yp, pv, p, frm_rl_none[slot], cost, ties, u2, gap2, flat2,
-                    ntie2);
+                    ntie2, uc2, away2);
         ties_seen += ties;
       end
       if (verbose)
@@ -344,14 +384,24 @@ module tb_csd_gmatch;
             $sformatf(" xr %0d k2 %0d u2 %0d gap2 %0d", xr, k2, u2, gap2)
         );
       // Verdict: a search without a legal position is neither kept nor rejected, and a
-      // right-to-left search without one is no pair and not ambiguous.
+      // right-to-left search without one is no pair and not ambiguous. Only a pair of
+      // unique directions more than one apart is a consistency reject.
       kept = (k1 >= 0) && (k2 >= 0) && u1 && u2 && (k1 - k2 <= 1) && (k2 - k1 <= 1);
+      reject = (k1 >= 0) && (k2 >= 0) && u1 && u2 && !kept;
       amb[b] = (k1 >= 0) && (!u1 || (k2 >= 0 && !u2));
       if (k1 < 0) verdict = WANT_NO_LEGAL;
       else if (kept) verdict = WANT_KEEP;
       else if (amb[b]) verdict = WANT_AMB;
       else verdict = WANT_REJECT;
-      if (pk_want[slot][g][b] != WANT_ANY && pk_want[slot][g][b] != verdict)
+      case (pk_want[slot][g][b])
+        WANT_ANY: as_built = 1'b1;
+        WANT_KEEP_BELOW: as_built = kept && (k2 == k1 - 1);
+        WANT_KEEP_ABOVE: as_built = kept && (k2 == k1 + 1);
+        WANT_AMB_BY_SAD: as_built = amb[b] && uc1 && !u1;
+        WANT_AMB_AWAY: as_built = amb[b] && away1 && !u1;
+        default: as_built = (pk_want[slot][g][b] == verdict);
+      endcase
+      if (!as_built)
         fail($sformatf(
              "directed window f%0d g%0d b%0d built for verdict %0d, the specification gives %0d",
              slot,
@@ -371,6 +421,11 @@ module tb_csd_gmatch;
       if (kept && (ntie1 || ntie2)) neighbour_tie_kept++;
       if (k1 >= 0 && frm_margin[slot] == 0) zero_margin_seen++;
       if (flat1 && amb[b]) flat_seen++;
+      if (amb[b] && ((uc1 && !u1) || (k2 >= 0 && uc2 && !u2))) begin
+        if (frm_kind[slot] == IMG_FLAT) prior_flat_seen++;
+        if (frm_kind[slot] == IMG_STRIPES) prior_stripes_seen++;
+      end
+      if ((away1 && !u1) || (away2 && !u2)) away_amb_seen++;
       if (kept) begin
         exp_keep[slot]++;
         keeps_seen++;
@@ -379,8 +434,9 @@ module tb_csd_gmatch;
         lr[b] = {1'b1, GK_W'(k1)};
         if (rl[xr>>4].kept && k2 != int'(rl[xr>>4].k)) meets_seen++;
         if (!rl[xr>>4].kept || k2 > int'(rl[xr>>4].k)) rl[xr>>4] = {1'b1, GK_W'(k2)};
-      end else if (k1 >= 0) begin
+      end else if (reject) begin
         exp_reject[slot]++;
+        reject_seen++;
       end
     end
     for (int b = 0; b < nb; b++) begin
@@ -446,21 +502,20 @@ module tb_csd_gmatch;
         pri_rl_valid[slot][g][c] = (pri_kind[slot][g] == PRI_SAMPLES) && (rnd_range(0, 3) != 0);
         pri_lr_d[slot][g][c] = rnd_range(0, alpha_p_max);
         pri_rl_d[slot][g][c] = rnd_range(0, alpha_p_max);
-        // On a flat image every left search lands on MEET_K, and the right-to-left
-        // answer alternates with the fine column between MEET_K and MEET_K + 1, or
-        // MEET_K - 1 on odd block-rows.
-        if (kind_mode == PRI_MEET) begin
+        // Every sample valid and a multiple of 8, so that on stripes of period 4 the
+        // prior never falls halfway between two equal positions
+        if (kind_mode == PRI_ALL) begin
           pri_kind[slot][g] = PRI_SAMPLES;
           pri_lr_valid[slot][g][c] = 1'b1;
           pri_rl_valid[slot][g][c] = 1'b1;
-          pri_lr_d[slot][g][c] = 2 * MEET_K;
-          pri_rl_d[slot][g][c] = 2 * (MEET_K + ((g % 2 == 0) ? (c % 2) : -(c % 2)));
+          pri_lr_d[slot][g][c] = 8 * rnd_range(0, alpha_p_max / 8);
+          pri_rl_d[slot][g][c] = 8 * rnd_range(0, alpha_p_max / 8);
         end
       end
     end
   endtask
 
-  task automatic make_peaks(int slot, int search_percent, bit edges, bit meet);
+  task automatic make_peaks(int slot, int search_percent, bit edges);
     int nb;
     nb = frm_w[slot] / 32;
     for (int g = 0; g < frm_h[slot] / 16; g++) begin
@@ -470,8 +525,6 @@ module tb_csd_gmatch;
         pk_col[slot][g][b] = rnd_range(0, 15);
         if (edges && b == 0) pk_col[slot][g][b] = rnd_range(0, 2);
         if (edges && b == nb - 1) pk_col[slot][g][b] = rnd_range(13, 15);
-        // Peaks at the touching edges of block pairs send both to one right block
-        if (meet) pk_col[slot][g][b] = (b % 2 == 0) ? rnd_range(14, 15) : rnd_range(0, 1);
         pk_want[slot][g][b] = WANT_ANY;
       end
     end
@@ -500,8 +553,9 @@ module tb_csd_gmatch;
 
   // Window of block b in block-row g built for one case, on random images
   // k1 gets a copy of the left window with deviation c1, and the far position k1 + 16 a
-  // second copy in the same direction; the neighbour tie uses rows constant over the
-  // window, bounded by columns 128 levels away.
+  // second copy in the same direction. The neighbour cases use rows constant over the
+  // window, bounded by columns 128 levels away, with one constant column more on the
+  // right image, and on the left one as well below or above the window.
   task automatic make_window(int slot, int g, int b, int wcase);
     int xp;
     int yp;
@@ -512,29 +566,51 @@ module tb_csd_gmatch;
     int k1_max;
     int c1;
     int m;
+    int extra;
     xp = 16 * b + pk_col[slot][g][b];
     yp = 16 * g + pk_row[slot][g][b];
     offd = frm_offset[slot] >>> 1;
     m = frm_margin[slot];
     k1_max = xp - offd - cells / 2 - half_cols;
     if (k1_max > cells / 2 - 1) k1_max = cells / 2 - 1;
-    k1 = rnd_range(0, k1_max);
+    k1 = rnd_range((wcase == CASE_NEIGHBOUR_BELOW) ? 1 : 0, k1_max);
     kf = k1 + cells / 2;
     xr = xp - k1 - offd;
-    c1 = (wcase == CASE_ZERO_AT_MARGIN || wcase == CASE_NEIGHBOUR_TIE) ? 0 : rnd_range(1, 200);
+    case (wcase)
+      CASE_ZERO_AT_MARGIN, CASE_NEIGHBOUR_TIE, CASE_NEIGHBOUR_BELOW, CASE_NEIGHBOUR_ABOVE: c1 = 0;
+      CASE_CONSISTENCY: c1 = m + rnd_range(1, 200);
+      default: c1 = rnd_range(1, 200);
+    endcase
     pk_search[slot][g][b] = 1'b1;
-    if (wcase == CASE_NEIGHBOUR_TIE) begin
+    if (wcase == CASE_NEIGHBOUR_TIE || wcase == CASE_NEIGHBOUR_BELOW
+        || wcase == CASE_NEIGHBOUR_ABOVE) begin
       for (int j = -half_rows; j < half_rows; j++) begin
         byte unsigned v;
-        v = 8'(rnd());
-        for (int i = -half_cols - 1; i <= half_cols; i++) begin
-          img[slot][0][yp+j][xp+i] = (i == -half_cols - 1 || i == half_cols) ? v ^ 8'h80 : v;
+        int lo;
+        int hi;
+        v  = 8'(rnd());
+        lo = -half_cols - ((wcase == CASE_NEIGHBOUR_BELOW) ? 2 : 1);
+        hi = half_cols + ((wcase == CASE_NEIGHBOUR_ABOVE) ? 1 : 0);
+        for (int i = lo; i <= hi; i++) begin
+          img[slot][0][yp+j][xp+i] = (i == lo || i == hi) ? v ^ 8'h80 : v;
         end
         for (int i = -half_cols - 2; i <= half_cols; i++) begin
           img[slot][1][yp+j][xr+i] = (i == -half_cols - 2 || i == half_cols) ? v ^ 8'h80 : v;
         end
       end
-      pk_want[slot][g][b] = WANT_KEEP;
+      // Left to right ties k1 and k1 + 1, and the lower one wins. Right to left ties
+      // k1 - 1 and k1 below the window, or k1 and k1 + 1 above it, where the prior
+      // picks k1 + 1.
+      case (wcase)
+        CASE_NEIGHBOUR_BELOW: pk_want[slot][g][b] = WANT_KEEP_BELOW;
+        CASE_NEIGHBOUR_ABOVE: begin
+          pri_kind[slot][g] = PRI_SAMPLES;
+          pri_rl_valid[slot][g][xr>>1] = 1'b1;
+          pri_rl_d[slot][g][xr>>1] = 2 * (k1 + 1);
+          pk_want[slot][g][b] = WANT_KEEP_ABOVE;
+        end
+        default: pk_want[slot][g][b] = WANT_KEEP;
+      endcase
       return;
     end
     copy_window(slot, 1, xr, 0, xp, yp, c1);
@@ -559,6 +635,43 @@ module tb_csd_gmatch;
         copy_window(slot, 1, xr - cells / 2, 0, xp, yp, c1);
         pk_want[slot][g][b] = WANT_AMB;
       end
+      // The far copy is worse by extra, but a prior at 2 kf + 2 costs k1 34 alpha and kf
+      // 2 alpha, so kf wins on cost while k1 keeps the lowest SAD. With MARGIN_G at its
+      // reset value a cost test around kf would pass and a SAD test around k1 too, but
+      // the SAD test around kf fails.
+      CASE_PRIOR_AWAY: begin
+        extra = rnd_range(1, 300);
+        copy_window(slot, 1, xr - cells / 2, 0, xp, yp, c1 + extra);
+        pri_kind[slot][g] = PRI_SAMPLES;
+        pri_lr_valid[slot][g][xp>>1] = 1'b1;
+        pri_lr_d[slot][g][xp>>1] = 2 * kf + 2;
+        pk_want[slot][g][b] = WANT_AMB_AWAY;
+      end
+      // A ramp of 4 levels per column, copied exactly to k1 and k1 + 16, and a prior at
+      // 2 k1. Position k1 + s then has a SAD of 64 s (16 - s) and a cost 2 alpha s
+      // higher, so with alpha at 255 the lowest cost from k1 + 2 up is at k1 + 2, with a
+      // SAD of 1792, while the lowest SAD there is the far tie at k1 + 16.
+      CASE_RAMP_TIE: begin
+        for (int j = -half_rows; j < half_rows; j++) begin
+          int base;
+          base = rnd_range(0, 190);
+          for (int i = -half_cols; i < half_cols; i++) begin
+            img[slot][0][yp+j][xp+i] = 8'(base + 4 * (i + half_cols));
+          end
+        end
+        copy_window(slot, 1, xr, 0, xp, yp, 0);
+        copy_window(slot, 1, xr - cells / 2, 0, xp, yp, 0);
+        pri_kind[slot][g] = PRI_SAMPLES;
+        pri_lr_valid[slot][g][xp>>1] = 1'b1;
+        pri_lr_d[slot][g][xp>>1] = 2 * k1;
+        pk_want[slot][g][b] = WANT_AMB;
+      end
+      // An exact copy of the right window on the left at xp + 16 wins right to left by
+      // c1, more than the margin, so both directions are unique and 16 apart.
+      CASE_CONSISTENCY: begin
+        copy_window(slot, 0, xp + cells / 2, 1, xr, yp, 0);
+        pk_want[slot][g][b] = WANT_REJECT;
+      end
       default: pk_want[slot][g][b] = WANT_KEEP;
     endcase
     if (verbose)
@@ -566,20 +679,66 @@ module tb_csd_gmatch;
                wcase, k1, kf, c1, m);
   endtask
 
-  // Two directed windows per block-row, blocks 2 and 6, 64 columns apart, so that no
-  // search of one reads the copies of the other; the other blocks are not searched.
+  // Two blocks of one block-row meeting on right block 1
+  // The left windows of blocks 2 and 3 are exact copies of right windows at xr_a and
+  // xr_b, both in columns 16 to 31 and different. The left windows are at least 16
+  // apart, so block 3 always has the larger k and writes the field second.
+  task automatic make_meet(int slot, int g);
+    int offd;
+    int xp_a;
+    int xp_b;
+    int xr_a;
+    int xr_b;
+    offd = frm_offset[slot] >>> 1;
+    xp_a = 32 + rnd_range(0, 5);
+    xp_b = xp_a + 16 + rnd_range(0, 63 - 16 - xp_a);
+    xr_a = rnd_range(16, 31);
+    do begin
+      xr_b = rnd_range((xp_b - offd - (cells - 1) > 16) ? xp_b - offd - (cells - 1) : 16, 31);
+    end while (xr_b == xr_a);
+    pk_col[slot][g][2] = xp_a - 32;
+    pk_col[slot][g][3] = xp_b - 48;
+    pk_row[slot][g][3] = pk_row[slot][g][2];
+    pk_search[slot][g][2] = 1'b1;
+    pk_search[slot][g][3] = 1'b1;
+    pk_want[slot][g][2] = WANT_KEEP;
+    pk_want[slot][g][3] = WANT_KEEP;
+    copy_window(slot, 0, xp_a, 1, xr_a, 16 * g + pk_row[slot][g][2], 0);
+    copy_window(slot, 0, xp_b, 1, xr_b, 16 * g + pk_row[slot][g][2], 0);
+  endtask
+
+  // Directed block-rows, the other blocks not searched
+  // Windows: blocks 2 and 6, 64 columns apart, so that no search of one reads the
+  // copies of the other. Counts: a consistency reject at block 2 and a far tie at block
+  // 6. Prior: every block but the end ones, which have legal positions on both sides.
   task automatic make_directed(int slot, int kind);
+    int nb;
+    nb = frm_w[slot] / 32;
     for (int g = 0; g < frm_h[slot] / 16; g++) begin
-      for (int b = 0; b < frm_w[slot] / 32; b++) begin
-        pk_search[slot][g][b] = (kind == DIR_NOLEGAL);
-        pk_want[slot][g][b] = (kind == DIR_NOLEGAL) ? WANT_NO_LEGAL : WANT_ANY;
+      for (int b = 0; b < nb; b++) begin
+        pk_search[slot][g][b] = (kind == DIR_NOLEGAL) || (kind == DIR_PRIOR && b > 0 && b < nb - 1);
+        case (kind)
+          DIR_NOLEGAL: pk_want[slot][g][b] = WANT_NO_LEGAL;
+          DIR_PRIOR: pk_want[slot][g][b] = pk_search[slot][g][b] ? WANT_AMB_BY_SAD : WANT_ANY;
+          default: pk_want[slot][g][b] = WANT_ANY;
+        endcase
       end
-      if (kind == DIR_WINDOWS) begin
-        pk_col[slot][g][2] = rnd_range(6, 10);
-        pk_col[slot][g][6] = rnd_range(6, 8);
-        make_window(slot, g, 2, (2 * g) % CASES);
-        make_window(slot, g, 6, (2 * g + 1) % CASES);
-      end
+      case (kind)
+        DIR_WINDOWS: begin
+          pk_col[slot][g][2] = rnd_range(6, 10);
+          pk_col[slot][g][6] = rnd_range(6, 8);
+          make_window(slot, g, 2, (2 * g) % CASES);
+          make_window(slot, g, 6, (2 * g + 1) % CASES);
+        end
+        DIR_COUNTS: begin
+          pk_col[slot][g][2] = rnd_range(6, 10);
+          pk_col[slot][g][6] = rnd_range(6, 8);
+          make_window(slot, g, 2, CASE_CONSISTENCY);
+          make_window(slot, g, 6, CASE_FAR_TIE);
+        end
+        DIR_MEET: make_meet(slot, g);
+        default: ;
+      endcase
     end
   endtask
 
@@ -877,6 +1036,7 @@ module tb_csd_gmatch;
     frm_offset[slot] = cfg.offset;
     frm_alpha[slot] = cfg.alpha;
     frm_margin[slot] = cfg.margin;
+    frm_kind[slot] = cfg.img_kind;
     frm_rl_none[slot] = cfg.rl_none;
     params[slot].width    <= XW'(cfg.w);
     params[slot].height   <= LINE_W'(cfg.h);
@@ -885,7 +1045,7 @@ module tb_csd_gmatch;
     params[slot].margin_g <= MARGIN_W'(cfg.margin);
     make_images(slot, cfg.img_kind);
     make_priors(slot, cfg.prior_mode, cfg.prior_max);
-    make_peaks(slot, cfg.search_percent, cfg.edges, cfg.prior_mode == PRI_MEET);
+    make_peaks(slot, cfg.search_percent, cfg.edges);
     if (cfg.directed != DIR_NONE) make_directed(slot, cfg.directed);
     rows_left[slot] = cfg.h / 16;
     frm_seq0[slot]  = seq_next;
@@ -931,6 +1091,22 @@ module tb_csd_gmatch;
              ));
     end
     $display("phase %-8s done at cycle %0d, errors %0d", phase, cycle, errors);
+  endtask
+
+  // Counts of a phase against totals worked out by hand
+  // The counts phase has four block-rows, each with one consistency reject and one
+  // ambiguous block, so 8 searches, no keep and 4 rejects.
+  task automatic check_fixed_counts(string phase, int search, int keep, int reject);
+    int got[3];
+    got = '{0, 0, 0};
+    for (int s = 0; s < SLOTS; s++) begin
+      got[0] += got_search[s] - phase_search0[s];
+      got[1] += got_keep[s] - phase_keep0[s];
+      got[2] += got_reject[s] - phase_reject0[s];
+    end
+    if (got[0] != search || got[1] != keep || got[2] != reject)
+      fail($sformatf("%s: search/keep/reject %0d/%0d/%0d, want %0d/%0d/%0d", phase, got[0],
+                     got[1], got[2], search, keep, reject));
   endtask
 
   // Budget from the rows of the last frame, which are full width, searched and back to back
@@ -985,6 +1161,9 @@ module tb_csd_gmatch;
       got_search[s] = 0;
       got_keep[s] = 0;
       got_reject[s] = 0;
+      phase_search0[s] = 0;
+      phase_keep0[s] = 0;
+      phase_reject0[s] = 0;
     end
     got_overrun = 0;
     errors = 0;
@@ -1008,6 +1187,10 @@ module tb_csd_gmatch;
     rl_none_seen = 0;
     zero_margin_seen = 0;
     flat_seen = 0;
+    reject_seen = 0;
+    prior_flat_seen = 0;
+    prior_stripes_seen = 0;
+    away_amb_seen = 0;
     seq_next = SEQ_MOD - 200;
 
     budget_only = 0;
@@ -1023,8 +1206,8 @@ module tb_csd_gmatch;
       add_frame("offsets", 192, 48, 45, 16, IMG_SHIFT, PRI_INVALID, 0, 100, 1'b1, 60, 0, 0);
       // Ties on flat and striped images, prior with odd values
       // Flat windows tie everywhere, and stripes of period 4 tie at far positions, so
-      // these blocks are ambiguous unless the prior separates the positions by more
-      // than the margin.
+      // these blocks are ambiguous whatever the prior, unless they have too few legal
+      // positions for a far one.
       add_frame("ties", 128, 32, 0, 1, IMG_FLAT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b1, 100, 0, 0);
       add_frame("ties", 128, 32, -3, 0, IMG_STRIPES, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
       add_frame("ties", 160, 32, 7, 3, IMG_STRIPES, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
@@ -1040,6 +1223,8 @@ module tb_csd_gmatch;
                 DIR_WINDOWS);
       add_frame("directed", 256, 128, -6, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
                 777, DIR_WINDOWS);
+      add_frame("directed", 256, 128, 3, 255, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
+                int'(MARGIN_G_RESET), DIR_WINDOWS);
       // No legal position: every window centre left of the line, with the offset at 50
       add_frame("nolegal", 64, 32, 100, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b0, 100, 0, 0, 1'b0,
                 int'(MARGIN_G_RESET), DIR_NOLEGAL);
@@ -1059,11 +1244,19 @@ module tb_csd_gmatch;
       add_frame("narrow", 64, 128, -3, 0, IMG_RANDOM, PRI_NONE, 0, 100, 1'b1, 100, 0, 0);
       add_frame("narrow", 64, 128, 30, 2, IMG_SHIFT, -1, 254, 100, 1'b1, 100, 0, 0);
       // Kept pairs of neighbouring blocks meeting on one right block
-      // On the flat image only the prior separates the positions, 2 alpha per step, so
-      // these frames keep pairs with a margin below 4 alpha and reject them above.
-      add_frame("meet", 256, 32, -4, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0, 1'b0, 0);
-      add_frame("meet", 256, 32, 11, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0, 1'b0, 3);
-      add_frame("meet", 256, 32, 5, 1, IMG_FLAT, PRI_MEET, 0, 100, 1'b0, 100, 0, 0, 1'b0, 4);
+      add_frame("meet", 256, 128, 0, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
+                int'(MARGIN_G_RESET), DIR_MEET);
+      // Stale priors on flat and striped images, with 4 alpha above the margin
+      // Every rival then costs more than c1 + MARGIN_G, but its SAD equals the winner's,
+      // so each block must be ambiguous and none kept.
+      add_frame("prior", 256, 64, 0, 33, IMG_FLAT, PRI_ALL, 2 * GCELLS, 100, 1'b0, 100, 0, 0, 1'b0,
+                int'(MARGIN_G_RESET), DIR_PRIOR);
+      add_frame("prior", 256, 64, 0, 40, IMG_STRIPES, PRI_ALL, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
+                1'b0, int'(MARGIN_G_RESET), DIR_PRIOR);
+      // A consistency reject and an ambiguous block in every block-row, whose counts are
+      // also checked against fixed totals below
+      add_frame("counts", 256, 64, 0, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
+                int'(MARGIN_G_RESET), DIR_COUNTS);
       // Overrun: block-rows sent back to back, then a frame at the normal pace
       add_frame("flood", 256, 64, 0, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
                 1'b1);
@@ -1104,8 +1297,14 @@ module tb_csd_gmatch;
         wait_idle();
         release u_dut.rl_legal;
         check_counts(phase);
+        if (phase == "counts") check_fixed_counts(phase, 8, 0, 4);
         phase = plan[f].phase;
         row_done_cycle.delete();
+        for (int s = 0; s < SLOTS; s++) begin
+          phase_search0[s] = got_search[s];
+          phase_keep0[s] = got_keep[s];
+          phase_reject0[s] = got_reject[s];
+        end
       end
       // Frames of one phase run back to back, so a forced phase holds only such frames
       if (plan[f].rl_none) force u_dut.rl_legal = '0;
@@ -1136,12 +1335,18 @@ module tb_csd_gmatch;
     $display(
         "coverage: %0d blocks without a legal position, %0d right-to-left searches without one",
         no_legal_seen, rl_none_seen);
+    $display("coverage: %0d consistency rejects, %0d ambiguous with the cost winner off the SAD %s",
+             reject_seen, away_amb_seen, "minimum");
+    $display("coverage: unique by cost but not by SAD, %0d flat and %0d striped blocks",
+             prior_flat_seen, prior_stripes_seen);
     if (!budget_only && (keeps_seen == 0 || ties_seen == 0 || edge_blocks == 0 || meets_seen == 0
                          || below_seen == 0 || above_seen == 0 || stall_cycles == 0
                          || amb_seen == 0 || rl_amb_seen == 0 || flat_seen == 0
                          || at_margin_seen == 0 || above_margin_seen == 0 || far_tie_seen == 0
                          || neighbour_tie_kept == 0 || zero_margin_seen == 0
-                         || no_legal_seen == 0 || rl_none_seen == 0))
+                         || no_legal_seen == 0 || rl_none_seen == 0 || reject_seen == 0
+                         || away_amb_seen == 0 || prior_flat_seen == 0
+                         || prior_stripes_seen == 0))
       fail("a planned case never happened");
     if (errors == 0) begin
       $display("tb result: PASS");
