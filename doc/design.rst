@@ -72,11 +72,11 @@ The winner *k*\ :sub:`1` has the lowest cost among legal positions, and a tie go
 
 Right to left, the reference window is centred on ``xr = xp - k1 - offd`` in the right image, and position *k* compares it with the left window at ``xr + k + offd``, legal when that centre lies in [0, *Wd* - 1]. The prior ``pR`` is the right-to-left prior sample of fine row 4g+2 at fine column ``xr >> 1``. The winner is *k*\ :sub:`2`, with the same tie rule.
 
-Uniform or periodic texture matches equally well at several positions, and the consistency check cannot see it, because both directions then take the same wrong tie. Each direction is therefore tested for uniqueness. With *c*\ :sub:`1` the winning cost, the direction is unique when every legal position *k* with ``|k - k1| >= 2`` costs more than ``c1 + MARGIN_G``. A direction with no such position is unique. For example, stripes of period 8 camera pixels repeat every 4 decimated positions, so *k* = 1 and *k* = 5 cost the same and the block is rejected. The reset value of ``MARGIN_G`` is 128, one 8-bit luma level for each of the 128 window pixels, which is more than the rounding of the two images to 8 bits can add to a true match.
+Uniform or periodic texture matches equally well at several positions, and the consistency check cannot see it, because both directions then take the same wrong tie. Each direction is therefore tested for uniqueness. The winner is still chosen by cost, but uniqueness is judged on the SAD alone: with *s*\ :sub:`1` the SAD of the winning position, the direction is unique when every legal position *k* with ``|k - k1| >= 2`` has ``SAD(k) > s1 + MARGIN_G``. A direction with no such position is unique. The prior term is left out on purpose. A stale prior would otherwise add its own distance penalty to every rival, so a flat block or a periodic one would pass as unique at the prior's value once ``4 ALPHA_G`` exceeds the margin. For example, stripes of period 8 camera pixels repeat every 4 decimated positions, so *k* = 1 and *k* = 5 cost the same and the block is rejected. The reset value of ``MARGIN_G`` is 128, one 8-bit luma level for each of the 128 window pixels, which is more than the rounding of the two images to 8 bits can add to a true match.
 
 The pair is kept when both directions are unique and ``|k1 - k2| <= 1``. The block is *ambiguous* when it was searched, had a legal position, and either direction was not unique (the right-to-left direction only when it had a legal position; in this matcher it always has one, *k*\ :sub:`1` itself, whose window centre is ``xp``). The left-to-right field holds ``{kept, k1}`` at block *b*, and ``{0, 0}`` when the block was not searched, had no legal position or was rejected. The right-to-left field holds ``{1, k2}`` at right block ``xr >> 4`` for a kept pair. When two kept pairs land on one right block, the larger *k*\ :sub:`2` stays, so the result does not depend on the order of the blocks. A right block that no kept pair reaches holds ``{0, 0}``. Global disparity in camera pixels is ``2k``. The global row also carries the ambiguity of each left block *b*, which csd_lmatch uses below.
 
-Each searched block counts one ``g_search``, each kept pair one ``g_keep``, and each searched block with a legal position that fails the check one ``g_reject``.
+Each searched block counts one ``g_search``, each kept pair one ``g_keep``, and each searched block whose two directions are unique but differ by more than one one ``g_reject`` (a consistency reject). An ambiguous block counts neither, so software finds ambiguous blocks as ``g_search - g_keep - g_reject`` less the blocks with no legal position.
 
 Local matching
 --------------
