@@ -1214,7 +1214,7 @@ module tb_csd_gmatch;
       add_frame("ties", 96, 32, 4, 16, IMG_FLAT, PRI_NONE, 0, 100, 1'b1, 100, 0, 0);
       add_frame("ties", 160, 32, 7, 40, IMG_STRIPES, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
                 1'b0, 0);
-      // Directed windows: the runner-up at c1 + MARGIN_G and one above it in either
+      // Directed windows: the runner-up at s1 + MARGIN_G and one above it in either
       // direction, an exact far tie, a tie of neighbours, with the reset margin, with 0
       // and with a large one
       add_frame("directed", 256, 128, 0, 16, IMG_RANDOM, PRI_NONE, 0, 0, 1'b0, 100, 0, 0, 1'b0,
@@ -1327,7 +1327,7 @@ module tb_csd_gmatch;
         "coverage: %0d ambiguous blocks, %0d by the right-to-left search alone, %0d flat",
         amb_seen, rl_amb_seen, flat_seen);
     $display(
-        "coverage: runner-up at c1 + MARGIN_G %0d, at c1 + MARGIN_G + 1 %0d, far ties %0d",
+        "coverage: runner-up at s1 + MARGIN_G %0d, at s1 + MARGIN_G + 1 %0d, far ties %0d",
         at_margin_seen, above_margin_seen, far_tie_seen);
     $display(
         "coverage: %0d kept with a neighbour tie, %0d searched with MARGIN_G 0",
