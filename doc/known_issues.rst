@@ -18,7 +18,7 @@ Targets
    * - target
      - state
    * - throughput at full size
-     - not measured at the top level. The matcher budgets are measured by their unit tests at full size (``make test-gmatch``: 18,138 cycles per block-row against 22,036; ``make test-lmatch``: 143.3 cycles per block per lane against 180), but no 1920-wide frame has been run through ``csd_top``, because one full-size frame takes several minutes of simulation.
+     - not measured at the top level. The matcher budgets are measured by their unit tests at full size (``make test-gmatch-full``: 18,097 cycles per block-row against 22,036; ``make test-lmatch``: 143.3 cycles per block per lane against 180), but no 1920-wide frame has been run through ``csd_top``, because one full-size frame takes several minutes of simulation.
    * - latency at the minimum ``OUT_DELAY``
      - the top-level tests run at 48 line periods; a run at the specification's minimum of 46 line periods has not been made.
    * - accuracy on hard scenes
@@ -67,7 +67,7 @@ Weaknesses
    * - ``csd_tstore``
      - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
    * - ``csd_gmatch``
-     - the array stall enable drives every pipeline enable of the array from one flop and needs a buffer tree in layout; a block-row waits for its prior answer without a time-out, relying on ``csd_tstore`` always answering.
+     - the array stall enable comes from one flop per group of 8 cells, and each copy still drives every pipeline enable of its group, so it needs a buffer tree in layout; a block-row waits for its prior answer without a time-out, relying on ``csd_tstore`` always answering.
    * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
      - none of them restarts at a start of frame; rows already in work finish.
    * - ``csd_synth``, ``csd_path``

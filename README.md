@@ -65,7 +65,7 @@ Simulation runs use the test build (W = 128 or 256, line period 512 or 823 cycle
 | first eye pixel at most 80 line periods after its camera line, constant within 8 cycles | every eye line of every passing top-level test leaves exactly ``OUT_DELAY`` (48.00 line periods) after its camera line when the sink is ready, with 0 cycles of spread | `make test` (`top-*`) |
 | at least 95% of kept disparities within one pixel, at least 80% of textured unoccluded pixels valid | 99.5% and 98.6% on slanted planes over three frames; harder scenes are in the known issues | `make test` (`top-planes`) |
 | bit-exact stages | peaks, global, sparse, dense, fused, path and eye transactions equal the reference model in every passing top-level test | `make test` |
-| global matcher budget, 7 line periods per block-row at W = 1920 | 18,138 cycles against 22,036, full-size build | `make test-gmatch` (its full-size case) |
+| global matcher budget, 7 line periods per block-row at W = 1920 | 18,097 cycles against 22,036, full-size build | `make test-gmatch-full` |
 | local matcher budget, 180 cycles per block | 143.3 cycles per block per lane in the worst row at full size | `make test-lmatch` |
 | 425 MHz on ASAP7 | every unit synthesized at full size meets setup at the slow corner except ``csd_lbuf`` (-113 ps, see known issues); 1.89 million cells and 734 RAM macros in all | `make synth` |
 | layout | no unit layout has finished; see known issues | `make pnr` |
