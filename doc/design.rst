@@ -296,7 +296,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``lbuf_synth_meta``
      - show-ahead FIFO of line metadata, one entry per line written, popped by ``synth_lbuf_meta_pop``.
    * - prior requests
-     - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior.
+     - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. It serves csd_gmatch first, so csd_gmatch's first beat comes at most ``W_MAX/4 + 8`` cycles after its ``req``, the longest wait being behind a csd_lmatch answer that started in the cycle of the request.
    * - ``gmatch_lmatch_gres``
      - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block`` and ``rl`` to right block ``block``. csd_lmatch keeps ``lr`` and ``amb`` of the latest block-row of each parity.
    * - ``dense_lmatch_free``
