@@ -188,6 +188,38 @@ A path point (l, r) projects to ``v = l * wl + r * wr`` (1/256 pixel). Virtual p
 
 Output pixel *o* shows virtual pixel ``p = o - SHIFT``. Pixels with ``o < DMAX >> 1``, ``o >= W - (DMAX >> 1)``, or *p* outside [0, W - 1] are black (Y 64, C 512). Chroma follows the 4:2:2 grid of the output, Cb on even *o* and Cr on odd *o*. It uses the point and weight chosen for ``pe = max(0, p - (o & 1))`` and reads sample ``2 * (l >> 1) + (o & 1)`` of the left line and ``2 * (r >> 1) + (o & 1)`` of the right line, blended like Y.
 
+Depth output
+------------
+
+csd_depth_out hands each line to its disparity walker as soon as the line's path is available, and at the latest ``W / 2 + 64`` cycles before the release time, the lead in ``interface.rst``. The walker takes two path commands per cycle, so a line of 2W - 2 commands needs W - 1 steps and a final step, and with the path reads at the line start the walker is busy for W + 4 cycles, which is less than the minimum line period of W + 64. It packs eight disparities to a word into a word FIFO of ``WORDQ_WORDS`` = W_MAX / 8 + 6 words, which the disparity stream reads one pixel per cycle from the release time. The walker stops when the FIFO has fewer than ``WALK_SLACK`` = 4 free words, so that the words still in its pipeline fit.
+
+The lead is set by a path that opens with W - 1 MR commands. The walker then emits nothing for W/2 - 1 steps, and pixel 7 comes out of step W/2 + 3. When the path arrives at the deadline, the first word is written about W/2 + 13 cycles after it, or 51 cycles before the release time.
+
+The FIFO depth is set by the seam between two lines at the minimum line period. When line *n* ends with W - 1 MR commands and line *n* + 1 starts with W - 1 MR commands, the walker crosses up to W - 1 steps without emitting a pixel, so it must have emitted the last ML pixels of line *n* about W + 13 cycles before the release of line *n* + 1. At P = W + 64 that is about 50 cycles after the release of line *n*, when fewer than 64 of its pixels have been sent, so the FIFO must hold nearly a whole line. A FIFO of half a line stalls the walker in the ML part of line *n*, and line *n* + 1 leaves late.
+
+We size the FIFO so that it never stops a walker that starts every line at its deadline. In that schedule the FIFO peaks when a line starts with an ML run, emitted at two pixels a cycle, while the line before, which ends with an ML run, is still draining. At P = W + 64 the line before sends its last pixel just as the walker has emitted W - 1 pixels of the new line, so the peak is W/8 words and a partly sent word. A walker that stalls on a full FIFO is therefore ahead of that schedule, and no line leaves late because of the stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - lead
+     - walker per line
+     - minimum line period
+     - word FIFO
+   * - test build, W = 256
+     - 192
+     - 260
+     - 320
+     - 38 words
+   * - full size, W = 1920
+     - 1,024
+     - 1,924
+     - 1,984
+     - 246 words of 72 bits
+
+The ``seams`` phase of ``make test-depth_out`` alternates lines of ML then MR runs with lines of MR then ML runs at W = 256 and P = W + 64, each path arriving two cycles before its deadline, and checks that every line leaves exactly at its release time. It measures the walker busy for 260 cycles a line, the first word written 53 cycles before release, and a FIFO peak of 31 words. The full-size figures are computed, not run. The lead stays below one line period, because a longer lead would fill the descriptor FIFOs with lines waiting for release.
+
 Frame parameter sets
 --------------------
 

@@ -4,16 +4,15 @@ package csd_depth_out_pkg;
 
   import csd_pkg::*;
 
-  // Disparity word FIFO and walker lead. A path may open with W - 1 MR
-  // commands, which the walker needs (W - 1) / 2 cycles to cross before the
-  // first pixel, so a line is decided and handed to the walker W / 2 +
-  // LEAD_BASE cycles before its release. The FIFO holds the longest lead in
-  // pixels on top of the words still in flight. We keep the lead below one line
-  // period, because a lead of several periods would fill the descriptor FIFOs
-  // with narrow lines and delay the late decision past its deadline.
+  // Disparity word FIFO and walker lead. A line reaches the walker W / 2 +
+  // LEAD_BASE cycles before its release, enough for a path that opens with
+  // W - 1 MR commands. The FIFO holds a whole line, a partly sent word and the
+  // words in flight. At the minimum line period a line that opens with ML runs
+  // is walked while the previous one drains, and a walker stalled on that line
+  // would cross the MR runs at its end and at the start of the next too late.
   localparam int unsigned WALK_SLACK = 4;
   localparam int unsigned LEAD_BASE = 64;
-  localparam int unsigned WORDQ_WORDS = W_MAX / (2 * MAP_PIX) + LEAD_BASE / MAP_PIX + WALK_SLACK;
+  localparam int unsigned WORDQ_WORDS = W_MAX / MAP_PIX + 2 + WALK_SLACK;
 
   // Queues
   localparam int unsigned LINEQ_DEPTH = 8;

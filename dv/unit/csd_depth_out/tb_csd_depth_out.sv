@@ -22,6 +22,7 @@ module tb_csd_depth_out;
     longint    release_at;
     longint    avail_plan;
     longint    avail_at;
+    longint    first_word_at;
     bit        err;
     bit        last;
     bit        ends;
@@ -64,6 +65,10 @@ module tb_csd_depth_out;
     bit    cut_late[8];
     int    cut_gap[8];
     bit    fixed_timing;
+    // Line period at the minimum W + 64, and each line's path shown just
+    // before its own deadline
+    bit    min_period;
+    bit    tight_paths;
   } phase_t;
 
   // ---------------------------------------------------------------- DUT
@@ -167,6 +172,9 @@ module tb_csd_depth_out;
   int             settled = 0;
   int             map_lines_of           [int];
   int             cov_cut                [4] = '{0, 0, 0, 0};
+  int             held_peak = 0;
+  longint         walk_from = 0;
+  longint         walk_peak = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -298,7 +306,7 @@ module tb_csd_depth_out;
     // the line buffer's write lag, so a line that leaves late is decided
     // after the next line has been queued.
     if (p.fixed_timing) begin
-      period = p.width + 64 + $urandom_range(0, 40);
+      period = p.width + 64 + (p.min_period ? 0 : $urandom_range(0, 40));
       delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(60, 200);
     end
     for (int f = 0; f < p.frames; f++) begin
@@ -308,7 +316,7 @@ module tb_csd_depth_out;
       longint t0;
       if (cut) nl = p.cut_lines[f];
       if (!p.fixed_timing) begin
-        period = p.width + 64 + $urandom_range(0, 40);
+        period = p.width + 64 + (p.min_period ? 0 : $urandom_range(0, 40));
         delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
       end
       // Parameter set of this parity is free once frame fnum - 2 has left
@@ -348,7 +356,11 @@ module tb_csd_depth_out;
         lines[g].offset = p.offset;
         lines[g].map_en = p.map_en;
         lines[g].avail_at = -1;
-        make_path(g, (p.path_mode >= 0) ? p.path_mode : $urandom_range(0, 4));
+        // Mode -2 alternates a line of ML then MR runs with one of MR then ML
+        // runs, so every seam between lines has W - 1 MR on both sides or an
+        // ML run that fills the word FIFO while the line before drains
+        if (p.path_mode == -2) make_path(g, (y % 2 == 0) ? 3 : 2);
+        else make_path(g, (p.path_mode >= 0) ? p.path_mode : $urandom_range(0, 4));
         last_release = lines[g].release_at;
         prev_last_ts = lines[g].ts;
       end
@@ -364,12 +376,14 @@ module tb_csd_depth_out;
       end
       // Availability by intervals, lines 0-1, 2-5, 6-9 and so on
       for (int y0 = 0; y0 < nl;) begin
-        int y1 = (y0 == 0) ? 2 : y0 + 4;
+        int y1 = p.tight_paths ? y0 + 1 : ((y0 == 0) ? 2 : y0 + 4);
         int g0 = n_lines - nl + y0;
         longint plan;
         if (y1 > nl) y1 = nl;
         if ($urandom_range(0, 99) < p.late_pct || (cut && p.cut_late[f])) begin
           plan = lines[g0].release_at - lead_of(p.width) + 1 + $urandom_range(0, 40);
+        end else if (p.tight_paths) begin
+          plan = lines[g0].release_at - lead_of(p.width) - 3;
         end else begin
           plan = lines[g0].release_at - lead_of(p.width) - 10 - $urandom_range(0, period);
         end
@@ -634,6 +648,7 @@ module tb_csd_depth_out;
                  ));
           end
           map_checked++;
+          if (map_idx == 0) lines[map_g].first_word_at = cyc;
           if (map_idx == nw - 1) begin
             if (map_lines_of.exists(lines[map_g].fnum)) map_lines_of[lines[map_g].fnum]++;
             else map_lines_of[lines[map_g].fnum] = 1;
@@ -702,6 +717,12 @@ module tb_csd_depth_out;
                "path hold still on line %0d after line %0d left", hold_g, oldest_out_hist[3] - 1));
         end
       end
+      if (int'(u_dut.disp_walk_held) > held_peak) held_peak = int'(u_dut.disp_walk_held);
+      if (u_dut.u_walk.start) walk_from = cyc;
+      if (u_dut.u_walk.line_end && cyc - walk_from + 1 > walk_peak) begin
+        walk_peak = cyc - walk_from + 1;
+      end
+
       for (int i = 3; i > 0; i--) oldest_out_hist[i] = oldest_out_hist[i-1];
       oldest_out_hist[0] = oldest_out;
 
@@ -749,6 +770,8 @@ module tb_csd_depth_out;
       p.cut_gap[f] = -1;
     end
     p.fixed_timing = 1'b0;
+    p.min_period = 1'b0;
+    p.tight_paths = 1'b0;
     return p;
   endfunction
 
@@ -759,6 +782,8 @@ module tb_csd_depth_out;
   initial begin
     phase_t p;
     int     delayed_before[2];
+    int     seams_from;
+    longint margin;
     params[0] = '0;
     params[1] = '0;
     path_avail = '0;
@@ -858,6 +883,32 @@ module tb_csd_depth_out;
     p.serial = 1'b1;
     run_phase(p);
     drain();
+
+    // Worst seams between lines at the widest line and the minimum period,
+    // each path just in time: every line leaves exactly at its release time
+    p = mk("seams", 2, 8, W_MAX, 2, 1'b1, 100, 100, -2);
+    p.min_period = 1'b1;
+    p.tight_paths = 1'b1;
+    ph_gapless = p.gapless;
+    delayed_before = delayed_releases;
+    seams_from = n_lines;
+    held_peak = 0;
+    walk_peak = 0;
+    run_phase(p);
+    drain();
+    margin = 1 << 30;
+    for (int g = seams_from; g < n_lines; g++) begin
+      if (lines[g].release_at - lines[g].first_word_at < margin) begin
+        margin = lines[g].release_at - lines[g].first_word_at;
+      end
+    end
+    $display("seams: first word written %0d cycles before release at least", margin);
+    $display("seams: word FIFO peak %0d of %0d words", held_peak, csd_depth_out_pkg::WORDQ_WORDS);
+    $display("seams: walker busy up to %0d cycles a line, line period %0d", walk_peak, W_MAX + 64);
+    if (delayed_releases != delayed_before) begin
+      fail($sformatf("%0d lines left after their release time at the worst seams",
+                     delayed_releases[0] + delayed_releases[1] - delayed_before[0] - delayed_before[1]));
+    end
 
     repeat (200) @(posedge clk);
 
