@@ -1,5 +1,7 @@
 # csd_depth_out unit test, run from the repository root. The test build is the
 # default; DEPTH_OUT_DEFINE= with its own DEPTH_OUT_BUILD runs the full size.
+# Seeds 12 and 29 once delayed a line after a right-step run across the seam
+# between two lines, so they run on every pass.
 
 DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
@@ -7,24 +9,32 @@ DEPTH_OUT_RTL := rtl/csd_pkg.sv rtl/csd_depth_out_pkg.sv rtl/csd_fifo.sv rtl/csd
   rtl/csd_ram_sp.sv rtl/csd_depth_out_walk.sv rtl/csd_depth_out_disp.sv \
   rtl/csd_depth_out_rel.sv rtl/csd_depth_out_cmd.sv rtl/csd_depth_out.sv rtl/csd_depth_out_chk.sv
 DEPTH_OUT_TB := dv/unit/csd_depth_out/tb_csd_depth_out.sv
-DEPTH_OUT_SEED ?= 1
+DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
 
 .PHONY: test-depth_out
 test-depth_out:
 	@mkdir -p $(DEPTH_OUT_BUILD)
-	@rm -f $(DEPTH_OUT_BUILD)/run.log
-	@if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	@rm -f $(DEPTH_OUT_BUILD)/run_*.log
+	@if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
 	    $(DEPTH_OUT_DEFINE) --top-module tb_csd_depth_out \
-	    -Mdir $(DEPTH_OUT_BUILD)/obj -o tb_csd_depth_out --build-jobs 8 \
-	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_TB) > $(DEPTH_OUT_BUILD)/build.log 2>&1 \
-	  && $(DEPTH_OUT_BUILD)/obj/tb_csd_depth_out +verilator+seed+$(DEPTH_OUT_SEED) \
-	    > $(DEPTH_OUT_BUILD)/run.log 2>&1; then :; fi
-	@tail -n 40 $(DEPTH_OUT_BUILD)/run.log 2>/dev/null || true
-	@if grep -q '^TB PASS' $(DEPTH_OUT_BUILD)/run.log 2>/dev/null \
-	    && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $(DEPTH_OUT_BUILD)/run.log; then \
-	  echo "PASS test-depth_out"; \
+	    -Mdir $(DEPTH_OUT_BUILD)/obj -o tb_csd_depth_out --build-jobs $(JOBS) \
+	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_TB) > $(DEPTH_OUT_BUILD)/build.log 2>&1; then \
+	  tail -n 20 $(DEPTH_OUT_BUILD)/build.log; echo "FAIL test-depth_out (build)"; exit 1; \
+	fi
+	@failed=""; \
+	for seed in $(DEPTH_OUT_SEEDS); do \
+	  log=$(DEPTH_OUT_BUILD)/run_$$seed.log; \
+	  $(DEPTH_OUT_BUILD)/obj/tb_csd_depth_out +verilator+seed+$$seed > $$log 2>&1; \
+	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
+	    echo "seed $$seed: $$(grep -E '^exact releases' $$log) PASS"; \
+	  else \
+	    tail -n 40 $$log; echo "seed $$seed: FAIL"; failed="$$failed $$seed"; \
+	  fi; \
+	done; \
+	if [ -z "$$failed" ]; then \
+	  echo "PASS test-depth_out (seeds $(DEPTH_OUT_SEEDS))"; \
 	else \
-	  tail -n 20 $(DEPTH_OUT_BUILD)/build.log; echo "FAIL test-depth_out"; exit 1; \
+	  echo "FAIL test-depth_out (seeds$$failed)"; exit 1; \
 	fi
