@@ -204,21 +204,27 @@ We size the FIFO so that it never stops a walker that starts every line at its d
 
    * - size
      - lead
-     - walker per line
      - minimum line period
      - word FIFO
+     - walker per line
+     - first word before release
+     - FIFO peak
    * - test build, W = 256
      - 192
-     - 260
      - 320
      - 38 words
+     - 260
+     - 53
+     - 31 words
    * - full size, W = 1920
      - 1,024
-     - 1,924
      - 1,984
      - 246 words of 72 bits
+     - 1,924
+     - 53
+     - 239 words
 
-The ``seams`` phase of ``make test-depth_out`` alternates lines of ML then MR runs with lines of MR then ML runs at W = 256 and P = W + 64, each path arriving two cycles before its deadline, and checks that every line leaves exactly at its release time. It measures the walker busy for 260 cycles a line, the first word written 53 cycles before release, and a FIFO peak of 31 words. The full-size figures are computed, not run. The lead stays below one line period, because a longer lead would fill the descriptor FIFOs with lines waiting for release.
+The last three columns are measured by the ``seams`` phase of ``make test-depth_out``, the full size with ``DEPTH_OUT_DEFINE=`` and its own ``DEPTH_OUT_BUILD``. The phase alternates lines of ML then MR runs with lines of MR then ML runs at W = W_MAX and P = W + 64, each path arriving two cycles before its deadline, and checks that every line leaves exactly at its release time. The lead stays below one line period, because a longer lead would fill the descriptor FIFOs with lines waiting for release.
 
 Frame parameter sets
 --------------------
