@@ -53,9 +53,9 @@ DepthFrame depth_frame(const Build& build, const Regs& regs, const FrameResult& 
     DepthLine line;
     line.frame = res.eye[0][y].frame;
     line.line = y;
-    line.err = ctl.bad && y >= ctl.bad_line;
     const bool have_path = y < static_cast<int>(det.line_cmds.size()) &&
                            !det.line_cmds[y].empty() && !det.fused.empty();
+    line.err = (ctl.bad && y >= ctl.bad_line) || !have_path;
     if (have_path) {
       line.disp = depth_disp_line(det.line_cmds[y], det.line_flags[y], width, regs.offset,
                                   build.d_max);

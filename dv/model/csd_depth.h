@@ -33,7 +33,7 @@ std::vector<uint32_t> depth_disp_line(const std::vector<uint8_t>& cmds,
                                       int d_max);
 
 // Every line of a frame that entered. A frame cut below one block-row has no
-// path, and its beats are all zero.
+// path, so its lines are late lines: every beat zero and tuser[1] set.
 DepthFrame depth_frame(const Build& build, const Regs& regs, const FrameResult& res,
                        const FrameCtl& ctl);
 

@@ -353,7 +353,8 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       EyeLine line;
       line.frame = parity;
       line.line = y;
-      line.err = ctl.bad && y >= ctl.bad_line;
+      // Without a complete block-row there is no path, so every line is late
+      line.err = (ctl.bad && y >= ctl.bad_line) || fine_rows == 0;
       if (fine_rows > 0) {
         line.pix = stage::render_line(det.line_cmds[y], eye, regs.dmax,
                                       &frame.left[static_cast<size_t>(y) * width],

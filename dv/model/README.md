@@ -23,7 +23,7 @@ The model takes these readings where the specification leaves a choice. The RTL 
 - An invalid dense sample still carries the median value in `d`.
 - `PeakTx.textured` is the class after cleanup.
 - A frame writes its prior only while its own prior enable is set, and a bad frame still writes it.
-- For a truncated frame, reads below the last complete line return that line, the row and path counts still follow `FRAME_H`, and eye lines are produced only for the complete lines.
+- A truncated frame is estimated over its complete block-rows, and eye lines are produced only for the complete lines. With no complete block-row there is no path, so every line is a late line: black on the eyes, zero on the depth streams, with `tuser[1]` set.
 - A depth line's disparity is valid in [0, D_MAX] of the build. The `DMAX` register sets only the eyes' shift and borders and has no effect on the depth outputs (`top-depth_map` runs with `DMAX` 32).
 - A depth line that leaves late goes to the DRAM map as it left, every pixel zero.
 - A frame with map enable writes every line that entered, including those of a frame closed by missing lines. `MAP_DONE` is expected for a frame only when all `FRAME_H` lines were written.
