@@ -14,6 +14,8 @@
 
 namespace tb {
 
+int test_depth_cut_short(Env& env, Depth& depth);  // csd_tb_depth_cut.cpp
+
 namespace {
 
 constexpr int kResetCycles = 16;
@@ -465,6 +467,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_stream_stall", test_stream_stall, "each stream stopped for six line periods while the other's sink is ready"},
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
+      {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
