@@ -18,12 +18,23 @@ report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 \
 # Worst slack per corner, for syn/pnr_report.py
 set handle [open $::env(REPORTS_DIR)/csd_corners.txt w]
 foreach corner {WC BC} {
-  foreach {check flag} {setup -max hold -min} {
-    with_output_to_variable text {
-      report_worst_slack $flag -corner $corner -digits 1
+  foreach {check flag} {setup max hold min} {
+    set scratch $::env(REPORTS_DIR)/csd_slack.tmp
+    report_checks -path_delay $flag -scenes $corner -group_path_count 1 -format slack_only \
+      -digits 1 > $scratch
+    set scratch_handle [open $scratch r]
+    set text [read $scratch_handle]
+    close $scratch_handle
+    file delete $scratch
+    set slacks [regexp -all -inline -line {^\S+\s+(-?[\d.]+)\s*$} $text]
+    if {[llength $slacks] == 0} {
+      error "no slack for $check at $corner: $text"
     }
-    if {![regexp {worst slack\s+(-?[\d.]+)} $text -> slack]} {
-      error "no worst slack for $check at $corner: $text"
+    set slack [lindex $slacks 1]
+    foreach {line value} $slacks {
+      if {$value < $slack} {
+        set slack $value
+      }
     }
     puts $handle "$check $corner $slack"
   }
