@@ -4,7 +4,9 @@
 // the four lines 4i-2 .. 4i+1 between bases i-1 and i, and four interpolator
 // lanes (a = 0, 1/4, 1/2, 3/4) build them together into a two-interval
 // buffer as soon as both bases exist and the renderer has let go of the
-// buffer slot. Lines above base 0 and below the last base copy it.
+// buffer slot. Lines above base 0 and below the last base copy it. Frames are
+// finished in input order, and a frame cut before its first block-row was
+// complete is finished with an empty mark.
 //
 // The words written into the interval buffer, one per lane, are the
 // observation point of the line paths (line_obs_valid, line_obs_word): the
@@ -47,28 +49,47 @@ module csd_path
   // W is a multiple of 32, so the last of the W/16 words holds 30 commands
   localparam logic [CMD_WORD-1:0] LAST_WORD_MASK = 32'h3FFF_FFFF;
 
-  // Frame sizes, from the parameter set or the end of a truncated frame
-  logic [1:0]             eof_seen_q;
-  logic [1:0][LINE_W-1:0] eof_lines_q;
-  logic                   frame_finish_d;
-  logic                   build_frame_q;
+  // Frame ends in input order. The head always belongs to the frame being
+  // built, because every frame is finished in turn, including a frame that
+  // has no complete block-row and so no base.
+  localparam int unsigned FRAME_ENDS = 4;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eof_seen_q <= '0;
-      eof_lines_q[0] <= '0;
-      eof_lines_q[1] <= '0;
-    end else begin
-      for (int f = 0; f < 2; f++) begin
-        if (in_all_eof_valid && in_all_eof.frame == 1'(f)) begin
-          eof_seen_q[f]  <= 1'b1;
-          eof_lines_q[f] <= in_all_eof.lines;
-        end else if (frame_finish_d && build_frame_q == 1'(f)) begin
-          eof_seen_q[f] <= 1'b0;
-        end
-      end
-    end
-  end
+  typedef struct packed {
+    logic              frame;
+    logic [LINE_W-1:0] lines;
+  } frame_end_t;
+
+  frame_end_t                            frame_end_in;
+  frame_end_t                            frame_end_head;
+  logic                                  frame_end_empty;
+  // Read by the bound checker and the testbench only
+  // verilator lint_off UNUSEDSIGNAL
+  logic                                  frame_end_full;
+  logic       [$clog2(FRAME_ENDS+1)-1:0] frame_end_count;
+  logic                                  frame_end_frame;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                  frame_end_known;
+  logic                                  frame_finish_d;
+  logic                                  build_frame_q;
+
+  assign frame_end_in = '{frame: in_all_eof.frame, lines: in_all_eof.lines};
+  assign frame_end_known = !frame_end_empty;
+  assign frame_end_frame = frame_end_head.frame;
+
+  csd_fifo #(
+      .WIDTH($bits(frame_end_t)),
+      .DEPTH(FRAME_ENDS)
+  ) u_frame_ends (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fifo_push (in_all_eof_valid),
+      .fifo_wdata(frame_end_in),
+      .fifo_pop  (frame_finish_d),
+      .fifo_rdata(frame_end_head),
+      .fifo_empty(frame_end_empty),
+      .fifo_full (frame_end_full),
+      .fifo_count(frame_end_count)
+  );
 
   // Base builder and ring
   logic                start_valid;
@@ -170,9 +191,9 @@ module csd_path
   assign build_words   = PWORD_W'(build_params.width >> 4);
 
   always_comb begin
-    if (eof_seen_q[build_frame_q]) begin
-      build_lines = eof_lines_q[build_frame_q];
-      build_rows  = FROW_W'({eof_lines_q[build_frame_q] >> 4, 2'b00});
+    if (frame_end_known) begin
+      build_lines = frame_end_head.lines;
+      build_rows  = FROW_W'({frame_end_head.lines >> 4, 2'b00});
     end else begin
       build_lines = build_params.height;
       build_rows  = FROW_W'(build_params.height >> 2);
@@ -193,47 +214,104 @@ module csd_path
     row_b = int_interp ? FROW_W'(int_id_q) : row_a;
   end
 
+  // Frame numbers. The marks name frames by parity only, which cannot tell a
+  // frame from the one two before it once a frame without paths sits between
+  // them. We number the frames that have lines, in the builder and by
+  // following the hold, which moves to a new frame when its parity changes or
+  // its line goes back, and compare the numbers modulo four.
+  localparam int unsigned NUM_W = 2;
+
+  logic           [NUM_W-1:0] build_num_q;
+  logic           [NUM_W-1:0] num_q;
+  csd_path_mark_t             hold_q;
+  logic           [NUM_W-1:0] hold_num_q;
+  logic                       hold_new_frame;
+
+  assign hold_new_frame = synth_path_hold.valid && hold_q.valid
+                          && (synth_path_hold.frame != hold_q.frame
+                              || synth_path_hold.line < hold_q.line);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= '0;
+      hold_num_q <= '0;
+    end else begin
+      hold_q <= synth_path_hold;
+      if (hold_new_frame) begin
+        hold_num_q <= hold_num_q + 1'b1;
+      end
+    end
+  end
+
   // Renderer hold on the buffer slots
   typedef struct packed {
     logic              valid;
-    logic              frame;
+    logic [NUM_W-1:0]  num;
     logic [LINE_W-1:0] last_line;
   } ibuf_tag_t;
 
-  ibuf_tag_t [1:0] ibuf_tag_q;
-  ibuf_tag_t       target_tag;
+  ibuf_tag_t      [       1:0] ibuf_tag_q;
+  ibuf_tag_t                   target_tag;
 
-  // The renderer is never more than one frame behind the builder, so a slot of
-  // another frame than the hold is free exactly when it is older than the build.
-  // Without a hold (after reset) the renderer is taken to wait for line 0 of the
-  // frame being built.
-  logic                     slot_released;
-  logic                     renderer_caught_up;
+  // A slot's tag is at most one frame older than the hold, because the tags of
+  // older frames are dropped when a frame is finished, and at most two frames
+  // newer, when the hold still rests past the end of the frame before a frame
+  // without paths. Without a hold (after reset) the renderer is taken to wait
+  // for line 0 of the frame being built.
+  logic           [ NUM_W-1:0] tag_ahead;
+  logic           [ NUM_W-1:0] hold_ahead;
+  logic                        slot_released;
+  logic                        renderer_caught_up;
+  logic                        renderer_past_finished;
+  logic                        frame_without_bases;
+  logic                        frame_without_lines;
+  csd_path_mark_t              finished_q;
+  logic           [ NUM_W-1:0] finished_num_q;
+  logic           [LINE_W-1:0] finished_end_q;
 
   assign target_tag = ibuf_tag_q[int_id_q[0]];
+  assign tag_ahead  = target_tag.num - hold_num_q;
+  assign hold_ahead = hold_num_q - build_num_q;
 
   always_comb begin
     if (!target_tag.valid) begin
       slot_released = 1'b1;
-    end else if (!synth_path_hold.valid) begin
-      slot_released = target_tag.frame != build_frame_q;
-    end else if (synth_path_hold.frame == target_tag.frame) begin
-      slot_released = synth_path_hold.line > target_tag.last_line;
+    end else if (!hold_q.valid) begin
+      slot_released = target_tag.num != build_num_q;
+    end else if (tag_ahead == '0) begin
+      slot_released = hold_q.line > target_tag.last_line;
     end else begin
-      slot_released = target_tag.frame != build_frame_q;
+      slot_released = tag_ahead == '1;
     end
   end
 
   assign slot_free = slot_released;
-  assign renderer_caught_up = !synth_path_hold.valid || synth_path_hold.frame == build_frame_q;
+
+  // A hold resting at or past the end of the last finished frame has let go of
+  // it, as after a cut frame whose last line was never marked last.
+  assign renderer_past_finished = finished_q.valid && hold_num_q == finished_num_q
+                                  && hold_q.line >= finished_end_q;
+  assign renderer_caught_up = !hold_q.valid || hold_ahead == '0 || hold_ahead == NUM_W'(1)
+                              || renderer_past_finished;
+
+  // A frame with no complete block-row (or whose bases never came while the
+  // next frame's did) is finished once its end is known, with no line built.
+  // It waits for the renderer like any frame and then publishes an empty mark,
+  // so that the mark of the frame before, which has the parity of the frame
+  // after, is gone before the renderer gets there. A frame without lines is
+  // never held, so it does not wait and takes no number.
+  assign frame_without_bases = !active_q[build_frame_q]
+                               && (build_rows == '0 || active_q[!build_frame_q]);
+  assign frame_without_lines = frame_without_bases && build_lines == '0;
 
   assign build_start_d = !build_busy_q && active_q[build_frame_q] && int_id_q <= int_last
                          && build_rows != '0 && bases_done_q[build_frame_q] > ROWC_W'(row_b)
                          && slot_free;
-  assign frame_finish_d = !build_busy_q
+  assign frame_finish_d = !build_busy_q && frame_end_known
                           && ((active_q[build_frame_q] && (int_id_q > int_last || build_rows == '0)
                                && renderer_caught_up)
-                              || (!active_q[build_frame_q] && active_q[!build_frame_q]));
+                              || (frame_without_bases && renderer_caught_up)
+                              || frame_without_lines);
 
   // Word k is fetched at cycle 8k, captured at 8k + 1 and stepped from 8k + 2
   logic [CNT_W_I-1:0] cnt_q;
@@ -265,6 +343,7 @@ module csd_path
     if (!rst_n) begin
       build_busy_q <= 1'b0;
       build_frame_q <= 1'b0;
+      build_num_q <= '0;
       int_id_q <= '0;
       cnt_q <= '0;
       slot_a_q <= '0;
@@ -272,6 +351,7 @@ module csd_path
       interp_q <= 1'b0;
       words_q <= '0;
       frame_q <= 1'b0;
+      num_q <= '0;
       lines_q <= '0;
     end else begin
       if (build_start_d) begin
@@ -282,6 +362,7 @@ module csd_path
         interp_q <= int_interp;
         words_q <= build_words;
         frame_q <= build_frame_q;
+        num_q <= build_num_q;
         lines_q <= build_lines;
       end else if (build_busy_q) begin
         cnt_q <= cnt_q + 1'b1;
@@ -293,6 +374,9 @@ module csd_path
       if (frame_finish_d) begin
         build_frame_q <= !build_frame_q;
         int_id_q <= '0;
+      end
+      if (frame_finish_d && !frame_without_lines) begin
+        build_num_q <= build_num_q + 1'b1;
       end
     end
   end
@@ -391,14 +475,15 @@ module csd_path
   // renderer never mistakes the next frame's progress for its own. A hold at or
   // past the frame's line count needs none of it. This happens after a frame cut
   // by missing lines whose last line left before the next frame came in, so it
-  // was never marked last and the hold stays on the old frame.
-  csd_path_mark_t built_q;
-  csd_path_mark_t finished_q;
-  logic           finished_held;
+  // was never marked last and the hold stays on the old frame. A frame finished
+  // without bases is reported with no line available.
+  csd_path_mark_t              built_q;
+  logic                        finished_held;
+  logic           [LINE_W-1:0] finished_avail;
 
-  assign finished_held = finished_q.valid && synth_path_hold.valid
-                         && synth_path_hold.frame == finished_q.frame
-                         && synth_path_hold.line < finished_q.line;
+  assign finished_held = finished_q.valid && hold_q.valid && hold_num_q == finished_num_q
+                         && hold_q.line < finished_q.line;
+  assign finished_avail = frame_without_bases ? '0 : build_lines;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,19 +491,30 @@ module csd_path
       ibuf_tag_q[1] <= '0;
       built_q <= '0;
       finished_q <= '0;
+      finished_num_q <= '0;
+      finished_end_q <= '0;
       path_synth_avail <= '0;
     end else begin
       if (build_done_d) begin
-        ibuf_tag_q[int_id_q[0]] <= '{
-            valid: 1'b1,
-            frame: frame_q,
-            last_line: avail_line_d - 1'b1
-        };
+        ibuf_tag_q[int_id_q[0]] <= '{valid: 1'b1, num: num_q, last_line: avail_line_d - 1'b1};
         built_q <= '{valid: 1'b1, frame: frame_q, line: avail_line_d};
       end
-      if (frame_finish_d && active_q[build_frame_q]) begin
-        finished_q <= '{valid: 1'b1, frame: build_frame_q, line: build_lines};
+
+      // Frame finish, tags of older frames dropped
+      if (frame_finish_d && frame_without_bases) begin
+        built_q <= '{valid: 1'b1, frame: build_frame_q, line: '0};
       end
+      if (frame_finish_d && !frame_without_lines) begin
+        for (int slot = 0; slot < 2; slot++) begin
+          if (ibuf_tag_q[slot].num != build_num_q) begin
+            ibuf_tag_q[slot].valid <= 1'b0;
+          end
+        end
+        finished_q <= '{valid: 1'b1, frame: build_frame_q, line: finished_avail};
+        finished_num_q <= build_num_q;
+        finished_end_q <= build_lines;
+      end
+
       if (finished_held) begin
         path_synth_avail <= finished_q;
       end else begin

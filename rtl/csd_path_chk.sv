@@ -37,7 +37,12 @@ module csd_path_chk
     input logic                         build_start,
     input logic           [PWORD_W-1:0] build_words,
     input logic                         build_done,
-    input csd_path_mark_t               path_synth_avail
+    input csd_path_mark_t               path_synth_avail,
+
+    // Frame ends and the frame being built
+    input logic                         frame_end_known,
+    input logic                         frame_end_frame,
+    input logic                         build_frame
 );
 
   localparam int unsigned CNT_W_C = XW + 2;
@@ -240,6 +245,11 @@ module csd_path_chk
     |-> path_synth_avail.line >= avail_q.line)
   else $error("csd_path: available line moved back");
 
+  // Frames are finished in input order
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_end_known |-> frame_end_frame == build_frame)
+  else $error("csd_path: oldest frame end is not the frame being built");
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -268,7 +278,10 @@ bind csd_path csd_path_chk #(
     .build_start        (build_start_d),
     .build_words        (build_words),
     .build_done         (build_done_d),
-    .path_synth_avail   (path_synth_avail)
+    .path_synth_avail   (path_synth_avail),
+    .frame_end_known    (frame_end_known),
+    .frame_end_frame    (frame_end_frame),
+    .build_frame        (build_frame_q)
 );
 
 // Ring of base paths against a plain model of it: every word read for the

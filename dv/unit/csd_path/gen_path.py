@@ -119,6 +119,22 @@ def main():
         (32, 16, None, None),
         (128, 64, 50, None),
         (64, 48, None, None),
+        # Frames cut by missing lines, with no block-row (1, 5, 15 lines), one
+        # (16, 17, 31), and each followed by whole frames
+        (64, 64, 1, None),
+        (96, 48, None, None),
+        (64, 64, 5, None),
+        (64, 32, None, None),
+        (96, 48, None, None),
+        (64, 32, 15, None),
+        (128, 48, None, None),
+        (96, 64, 16, None),
+        (64, 32, None, None),
+        (64, 64, 17, None),
+        (96, 48, None, None),
+        (128, 64, 31, None),
+        (64, 32, None, None),
+        (64, 48, None, None),
     ]
 
     script = []
@@ -148,8 +164,12 @@ def main():
             script.append(f"D {done - 1}")
         done += 1
         script.append(f"P {parity} {width} {height}")
-        script.append(f"H {parity} {lines} {words}")
-        if eof_lines is not None or rng.random() < 0.5:
+        script.append(f"H {parity} {lines} {words} {int(rows > 0)}")
+        # Every frame ends with one frame end. A cut frame's end comes with the
+        # next frame's start, before its bases; a whole frame's comes after its
+        # last line, which may be before or after any of its first bases.
+        eof_before = 0 if eof_lines is not None else rng.randrange(rows)
+        if rows == 0 or eof_before == 0:
             script.append(f"E {parity} {lines}")
         bases = []
         flags = []
@@ -159,10 +179,13 @@ def main():
             f = [rng.randrange(2) if rng.random() < 0.5 else 1 for _ in range(width)]
             bases.append(base_path(r, width))
             flags.append(f)
+            if j == eof_before and j > 0:
+                script.append(f"E {parity} {lines}")
             script.append(f"R {parity} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
             for x in range(width):
                 script.append(f"{r[x]:x} {f[x]}")
-        for y in range(lines):
+        # A frame without a block-row has no path; its lines leave black
+        for y in range(lines if rows > 0 else 0):
             cmds, fl = line_path(y, bases, flags, rows)
             cw = pack(cmds, words)
             fw = pack(fl, words)

@@ -47,12 +47,16 @@ module tb_csd_path;
   int frame_first_row[int];
   int frame_index = -1;
   int overruns = 0;
+  int empty_frames_rendered = 0;
+  int empty_marks = 0;
+  int stale_checks = 0;
   string dir;
 
   // Frame sizes handed from the driver to the renderer
   int fq_parity[$];
   int fq_lines[$];
   int fq_words[$];
+  int fq_paths[$];
 
   task automatic fail(input string msg);
     errors++;
@@ -114,11 +118,24 @@ module tb_csd_path;
     end
   end
 
-  // Renderer model: reads every line once it is available, both eyes in one cycle
+  // Marks of frames finished without a path, one per such frame
+  csd_path_mark_t avail_prev = '0;
+
+  always @(posedge clk) begin
+    if (rst_n && !discard && avail.valid && avail.line == '0 && avail != avail_prev) begin
+      empty_marks++;
+    end
+    avail_prev <= avail;
+  end
+
+  // Renderer model: reads every line once it is available, both eyes in one cycle.
+  // A frame without paths is never available; we wait a while on each of its
+  // lines, as the renderer does until the line's deadline, and fail if any mark
+  // reports it.
   int lines_fd;
 
   initial begin : renderer
-    int parity, lines, words, delay;
+    int parity, lines, words, paths, delay;
     wait (rst_n);
     forever begin
       while (fq_parity.size() == 0) begin
@@ -127,7 +144,28 @@ module tb_csd_path;
       parity = fq_parity[0];
       lines  = fq_lines[0];
       words  = fq_words[0];
-      for (int y = 0; y < lines; y++) begin
+      paths  = fq_paths[0];
+      for (int y = 0; y < lines && paths == 0; y++) begin
+        render_line = y;
+        if (!(y == 0 && hold.valid && hold.frame != 1'(parity) && $urandom % 2 == 0)) begin
+          hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+        end
+        delay = $urandom % 400;
+        for (int c = 0; c < delay; c++) begin
+          @(posedge clk);
+          stale_checks++;
+          if (avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y) begin
+            fail($sformatf("frame %0d without paths reported up to line %0d at line %0d",
+                           frames_rendered, avail.line, y));
+            break;
+          end
+        end
+        hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y + 1)};
+      end
+      if (paths == 0) begin
+        empty_frames_rendered++;
+      end
+      for (int y = 0; y < lines && paths != 0; y++) begin
         render_line = y;
         // Now and then keep the hold past the end of the previous frame until line 0
         // is available, as the renderer does after a frame cut by missing lines
@@ -136,6 +174,10 @@ module tb_csd_path;
         end
         while (!(avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)) begin
           @(posedge clk);
+        end
+        if (y == 0 && empty_marks != empty_frames_rendered) begin
+          fail($sformatf("frame %0d readable after %0d empty frames but %0d empty marks",
+                         frames_rendered, empty_frames_rendered, empty_marks));
         end
         for (int i = 0; i < words; i++) begin
           int p, ly, li;
@@ -178,6 +220,7 @@ module tb_csd_path;
       void'(fq_parity.pop_front());
       void'(fq_lines.pop_front());
       void'(fq_words.pop_front());
+      void'(fq_paths.pop_front());
       render_line = 0;
       frames_rendered++;
     end
@@ -227,11 +270,14 @@ module tb_csd_path;
         params[p].width  = XW'(w);
         params[p].height = LINE_W'(h);
       end else if (op == "H") begin
-        int p, l, w;
-        void'($fscanf(fd, "%d %d %d\n", p, l, w));
+        int p, l, w, k;
+        void'($fscanf(fd, "%d %d %d %d\n", p, l, w, k));
+        frame_index++;
+        frame_first_row[frame_index] = rows_sent;
         fq_parity.push_back(p);
         fq_lines.push_back(l);
         fq_words.push_back(w);
+        fq_paths.push_back(k);
       end else if (op == "E") begin
         int p, l;
         void'($fscanf(fd, "%d %d\n", p, l));
@@ -263,10 +309,6 @@ module tb_csd_path;
       end else if (op == "R") begin
         int p, j, w, gap, final_row;
         void'($fscanf(fd, "%d %d %d %d %d\n", p, j, w, gap, final_row));
-        if (j == 0 && !discard) begin
-          frame_index++;
-          frame_first_row[frame_index] = rows_sent;
-        end
         while (rows_sent >= oldest_needed() + 14) begin
           @(posedge clk);
         end
@@ -307,10 +349,14 @@ module tb_csd_path;
     if (overruns != 0) begin
       fail($sformatf("%0d overruns counted", overruns));
     end
+    if (empty_marks != empty_frames_rendered) begin
+      fail($sformatf("%0d frames without paths, %0d empty marks", empty_frames_rendered,
+                     empty_marks));
+    end
     $display(
-        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d resets in mid-frame",
-        mon_seen, words_read, frames_rendered, resets);
-    if (errors == 0 && mon_seen > 0 && resets > 0) begin
+        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d resets in mid-frame",
+        mon_seen, words_read, frames_rendered, empty_frames_rendered, resets);
+    if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && stale_checks > 0) begin
       $display("PASS test-csd_path");
     end else begin
       $display("FAIL test-csd_path");
@@ -325,9 +371,9 @@ module tb_csd_path;
     $display(
         "ERROR: watchdog after %0d cycles, %0d frames rendered, line %0d, %0d rows sent, %0d line path words",
         WATCHDOG, frames_rendered, render_line, rows_sent, mon_seen);
-    $display("dut: build frame %0d interval %0d busy %0d active %b bases %0d/%0d avail %p eof %b",
+    $display("dut: build frame %0d interval %0d busy %0d active %b bases %0d/%0d avail %p ends %0d",
              u_dut.build_frame_q, u_dut.int_id_q, u_dut.build_busy_q, u_dut.active_q,
-             u_dut.bases_done_q[0], u_dut.bases_done_q[1], avail, u_dut.eof_seen_q);
+             u_dut.bases_done_q[0], u_dut.bases_done_q[1], avail, u_dut.frame_end_count);
     $display("hold %p built %p finished %p free %0d", hold, u_dut.built_q,
              u_dut.finished_q, u_dut.slot_free);
     $display("FAIL test-csd_path");
