@@ -81,6 +81,8 @@ Weaknesses
      - none of them restarts at a start of frame; rows already in work finish.
    * - ``csd_synth``, ``csd_path``
      - after a frame closed by missing lines, the renderer's path hold stays on the old frame until the next frame's first line is queued or walked, and ``csd_path`` releases the new frame once that hold has passed the old frame's line count; this is covered by ``top-input_errors`` and the path unit test only.
+   * - ``csd_path``
+     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. A renderer's line control can run up to its descriptor queue ahead of the hold, so after a frame with *G'* = 0 whose lines all go late it could reach the next frame's line 0 while the hold is still below the end of the frame before, and see that frame's held-over mark; this needs the output stalled for longer than the short frame lasts and is not run in any test. csd_path tells frames apart by the hold's parity changing or its line going back, so a frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait (an assertion on the queue), and the bases of one parity are kept for one frame at a time, so a run of frames shorter than 16 lines is not supported. The unit test runs single frames cut at 1, 5, 15, 16, 17, 31, 37 and 50 lines, each between whole frames.
    * - ``csd_depth_out``
      - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above. ``top-depth_cut_frame`` closes two frames at 40 of 64 lines, one with the next frame straight after and one at the usual cadence, and sees every line of both streams leave exactly ``OUT_DELAY`` after its camera line and equal the model, with 22 late lines in the second case, but other cut positions are not run.
    * - depth build ``MAP_DONE``
