@@ -119,8 +119,8 @@ def main():
         (32, 16, None, None),
         (128, 64, 50, None),
         (64, 48, None, None),
-        # Frames cut by missing lines, with no block-row (1, 5, 15 lines), one
-        # (16, 17, 31), and each followed by whole frames
+        # Frames cut by missing lines, with no complete block-row (1, 5, 15
+        # lines) or one (16, 17, 31), each followed by whole frames
         (64, 64, 1, None),
         (96, 48, None, None),
         (64, 64, 5, None),
@@ -184,7 +184,7 @@ def main():
             script.append(f"R {parity} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
             for x in range(width):
                 script.append(f"{r[x]:x} {f[x]}")
-        # A frame without a block-row has no path; its lines leave black
+        # A frame without a complete block-row has no line path
         for y in range(lines if rows > 0 else 0):
             cmds, fl = line_path(y, bases, flags, rows)
             cw = pack(cmds, words)
