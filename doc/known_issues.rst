@@ -1,12 +1,12 @@
 Known issues
 ============
 
-Each line below is a failing test, a missed or unmeasured target, a feature not yet built, or a weakness found by a test or by reading the design. Figures name the make target that measured them.
+Each entry below is a failing test, a missed or unmeasured target, a feature not yet built, or a weakness found by a test, a review or by reading the design. Figures name the make target that measured them.
 
 Failing tests
 -------------
 
-``dv/known_failures.txt`` lists the tests of ``make test`` that are known to fail.
+``dv/known_failures.txt`` lists the tests of ``make test`` that are known to fail. They still run in every ``make test`` and are reported as failed, but they do not fail the run.
 
 .. list-table::
    :header-rows: 1
@@ -15,11 +15,11 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
-     - these enforce the accuracy targets on scenes where the algorithm itself misses them (see the accuracy row below).
+     - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
    * - ``top-cut_short``, ``top-depth_cut_short``
-     - frames are cut after 16, 17, 31, 5 and 15 lines at the usual cadence, each followed by a whole frame, with the prior on. After the 16-line cut and after the 5-line cut the next whole frame leaves lines on time whose path is not its own, from line 0 on. After the 5-line cut ``csd_path`` writes no further line path at its observation point, the last frame leaves all its lines late and ``CNT_OVERRUN`` counts. The frame cut after 31 lines and the whole frames after the 17 and 31-line cuts match the model as closely as the first frame does, and in ``csd_top`` the 17-line frame still loses the paths of its lines 0 to 5 to the trouble before it. Every frame of both tests also differs from the model in its global rows while the matcher is being replaced.
+     - frames cut by missing lines after 16, 17, 31, 5 and 15 lines, each followed by a whole frame. After the 16-line cut, csd_path builds no line path for the next whole frame, whose eye lines leave on time but wrong, its queue of frame ends overflows (an assertion in ``csd_fifo_chk`` fires) and ``CNT_OVERRUN`` counts. In the depth build only lines 0 and 1 of that frame carry a path that is not their own. Frames with fewer than 16 lines (*G'* = 0) are handled by ``test-csd_path``, but a frame of exactly one block-row and the frame after it break the frame-end bookkeeping at the top level.
    * - ``top-depth_stream_stall``
-     - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late. Line 18 of the second frame leaves as a late line on both streams, because its path words appear at the ``csd_path`` observation point 83 cycles after its release time, and every later line of that frame carries ``tuser[1]``. A stall of four line periods passes and one of five delays the ready stream, so the stalled stream's backlog appears to hold the path buffer for both streams.
+     - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 
 Targets
 -------
@@ -30,16 +30,12 @@ Targets
 
    * - target
      - state
-   * - throughput at full size
-     - not measured at the top level. The matcher budgets are measured by their unit tests at full size (``make test-gmatch-full``: 18,097 cycles per block-row against 22,036; ``make test-lmatch``: 143.3 cycles per block per lane against 180), but no 1920-wide frame has been run through ``csd_top``, because one full-size frame takes several minutes of simulation.
-   * - latency at the minimum ``OUT_DELAY``
-     - the top-level tests run at 48 line periods; a run at the specification's minimum of 46 line periods has not been made.
-   * - accuracy on hard scenes
-     - the algorithm itself misses both targets on ``repeated_texture`` at every size (47.6% of kept disparities within one pixel and 43.4% of textured pixels valid at 128x64, 46.1% and 33.9% at 256x128, 74.8% and 20.7% at 1920x128). The stripes are ambiguous and stay invalid, and the local blocks of global blocks that peak on the box search 18 to 22 and keep the alias at d 18. At 128 pixels wide ``offset_pos`` keeps 94.6% within one pixel, because the occlusion band and the top edge of the box weigh more on a short line. Every other scene meets both targets at every size (``make test-model``, ``make accuracy``). The ``top-scene_*`` tests hold the RTL to the same targets.
+   * - accuracy on every generated scene
+     - ``repeated_texture`` misses both targets at every size (``make accuracy``: 47.6% of kept disparities within one pixel and 43.4% of textured pixels valid at 128x64, 46.1% and 33.9% at 256x128, 69.7% and 22.8% at 640x128, 74.5% and 20.8% at 1920x128). The stripes are correctly found ambiguous and stay invalid, which costs the valid figure, but a global block that peaks on the noise box keeps d = 20, and its local blocks on the stripes search 18 to 22 and keep the alias at d = 18, which the veto cannot see. ``offset_pos`` keeps 94.4% within one pixel at 128x64, from the occlusion band and the top edge of the box, and meets both targets at the larger sizes. Every other scene meets both targets at every size.
    * - 425 MHz on ASAP7
-     - ``make synth`` (unit by unit at full size, slow corner, no wires) meets timing on every unit but ``csd_lbuf``, which misses by 113 ps on the same-cycle tile grant path from ``lmatch_lbuf_tile_addr`` to ``lbuf_lmatch_tile_gnt``, counted with 30% of the period outside the unit at each end. The fix is to compare sequence numbers directly or to register the slot decode; it has not been made. The top level with its glue has not been synthesized as a whole, because the units alone take about an hour of Yosys time.
+     - full-size unit synthesis (``make synth``) was last run for every unit before this round of changes, and met setup at the slow corner everywhere except ``csd_lbuf``. ``csd_lbuf`` now meets it with +348 ps, and ``csd_path`` with +85 ps, but the new matcher logic of ``csd_gmatch`` (measured on one cell only, 657 ps of 2,353) and ``csd_lmatch`` has not been synthesized at full size as a whole.
    * - layout (``make pnr``)
-     - no unit has finished. ``csd_dense`` ran out of the machine's memory in detailed routing (15.7 GB, 44,309 cells and 32 macros, setup slack +23 ps and hold slack +0.04 ps at global route), and ``csd_path`` (337,107 instances, because every array of the layout build is under 4,096 bits and stays in flops) was stopped in placement to free the machine. The fast-corner library has timing arcs that the slow one lacks, so hold through those cells is unchecked.
+     - see the layout table in the README. Units without a finished layout are listed there with the reason.
 
 Not built
 ---------
@@ -53,16 +49,14 @@ Not built
    * - ``make coverage``
      - line, branch and cover-point coverage is not collected yet.
    * - unbounded proof for ``csd_tstore``
-     - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound.
-   * - luma-only Y/C ring in the depth build
-     - the depth build keeps the full Y/C ring, so it saves no line memory.
+     - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound. The frame-end logic of ``csd_path`` has no proof.
    * - gate-level simulation
      - the synthesized netlist has not been simulated.
 
 Mutation testing
 ----------------
 
-``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv``. The last run killed 29; M01 (reset value of a dispatcher valid in ``csd_lmatch``) is waived in the table with its reason, which rests on reading the design and on the fault surviving a reset test, not on an equivalence proof.
+``make mutants`` runs the 30 faults of ``dv/mutants/mutants.tsv`` (deliberate test bugs) against their unit tests. M01 (reset value of a dispatcher valid in ``csd_lmatch``) is waived in the table with its reason, which rests on reading the design and on the fault surviving a reset test, not on an equivalence proof.
 
 Weaknesses
 ----------
@@ -74,28 +68,32 @@ Weaknesses
    * - unit
      - weakness
    * - resets
-     - assertion is synchronized too, so after power-up a domain's logic holds its random state until its reset has been seen for 6 cycles of a running clock; the testbench enables assertions only after that.
+     - assertion is synchronized too, so after power-up a domain's logic holds its random state until its reset has been seen for 6 cycles of a running clock. The testbench enables assertions only after that.
+   * - matching
+     - a plane whose disparity changes by about 0.25 pixel per pixel has a broad cost minimum, so most of its global blocks are ambiguous under the reset ``MARGIN_G`` and the veto drops local blocks that would match well. The generated scenes slope by at most 0.08 pixel per pixel, so no test shows it.
+   * - matching
+     - with the mask on, an isolated periodic block cleaned to untextured is not searched, so it does not veto its local blocks, which can then keep an alias.
+   * - matching
+     - a local block whose candidates are all wrong (an object narrower than a global block) keeps its best wrong match when it is unique and consistent, because the matching has no limit on the SAD itself.
+   * - ``csd_lmatch``
+     - the uniqueness test reads the SAD accumulators of the cell array one cycle after the minimum tree has picked the winner. This is safe only because every search covers at least five positions. A bound checker asserts it in simulation (``test-lmatch``), but it is not proved.
+   * - ``csd_gmatch``
+     - a block-row waits for its prior answer without a time-out. The wait is bounded by ``W_MAX/4 + 8`` cycles, which ``csd_gmatch_chk`` asserts in every test, but nothing recovers if ``csd_tstore`` breaks it.
+   * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
+     - none of them restarts at a start of frame. Rows already in work finish.
    * - ``csd_tstore``
      - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
-   * - ``csd_gmatch``
-     - the array stall enable comes from one flop per group of 8 cells, and each copy still drives every pipeline enable of its group, so it needs a buffer tree in layout; a block-row waits for its prior answer without a time-out, relying on ``csd_tstore`` always answering.
-   * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
-     - none of them restarts at a start of frame; rows already in work finish.
-   * - ``csd_lmatch``
-     - the uniqueness test reads the SAD accumulators of the cell array one cycle after the minimum tree has picked the winner. This is safe only because every search covers at least five positions, so the next pass reaches the accumulators late enough. A bound checker asserts this in simulation (``test-lmatch``), but it is not proved.
-   * - ``csd_synth``, ``csd_path``
-     - after a frame closed by missing lines, the renderer's path hold stays on the old frame until the next frame's first line is queued or walked, and ``csd_path`` releases the new frame once that hold has passed the old frame's line count; this is covered by ``top-input_errors`` and the path unit test only.
    * - ``csd_path``
-     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. A renderer's line control can run up to its descriptor queue ahead of the hold, so after a frame with *G'* = 0 whose lines all go late it could reach the next frame's line 0 while the hold is still below the end of the frame before, and see that frame's held-over mark; this needs the output stalled for longer than the short frame lasts and is not run in any test. csd_path tells frames apart by the hold's parity changing or its line going back, so a frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait (an assertion on the queue), and the bases of one parity are kept for one frame at a time, so a run of frames shorter than 16 lines is not supported. The unit test runs single frames cut at 1, 5, 15, 16, 17, 31, 37 and 50 lines, each between whole frames.
-   * - ``csd_depth_out``
-     - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above. ``top-depth_cut_frame`` closes two frames at 40 of 64 lines, one with the next frame straight after and one at the usual cadence, and sees every line of both streams leave exactly ``OUT_DELAY`` after its camera line and equal the model, with 22 late lines in the second case, and ``top-depth_cut_short`` runs cuts after 16, 17, 31, 5 and 15 lines (see the failing tests above).
-   * - depth build ``MAP_DONE``
-     - the specification does not say whether a frame closed by missing lines, a frame with an input error or a frame with late lines raises ``MAP_DONE``. The depth tests print ``MAP_DONE`` for such frames without checking it (seen: raised after a short line, not raised after a cut).
-   * - depth build map under ``aresetn``
-     - in ``top-depth_rst_axi`` the map write of line 16 would have started within a cycle or two of the release of ``aresetn``. That line is never written and ``CNT_OVERRUN`` stays 0, while the other 63 lines of the frame match the model. The specification counts an overrun for a line that cannot be buffered for DRAM but does not say whether a line lost to ``aresetn`` is one.
+     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported.
+   * - ``csd_path``
+     - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_synth``
-     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost; the two eyes can drift at most 8 lines apart.
-   * - ``csd_in``
-     - line errors are queued to the counter one per cycle through a saturating 4-bit count, so a storm of errors can lose counts.
+     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 8 lines apart.
+   * - ``csd_depth_out``
+     - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
+   * - depth build map under ``aresetn``
+     - in ``top-depth_rst_axi`` the map line whose write would have started at the release of ``aresetn`` is never written, and ``CNT_OVERRUN`` stays 0. The specification does not say whether a line lost to ``aresetn`` is an overrun.
    * - ``csd_lbuf``
-     - a request for a line a ring length or more back is granted and returns zeros from the Y/C ring, and returns whichever line holds the slot from the decimated ring; ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.
+     - a reader whose own hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads whatever the ring holds. The overrun is counted. ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.
+   * - logic read only by the testbench
+     - the right-to-left global field (``rl`` of ``csd_gres_row_t``, 480 flop bits at full size) is observed by the testbench but not used by ``csd_lmatch``. The ``ts``, ``err`` and ``last`` fields of ``lbuf_all_line`` (34 flop bits), ``mask_on`` and ``textured`` of the block peaks (2 bits) and the ``sof`` bit of the pixel pair (1 bit) have no reader in the design either.
