@@ -28,6 +28,7 @@ TOP_TESTS :=
 -include dv/model/test/accuracy.mk
 include dv/tb/tb.mk
 include dv/tests/top.mk
+include dv/tests/coverage.mk
 
 # Implementation flows, outside CI
 include syn/synth.mk
