@@ -2,7 +2,7 @@
 
 VERILATOR_COVERAGE ?= verilator_coverage
 COV_DIR := $(BUILD)/coverage
-COV_GOAL := 90
+override COV_GOAL := 90
 COV_VLT := dv/tests/coverage.vlt
 COV_SV := dv/tb/csd_tb_cov.sv
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)

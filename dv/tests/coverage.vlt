@@ -1,3 +1,3 @@
-// Coverage waivers: points of the RTL that no test can reach
+// Coverage waivers: one coverage_off per unreachable range, its reason on the same line
 
 `verilator_config

@@ -30,13 +30,21 @@ echo "top-level tests run: $#, failed: ${#failed[@]}${failed[*]:+ (${failed[*]})
 rm -rf "$dir/unit" "$dir/annotate"
 mkdir -p "$dir/unit"
 merged=$dir/merged.dat
-"$tool" --write "$merged" "${dats[@]}" || fail "verilator_coverage could not merge the counts"
-header=$(head -n 1 "$merged")
+"$tool" --write "$dir/raw.dat" "${dats[@]}" || fail "verilator_coverage could not merge the counts"
+header=$(head -n 1 "$dir/raw.dat")
 
 # The keys of a data file separate fields with \001 and name from value with
-# \002, so a file name is matched between those two bytes.
+# \002. A point is counted once per source position, over every instance,
+# parameter set and build, so the hierarchy is dropped from each key and the
+# module of the page loses its parameter suffix (csd_fifo__W16 to csd_fifo)
+# before the second merge adds up the duplicates.
 start=$'\002'
 end=$'\001'
+LC_ALL=C sed -E "s/(${end}page${start}[^${end}/]*\/[a-z0-9]+(_[a-z0-9]+)*)__[^${end}]*/\1/; s/${end}h${start}[^']*'/'/" \
+  "$dir/raw.dat" > "$dir/source.dat"
+! grep -a -q -E "${end}h${start}|page${start}[^${end}]*__" "$dir/source.dat" \
+  || fail "a hierarchy or parameter suffix is left in $dir/source.dat"
+"$tool" --write "$merged" "$dir/source.dat" || fail "verilator_coverage could not merge the points"
 points_of() {
   echo "$header"
   grep -a -E "${start}rtl/($1)\\.sv${end}" "$merged" || true
