@@ -48,8 +48,8 @@ Not built
 
    * - item
      - reason
-   * - ``make coverage``
-     - line, branch and cover-point coverage is not collected yet.
+   * - cover points
+     - the RTL and its bound checkers contain no ``cover property``, and no cover points are defined for the tests, so ``make coverage`` reports line and branch points only.
    * - unbounded proof for ``csd_tstore``
      - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound.
    * - luma-only Y/C ring in the depth build
@@ -91,5 +91,7 @@ Weaknesses
      - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost; the two eyes can drift at most 8 lines apart.
    * - ``csd_in``
      - line errors are queued to the counter one per cycle through a saturating 4-bit count, so a storm of errors can lose counts.
+   * - ``make coverage``
+     - the counts of a failing test are merged like those of a passing one, so a figure can rest on behaviour that the test rejected. In the last run 32 of the 34 top-level tests failed against the reference model, every one first on the global matcher results (stage ``gres``), so the figures in the README are to be measured again once those tests pass. The run is not part of CI, because it takes about 31 minutes with two jobs (26 for the two harness builds, 4.5 for the tests).
    * - ``csd_lbuf``
      - a request for a line a ring length or more back is granted and returns zeros from the Y/C ring, and returns whichever line holds the slot from the decimated ring; ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.

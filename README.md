@@ -51,6 +51,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 
 | `make lint` | Verilator -Wall and slang on each shipped build |
 | `make test` | every unit test, the model's self-test and the top-level tests |
 | `make elab` | Yosys structural checks on the whole design |
+| `make coverage` | line and branch coverage of the RTL over every top-level test, by unit and in total, against 90% (not in CI, about 31 minutes with two jobs) |
 | `make accuracy` | the reference model's accuracy on every scene at 128x64, 256x128, 640x128 and 1920x128 (not in CI) |
 | `make formal` | SymbiYosys proofs of the path interpolator and the prior store's AXI channel logic |
 | `make mutants` | each fault of `dv/mutants/mutants.tsv` (deliberate test bugs) on a copy of the tree against its unit test |
@@ -72,6 +73,7 @@ Simulation runs use the test build (W = 128 or 256, line period 512 or 823 cycle
 | layout | no unit layout has finished; see known issues | `make pnr` |
 | interpolator invariants | proved at W = 4 (bounded to 24 cycles and unbounded by PDR) | `make formal` |
 | no AXI write beat lost, duplicated or reordered in csd_tstore | proved for four-word queues and four-beat bursts, bounded at 14 cycles | `make formal` |
+| line and branch coverage of the RTL at least 90% | 97.7% of line points (894 of 915) and 98.0% of branch points (1,577 of 1,610) over the 34 top-level tests, without waivers; every unit at 93.5% or more. Checkers, monitors and the testbench are not counted, and most of those runs failed (see known issues) | `make coverage` |
 | mutation testing | 29 of 30 drawn faults killed by their unit tests, one waived with its reason | `make mutants` |
 
 The top-level test that still fails is listed in `dv/known_failures.txt` and in `doc/known_issues.rst`, with every other open item.
