@@ -92,6 +92,6 @@ Weaknesses
    * - ``csd_in``
      - line errors are queued to the counter one per cycle through a saturating 4-bit count, so a storm of errors can lose counts.
    * - ``make coverage``
-     - the counts of a failing test are merged like those of a passing one, so a figure can rest on behaviour that the test rejected. In the last run 32 of the 34 top-level tests failed against the reference model, every one first on the global matcher results (stage ``gres``), so the figures in the README are to be measured again once those tests pass. The run is not part of CI, because it takes about 31 minutes with two jobs (26 for the two harness builds, 4.5 for the tests).
+     - the counts of a failing test are merged like those of a passing one, so a figure can rest on behaviour that the test rejected. In the last run 32 of the 34 top-level tests failed against the reference model, every one first on the global matcher results (stage ``gres``). The harness of ``make tb`` fails ``top-smoke`` in exactly the same way, so these failures belong to the tree and not to the coverage build, and the figures in the README are to be measured again once those tests pass. The run is not part of CI, because it takes about 31 minutes with two jobs (26 for the two harness builds, 4.5 for the tests).
    * - ``csd_lbuf``
      - a request for a line a ring length or more back is granted and returns zeros from the Y/C ring, and returns whichever line holds the slot from the decimated ring; ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.

@@ -49,6 +49,7 @@ points_of() {
   echo "$header"
   grep -a -E "${start}rtl/($1)\\.sv${end}" "$merged" || true
 }
+
 # A file without points gives an empty summary, which counts as 0 of 0.
 figures() {
   "$tool" --report summary "$1" \
