@@ -46,8 +46,8 @@ Not built
 
    * - item
      - reason
-   * - ``make coverage``
-     - line, branch and cover-point coverage is not collected yet.
+   * - cover points
+     - the RTL and its bound checkers contain no ``cover property``, and no cover points are defined for the tests, so ``make coverage`` reports line and branch points only.
    * - unbounded proof for ``csd_tstore``
      - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound. The frame-end logic of ``csd_path`` has no proof.
    * - gate-level simulation
