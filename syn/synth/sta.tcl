@@ -9,6 +9,9 @@ foreach lib [concat $::env(SYNTH_LIBS) $::env(SYNTH_MACRO_LIBS)] {
 read_verilog $out/netlist.v
 link_design $top
 read_sdc $::env(SYNTH_SDC)
+if {$top in {csd_top csd_depth_top}} {
+  read_sdc [file join [file dirname $::env(SYNTH_SDC)] tops.sdc]
+}
 
 # Size
 set cells [get_cells *]
