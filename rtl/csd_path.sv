@@ -253,13 +253,16 @@ module csd_path
   ibuf_tag_t      [       1:0] ibuf_tag_q;
   ibuf_tag_t                   target_tag;
 
-  // A slot's tag is at most one frame older than the hold, because the tags of
-  // older frames are dropped when a frame is finished, and at most two frames
-  // newer, when the hold still rests past the end of the frame before a frame
-  // without paths. Without a hold (after reset) the renderer is taken to wait
-  // for line 0 of the frame being built.
-  logic           [ NUM_W-1:0] tag_ahead;
+  // A slot's tag belongs to the frame being built or to the one before it,
+  // because the tags of older frames are dropped when a frame is finished. The
+  // hold is from two frames behind the build (resting past the end of the frame
+  // before a frame without paths) to one frame ahead (after the lines of a frame
+  // whose bases came late all left late). Both are taken relative to the build,
+  // where modulo four is enough. Without a hold (after reset) the renderer is
+  // taken to wait for line 0 of the frame being built.
+  logic                        tag_older;
   logic           [ NUM_W-1:0] hold_ahead;
+  logic           [   NUM_W:0] hold_past_tag;
   logic                        slot_released;
   logic                        renderer_caught_up;
   logic                        renderer_past_finished;
@@ -269,19 +272,20 @@ module csd_path
   logic           [ NUM_W-1:0] finished_num_q;
   logic           [LINE_W-1:0] finished_end_q;
 
-  assign target_tag = ibuf_tag_q[int_id_q[0]];
-  assign tag_ahead  = target_tag.num - hold_num_q;
-  assign hold_ahead = hold_num_q - build_num_q;
+  assign target_tag    = ibuf_tag_q[int_id_q[0]];
+  assign tag_older     = target_tag.num != build_num_q;
+  assign hold_ahead    = hold_num_q - build_num_q;
+  assign hold_past_tag = {hold_ahead[NUM_W-1], hold_ahead} + (NUM_W + 1)'(tag_older);
 
   always_comb begin
     if (!target_tag.valid) begin
       slot_released = 1'b1;
     end else if (!hold_q.valid) begin
-      slot_released = target_tag.num != build_num_q;
-    end else if (tag_ahead == '0) begin
+      slot_released = tag_older;
+    end else if (hold_past_tag == '0) begin
       slot_released = hold_q.line > target_tag.last_line;
     end else begin
-      slot_released = tag_ahead == '1;
+      slot_released = !hold_past_tag[NUM_W];
     end
   end
 
@@ -291,15 +295,12 @@ module csd_path
   // it, as after a cut frame whose last line was never marked last.
   assign renderer_past_finished = finished_q.valid && hold_num_q == finished_num_q
                                   && hold_q.line >= finished_end_q;
-  assign renderer_caught_up = !hold_q.valid || hold_ahead == '0 || hold_ahead == NUM_W'(1)
-                              || renderer_past_finished;
+  assign renderer_caught_up = !hold_q.valid || !hold_ahead[NUM_W-1] || renderer_past_finished;
 
   // A frame with no complete block-row (or whose bases never came while the
   // next frame's did) is finished once its end is known, with no line built.
-  // It waits for the renderer like any frame and then publishes an empty mark,
-  // so that the mark of the frame before, which has the parity of the frame
-  // after, is gone before the renderer gets there. A frame without lines is
-  // never held, so it does not wait and takes no number.
+  // It waits for the renderer like any frame. A frame without lines is never
+  // held, so it does not wait and takes no number.
   assign frame_without_bases = !active_q[build_frame_q]
                                && (build_rows == '0 || active_q[!build_frame_q]);
   assign frame_without_lines = frame_without_bases && build_lines == '0;
@@ -475,8 +476,13 @@ module csd_path
   // renderer never mistakes the next frame's progress for its own. A hold at or
   // past the frame's line count needs none of it. This happens after a frame cut
   // by missing lines whose last line left before the next frame came in, so it
-  // was never marked last and the hold stays on the old frame. A frame finished
-  // without bases is reported with no line available.
+  // was never marked last and the hold stays on the old frame.
+  //
+  // Otherwise a finished frame is reported as the next frame with no line
+  // available (an empty mark), also when it had no base. The finished frame's
+  // own mark must not stay up, because the frame after next has its parity and
+  // can reach the renderer before the next frame is built, for example when a
+  // cut frame's end and bases only come with the following frame's start.
   csd_path_mark_t              built_q;
   logic                        finished_held;
   logic           [LINE_W-1:0] finished_avail;
@@ -501,8 +507,8 @@ module csd_path
       end
 
       // Frame finish, tags of older frames dropped
-      if (frame_finish_d && frame_without_bases) begin
-        built_q <= '{valid: 1'b1, frame: build_frame_q, line: '0};
+      if (frame_finish_d) begin
+        built_q <= '{valid: 1'b1, frame: !build_frame_q, line: '0};
       end
       if (frame_finish_d && !frame_without_lines) begin
         for (int slot = 0; slot < 2; slot++) begin

@@ -110,7 +110,8 @@ def main():
     rng = random.Random(args.seed)
 
     # frame list: (width, height, eof lines or None, rows sent before a reset in
-    # mid-frame or None)
+    # mid-frame or None, lines of the next frame the renderer passes before this
+    # cut frame's end comes, or None)
     frames = [
         (W_MAX, 128, None, None),
         (64, 48, 37, None),
@@ -135,6 +136,24 @@ def main():
         (128, 64, 31, None),
         (64, 32, None, None),
         (64, 48, None, None),
+        # Cut frames whose end and bases come only once the renderer has left all
+        # their lines late and waits on the next frame, as at the top level, where
+        # a cut frame's end comes with the next start of frame. The renderer then
+        # waits on line 0 of the next frame, or leaves its first two lines late too,
+        # so that the hold is one frame ahead of the build.
+        (96, 64, 16, None, 0),
+        (64, 48, None, None),
+        (64, 64, 17, None, 2),
+        (96, 32, None, None),
+        (64, 48, 5, None, 0),
+        (128, 64, None, None),
+        (128, 64, 31, None, 0),
+        (64, 32, None, None),
+        (64, 64, 15, None, 2),
+        (96, 48, None, None),
+        (64, 64, 16, None, 2),
+        (64, 48, None, None),
+        (96, 48, None, None),
     ]
 
     script = []
@@ -142,7 +161,12 @@ def main():
     expect_lines = []
     parity = 1
     done = 0
-    for width, height, eof_lines, reset_after in frames:
+    cum_lines = 0
+    # Script of a cut frame held back until the renderer is on the next frame
+    held = None
+    for entry in frames:
+        width, height, eof_lines, reset_after = entry[:4]
+        next_late = entry[4] if len(entry) > 4 else None
         parity ^= 1
         lines = eof_lines if eof_lines is not None else height
         rows = 4 * (lines // 16) if eof_lines is not None else height // 4
@@ -164,13 +188,31 @@ def main():
             script.append(f"D {done - 1}")
         done += 1
         script.append(f"P {parity} {width} {height}")
-        script.append(f"H {parity} {lines} {words} {int(rows > 0)}")
+        # Lines the renderer passes without reading them: every line of a frame
+        # without paths or of a held-back cut frame, and the first lines of the
+        # frame after a held-back one
+        if rows == 0 or next_late is not None:
+            late = lines
+        elif held is not None:
+            late = held[1]
+        else:
+            late = 0
+        script.append(f"H {parity} {lines} {words} {int(rows > 0)} {late}")
+        body = []
+        if held is not None:
+            # The renderer has reached line late of this frame before the held-back
+            # frame's end and bases come; its line paths are all built before this
+            # frame's first base comes
+            body.append(f"W {done - 1} {held[1]}")
+            body.extend(held[0])
+            body.append(f"M {held[2]}")
+            held = None
         # Every frame ends with one frame end. A cut frame's end comes with the
         # next frame's start, before its bases; a whole frame's comes after its
         # last line, which may be before or after any of its first bases.
         eof_before = 0 if eof_lines is not None else rng.randrange(rows)
         if rows == 0 or eof_before == 0:
-            script.append(f"E {parity} {lines}")
+            body.append(f"E {parity} {lines}")
         bases = []
         flags = []
         styles = ["walk"] * 6 + ["zero", "full", "ident", "jump", "stairs_head", "stairs_tail"]
@@ -180,18 +222,26 @@ def main():
             bases.append(base_path(r, width))
             flags.append(f)
             if j == eof_before and j > 0:
-                script.append(f"E {parity} {lines}")
-            script.append(f"R {parity} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
+                body.append(f"E {parity} {lines}")
+            body.append(f"R {parity} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
             for x in range(width):
-                script.append(f"{r[x]:x} {f[x]}")
-        # A frame without a complete block-row has no line path
+                body.append(f"{r[x]:x} {f[x]}")
+        # A frame without a complete block-row has no line path. Lines passed by
+        # the renderer are built all the same but never read.
         for y in range(lines if rows > 0 else 0):
             cmds, fl = line_path(y, bases, flags, rows)
             cw = pack(cmds, words)
             fw = pack(fl, words)
             for i in range(words):
                 expect_mon.append(f"{parity} {y:x} {i:x} {int(i == words - 1)} {cw[i]:08x}")
-                expect_lines.append(f"{parity} {y:x} {i:x} {cw[i]:08x} {fw[i]:08x}")
+                if y >= late:
+                    expect_lines.append(f"{parity} {y:x} {i:x} {cw[i]:08x} {fw[i]:08x}")
+        cum_lines += lines if rows > 0 else 0
+        if next_late is not None:
+            held = (body, next_late, cum_lines)
+        else:
+            script.extend(body)
+    assert held is None
     script.append(f"D {done}")
     script.append("X")
 

@@ -48,8 +48,12 @@ module tb_csd_path;
   int frame_index = -1;
   int overruns = 0;
   int empty_frames_rendered = 0;
-  int empty_marks = 0;
+  int late_lines = 0;
   int stale_checks = 0;
+  int mon_lines = 0;
+  int cum_lines = 0;
+  int frame_line_base[int];
+  int rows_frames[$];
   string dir;
 
   // Frame sizes handed from the driver to the renderer
@@ -57,6 +61,7 @@ module tb_csd_path;
   int fq_lines[$];
   int fq_words[$];
   int fq_paths[$];
+  int fq_late[$];
 
   task automatic fail(input string msg);
     errors++;
@@ -110,6 +115,7 @@ module tb_csd_path;
             end
             mon_seen++;
           end
+          mon_lines++;
         end
       end
     end
@@ -118,24 +124,16 @@ module tb_csd_path;
     end
   end
 
-  // Marks of frames finished without a path, one per such frame
-  csd_path_mark_t avail_prev = '0;
-
-  always @(posedge clk) begin
-    if (rst_n && !discard && avail.valid && avail.line == '0 && avail != avail_prev) begin
-      empty_marks++;
-    end
-    avail_prev <= avail;
-  end
-
   // Renderer model: reads every line once it is available, both eyes in one cycle.
-  // A frame without paths is never available; we wait a while on each of its
-  // lines, as the renderer does until the line's deadline, and fail if any mark
-  // reports it.
+  // Lines of a frame without paths, and the lines that the script has the
+  // renderer pass before their paths can exist, are never available. We wait a
+  // while on each of them, as the renderer does until the line's deadline, and
+  // fail if any mark reports it. A line reported before its words were written
+  // at the observation point fails too.
   int lines_fd;
 
   initial begin : renderer
-    int parity, lines, words, paths, delay;
+    int parity, lines, words, paths, late, delay;
     wait (rst_n);
     forever begin
       while (fq_parity.size() == 0) begin
@@ -145,7 +143,8 @@ module tb_csd_path;
       lines  = fq_lines[0];
       words  = fq_words[0];
       paths  = fq_paths[0];
-      for (int y = 0; y < lines && paths == 0; y++) begin
+      late   = fq_late[0];
+      for (int y = 0; y < late; y++) begin
         render_line = y;
         if (!(y == 0 && hold.valid && hold.frame != 1'(parity) && $urandom % 2 == 0)) begin
           hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
@@ -155,17 +154,20 @@ module tb_csd_path;
           @(posedge clk);
           stale_checks++;
           if (avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y) begin
-            fail($sformatf("frame %0d without paths reported up to line %0d at line %0d",
+            fail($sformatf("frame %0d reported up to line %0d at line %0d, which has no path yet",
                            frames_rendered, avail.line, y));
             break;
           end
         end
         hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y + 1)};
+        if (paths != 0) begin
+          late_lines++;
+        end
       end
       if (paths == 0) begin
         empty_frames_rendered++;
       end
-      for (int y = 0; y < lines && paths != 0; y++) begin
+      for (int y = late; y < lines && paths != 0; y++) begin
         render_line = y;
         // Now and then keep the hold past the end of the previous frame until line 0
         // is available, as the renderer does after a frame cut by missing lines
@@ -175,9 +177,9 @@ module tb_csd_path;
         while (!(avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)) begin
           @(posedge clk);
         end
-        if (y == 0 && empty_marks != empty_frames_rendered) begin
-          fail($sformatf("frame %0d readable after %0d empty frames but %0d empty marks",
-                         frames_rendered, empty_frames_rendered, empty_marks));
+        if (mon_lines <= frame_line_base[frames_rendered] + y) begin
+          fail($sformatf("frame %0d line %0d reported up to line %0d before it was built",
+                         frames_rendered, y, avail.line));
         end
         for (int i = 0; i < words; i++) begin
           int p, ly, li;
@@ -221,6 +223,7 @@ module tb_csd_path;
       void'(fq_lines.pop_front());
       void'(fq_words.pop_front());
       void'(fq_paths.pop_front());
+      void'(fq_late.pop_front());
       render_line = 0;
       frames_rendered++;
     end
@@ -270,14 +273,20 @@ module tb_csd_path;
         params[p].width  = XW'(w);
         params[p].height = LINE_W'(h);
       end else if (op == "H") begin
-        int p, l, w, k;
-        void'($fscanf(fd, "%d %d %d %d\n", p, l, w, k));
+        int p, l, w, k, late;
+        void'($fscanf(fd, "%d %d %d %d %d\n", p, l, w, k, late));
         frame_index++;
         frame_first_row[frame_index] = rows_sent;
+        frame_line_base[frame_index] = cum_lines;
+        if (k != 0) begin
+          cum_lines += l;
+          rows_frames.push_back(frame_index);
+        end
         fq_parity.push_back(p);
         fq_lines.push_back(l);
         fq_words.push_back(w);
         fq_paths.push_back(k);
+        fq_late.push_back(late);
       end else if (op == "E") begin
         int p, l;
         void'($fscanf(fd, "%d %d\n", p, l));
@@ -306,9 +315,29 @@ module tb_csd_path;
         while (frames_rendered < n) begin
           @(posedge clk);
         end
+      end else if (op == "W") begin
+        // Until the renderer waits on line y of frame n
+        int n, y;
+        void'($fscanf(fd, "%d %d\n", n, y));
+        while (frames_rendered < n || (frames_rendered == n && render_line < y)) begin
+          @(posedge clk);
+        end
+        repeat (50) @(posedge clk);
+      end else if (op == "M") begin
+        // Until n line paths have been written
+        int n;
+        void'($fscanf(fd, "%d\n", n));
+        while (mon_lines < n) begin
+          @(posedge clk);
+        end
       end else if (op == "R") begin
         int p, j, w, gap, final_row;
         void'($fscanf(fd, "%d %d %d %d %d\n", p, j, w, gap, final_row));
+        // A frame's script may be split around a cut frame held back, so its
+        // first base row is only known here
+        if (j == 0 && !discard) begin
+          frame_first_row[rows_frames.pop_front()] = rows_sent;
+        end
         while (rows_sent >= oldest_needed() + 14) begin
           @(posedge clk);
         end
@@ -349,14 +378,11 @@ module tb_csd_path;
     if (overruns != 0) begin
       fail($sformatf("%0d overruns counted", overruns));
     end
-    if (empty_marks != empty_frames_rendered) begin
-      fail($sformatf("%0d frames without paths, %0d empty marks", empty_frames_rendered,
-                     empty_marks));
-    end
     $display(
-        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d resets in mid-frame",
-        mon_seen, words_read, frames_rendered, empty_frames_rendered, resets);
-    if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && stale_checks > 0) begin
+        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d lines passed late, %0d resets in mid-frame",
+        mon_seen, words_read, frames_rendered, empty_frames_rendered, late_lines, resets);
+    if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && late_lines > 0
+        && stale_checks > 0) begin
       $display("PASS test-csd_path");
     end else begin
       $display("FAIL test-csd_path");
