@@ -303,11 +303,13 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count of the frame being built from the oldest of them, or from the parameter set until it has come. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). It then sets ``path_synth_avail`` to its own parity with line 0, which removes the mark of the frame before. Without this step the frame after, which has the parity of the frame before, would find that mark and read the old frame's paths. The lines of the short frame are never available, so they leave as late lines, black and with ``tuser[1]``. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) and then to (0, 2) once the first interval of the next frame is built.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count of the frame being built from the oldest of them, or from the parameter set until it has come. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
 
-Since the marks carry only the parity, csd_path numbers the frames that have lines, modulo 4, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. The release of an interval buffer slot, the end of a frame and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag is then at most one frame older than the hold, because the tags of older frames are dropped when a frame is finished. It is at most two frames newer, which happens when the hold still rests past the end of the frame before a frame with *G'* = 0. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still publishes its empty mark.
+Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its bases, come only with the next start of frame. By then the renderer has left the cut frame's lines late and waits on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
 
-csd_in learns that lines are missing only from the next ``tuser[0]``, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. csd_depth_out then takes the line queued just before it as the frame's last. It counts the frame end when that line retires, or at once if it has retired already. While the line is still queued or waiting in the line control, and the new frame has the other parity, it is also marked last, so both readers' path holds move on to the new frame, as in csd_synth. A line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after: the two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark for a frame with *G'* = 0 covers this once the hold has entered the short frame or passed the end of the frame before it.
+Since the marks carry only the parity, csd_path numbers the frames that have lines, modulo 4, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. The release of an interval buffer slot, the end of a frame and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to one frame ahead, after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Both are taken relative to the frame being built, where numbers modulo 4 are enough. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still publishes its empty mark.
+
+csd_in learns that lines are missing only from the next ``tuser[0]``, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. csd_depth_out then takes the line queued just before it as the frame's last. It counts the frame end when that line retires, or at once if it has retired already. While the line is still queued or waiting in the line control, and the new frame has the other parity, it is also marked last, so both readers' path holds move on to the new frame, as in csd_synth. A line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after: the two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 

@@ -16,8 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these enforce the accuracy targets on scenes where the algorithm itself misses them (see the accuracy row below).
-   * - ``top-cut_short``, ``top-depth_cut_short``
-     - frames are cut after 16, 17, 31, 5 and 15 lines at the usual cadence, each followed by a whole frame, with the prior on. After the 16-line cut and after the 5-line cut the next whole frame leaves lines on time whose path is not its own, from line 0 on. After the 5-line cut ``csd_path`` writes no further line path at its observation point, the last frame leaves all its lines late and ``CNT_OVERRUN`` counts. The frame cut after 31 lines and the whole frames after the 17 and 31-line cuts match the model as closely as the first frame does, and in ``csd_top`` the 17-line frame still loses the paths of its lines 0 to 5 to the trouble before it. Every frame of both tests also differs from the model in its global rows while the matcher is being replaced.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late. Line 18 of the second frame leaves as a late line on both streams, because its path words appear at the ``csd_path`` observation point 83 cycles after its release time, and every later line of that frame carries ``tuser[1]``. A stall of four line periods passes and one of five delays the ready stream, so the stalled stream's backlog appears to hold the path buffer for both streams.
 
@@ -86,9 +84,9 @@ Weaknesses
    * - ``csd_synth``, ``csd_path``
      - after a frame closed by missing lines, the renderer's path hold stays on the old frame until the next frame's first line is queued or walked, and ``csd_path`` releases the new frame once that hold has passed the old frame's line count; this is covered by ``top-input_errors`` and the path unit test only.
    * - ``csd_path``
-     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. A renderer's line control can run up to its descriptor queue ahead of the hold, so after a frame with *G'* = 0 whose lines all go late it could reach the next frame's line 0 while the hold is still below the end of the frame before, and see that frame's held-over mark; this needs the output stalled for longer than the short frame lasts and is not run in any test. csd_path tells frames apart by the hold's parity changing or its line going back, so a frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait (an assertion on the queue), and the bases of one parity are kept for one frame at a time, so a run of frames shorter than 16 lines is not supported. The unit test runs single frames cut at 1, 5, 15, 16, 17, 31, 37 and 50 lines, each between whole frames.
+     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. A renderer's line control can run up to its descriptor queue ahead of the hold, so after a frame with *G'* = 0 whose lines all go late it could reach the next frame's line 0 while the hold is still below the end of the frame before, and see that frame's held-over mark; this needs the output stalled for longer than the short frame lasts and is not run in any test. csd_path tells frames apart by the hold's parity changing or its line going back, so a frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait (an assertion on the queue), and the bases of one parity are kept for one frame at a time, so a run of frames shorter than 16 lines is not supported. The unit test runs single frames cut at 1, 5, 15, 16, 17, 31, 37 and 50 lines, each between whole frames. It also runs frames cut at 5, 15, 16, 17 and 31 lines whose end and bases come only once the renderer has left all their lines late and waits on line 0 of the next frame or has left that frame's first two lines late too, as at the top level.
    * - ``csd_depth_out``
-     - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above. ``top-depth_cut_frame`` closes two frames at 40 of 64 lines, one with the next frame straight after and one at the usual cadence, and sees every line of both streams leave exactly ``OUT_DELAY`` after its camera line and equal the model, with 22 late lines in the second case, and ``top-depth_cut_short`` runs cuts after 16, 17, 31, 5 and 15 lines (see the failing tests above).
+     - it has no equivalent of the cut-frame handling of ``csd_synth`` and ``csd_path`` above. ``top-depth_cut_frame`` closes two frames at 40 of 64 lines, one with the next frame straight after and one at the usual cadence, and sees every line of both streams leave exactly ``OUT_DELAY`` after its camera line and equal the model, with 22 late lines in the second case, and ``top-depth_cut_short`` runs cuts after 16, 17, 31, 5 and 15 lines at the usual cadence and passes.
    * - depth build ``MAP_DONE``
      - the specification does not say whether a frame closed by missing lines, a frame with an input error or a frame with late lines raises ``MAP_DONE``. The depth tests print ``MAP_DONE`` for such frames without checking it (seen: raised after a short line, not raised after a cut).
    * - depth build map under ``aresetn``
