@@ -16,8 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
-   * - ``top-cut_short``, ``top-depth_cut_short``
-     - frames cut by missing lines after 16, 17, 31, 5 and 15 lines, each followed by a whole frame. After the 16-line cut, csd_path builds no line path for the next whole frame, whose eye lines leave on time but wrong, its queue of frame ends overflows (an assertion in ``csd_fifo_chk`` fires) and ``CNT_OVERRUN`` counts. In the depth build only lines 0 and 1 of that frame carry a path that is not their own. Frames with fewer than 16 lines (*G'* = 0) are handled by ``test-csd_path``, but a frame of exactly one block-row and the frame after it break the frame-end bookkeeping at the top level.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 
@@ -84,7 +82,7 @@ Weaknesses
    * - ``csd_tstore``
      - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
    * - ``csd_path``
-     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported.
+     - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - ``csd_path``
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_synth``
