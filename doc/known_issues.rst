@@ -16,6 +16,8 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
+   * - ``top-depth_rst_axi``
+     - ``aresetn`` alone in mid-frame with map and prior writes in flight. The prior writes resume 49 cycles after the release, but the DRAM map is never written again: frames 0.2 and 0.3 find the maps of frames 0.0 and 0.1 still in both buffers, and frame 0.2 raises no ``MAP_DONE``. The test passed until the word FIFO of ``csd_depth_out`` was resized to hold a whole line (a fix for lines leaving up to 6 cycles late), which moves the map words against the reset, so the map path of ``csd_tstore`` or ``csd_depth_out`` has a recovery fault after ``aresetn`` that the earlier timing hid. The cause has not been found. Until it is, a map frame after ``aresetn`` must be taken as lost, which is data loss in the depth build.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 
@@ -31,7 +33,7 @@ Targets
    * - accuracy on every generated scene
      - ``repeated_texture`` misses both targets at every size (``make accuracy``: 47.6% of kept disparities within one pixel and 43.4% of textured pixels valid at 128x64, 46.1% and 33.9% at 256x128, 69.7% and 22.8% at 640x128, 74.5% and 20.8% at 1920x128). The stripes are correctly found ambiguous and stay invalid, which costs the valid figure, but a global block that peaks on the noise box keeps d = 20, and its local blocks on the stripes search 18 to 22 and keep the alias at d = 18, which the veto cannot see. ``offset_pos`` keeps 94.4% within one pixel at 128x64, from the occlusion band and the top edge of the box, and meets both targets at the larger sizes. Every other scene meets both targets at every size.
    * - 425 MHz on ASAP7
-     - full-size unit synthesis (``make synth``) was last run for every unit before this round of changes, and met setup at the slow corner everywhere except ``csd_lbuf``. ``csd_lbuf`` now meets it with +348 ps, and ``csd_path`` with +85 ps, but the new matcher logic of ``csd_gmatch`` (measured on one cell only, 657 ps of 2,353) and ``csd_lmatch`` has not been synthesized at full size as a whole.
+     - every unit meets setup at the slow corner in synthesis at full size and at the layout size, and so does ``csd_depth_top`` synthesized whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``). ``csd_top`` was synthesized whole at the layout size (1.48 million cells), but OpenSTA ran out of the machine's memory on it while other jobs ran, so its glue between units is not timed. Whole-top timing cuts the paths from the reset synchronizers before placement, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - layout (``make pnr``)
      - see the layout table in the README. Units without a finished layout are listed there with the reason.
 
@@ -83,6 +85,8 @@ Weaknesses
      - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
    * - ``csd_path``
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
+   * - storage
+     - at the layout size, arrays below the 4,096-bit macro threshold are still built from flops in ``csd_lbuf`` (175,753 flop bits, most of them the decimated ring, whose lines are 2,560 bits at W_MAX 640), ``csd_tstore`` (32,171, the prior row slots among them), ``csd_lmatch`` (42,806) and ``csd_gmatch`` (22,136) (``make synth SYN_SIZE=layout``). Only ``csd_path`` was restructured into banked macros. The split of the other units' flop bits between arrays and pipeline registers was not measured.
    * - ``csd_path``
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_synth``
@@ -95,3 +99,5 @@ Weaknesses
      - a reader whose own hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads whatever the ring holds. The overrun is counted. ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.
    * - logic read only by the testbench
      - the right-to-left global field (``rl`` of ``csd_gres_row_t``, 480 flop bits at full size) is observed by the testbench but not used by ``csd_lmatch``. The ``ts``, ``err`` and ``last`` fields of ``lbuf_all_line`` (34 flop bits), ``mask_on`` and ``textured`` of the block peaks (2 bits) and the ``sof`` bit of the pixel pair (1 bit) have no reader in the design either.
+   * - ``make coverage``
+     - the counts of the tests listed in ``dv/known_failures.txt`` are merged like those of passing tests, so a figure can rest on behaviour that a test rejected.

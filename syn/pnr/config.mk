@@ -36,7 +36,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Hold is repaired with routing estimates, and detailed routing then moves
 # some fast-corner paths by up to about 25 ps, so hold is repaired with a
 # margin to end the flow with non-negative hold slack.
-export HOLD_SLACK_MARGIN = 25
+export HOLD_SLACK_MARGIN = 40
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
