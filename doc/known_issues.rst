@@ -33,7 +33,7 @@ Targets
    * - accuracy on every generated scene
      - ``repeated_texture`` misses both targets at every size (``make accuracy``: 47.6% of kept disparities within one pixel and 43.4% of textured pixels valid at 128x64, 46.1% and 33.9% at 256x128, 69.7% and 22.8% at 640x128, 74.5% and 20.8% at 1920x128). The stripes are correctly found ambiguous and stay invalid, which costs the valid figure, but a global block that peaks on the noise box keeps d = 20, and its local blocks on the stripes search 18 to 22 and keep the alias at d = 18, which the veto cannot see. ``offset_pos`` keeps 94.4% within one pixel at 128x64, from the occlusion band and the top edge of the box, and meets both targets at the larger sizes. Every other scene meets both targets at every size.
    * - 425 MHz on ASAP7
-     - every unit meets setup at the slow corner in synthesis at full size and at the layout size, and so does ``csd_depth_top`` synthesized whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``). ``csd_top`` was synthesized whole at the layout size (1.48 million cells), but OpenSTA ran out of the machine's memory on it while other jobs ran, so its glue between units is not timed. Whole-top timing cuts the paths from the reset synchronizers before placement, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
+     - met in synthesis at the slow corner by every unit at full size and at the layout size, and by both tops synthesized whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``). These figures have no wire parasitics, and the tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers before placement, as the unit runs cut the reset ports (``syn/synth/tops.sdc``). Only ``csd_interest`` and ``csd_csr`` have met it in layout so far.
    * - layout (``make pnr``)
      - see the layout table in the README. Units without a finished layout are listed there with the reason.
 

@@ -74,7 +74,7 @@ Simulation runs use the test build (W = 128 or 256, line period 512 to 832 cycle
 | at least 95% of kept disparities within one pixel, at least 80% of textured unoccluded pixels valid | met on every generated scene at every size but ``repeated_texture`` (all sizes) and ``offset_pos`` (128x64 only); see the table below. The RTL equals the model on every stage in the ``top-scene_*`` tests, and reaches 97.1% and 99.4% on the full-size bars | `make accuracy`, `make test`, `make top-full` |
 | global matcher budget, 7 line periods per block-row at W = 1920 | 18,097 cycles against 22,036, full-size build | `make test-gmatch-full` |
 | local matcher budget, 180 cycles per block | 143.3 cycles per block per lane in the worst row at full size | `make test-lmatch` |
-| 425 MHz on ASAP7 | every unit meets setup at the slow corner at full size (worst +145.7 ps, ``csd_path``) and at the layout size (worst +173.6 ps), and so does ``csd_depth_top`` synthesized whole at the layout size (+891.4 ps); ``csd_top`` whole is not timed yet; see the synthesis table below | `make synth`, `make synth SYN_SIZE=layout`, `make synth-tops SYN_SIZE=layout` |
+| 425 MHz on ASAP7 | every unit meets setup at the slow corner at full size (worst +145.7 ps, ``csd_path``) and at the layout size (worst +173.6 ps), and so do ``csd_top`` (+882.9 ps) and ``csd_depth_top`` (+891.4 ps) synthesized whole at the layout size; see the synthesis table below | `make synth`, `make synth SYN_SIZE=layout`, `make synth-tops SYN_SIZE=layout` |
 | layout at 425 MHz, both corners | see the layout table below | `make pnr` |
 | interpolator invariants | proved at W = 4 (bounded to 24 cycles and unbounded by PDR) | `make formal` |
 | no AXI write beat lost, duplicated or reordered in csd_tstore | proved for four-word queues and four-beat bursts, bounded at 14 cycles | `make formal` |
@@ -113,7 +113,7 @@ Synthesis of each unit on ASAP7 RVT, setup at the slow corner, no wire parasitic
 | csd_csr | 10,987 | 1,933 | 0 | +585.4 | 10,809 | 1,923 | 0 | +575.1 |
 | all units | 1,487,891 | 205,841 | 8,835,072 | | 1,549,355 | 296,070 | 4,972,544 | |
 | csd_depth_top whole | not run | | | | 1,417,073 | 282,892 | 1,597,440 | +891.4 |
-| csd_top whole | not run | | | | 1,481,176 | 286,989 | 4,972,544 | not timed (OpenSTA ran out of memory) |
+| csd_top whole | not run | | | | 1,481,176 | 286,989 | 4,972,544 | +882.9 |
 
 Layout of the layout build, unit by unit, at 425 MHz with a slow (WC) and a fast (BC) corner (`make pnr`, whose report prints this table).
 
