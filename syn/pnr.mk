@@ -1,7 +1,7 @@
 # make pnr: unit-by-unit layout of the layout build (W_MAX 640) on ASAP7
 # Landed units first; every unit runs even when an earlier one fails
 PNR_UNITS ?= csd_path csd_dense csd_tstore csd_synth csd_csr csd_in csd_interest csd_gmatch \
-  csd_lmatch csd_lbuf
+  csd_lmatch csd_lbuf csd_depth_out
 PNR_BUILD := $(CURDIR)/build/pnr
 PNR_COMMON := rtl/csd_pkg.sv rtl/csd_rst_sync.sv rtl/csd_ram_sp.sv rtl/csd_fifo.sv
 pnr_files = $(addprefix $(CURDIR)/,$(PNR_COMMON) $(wildcard rtl/$(1)_pkg.sv) \
