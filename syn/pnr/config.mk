@@ -38,6 +38,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # margin to end the flow with non-negative hold slack.
 export HOLD_SLACK_MARGIN = 40
 
+# Timing repair after clock tree synthesis runs from syn/pnr/cts_repair.tcl
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL = $(CSD_ROOT)/syn/pnr/cts_repair.tcl
+
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
 export NUM_CORES ?= $(shell nproc)
