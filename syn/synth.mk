@@ -4,7 +4,7 @@
 # the glue between units is timed too.
 # Largest first, so that the long runs start together
 SYN_UNITS ?= csd_lmatch csd_gmatch csd_lbuf csd_synth csd_path csd_dense csd_tstore csd_in \
-  csd_interest csd_csr
+  csd_interest csd_csr csd_depth_out
 SYN_TOPS := csd_top csd_depth_top
 SYN_JOBS ?= 2
 SYN_SIZE ?= full
