@@ -27,6 +27,13 @@ constexpr int kBuildH = 1440;
 constexpr int kBuildD = 255;
 constexpr int kBuildLanes = 8;
 constexpr int kPriorStride = 1024;
+#elif defined(CSD_TB_LAYOUT)
+// Layout build (tb-layout and tb-depth-layout in dv/tb/tb.mk)
+constexpr int kBuildW = 640;
+constexpr int kBuildH = 480;
+constexpr int kBuildD = 63;
+constexpr int kBuildLanes = 2;
+constexpr int kPriorStride = 512;
 #else
 constexpr int kBuildW = 256;
 constexpr int kBuildH = 128;

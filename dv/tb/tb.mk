@@ -34,7 +34,7 @@ TB_DEPTH_SV := dv/tb/csd_tb_mon.sv dv/tb/csd_tb_depth_mon.sv
 # The tests of csd_top and their registry stay out of the depth build, which
 # has its own test table
 TB_TOP_ONLY_CPP := $(addprefix dv/tb/csd_tb_,tests.cpp registry.cpp scenes.cpp full.cpp \
-  min_delay.cpp err_count.cpp extra.cpp cut_short.cpp)
+  min_delay.cpp err_count.cpp extra.cpp cut_short.cpp layout.cpp)
 TB_DEPTH_CPP := $(filter-out $(TB_TOP_ONLY_CPP),$(sort $(wildcard dv/tb/*.cpp)))
 CHK_DEPTH_SV := $(filter-out rtl/csd_synth%,$(sort $(wildcard rtl/*_chk.sv)))
 RTL_DEPTH_F := rtl/csd_depth_top.f
@@ -88,6 +88,61 @@ $(TB_FULL_BIN): $(TB_FULL_MK) $(TB_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR)
 	  VM_USER_CLASSES="$(basename $(notdir $(TB_USER_CPP)))" \
 	  VM_USER_DIR="$(sort $(dir $(TB_USER_CPP)))" csd_tb > $(TB_FULL_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_FULL_DIR)/build.log; exit 1; }
+
+# Layout builds of both harnesses (CSD_CFG_LAYOUT: W_MAX 640, H_MAX 480, D_MAX
+# 63, two lanes), the configuration that make pnr lays out, for make
+# top-layout and make top-depth-layout. Built in two steps as the full-size
+# harness is, so that a harness edit recompiles only its own files.
+# LAYOUT_JOBS sets the number of compile jobs.
+LAYOUT_JOBS ?= 2
+TB_LAYOUT_DIR := $(BUILD)/harness/layout
+TB_LAYOUT_BIN := $(TB_LAYOUT_DIR)/csd_tb
+TB_LAYOUT_MK := $(TB_LAYOUT_DIR)/Vcsd_top.mk
+TB_LAYOUT_FLAGS := --cc --exe --assert -Wno-fatal -DCSD_CFG_LAYOUT --x-assign unique \
+  --x-initial unique --top-module csd_top
+
+# The depth harness adds the schedule report and plusargs of csd_tb_extra.cpp
+TB_DEPTH_LAYOUT_DIR := $(BUILD)/harness/depth_layout
+TB_DEPTH_LAYOUT_BIN := $(TB_DEPTH_LAYOUT_DIR)/csd_tb
+TB_DEPTH_LAYOUT_MK := $(TB_DEPTH_LAYOUT_DIR)/Vcsd_top.mk
+TB_DEPTH_LAYOUT_CPP := $(abspath $(TB_DEPTH_CPP) dv/tb/csd_tb_extra.cpp $(MODEL_CPP))
+TB_DEPTH_LAYOUT_FLAGS := --cc --exe --assert -Wno-fatal -DCSD_CFG_LAYOUT --x-assign unique \
+  --x-initial unique --top-module csd_depth_top --prefix Vcsd_top
+
+.PHONY: tb-layout tb-depth-layout
+tb-layout: $(TB_LAYOUT_BIN)
+tb-depth-layout: $(TB_DEPTH_LAYOUT_BIN)
+
+$(TB_LAYOUT_MK): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV)
+	@mkdir -p $(TB_LAYOUT_DIR)
+	$(VERILATOR) $(TB_LAYOUT_FLAGS) \
+	  $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_USER_CPP) \
+	  -CFLAGS "-O2 -std=c++17 -DCSD_TB_LAYOUT -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  --Mdir $(TB_LAYOUT_DIR) -o csd_tb > $(TB_LAYOUT_DIR)/verilate.log 2>&1 \
+	  || { tail -n 30 $(TB_LAYOUT_DIR)/verilate.log; exit 1; }
+
+$(TB_LAYOUT_BIN): $(TB_LAYOUT_MK) $(TB_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR)
+	$(MAKE) --no-print-directory -C $(TB_LAYOUT_DIR) -j $(LAYOUT_JOBS) -f Vcsd_top.mk \
+	  VM_USER_CLASSES="$(basename $(notdir $(TB_USER_CPP)))" \
+	  VM_USER_DIR="$(sort $(dir $(TB_USER_CPP)))" csd_tb > $(TB_LAYOUT_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TB_LAYOUT_DIR)/build.log; exit 1; }
+
+$(TB_DEPTH_LAYOUT_MK): $(RTL_DEPTH_F) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV)
+	@mkdir -p $(TB_DEPTH_LAYOUT_DIR)
+	$(VERILATOR) $(TB_DEPTH_LAYOUT_FLAGS) \
+	  $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) $(TB_DEPTH_LAYOUT_CPP) \
+	  -CFLAGS "-O2 -std=c++17 -DCSD_TB_DEPTH -DCSD_TB_LAYOUT -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  --Mdir $(TB_DEPTH_LAYOUT_DIR) -o csd_tb > $(TB_DEPTH_LAYOUT_DIR)/verilate.log 2>&1 \
+	  || { tail -n 30 $(TB_DEPTH_LAYOUT_DIR)/verilate.log; exit 1; }
+	@if grep -E '%Warning-IMPLICIT.*csd_tb' $(TB_DEPTH_LAYOUT_DIR)/verilate.log; then \
+	  rm -f $@; echo "a monitor bind names a net that csd_depth_top lacks"; exit 1; fi
+
+$(TB_DEPTH_LAYOUT_BIN): $(TB_DEPTH_LAYOUT_MK) $(TB_DEPTH_CPP) dv/tb/csd_tb_extra.cpp $(TB_HDR) \
+    $(MODEL_CPP) $(MODEL_HDR)
+	$(MAKE) --no-print-directory -C $(TB_DEPTH_LAYOUT_DIR) -j $(LAYOUT_JOBS) -f Vcsd_top.mk \
+	  VM_USER_CLASSES="$(basename $(notdir $(TB_DEPTH_LAYOUT_CPP)))" \
+	  VM_USER_DIR="$(sort $(dir $(TB_DEPTH_LAYOUT_CPP)))" csd_tb > $(TB_DEPTH_LAYOUT_DIR)/build.log 2>&1 \
+	  || { tail -n 30 $(TB_DEPTH_LAYOUT_DIR)/build.log; exit 1; }
 
 # A monitor bind that names a net csd_depth_top lacks would only leave an
 # implicit wire and a warning behind, so that warning fails the build.

@@ -31,6 +31,27 @@ top-full: $(TB_FULL_BIN)
 	$(TB_FULL_BIN) +test=full +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_FULL_ARGS)
 
+# Layout-build runs of both tops (dv/tb/csd_tb_layout.cpp and
+# csd_tb_depth_layout.cpp): W 640, FRAME_H 80, OUT_DELAY 46 P and P 4115, the
+# least line period at two lanes, with two frames each of slanted_planes,
+# occluding_box, offset_pos and plane_dmax of dv/tests/cases/scenes.json and
+# of layout_bars of scenes_layout.json, the depth build with its map on. Not
+# part of make test or CI: each harness takes about 3 minutes to build with two
+# compile jobs and each run 3 to 5 minutes.
+# TOP_LAYOUT_ARGS passes +scenes=A,B, +frames=N, +height=N, +skew=N or
+# +period=N to either test.
+TOP_LAYOUT_ARGS ?=
+.PHONY: top-layout top-depth-layout
+top-layout: $(TB_LAYOUT_BIN)
+	@mkdir -p $(BUILD)/harness/run_layout
+	$(TB_LAYOUT_BIN) +test=layout +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_layout \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_LAYOUT_ARGS)
+
+top-depth-layout: $(TB_DEPTH_LAYOUT_BIN)
+	@mkdir -p $(BUILD)/harness/run_layout
+	$(TB_DEPTH_LAYOUT_BIN) +test=depth_layout +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_layout \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_LAYOUT_ARGS)
+
 # Top-level tests of csd_depth_top, on the harness of make tb-depth
 TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_input_errors depth_cut_frame depth_cut_short \
   depth_rst_pipe depth_rst_axi depth_rst_apb depth_dram_latency depth_offset depth_map
