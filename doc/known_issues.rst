@@ -99,5 +99,7 @@ Weaknesses
      - a reader whose own hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads whatever the ring holds. The overrun is counted. ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.
    * - logic read only by the testbench
      - the right-to-left global field (``rl`` of ``csd_gres_row_t``, 480 flop bits at full size) is observed by the testbench but not used by ``csd_lmatch``. The ``ts``, ``err`` and ``last`` fields of ``lbuf_all_line`` (34 flop bits), ``mask_on`` and ``textured`` of the block peaks (2 bits) and the ``sof`` bit of the pixel pair (1 bit) have no reader in the design either.
+   * - layout build at the top level
+     - ``make top-layout`` and ``make top-depth-layout`` run the layout build at W = 640 but only 80 lines high, on one seed, with every sink ready and no input error or reset. Even on ``layout_bars``, where about three quarters of the local searches take two windows, every sparse row is done at least 9 line periods ahead of the schedule, so the local matcher's budget of 3.5 P per fine row at two lanes is not approached there. The specification gives the minimum line period only by its formula, which is 4,115 cycles for this build, and names no renderer lead for it.
    * - ``make coverage``
      - the counts of the tests listed in ``dv/known_failures.txt`` are merged like those of passing tests, so a figure can rest on behaviour that a test rejected.

@@ -59,6 +59,8 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Python 
 | `make coverage` | line and branch coverage of the RTL over every top-level test, by unit and in total, against 90% (not in CI, about 31 minutes with two jobs) |
 | `make accuracy` | the reference model's accuracy on every scene at 128x64, 256x128, 640x128 and 1920x128 (not in CI) |
 | `make top-full` | `csd_top` at full size, W = 1920 and P = 3,148 (not in CI; about 12 minutes to build with two jobs and 4 minutes to run) |
+| `make top-layout` | `csd_top` in the layout build, W = 640, H = 80 and P = 4,115, two frames each of five scenes (not in CI; about 3 minutes to build with two jobs and 4 minutes to run) |
+| `make top-depth-layout` | the same for `csd_depth_top` with the DRAM map on (not in CI; about 3 minutes to build with two jobs and 3 minutes to run) |
 | `make synth` | synthesis of every unit on ASAP7 and slow-corner timing, at full size or with `SYN_SIZE=layout` at the layout size (not in CI) |
 | `make synth-tops` | the same for `csd_top` and `csd_depth_top` whole, so that the glue between units is timed (not in CI) |
 | `make pnr` | unit-by-unit layout of the layout build on ASAP7 at both corners, with a table of the results (not in CI) |
