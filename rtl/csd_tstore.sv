@@ -651,7 +651,6 @@ module csd_tstore
   csd_tstore_map #(
       .TAG_W      (TAG_W),
       .TAG_INDEX_W(TAG_INDEX_W),
-      .BEAT_W     (BEAT_W),
       .BURST_MAX  (BURST_MAX),
       .WDATA_DEPTH(WDATA_DEPTH)
   ) u_map (

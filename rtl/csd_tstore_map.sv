@@ -1,13 +1,14 @@
 // Depth map writer of csd_tstore: one line of W/8 words in bursts of up to
 // 16 words, each burst taken or dropped whole at its first word so that the
-// AXI side's data and jobs stay paired
+// AXI side's data and jobs stay paired. Bursts sit at fixed 16-word places in
+// the line, so a burst is found from the word index alone and the writer can
+// pick up again at any burst after the AXI side has been reset.
 
 module csd_tstore_map
   import csd_pkg::*;
 #(
     parameter int unsigned TAG_W = 12,
     parameter int unsigned TAG_INDEX_W = 10,
-    parameter int unsigned BEAT_W = 6,
     parameter int unsigned BURST_MAX = 16,
     parameter int unsigned WDATA_DEPTH = 32
 ) (
@@ -33,52 +34,52 @@ module csd_tstore_map
 );
 
   localparam int unsigned MAP_STRIDE_LOG2 = $clog2(2 * W_MAX);
+  localparam int unsigned BURST_LOG2 = $clog2(BURST_MAX);
 
-  csd_params_t                          map_params;
-  logic        [BEAT_W+2:0]             mburst_start_q;
-  logic                                 mburst_ok_q;
-  logic                                 mburst_first;
-  logic                                 mburst_room;
-  logic                                 mburst_ok;
-  logic                                 mburst_end;
-  logic                                 mword_in;
-  logic        [ADDR_W-1:0]             mline_addr;
-  logic        [       1:0]             map_fail_q;
-  logic        [       1:0][LINE_W-1:0] map_lines_q;
+  csd_params_t                              map_params;
+  logic                                     mburst_ok_q;
+  logic                                     mburst_first;
+  logic                                     mburst_room;
+  logic                                     mburst_ok;
+  logic                                     mburst_end;
+  logic                                     mword_in;
+  logic        [BURST_LOG2-1:0]             mword_place;
+  logic        [     YCW_W-1:0]             mburst_start;
+  logic        [    ADDR_W-1:0]             mline_addr;
+  logic        [           1:0]             map_fail_q;
+  logic        [           1:0][LINE_W-1:0] map_lines_q;
 
   assign map_params = csr_all_params[depth_tstore_map.frame];
   assign mword_in = depth_tstore_map_valid && map_params.map_en && !axi_quiesce;
-  assign mburst_first = (depth_tstore_map.index == '0) ||
-                        (BEAT_W'(depth_tstore_map.index) == mburst_start_q[BEAT_W-1:0]);
+
+  // Burst of the word
+  assign mword_place = depth_tstore_map.index[BURST_LOG2-1:0];
+  assign mburst_start = {depth_tstore_map.index[YCW_W-1:BURST_LOG2], BURST_LOG2'(0)};
+  assign mburst_first = (mword_place == '0);
+  assign mburst_end = depth_tstore_map.last || (mword_place == BURST_LOG2'(BURST_MAX - 1));
   assign mburst_room = (axi_map_data_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !axi_map_job_full;
   assign mburst_ok = mburst_first ? mburst_room : mburst_ok_q;
-  assign mburst_end = depth_tstore_map.last ||
-                      ((BEAT_W+3)'(depth_tstore_map.index) -
-                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) ==
-                       (BEAT_W+3)'(BURST_MAX - 1));
   assign map_evt_overrun = mword_in && mburst_first && !mburst_room;
   assign mline_addr = (depth_tstore_map.frame ? map_params.map_base1 : map_params.map_base0) +
                       (ADDR_W'(depth_tstore_map.line) << MAP_STRIDE_LOG2);
 
+  // The AXI side's queues are emptied by its reset, so a burst open at the
+  // quiesce loses its first words. We drop the rest of it too and start
+  // again at the next burst.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mburst_start_q <= '0;
+      mburst_ok_q <= 1'b0;
+    end else if (axi_quiesce) begin
       mburst_ok_q <= 1'b0;
     end else if (mword_in) begin
       mburst_ok_q <= mburst_ok;
-      if (depth_tstore_map.last) begin
-        mburst_start_q <= '0;
-      end else if (mburst_end) begin
-        mburst_start_q <= (BEAT_W + 3)'(depth_tstore_map.index) + 1'b1;
-      end
     end
   end
 
   assign map_axi_data_push = mword_in && mburst_ok;
   assign map_axi_job_push = map_axi_data_push && mburst_end;
-  assign map_axi_job_len = 5'((BEAT_W+3)'(depth_tstore_map.index) -
-                       ((depth_tstore_map.index == '0) ? '0 : mburst_start_q) + 1'b1);
-  assign map_axi_job_addr = mline_addr | (ADDR_W'((depth_tstore_map.index == '0) ? '0 : mburst_start_q) << 4);
+  assign map_axi_job_len = 5'(mword_place) + 5'd1;
+  assign map_axi_job_addr = mline_addr | (ADDR_W'(mburst_start) << 4);
   assign map_axi_job_tag = {
     depth_tstore_map.frame, TAG_INDEX_W'(depth_tstore_map.line), depth_tstore_map.last
   };
