@@ -589,6 +589,8 @@ module csd_tstore
       wrow_frame_q <= 1'b0;
       wrow_q <= '0;
       wburst_ok_q <= 1'b0;
+    end else if (axi_quiesce) begin
+      wburst_ok_q <= 1'b0;
     end else if (wbeat_in) begin
       wword_q <= wword_next;
       if (dense_tstore_prior.col == '0) begin
