@@ -9,6 +9,7 @@ test-csd_tstore:
 	  --top-module tb_csd_tstore --Mdir $(TSTORE_BUILD) -o tb \
 	  rtl/csd_pkg.sv rtl/csd_fifo.sv rtl/csd_fifo_chk.sv rtl/csd_ram_sp.sv rtl/csd_rst_sync.sv \
 	  rtl/csd_tstore_axi.sv rtl/csd_tstore_map.sv rtl/csd_tstore.sv rtl/csd_tstore_chk.sv \
+	  rtl/csd_tstore_axi_chk.sv \
 	  dv/unit/csd_tstore/tb_csd_tstore.sv > $(TSTORE_BUILD)/build.log 2>&1 || \
 	  { tail -30 $(TSTORE_BUILD)/build.log; echo "FAIL test-csd_tstore (build)"; exit 1; }
 	$(TSTORE_BUILD)/tb +verilator+rand+reset+2 +verilator+seed+7 | tee $(TSTORE_BUILD)/run.log | tail -25
