@@ -273,6 +273,24 @@ void Depth::on_ar(uint64_t addr) {
   }
 }
 
+void Depth::on_map_word(int parity, int line, int index, bool last) {
+  if (env.quiet) {
+    return;
+  }
+  if (index == 0 || map_lines.empty()) {
+    MapLineRec rec;
+    rec.parity = parity;
+    rec.line = line;
+    rec.first = env.cycle;
+    map_lines.push_back(rec);
+  }
+  MapLineRec& rec = map_lines.back();
+  ++rec.words;
+  if (last) {
+    rec.last = env.cycle;
+  }
+}
+
 void Depth::take_snapshot(int index) {
   const InFrame& frame = env.frames[index];
   MapSnapshot& snap = snaps[index];
@@ -686,6 +704,12 @@ void csd_tb_depth_ar(int addr_hi, int addr_lo) {
   if (tb::g_depth) {
     tb::g_depth->on_ar((static_cast<uint64_t>(static_cast<uint32_t>(addr_hi)) << 32) |
                        static_cast<uint32_t>(addr_lo));
+  }
+}
+
+void csd_tb_depth_map(int frame, int line, int index, int last) {
+  if (tb::g_depth) {
+    tb::g_depth->on_map_word(frame, line, index, last != 0);
   }
 }
 

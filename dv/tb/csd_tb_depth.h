@@ -61,6 +61,15 @@ struct MapSnapshot {
   bool irq_enabled = false;
 };
 
+// Map words of one line as csd_depth_out handed them to csd_tstore
+struct MapLineRec {
+  int parity = 0;
+  int line = 0;
+  uint64_t first = 0;  // cycle of word 0
+  uint64_t last = 0;   // cycle of the last word
+  int words = 0;
+};
+
 class Depth {
  public:
   explicit Depth(Env& env);
@@ -86,6 +95,7 @@ class Depth {
   uint64_t first_aw_after[3] = {0, 0, 0};  // by reset
   uint64_t first_ar_after[3] = {0, 0, 0};
   std::deque<std::pair<uint64_t, int>> due;  // cycle, frame
+  std::vector<MapLineRec> map_lines;         // in the order they were walked
 
   void write(uint32_t addr, uint32_t data);
   void program_map(bool enable, uint64_t base0, uint64_t base1);
@@ -93,6 +103,7 @@ class Depth {
   void on_line_done(int stream, const EyeLineRec& line);
   void on_aw(uint64_t addr, int len);
   void on_ar(uint64_t addr);
+  void on_map_word(int parity, int line, int index, bool last);
 
   bool stream(uint64_t extra_limit);
   void take_due();

@@ -20,6 +20,11 @@ module csd_tb_depth_mon (
     input logic        axi_arvalid,
     input logic        axi_arready,
     input logic [39:0] axi_araddr,
+    input logic        map_valid,
+    input logic        map_frame,
+    input logic [15:0] map_line,
+    input logic [15:0] map_index,
+    input logic        map_last,
     input logic        irq
 );
 
@@ -42,6 +47,13 @@ module csd_tb_depth_mon (
     input int addr_lo
   );
 
+  import "DPI-C" function void csd_tb_depth_map(
+    input int frame,
+    input int line,
+    input int index,
+    input int last
+  );
+
   import "DPI-C" function void csd_tb_depth_cycle(input int irq);
 
   import "DPI-C" function void csd_tb_error(input string message);
@@ -61,6 +73,9 @@ module csd_tb_depth_mon (
     end
     if (axi_arvalid && axi_arready) begin
       csd_tb_depth_ar(int'(axi_araddr[39:32]), int'(axi_araddr[31:0]));
+    end
+    if (map_valid) begin
+      csd_tb_depth_map(int'(map_frame), int'(map_line), int'(map_index), int'(map_last));
     end
   end
 
@@ -107,6 +122,11 @@ bind csd_depth_top csd_tb_depth_mon u_csd_tb_depth_mon (
     .axi_arvalid(axi_arvalid),
     .axi_arready(axi_arready),
     .axi_araddr (axi_araddr),
+    .map_valid  (depth_tstore_map_valid),
+    .map_frame  (depth_tstore_map.frame),
+    .map_line   (16'(depth_tstore_map.line)),
+    .map_index  (16'(depth_tstore_map.index)),
+    .map_last   (depth_tstore_map.last),
     .irq        (irq)
 );
 

@@ -297,6 +297,116 @@ int test_rst_pipe(Env& env, Depth& depth) {
   return result;
 }
 
+// aresetn against the map stream. A line of the map is lost when it has a
+// word between the fall of aresetn and the AXI side leaving reset, or an
+// unanswered write at the fall. Every other line must be in DRAM as it left
+// on the disparity stream.
+constexpr int kAxiLeaveReset = 6;  // aresetn release to the AXI side out of reset
+// Last map word of a line to its B response, with margin, while the DRAM
+// model answers within 17 cycles and is always ready
+constexpr int kMapWriteMargin = 128;
+
+struct MapHit {
+  int plan = 0;
+  int line = 0;
+  int offset = 0;  // first map word of the line minus the release of aresetn
+  uint64_t fall = 0;
+  uint64_t rise = 0;
+};
+
+int frame_of_plan(const Env& env, int plan) {
+  for (size_t f = 0; f < env.frames.size(); ++f) {
+    if (env.frames[f].plan == plan && env.frames[f].epoch == env.epoch) {
+      return static_cast<int>(f);
+    }
+  }
+  return -1;
+}
+
+const MapLineRec* map_line_of(const Env& env, const Depth& depth, int frame, int line) {
+  const InFrame& in = env.frames[frame];
+  for (const MapLineRec& rec : depth.map_lines) {
+    if (rec.parity == in.parity && rec.line == line && rec.first > in.sof_cycle) {
+      return &rec;
+    }
+  }
+  return nullptr;
+}
+
+// Runs until the first map word of the line has been seen
+const MapLineRec* run_to_map_line(Env& env, Depth& depth, int plan, int line) {
+  while (!env.stopped) {
+    const int frame = frame_of_plan(env, plan);
+    if (frame >= 0) {
+      const MapLineRec* rec = map_line_of(env, depth, frame, line);
+      if (rec) {
+        return rec;
+      }
+    }
+    depth.take_due();
+    env.tick();
+  }
+  return nullptr;
+}
+
+// Lines of a hit frame clear of every pulse must be in DRAM as they left on
+// the disparity stream
+void check_hit_lines(Env& env, Depth& depth, const std::vector<MapHit>& hits, int plan) {
+  const int frame = frame_of_plan(env, plan);
+  if (frame < 0 || frame >= static_cast<int>(depth.snaps.size()) || !depth.snaps[frame].taken) {
+    env.fail("hit frame of plan %d has no map snapshot", plan);
+    return;
+  }
+  const InFrame& in = env.frames[frame];
+  const MapSnapshot& snap = depth.snaps[frame];
+  int clear = 0, written = 0;
+  std::string near;
+  for (int y = 0; y < static_cast<int>(snap.lines.size()); ++y) {
+    const MapLineRec* rec = map_line_of(env, depth, frame, y);
+    if (!rec || !rec->last) {
+      env.fail("frame %d.%d line %d: map words not seen", in.epoch, in.ordinal, y);
+      continue;
+    }
+    bool is_clear = true;
+    for (const MapHit& hit : hits) {
+      const bool after = rec->first >= hit.rise + kAxiLeaveReset;
+      const bool before = rec->last + kMapWriteMargin <= hit.fall;
+      is_clear = is_clear && (after || before);
+    }
+    const EyeLineRec* sent = nullptr;
+    for (const EyeLineRec& line : depth.sinks[DS_DISP].lines) {
+      if (line.epoch == in.epoch && line.frame == in.ordinal && line.line == y) {
+        sent = &line;
+      }
+    }
+    if (!sent || static_cast<int>(sent->pix.size()) * 2 != static_cast<int>(snap.lines[y].size())) {
+      env.fail("frame %d.%d line %d: no whole disparity line to compare the map with", in.epoch,
+               in.ordinal, y);
+      continue;
+    }
+    bool same = true;
+    for (size_t x = 0; x < sent->pix.size(); ++x) {
+      same = same && snap.lines[y][2 * x] == (sent->pix[x] & 0xFF) &&
+             snap.lines[y][2 * x + 1] == ((sent->pix[x] >> 8) & 0xFF);
+    }
+    if (is_clear) {
+      ++clear;
+      if (!same) {
+        env.fail("frame %d.%d map line %d (words at cycles %llu to %llu) differs from its "
+                 "disparity line, clear of every aresetn pulse",
+                 in.epoch, in.ordinal, y, static_cast<unsigned long long>(rec->first),
+                 static_cast<unsigned long long>(rec->last));
+      }
+    } else {
+      written += same ? 1 : 0;
+      near += " " + std::to_string(y) + (same ? "(written)" : "(lost)");
+    }
+  }
+  std::printf("frame %d.%d: %d lines clear of the pulses, lines near a pulse:%s, %d of them "
+              "written\n",
+              in.epoch, in.ordinal, clear, near.c_str(), written);
+}
+
 int test_rst_axi(Env& env, Depth& depth) {
   TestCfg cfg = small_cfg();
   cfg.prior_en = true;
@@ -320,19 +430,159 @@ int test_rst_axi(Env& env, Depth& depth) {
   if (!run_to(env, depth, hit_plan, 63, 65)) {
     return finish(env, depth, "depth_rst_axi");
   }
+  MapHit pulse;
+  pulse.plan = hit_plan;
+  pulse.fall = env.cycle;
   env.assert_rst(1, true);
   env.run(kResetCycles);
   env.assert_rst(1, false);
+  pulse.rise = env.cycle;
   expect_reg(env, "CTRL in the first cycle after aresetn", REG_CTRL, kCtrlPrior | kCtrlMap);
   depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
   env.run(64);
   depth.check_latency(cfg, true);
   env.check_counters(false);
+
+  // Lines lost to aresetn are no overruns, and the hit frame's other lines
+  // are written
+  const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
+  if (overrun != 0) {
+    env.fail("CNT_OVERRUN reads %u after aresetn alone, expected 0", overrun);
+  }
+  check_hit_lines(env, depth, {pulse}, hit_plan);
   env.compare_frames();
   env.check_prior_memory();
   depth.compare();
   report_first_access(env, depth, 1, "aresetn");
   return env.finish("depth_rst_axi");
+}
+
+// Predicted cycle of the first map word of a line, from the line before and
+// the same two lines of the last frame of the same image
+uint64_t predict_map_line(const Env& env, const Depth& depth, int plan, int line,
+                          const MapLineRec& before) {
+  const int frame = frame_of_plan(env, plan);
+  for (int f = frame - 1; f >= 0; --f) {
+    if (env.frames[f].epoch != env.epoch || env.plans[env.frames[f].plan].image != env.plans[plan].image) {
+      continue;
+    }
+    const MapLineRec* ref_before = map_line_of(env, depth, f, line - 1);
+    const MapLineRec* ref = map_line_of(env, depth, f, line);
+    if (ref_before && ref) {
+      return before.first + (ref->first - ref_before->first);
+    }
+  }
+  return before.first + env.cfg.period;
+}
+
+int test_rst_axi_sweep(Env& env, Depth& depth) {
+  TestCfg cfg = full_cfg();
+  cfg.prior_en = true;
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true, kIrqMapDone);
+  if (!scene) {
+    return finish(env, depth, "depth_rst_axi_sweep");
+  }
+
+  // Releases from 100 cycles before the first word of a line to past its
+  // second burst (word 16) and its last word. The walker's pace varies by a
+  // cycle or two between lines, so an offset that the prediction misses is
+  // tried again on the next hit line. Hit frames alternate with whole ones.
+  const std::vector<int> offsets = {100, kAxiLeaveReset + 1, kAxiLeaveReset, kAxiLeaveReset - 1,
+                                    1,   0,                  -1,             -40,
+                                    -122, -128,              -134,           -280};
+  constexpr int kHitFrames = 2;
+  constexpr int kFirstHitLine = 12;
+  constexpr int kHitSpacing = 10;
+  const int hits_per_frame = (cfg.height - kFirstHitLine) / kHitSpacing + 1;
+  std::vector<int> hit_plans;
+  env.plan_frame(frame_of(cfg, scene, 0));
+  for (int h = 0; h < kHitFrames; ++h) {
+    FramePlan hit = frame_of(cfg, scene, 0);
+    hit.compare = false;
+    hit.expect_lines = cfg.height;
+    hit.prior_write_failed = true;
+    hit_plans.push_back(env.plan_frame(hit));
+    depth.map_done_want[hit_plans.back()] = false;
+    env.plan_frame(frame_of(cfg, scene, 0));
+  }
+  env.plan_frame(frame_of(cfg, scene, 0));
+
+  // Once every offset has been reached, the remaining hit lines go round the
+  // list again, so that every hit frame is hit
+  std::vector<MapHit> hits;
+  size_t next = 0;
+  for (int slot = 0; slot < kHitFrames * hits_per_frame; ++slot) {
+    MapHit hit;
+    hit.plan = hit_plans[slot / hits_per_frame];
+    hit.line = kFirstHitLine + kHitSpacing * (slot % hits_per_frame);
+    hit.offset = next < offsets.size() ? offsets[next] : offsets[slot % offsets.size()];
+    if (slot % hits_per_frame == 0) {
+      // Both map buffers to a pattern that no map line can hold, so that a
+      // line that is not written cannot pass for one
+      while (frame_of_plan(env, hit.plan) < 0 && !env.stopped) {
+        depth.take_due();
+        env.tick();
+      }
+      for (uint64_t base : {kMapBase0, kMapBase1}) {
+        for (int y = 0; y < cfg.height; ++y) {
+          const uint64_t addr = csd::map_line_addr(base, y, kBuildW);
+          for (int i = 0; i < 2 * cfg.width; i += 16) {
+            env.dram.mem[addr + i].assign(16, 0xEE);
+          }
+        }
+      }
+    }
+    const MapLineRec* before = run_to_map_line(env, depth, hit.plan, hit.line - 1);
+    if (!before) {
+      return finish(env, depth, "depth_rst_axi_sweep");
+    }
+    const uint64_t release = predict_map_line(env, depth, hit.plan, hit.line, *before) - hit.offset;
+    hit.fall = release - kResetCycles;
+    while (env.cycle < hit.fall && !env.stopped) {
+      depth.take_due();
+      env.tick();
+    }
+    env.assert_rst(1, true);
+    env.run(kResetCycles);
+    env.assert_rst(1, false);
+    hit.rise = env.cycle;
+    const MapLineRec* rec = run_to_map_line(env, depth, hit.plan, hit.line);
+    if (!rec) {
+      return finish(env, depth, "depth_rst_axi_sweep");
+    }
+    const int64_t got = static_cast<int64_t>(rec->first) - static_cast<int64_t>(hit.rise);
+    const int frame = frame_of_plan(env, hit.plan);
+    std::printf("aresetn released at cycle %llu: line %d of frame %d.%d starts its map %lld "
+                "cycles later (%d planned)\n",
+                static_cast<unsigned long long>(hit.rise), hit.line, env.frames[frame].epoch,
+                env.frames[frame].ordinal, static_cast<long long>(got), hit.offset);
+    hits.push_back(hit);
+    if (next < offsets.size() && got == hit.offset) {
+      ++next;
+    }
+  }
+  for (size_t i = next; i < offsets.size(); ++i) {
+    env.fail("release %d cycles before the first map word of a line never reached", offsets[i]);
+  }
+
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  depth.check_latency(cfg, true);
+  env.check_counters(false);
+
+  // Lines lost to aresetn are no overruns
+  const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
+  if (overrun != 0) {
+    env.fail("CNT_OVERRUN reads %u after aresetn alone, expected 0", overrun);
+  }
+  for (int plan : hit_plans) {
+    check_hit_lines(env, depth, hits, plan);
+  }
+  env.compare_frames();
+  env.check_prior_memory();
+  depth.compare();
+  report_first_access(env, depth, 1, "aresetn");
+  return env.finish("depth_rst_axi_sweep");
 }
 
 int test_rst_apb(Env& env, Depth& depth) {
@@ -470,6 +720,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
+      {"depth_rst_axi_sweep", test_rst_axi_sweep, "aresetn released at twelve points of the map stream at W 256, from 100 cycles before a line's first map word to past its last"},
       {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
       {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late, AXI ready half the time"},
       {"depth_offset", test_offset, "OFFSET of +16, then -20"},
