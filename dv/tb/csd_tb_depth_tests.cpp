@@ -443,11 +443,13 @@ int test_rst_axi(Env& env, Depth& depth) {
   depth.check_latency(cfg, true);
   env.check_counters(false);
 
-  // Lines lost to aresetn are no overruns, and the hit frame's other lines
-  // are written
+  // Lines lost to aresetn are no overruns or DRAM errors, and the hit
+  // frame's other lines are written
   const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
-  if (overrun != 0) {
-    env.fail("CNT_OVERRUN reads %u after aresetn alone, expected 0", overrun);
+  const uint32_t dram_err = env.apb_read(REG_CNT_DRAM_ERR);
+  if (overrun != 0 || dram_err != 0) {
+    env.fail("CNT_OVERRUN reads %u and CNT_DRAM_ERR %u after aresetn alone, expected 0", overrun,
+             dram_err);
   }
   check_hit_lines(env, depth, {pulse}, hit_plan);
   env.compare_frames();
@@ -570,10 +572,12 @@ int test_rst_axi_sweep(Env& env, Depth& depth) {
   depth.check_latency(cfg, true);
   env.check_counters(false);
 
-  // Lines lost to aresetn are no overruns
+  // Lines lost to aresetn are no overruns or DRAM errors
   const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
-  if (overrun != 0) {
-    env.fail("CNT_OVERRUN reads %u after aresetn alone, expected 0", overrun);
+  const uint32_t dram_err = env.apb_read(REG_CNT_DRAM_ERR);
+  if (overrun != 0 || dram_err != 0) {
+    env.fail("CNT_OVERRUN reads %u and CNT_DRAM_ERR %u after aresetn alone, expected 0", overrun,
+             dram_err);
   }
   for (int plan : hit_plans) {
     check_hit_lines(env, depth, hits, plan);
