@@ -313,6 +313,17 @@ csd_in learns that lines are missing only from the next ``tuser[0]``, so no line
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 
+AXI reset
+---------
+
+csd_tstore runs on the pipeline reset, except for its AXI channel logic, csd_tstore_axi, which runs on the synchronized ``aresetn``. From 2 cycles after ``aresetn`` falls until the AXI side leaves reset, 6 cycles after it rises, the pipeline side sees ``axi_quiesce``. The AXI side's reset comes 4 cycles after the quiesce starts and empties its job and data queues.
+
+Both writers, the prior writer and the map writer, push a burst's words into their source's data queue and the burst's job together with its last word. The W channel takes each job's beats from the head of that queue, so a job must follow exactly its own words. If it does not, every later burst of the source is written with the words of another burst, and the error persists until the next reset. A writer therefore decides at the first word of a burst whether the whole burst fits, and then takes or drops all of it. During the quiesce the writers take nothing and drop the burst they were in, because its first words went with the queues. The map writer finds a burst from the word index alone, as its bursts sit at multiples of 16 words in the line, so after the release it starts again at the first burst that begins. For example, a line of 32 words whose words 3 to 5 fall in the quiesce loses words 0 to 15 and writes words 16 to 31.
+
+The prior writer counts the words of a row, so after a quiesce in mid-row it can write the rest of that row at a shifted place in the row. The frame's prior is already marked failed by the quiesce, so no frame reads that row.
+
+The map writer keeps one failed flag per buffer. The quiesce sets both, and the first word of line 0 clears the flag of its buffer when the AXI side is out of reset. A frame in flight therefore raises no MAP_DONE, and the next frame starts clean. The checker of csd_tstore_axi counts, for each source, the words taken since the source's last job, and asserts that every job comes with its last word and claims exactly that many.
+
 Unit interfaces
 ---------------
 

@@ -309,11 +309,15 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - camera ``tready`` low, eye ``tvalid`` low, every unit and both parameter sets reset; an eye line cut in mid-line is not completed; the AXI port finishes its open write burst with ``WSTRB`` zero, takes every outstanding response and issues nothing new; registers and counters keep their values
      - camera pixels are dropped until ``tuser[0]`` on both cameras; the first eye line carries ``tuser[0]``; the first frame uses no prior and its mask is off
    * - ``aresetn``
-     - the AXI master's channel logic is reset and issues nothing; every outstanding transfer counts as failed, so the rows involved have no prior and the frame being written is not used as a prior
-     - the next frame's prior rows are read and written normally
+     - the AXI master's channel logic is reset and issues nothing; every outstanding transfer counts as failed, so the rows involved have no prior and the frame being written is not used as a prior; in the depth build the map lines around the reset are lost (see below)
+     - the next frame's prior rows are read and written normally; map writes start again at the first burst that begins after the release
    * - ``presetn``
      - ``pready`` low; software registers, counters, statistics and the interrupt return to their reset values; the frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set
      - an APB access in the first cycle after release completes normally; the next start of frame takes the reset values unless software has written new ones
+
+In the depth build, ``aresetn`` alone costs the DRAM map a few lines and the frame its MAP_DONE, and nothing more. The map is written in bursts of 16 words (128 pixels) at fixed places in the line. A burst is lost when it is still unanswered as ``aresetn`` falls, or when any of its words comes from the disparity walker between that point and the cycle the AXI side leaves reset, 6 cycles after ``aresetn`` rises. Every burst whose first word comes later is written normally. A line with a lost burst is a lost line, and its bytes in DRAM are undefined, so they may still hold the previous frame of that parity, the new data, or a mix of both. The other lines of the frame are written whole. For example, at *W* = 256 a line is two bursts, and a release in the middle of its first burst loses the first 128 pixels and writes the second 128.
+
+Lost lines count no overrun (``CNT_OVERRUN``) and no DRAM error. A frame whose map is being written when ``aresetn`` falls, which is from its first map word until its MAP_DONE, raises no MAP_DONE, even when none of its lines turns out to be lost. A last write answered within 2 cycles of the fall still raises it, because the reset takes that long to reach the map writer. A frame whose first map word comes while the AXI side is in reset has lost line 0 and raises no MAP_DONE either. From the first frame whose first map word comes after the AXI side has left reset, the map is whole again and MAP_DONE follows the usual rules.
 
 Observation points
 ------------------

@@ -16,8 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
-   * - ``top-depth_rst_axi``
-     - ``aresetn`` alone in mid-frame with map and prior writes in flight. The prior writes resume 49 cycles after the release, but the DRAM map is never written again: frames 0.2 and 0.3 find the maps of frames 0.0 and 0.1 still in both buffers, and frame 0.2 raises no ``MAP_DONE``. The test passed until the word FIFO of ``csd_depth_out`` was resized to hold a whole line (a fix for lines leaving up to 6 cycles late), which moves the map words against the reset, so the map path of ``csd_tstore`` or ``csd_depth_out`` has a recovery fault after ``aresetn`` that the earlier timing hid. The cause has not been found. Until it is, a map frame after ``aresetn`` must be taken as lost, which is data loss in the depth build.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 
@@ -93,8 +91,10 @@ Weaknesses
      - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 8 lines apart.
    * - ``csd_depth_out``
      - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
-   * - depth build map under ``aresetn``
-     - in ``top-depth_rst_axi`` the map line whose write would have started at the release of ``aresetn`` is never written, and ``CNT_OVERRUN`` stays 0. The specification does not say whether a line lost to ``aresetn`` is an overrun.
+   * - depth build map overruns
+     - the map writer checks for room at the first word of every 16-word burst, not once a line. At *W* above 128 a line without room can count up to *W* / 128 overruns in ``CNT_OVERRUN``, and a line whose first burst is dropped can have its later bursts written, while ``interface.rst`` says such a line is dropped and counts one. A prior overflow and a map overflow in the same cycle count one overrun. Both were found by reading ``csd_tstore_map`` and ``csd_tstore``; no test provokes a map overrun.
+   * - map under ``aresetn``
+     - ``top-depth_rst_axi_sweep`` runs one seed with a DRAM model that is always ready and answers a write within 17 cycles. A line with a word inside a pulse's window, or a write that may still be open at the fall, is reported as written or lost but not checked, because either is allowed.
    * - ``csd_lbuf``
      - a reader whose own hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads whatever the ring holds. The overrun is counted. ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.
    * - logic read only by the testbench
