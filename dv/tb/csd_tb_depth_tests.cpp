@@ -16,6 +16,13 @@ namespace tb {
 
 int test_depth_cut_short(Env& env, Depth& depth);  // csd_tb_depth_cut.cpp
 
+// csd_tb_stress.cpp
+int test_depth_stress_period(Env& env, Depth& depth);
+int test_depth_stress_small(Env& env, Depth& depth);
+int test_depth_stress_dram(Env& env, Depth& depth);
+int test_depth_stress_backpressure(Env& env, Depth& depth);
+int test_depth_stress_regs(Env& env, Depth& depth);
+
 namespace {
 
 constexpr int kResetCycles = 16;
@@ -474,6 +481,11 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late, AXI ready half the time"},
       {"depth_offset", test_offset, "OFFSET of +16, then -20"},
       {"depth_map", test_map, "map at W 256 to both buffers with MAP_DONE, then map enable cleared, DMAX 32"},
+      {"depth_stress_period", test_depth_stress_period, "W 256 at the minimum P and frame period, two windows, d up to D_MAX, skew of 64, map on"},
+      {"depth_stress_small", test_depth_stress_small, "W 160, H 128 at the minimum P and frame period, OUT_DELAY at its maximum, map on"},
+      {"depth_stress_dram", test_depth_stress_dram, "prior reads of up to 1,700 cycles and late prior rows at the minimum P, map on"},
+      {"depth_stress_backpressure", test_depth_stress_backpressure, "random short backpressure on disp and cmd at the minimum P, map on"},
+      {"depth_stress_regs", test_depth_stress_regs, "OFFSET +255 and -256, DMAX, MARGIN and EYE_X written in mid-frame, map on"},
   };
   return list;
 }

@@ -3,6 +3,7 @@
 TOP_NAMES := smoke planes backpressure input_errors rst_pipe rst_apb rst_axi dram_faults \
   flat depth_edge edge_offset eye_s delay_over reg_reset min_delay max_delay err_count \
   cut_short
+TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs
 TOP_NAMES += scene_repeated_texture scene_mask_mixed scene_occluding_box scene_depth_edge_wide \
   scene_offset_pos scene_offset_neg scene_flat
 TOP_SEED ?= 1
@@ -34,6 +35,8 @@ top-full: $(TB_FULL_BIN)
 # Top-level tests of csd_depth_top, on the harness of make tb-depth
 TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_input_errors depth_cut_frame depth_cut_short \
   depth_rst_pipe depth_rst_axi depth_rst_apb depth_dram_latency depth_offset depth_map
+TOP_DEPTH_NAMES += depth_stress_period depth_stress_small depth_stress_dram depth_stress_backpressure \
+  depth_stress_regs
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
