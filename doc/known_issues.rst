@@ -18,6 +18,8 @@ Failing tests
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
    * - ``top-depth_rst_axi``
      - ``aresetn`` alone in mid-frame with map and prior writes in flight. The prior writes resume 49 cycles after the release, but the DRAM map is never written again: frames 0.2 and 0.3 find the maps of frames 0.0 and 0.1 still in both buffers, and frame 0.2 raises no ``MAP_DONE``. The test passed until the word FIFO of ``csd_depth_out`` was resized to hold a whole line (a fix for lines leaving up to 6 cycles late), which moves the map words against the reset, so the map path of ``csd_tstore`` or ``csd_depth_out`` has a recovery fault after ``aresetn`` that the earlier timing hid. The cause has not been found. Until it is, a map frame after ``aresetn`` must be taken as lost, which is data loss in the depth build.
+   * - ``top-stress_dram``, ``top-depth_stress_dram``
+     - prior reads of 1 to 1,700 cycles with the AXI channels ready half the time, at the minimum line period. In the second and third frames the prior rows from row 8 and from row 2 on are answered 40 line periods late, so each of them is late under the schedule and up to ten are outstanding at once, more than the eight row slots of ``csd_tstore``. From then on every row is read only when the late data of the row eight before it has arrived and freed its slot. The model expects 54 late rows, but ``CNT_LATE_PRIOR`` reads 37, and some of the 17 rows not counted are used: in frame 1 sparse row 17 is the first to differ (column 29 keeps ``rl_d`` 3 where the model has 2), followed by the dense, fused, path and output stages and the prior written back. With only rows 24 to 31 of frame 1 late (``+late_from=24``) the test passes, and with rows 23 to 31 late (``+late_from=23``) it counts 8 of the 9, so the fault needs more late rows outstanding than there are slots. Which data such a row is served with has not been found. Until it is, a DRAM stall of more than about eight prior rows can make a frame use prior data that should have been dropped, without a count. ``+stress_trace`` prints every prior read and response and the count as it rises.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 

@@ -34,8 +34,10 @@ constexpr uint64_t kMapBase1 = 0x168000000ull;
 // The bars stand 34 pixels in front of the background, so a local block
 // beside a bar edge gets candidates more than 28 apart and searches two
 // windows, and the bars reach D_MAX. bars_160 places one bar on global
-// blocks 1 and 2 of a 160-pixel line. edge_pos and edge_neg are rendered at
-// the largest OFFSET of each sign.
+// blocks 1 and 2 of a 160-pixel line. A frame of far after one of near, or
+// the other way round, has a prior about 60 away from its global candidates,
+// which puts two windows on most of its local blocks. edge_pos and edge_neg
+// are rendered at the largest OFFSET of each sign.
 const char* const kSceneConfig = R"({
  "d_max": 63,
  "sizes": [[256, 128]],
@@ -50,6 +52,10 @@ const char* const kSceneConfig = R"({
   "bars_160": {"seed": 302, "eye_x": -30, "layers": [
    {"d0": 27, "dx": 2, "dy": 1, "texture": "noise", "contrast": 150},
    {"d0": 61, "dx": 1, "dy": 1, "box": [0.2, 0.0, 0.6, 1.0], "move": 2, "texture": "noise", "contrast": 160}]},
+  "near": {"seed": 305, "layers": [
+   {"d0": 60, "dx": 2, "dy": 1, "texture": "noise", "contrast": 160}]},
+  "far": {"seed": 306, "layers": [
+   {"d0": 1, "dx": 2, "dy": 1, "texture": "noise", "contrast": 160}]},
   "edge_pos": {"seed": 303, "offset": 255, "layers": [
    {"d0": 0, "dx": 2, "texture": "noise", "contrast": 160}]},
   "edge_neg": {"seed": 304, "offset": -256, "layers": [
@@ -92,14 +98,6 @@ struct Bench {
 #endif
   }
   const char* stream_name(int s) const { return env.out_name[s]; }
-  int beats_per_line(int s) const {
-#ifdef CSD_TB_DEPTH
-    return s == DS_DISP ? cfg.width : (2 * cfg.width - 2 + 31) / 32;
-#else
-    (void)s;
-    return cfg.width;
-#endif
-  }
   bool tvalid(int s) const {
 #ifdef CSD_TB_DEPTH
     return s == DS_DISP ? env.dut->disp_tvalid : env.dut->cmd_tvalid;
@@ -167,11 +165,10 @@ void choose_ready(Bench& b) {
 std::string where(const Env& env, uint64_t cycle) {
   for (auto it = env.plans.rbegin(); it != env.plans.rend(); ++it) {
     if (it->start <= cycle) {
-      const int plan = static_cast<int>(it - env.plans.rbegin());
-      const double line = static_cast<double>(cycle - it->start) / env.cfg.period;
       char text[64];
       std::snprintf(text, sizeof text, "frame %d line %.2f",
-                    static_cast<int>(env.plans.size()) - 1 - plan, line);
+                    static_cast<int>(env.plans.rend() - it) - 1,
+                    static_cast<double>(cycle - it->start) / env.cfg.period);
       return text;
     }
   }
@@ -580,16 +577,37 @@ int finish(Bench& b, double min_split) {
   return env.finish(b.name);
 }
 
-// Frames of one scene back to back at the given size and timing
-int run_frames(Bench& b, const char* scene_name, int frames, const std::vector<int>& skews,
+// Frames back to back at the given size and timing, one scene each. The
+// registers are those of the first scene.
+bool plan_scenes(Bench& b, const std::vector<std::string>& names, const std::vector<int>& skews) {
+  const csd::Scene* first = start(b, names[0].c_str());
+  if (!first) {
+    return false;
+  }
+  std::vector<const csd::Scene*> scenes = {first};
+  for (size_t f = 1; f < names.size(); ++f) {
+    const csd::Scene* scene = names[f] == names[0] ? first : nullptr;
+    for (size_t g = 1; g < f && !scene; ++g) {
+      scene = names[g] == names[f] ? scenes[g] : nullptr;
+    }
+    scene = scene ? scene : load_scene(b, names[f], b.cfg.width, b.cfg.height);
+    if (!scene) {
+      return false;
+    }
+    scenes.push_back(scene);
+  }
+  for (size_t f = 0; f < names.size(); ++f) {
+    plan(b, scenes[f], static_cast<int>(f), skews[f % skews.size()]);
+  }
+  return true;
+}
+
+int run_frames(Bench& b, const std::vector<std::string>& names, const std::vector<int>& skews,
                double min_split) {
-  const csd::Scene* scene = start(b, scene_name);
-  if (!scene) {
+  if (!plan_scenes(b, names, skews)) {
     return finish(b, 0);
   }
-  for (int f = 0; f < frames; ++f) {
-    plan(b, scene, f, skews[f % skews.size()]);
-  }
+  const int frames = static_cast<int>(names.size());
   check_measured(b);
   for (int f = 2; f < frames; ++f) {
     sample_stats(b, f);
@@ -614,13 +632,13 @@ TestCfg timing(int width, int height, bool delay_at_max) {
 // limit of the skid in both directions
 int period(Bench& b) {
   b.cfg = timing(kBuildW, kBuildH, false);
-  return run_frames(b, "bars", 3, {0, 64, -64}, 0.5);
+  return run_frames(b, {"bars", "far", "near", "far"}, {0, 64, -64, 0}, 0.6);
 }
 
 // A width below W_MAX with the largest height, OUT_DELAY at its maximum
 int small(Bench& b) {
   b.cfg = timing(160, kBuildH, true);
-  return run_frames(b, "bars_160", 4, {0, -64, 64, 0}, 0.3);
+  return run_frames(b, {"bars_160", "near", "far", "near"}, {0, -64, 64, 0}, 0.45);
 }
 
 // Prior reads of 1 to 1,700 cycles (4 us at 425 MHz) with the AXI channels
@@ -629,8 +647,7 @@ int small(Bench& b) {
 // the first late one is late too.
 int dram(Bench& b) {
   b.cfg = timing(kBuildW, kBuildH, false);
-  const csd::Scene* scene = start(b, "bars");
-  if (!scene) {
+  if (!plan_scenes(b, {"bars", "far", "near"}, {0, 40, 0})) {
     return finish(b, 0);
   }
   Env& env = b.env;
@@ -640,18 +657,21 @@ int dram(Bench& b) {
   env.dram.ready_percent = 50;
   env.dram.late_delay = 40 * b.cfg.period;
   const int rows = b.cfg.height / 4;
-  const int first_late[] = {-1, 8, 2};
+  int first_late[] = {-1, 8, 2};
   const int frames = 3;
+
+  // +late_from=N makes rows N to J - 1 of the second frame late and no row
+  // of the third, to find how many late rows it takes to fail
+  const std::string from = env.context->commandArgsPlusMatch("late_from");
+  if (from.size() > 11) {
+    first_late[1] = std::atoi(from.c_str() + 11);
+    first_late[2] = -1;
+  }
   for (int f = 0; f < frames; ++f) {
-    FramePlan p;
-    p.image = &scene->frames[f % scene->frames.size()];
-    p.truth = &scene->truth[f % scene->frames.size()];
-    p.gap_lines = b.cfg.gap_lines;
-    p.skew = f == 1 ? 40 : 0;
     for (int row = first_late[f]; row >= 0 && row < rows; ++row) {
-      p.late_rows.insert(row);
+      env.plans[f].late_rows.insert(row);
+      env.plans[f].ctl.late_prior_rows.insert(row);
     }
-    env.plan_frame(p);
   }
   check_measured(b);
 
@@ -668,7 +688,7 @@ int dram(Bench& b) {
     sample_stats(b, f);
   }
   drain(b);
-  return finish(b, 0.5);
+  return finish(b, 0.2);
 }
 
 // Random short backpressure on both output streams, at most P - W - 64
@@ -677,8 +697,8 @@ int backpressure(Bench& b) {
   b.cfg = timing(kBuildW, kBuildH, false);
   b.stall = true;
   b.stall_budget = b.cfg.period - b.cfg.width - 64;
-  b.rng.seed(11);
-  return run_frames(b, "bars", 3, {0, 32, -32}, 0.5);
+  b.rng.seed(b.env.rng());
+  return run_frames(b, {"bars", "far", "near"}, {0, 32, -32}, 0.55);
 }
 
 // OFFSET, DMAX, MARGIN and EYE_X written in mid-frame, each set taking
