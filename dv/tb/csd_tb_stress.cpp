@@ -703,7 +703,8 @@ int backpressure(Bench& b) {
 
 // OFFSET, DMAX, MARGIN and EYE_X written in mid-frame, each set taking
 // effect at the next start of frame: the largest OFFSET of each sign, then
-// other values for two frames, so the prior drops once and comes back
+// OFFSET 0 for two frames. Every change of OFFSET drops the prior for one
+// frame, so only the last frame has one.
 int regs(Bench& b) {
   b.cfg = timing(kBuildW, 64, false);
   const csd::Scene* bars = start(b, "bars");
