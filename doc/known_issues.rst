@@ -16,6 +16,8 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
+   * - ``top-stress_dram``, ``top-depth_stress_dram``
+     - prior reads of 1 to 1,700 cycles with the AXI channels ready half the time, at the minimum line period. In the second and third frames the prior rows from row 8 and from row 2 on are answered 40 line periods late, so each of them is late under the schedule and up to ten are outstanding at once, more than the eight row slots of ``csd_tstore``. From then on every row is read only when the late data of the row eight before it has arrived and freed its slot. The model expects 54 late rows, but ``CNT_LATE_PRIOR`` reads 37, and some of the 17 rows not counted are used: in frame 1 sparse row 17 is the first to differ (column 29 keeps ``rl_d`` 3 where the model has 2), followed by the dense, fused, path and output stages and the prior written back. With only rows 24 to 31 of frame 1 late (``+late_from=24``) the test passes, and with rows 23 to 31 late (``+late_from=23``) it counts 8 of the 9, so the fault needs more late rows outstanding than there are slots. Which data such a row is served with has not been found. Until it is, a DRAM stall of more than about eight prior rows can make a frame use prior data that should have been dropped, without a count. ``+stress_trace`` prints every prior read and response and the count as it rises.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 
