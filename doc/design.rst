@@ -78,6 +78,8 @@ The pair is kept when both directions are unique and ``|k1 - k2| <= 1``. The blo
 
 Each searched block counts one ``g_search``, each kept pair one ``g_keep``, and each searched block whose two directions are unique but differ by more than one one ``g_reject`` (a consistency reject). An ambiguous block counts neither, so software finds ambiguous blocks as ``g_search - g_keep - g_reject`` less the blocks with no legal position.
 
+csd_lmatch reads only the left-to-right field and the ambiguity bits, so the global row carries no right-to-left field. csd_gmatch still builds that field, and the testbench compares it with the model in the register that holds it while its block's beat leaves. Nothing else reads it, so synthesis removes it.
+
 Local matching
 --------------
 
@@ -326,7 +328,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``in_all_sof_valid``
      - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``). csd_csr copies the registers in that cycle, and the new set is visible from the next cycle.
    * - ``in_lbuf_pix``
-     - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1, ``sof`` at the first pair of the frame. ``in_lbuf_line`` follows the last pair of the line, not earlier.
+     - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1. ``in_lbuf_line`` follows the last pair of the line, not earlier.
    * - ``in_all_eof``
      - pulses once per frame after its last ``in_lbuf_line``, with the number of complete lines (*H*, or fewer for a truncated frame).
    * - ``in_all_now``
@@ -342,7 +344,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. It serves csd_gmatch first, so csd_gmatch's first beat comes at most ``W_MAX/4 + 8`` cycles after its ``req``, the longest wait being behind a csd_lmatch answer that started in the cycle of the request.
    * - ``gmatch_lmatch_gres``
-     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block`` and ``rl`` to right block ``block``. csd_lmatch keeps ``lr`` and ``amb`` of the latest block-row of each parity.
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each parity.
    * - ``dense_lmatch_free``
      - csd_lmatch may send sparse row *j* of frame *f* only while ``valid`` is set, ``frame`` is *f* and *j* is below ``row``.
    * - path read port

@@ -327,11 +327,11 @@ The testbench compares these transactions inside ``csd_top`` with the reference 
      - net in csd_top
      - type
    * - block peaks and mask
-     - ``interest_gmatch_peak_valid``, ``interest_gmatch_peak``
+     - ``interest_gmatch_peak_valid``, ``interest_gmatch_peak``, with the block's mask bit from ``interest_csr_mask_on`` one cycle before the beat and its class from the ``textured`` bit of ``unit_csr_evt[EVT_INTEREST]`` in the cycle of the beat
      - ``csd_peak_t``
    * - global fields
-     - ``gmatch_lmatch_gres_valid``, ``gmatch_lmatch_gres``
-     - ``csd_gres_row_t``
+     - ``gmatch_lmatch_gres_valid``, ``gmatch_lmatch_gres``, with the right-to-left field from ``u_gmatch.u_result.gres_rl_q`` in the cycle of the beat
+     - ``csd_gres_row_t``, ``csd_gres_t``
    * - sparse fields
      - ``lmatch_dense_sparse_valid``, ``lmatch_dense_sparse``
      - ``csd_sparse_row_t``

@@ -21,6 +21,7 @@ module csd_gmatch_chk
     input csd_prior_beat_t              tstore_gmatch_prior,
     input logic                         gmatch_lmatch_gres_valid,
     input csd_gres_row_t                gmatch_lmatch_gres,
+    input csd_gres_t                    gres_rl_q,
     input csd_evt_t                     gmatch_csr_evt,
     input logic                         lr_result,
     input logic                         rl_result,
@@ -78,7 +79,7 @@ module csd_gmatch_chk
   assign gres_wd = int'(gres_params.width) / 2;
   assign gres_offd = int'($signed(gres_params.offset)) >>> 1;
   assign lr_first = 16 * int'(gmatch_lmatch_gres.block) - int'(gmatch_lmatch_gres.lr.k) - gres_offd;
-  assign rl_first = 16 * int'(gmatch_lmatch_gres.block) + int'(gmatch_lmatch_gres.rl.k) + gres_offd;
+  assign rl_first = 16 * int'(gmatch_lmatch_gres.block) + int'(gres_rl_q.k) + gres_offd;
 
   // Peak input
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,7 +145,7 @@ module csd_gmatch_chk
       gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.lr.kept |-> gmatch_lmatch_gres.lr.k == '0)
   else $error("csd_gmatch: left-to-right field not {0, 0}");
   assert property (@(posedge clk) disable iff (!rst_n)
-      gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.rl.kept |-> gmatch_lmatch_gres.rl.k == '0)
+      gmatch_lmatch_gres_valid && !gres_rl_q.kept |-> gres_rl_q.k == '0)
   else $error("csd_gmatch: right-to-left field not {0, 0}");
   assert property (@(posedge clk) disable iff (!rst_n)
       gmatch_lmatch_gres_valid && gmatch_lmatch_gres.amb |-> !gmatch_lmatch_gres.lr.kept)
@@ -154,8 +155,8 @@ module csd_gmatch_chk
                                                                  && (lr_first <= gres_wd - 1))
   else $error("csd_gmatch: kept left-to-right result at an illegal position");
   assert property (@(posedge clk) disable iff (!rst_n)
-      gmatch_lmatch_gres_valid && gmatch_lmatch_gres.rl.kept |-> (rl_first + 15 >= 0)
-                                                                 && (rl_first <= gres_wd - 1))
+      gmatch_lmatch_gres_valid && gres_rl_q.kept |-> (rl_first + 15 >= 0)
+                                                     && (rl_first <= gres_wd - 1))
   else $error("csd_gmatch: kept right-to-left result at an illegal position");
 
   // Events
@@ -208,6 +209,7 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .tstore_gmatch_prior       (tstore_gmatch_prior),
     .gmatch_lmatch_gres_valid  (gmatch_lmatch_gres_valid),
     .gmatch_lmatch_gres        (gmatch_lmatch_gres),
+    .gres_rl_q                 (u_result.gres_rl_q),
     .gmatch_csr_evt            (gmatch_csr_evt),
     .lr_result                 (lr_result),
     .rl_result                 (rl_result),

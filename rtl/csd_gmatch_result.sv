@@ -77,6 +77,7 @@ module csd_gmatch_result
   logic                       out_last;
   logic                       gres_valid_q;
   csd_gres_row_t              gres_q;
+  csd_gres_t                  gres_rl_q;
   csd_evt_t                   evt_q;
   logic                       overrun_pend_q;
   logic                       overrun_frame_q;
@@ -180,8 +181,8 @@ module csd_gmatch_result
       gres_q.block <= out_block_q;
       gres_q.last <= out_last;
       gres_q.lr <= lr_res_q[BLK_AW'(out_block_q)];
-      gres_q.rl <= rl_res_q[BLK_AW'(out_block_q)];
       gres_q.amb <= amb_res_q[BLK_AW'(out_block_q)];
+      gres_rl_q <= rl_res_q[BLK_AW'(out_block_q)];
     end
   end
 
@@ -220,7 +221,9 @@ module csd_gmatch_result
 
   assign gmatch_csr_evt = evt_q;
 
+  // The right-to-left field of the beat in gres_rl_q is read by the checker and the
+  // testbench only, so synthesis removes it with rl_res_q.
   logic unused_fields;
-  assign unused_fields = ^{fin_block_s1, fin_rblock_s1};
+  assign unused_fields = ^{fin_block_s1, fin_rblock_s1, gres_rl_q};
 
 endmodule

@@ -485,7 +485,6 @@ module csd_in
           frame: start_frame ? next_frame_q : frame_q,
           line: line_q,
           x: x_q,
-          sof: start_frame,
           eol: x_last_q,
           left: pad_q[CAM_L] ? BLACK_YC : head_yc[CAM_L],
           right: pad_q[CAM_R] ? BLACK_YC : head_yc[CAM_R]

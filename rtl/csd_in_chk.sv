@@ -111,17 +111,13 @@ module csd_in_chk
       |-> in_lbuf_pix.eol == (in_lbuf_pix.x == csr_all_params[in_lbuf_pix.frame].width - 1'b1))
   else $error("csd_in: eol not at W - 1");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    in_lbuf_pix_valid |-> in_lbuf_pix.sof == (in_lbuf_pix.x == '0 && in_lbuf_pix.line == '0))
-  else $error("csd_in: sof not on the first pair");
-
   // Start of frame one cycle before the first pair
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_all_sof_valid |=> in_lbuf_pix_valid && in_lbuf_pix.sof)
+    in_all_sof_valid |=> in_lbuf_pix_valid && (in_lbuf_pix.x == '0) && (in_lbuf_pix.line == '0))
   else $error("csd_in: no first pair after sof");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_lbuf_pix_valid && in_lbuf_pix.sof |-> sof_prev_q)
+      in_lbuf_pix_valid && (in_lbuf_pix.x == '0) && (in_lbuf_pix.line == '0) |-> sof_prev_q)
   else $error("csd_in: first pair without sof");
 
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -301,8 +301,6 @@ module csd_interest
       peak_s2.brow <= clean_brow_s1;
       peak_s2.block <= clean_block_s1;
       peak_s2.last <= clean_last_s1;
-      peak_s2.mask_on <= mask_on_q;
-      peak_s2.textured <= clean_class;
       peak_s2.search <= clean_class || !mask_on_q;
       peak_s2.row <= clean_pos_s1.row;
       peak_s2.col <= clean_pos_s1.col;
@@ -357,7 +355,7 @@ module csd_interest
         prev_count_q <= count_q;
         prev_valid_q <= 1'b1;
       end else if (peak_valid_s2) begin
-        count_q <= count_q + CNT_W'(peak_s2.textured);
+        count_q <= count_q + CNT_W'(evt_s2.textured);
         brows_done_q <= brows_done_q + BROW_W'(peak_s2.last);
       end
       if (in_all_eof_valid) begin

@@ -12,6 +12,7 @@ module csd_interest_chk
     input csd_dcol_t   lbuf_interest_col,
     input logic        interest_gmatch_peak_valid,
     input csd_peak_t   interest_gmatch_peak,
+    input logic        interest_csr_mask_on,
     input csd_evt_t    interest_csr_evt,
     input logic        op_flush,
     input logic        walk_start,
@@ -67,8 +68,9 @@ module csd_interest_chk
   else $error("csd_interest: last not on the final block");
   assert property (@(posedge clk) disable iff (!rst_n)
       interest_gmatch_peak_valid
-      |-> interest_gmatch_peak.search
-          == (interest_gmatch_peak.textured || !interest_gmatch_peak.mask_on))
+      |-> interest_gmatch_peak.search == (interest_csr_evt.textured || !$past(
+      interest_csr_mask_on
+  )))
   else $error("csd_interest: search flag inconsistent with the mask");
   assert property (@(posedge clk) disable iff (!rst_n)
       interest_gmatch_peak_valid |-> interest_gmatch_peak.row >= 4'd4
@@ -77,7 +79,7 @@ module csd_interest_chk
 
   // One textured event per cleaned textured block
   assert property (@(posedge clk) disable iff (!rst_n)
-      interest_csr_evt.textured == (interest_gmatch_peak_valid && interest_gmatch_peak.textured))
+      interest_csr_evt.textured |-> interest_gmatch_peak_valid)
   else $error("csd_interest: textured event without its block");
   assert property (@(posedge clk) disable iff (!rst_n)
       interest_csr_evt.textured |-> interest_csr_evt.frame == interest_gmatch_peak.frame)
@@ -97,6 +99,7 @@ bind csd_interest csd_interest_chk u_csd_interest_chk (
     .lbuf_interest_col         (lbuf_interest_col),
     .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
     .interest_gmatch_peak      (interest_gmatch_peak),
+    .interest_csr_mask_on      (interest_csr_mask_on),
     .interest_csr_evt          (interest_csr_evt),
     .op_flush                  (op_flush),
     .walk_start                (walk_start),

@@ -453,7 +453,7 @@ module csd_lbuf
   );
 
   assign lbuf_synth_meta_valid = !meta_empty;
-  assign unused_inputs = ^{csr_all_params[0], csr_all_params[1], in_all_sof_frame, pix_s1.sof,
+  assign unused_inputs = ^{csr_all_params[0], csr_all_params[1], in_all_sof_frame,
                            meta_count};
   assign lbuf_synth_meta = meta_head;
 

@@ -384,9 +384,8 @@ module csd_lmatch_disp
 
   assign disp_ctrl_busy = issue_q || r_valid_q || w_valid_q || (valid_q != '0);
 
-  // Right-to-left global results, tile fields of the context and the carried flow are not read here
+  // Tile fields of the context and the carried flow are not read here
   logic unused_disp;
-  assign unused_disp = ^{gmatch_lmatch_gres.rl, ctx.alpha, ctx.margin, ctx.tile_seq0, ctx.row_map,
-                         last_flow};
+  assign unused_disp = ^{ctx.alpha, ctx.margin, ctx.tile_seq0, ctx.row_map, last_flow};
 
 endmodule

@@ -93,7 +93,6 @@ package csd_pkg;
     logic              frame;
     logic [LINE_W-1:0] line;
     logic [XW-1:0]     x;
-    logic              sof;
     logic              eol;
     csd_yc_t           left;
     csd_yc_t           right;
@@ -137,8 +136,6 @@ package csd_pkg;
     logic [BROW_W-1:0] brow;
     logic [GB_W-1:0]   block;
     logic              last;
-    logic              mask_on;
-    logic              textured;
     logic              search;
     logic [3:0]        row;
     logic [3:0]        col;
@@ -184,7 +181,6 @@ package csd_pkg;
     logic              last;
     logic              amb;
     csd_gres_t         lr;
-    csd_gres_t         rl;
   } csd_gres_row_t;
 
   // Sparse local result

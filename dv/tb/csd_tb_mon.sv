@@ -12,8 +12,11 @@ module csd_tb_mon
     input logic                   reg_rst_n,
     input logic                   peak_valid,
     input csd_peak_t              peak,
+    input logic                   mask_on,
+    input logic                   textured,
     input logic                   gres_valid,
     input csd_gres_row_t          gres,
+    input csd_gres_t              gres_rl,
     input logic                   sparse_valid,
     input csd_sparse_row_t        sparse,
     input logic                   dense_valid,
@@ -108,16 +111,25 @@ module csd_tb_mon
 
   import "DPI-C" function void csd_tb_error(input string message);
 
+  // A block's mask bit is csd_interest's mask one cycle before its peak beat, and its
+  // class is the textured event that leaves with the beat. The right-to-left global
+  // field is read in csd_gmatch, from the register that holds it while its beat leaves.
+  logic mask_on_q;
+
+  always_ff @(posedge clk) begin
+    mask_on_q <= mask_on;
+  end
+
   // Stage transactions
   always_ff @(posedge clk) begin
     if (peak_valid) begin
       csd_tb_peak(int'(peak.frame), int'(peak.brow), int'(peak.block), int'(peak.last),
-                  int'(peak.mask_on), int'(peak.textured), int'(peak.search), int'(peak.row),
+                  int'(mask_on_q), int'(textured), int'(peak.search), int'(peak.row),
                   int'(peak.col));
     end
     if (gres_valid) begin
       csd_tb_gres(int'(gres.frame), int'(gres.brow), int'(gres.block), int'(gres.last),
-                  int'(gres.lr.kept), int'(gres.lr.k), int'(gres.rl.kept), int'(gres.rl.k),
+                  int'(gres.lr.kept), int'(gres.lr.k), int'(gres_rl.kept), int'(gres_rl.k),
                   int'(gres.amb));
     end
     if (sparse_valid) begin
@@ -212,8 +224,11 @@ bind csd_top csd_tb_mon u_csd_tb_mon (
     .reg_rst_n   (reg_rst_n),
     .peak_valid  (interest_gmatch_peak_valid),
     .peak        (interest_gmatch_peak),
+    .mask_on     (interest_csr_mask_on),
+    .textured    (unit_csr_evt[EVT_INTEREST].textured),
     .gres_valid  (gmatch_lmatch_gres_valid),
     .gres        (gmatch_lmatch_gres),
+    .gres_rl     (u_gmatch.u_result.gres_rl_q),
     .sparse_valid(lmatch_dense_sparse_valid),
     .sparse      (lmatch_dense_sparse),
     .dense_valid (dense_tstore_prior_valid),

@@ -157,6 +157,7 @@ module tb_csd_gmatch;
 
   // Expected results and counts
   csd_gres_row_t exp_q                 [    $];
+  csd_gres_t     exp_rl_q              [    $];
   int            exp_search            [SLOTS];
   int            exp_keep              [SLOTS];
   int            exp_reject            [SLOTS];
@@ -447,8 +448,8 @@ module tb_csd_gmatch;
       beat.last = (b == nb - 1);
       beat.amb = amb[b];
       beat.lr = lr[b];
-      beat.rl = rl[b];
       exp_q.push_back(beat);
+      exp_rl_q.push_back(rl[b]);
     end
   endtask
 
@@ -854,13 +855,15 @@ module tb_csd_gmatch;
   end
 
   // Result and event monitor
-  function automatic string beat_text(csd_gres_row_t beat);
+  // The right-to-left field is no port field. It is read in the unit, in the
+  // register that holds it while its beat leaves.
+  function automatic string beat_text(csd_gres_row_t beat, csd_gres_t rl);
     return $sformatf(
         "lr %0d/%0d rl %0d/%0d amb %0d last %0d",
         beat.lr.kept,
         beat.lr.k,
-        beat.rl.kept,
-        beat.rl.k,
+        rl.kept,
+        rl.k,
         beat.amb,
         beat.last
     );
@@ -877,22 +880,24 @@ module tb_csd_gmatch;
       if (evt.g_keep && evt.g_reject) fail("keep and reject in one event");
       if (gres_valid) begin
         csd_gres_row_t want;
+        csd_gres_t want_rl;
         last_progress <= cycle;
         if (exp_q.size() == 0) begin
           fail($sformatf("unexpected result beat %p", gres));
         end else begin
           want = exp_q.pop_front();
-          if (gres !== want)
+          want_rl = exp_rl_q.pop_front();
+          if (gres !== want || u_dut.u_result.gres_rl_q !== want_rl)
             fail($sformatf(
                  "result frame %0d brow %0d block %0d: got %s, want %s",
                  want.frame,
                  want.brow,
                  want.block,
                  beat_text(
-                     gres
+                     gres, u_dut.u_result.gres_rl_q
                  ),
                  beat_text(
-                     want
+                     want, want_rl
                  )
                  ));
           if (want.last) begin
@@ -964,7 +969,6 @@ module tb_csd_gmatch;
       peak.brow <= BROW_W'(g);
       peak.block <= GB_W'(b);
       peak.last <= (b == nb - 1);
-      peak.textured <= pk_search[slot][g][b];
       peak.search <= pk_search[slot][g][b];
       peak.row <= 4'(pk_row[slot][g][b]);
       peak.col <= 4'(pk_col[slot][g][b]);

@@ -207,7 +207,11 @@ module tb_csd_in;
   end
 
   // Output monitor and scoreboard
+  // The first pair of a frame follows in_all_sof_valid by one cycle.
+  bit sof_prev = 1'b0;
+
   always @(posedge clk) begin
+    sof_prev <= rst_n && in_all_sof_valid;
     if (rst_n) begin
       if (in_all_now != TS_W'(cyc)) begin
         fail($sformatf("in_all_now %0d, expected %0d", in_all_now, cyc));
@@ -273,8 +277,8 @@ module tb_csd_in;
           if (in_lbuf_pix.eol != (x == cur.width - 1)) begin
             fail($sformatf("line %0d x %0d eol %0d", in_lbuf_pix.line, x, in_lbuf_pix.eol));
           end
-          if (in_lbuf_pix.sof != (x == 0 && in_lbuf_pix.line == 0)) begin
-            fail($sformatf("line %0d x %0d sof %0d", in_lbuf_pix.line, x, in_lbuf_pix.sof));
+          if ((x == 0 && in_lbuf_pix.line == 0) != sof_prev) begin
+            fail($sformatf("line %0d x %0d after sof %0d", in_lbuf_pix.line, x, sof_prev));
           end
           if (in_lbuf_pix.frame != cur.parity) begin
             fail("pair parity");

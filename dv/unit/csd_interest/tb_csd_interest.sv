@@ -58,6 +58,7 @@ module tb_csd_interest;
   int flips_down = 0;
   int lonely_blocks = 0;
   csd_peak_t expect_q[$];
+  bit        expect_textured_q[$];
 
   function automatic int clampi(int v, int lo, int hi);
     return (v < lo) ? lo : ((v > hi) ? hi : v);
@@ -144,12 +145,11 @@ module tb_csd_interest;
         e.brow = BROW_W'(g);
         e.block = GB_W'(b);
         e.last = (b == nb - 1);
-        e.mask_on = frame_mask_on;
-        e.textured = cls;
         e.search = cls || !frame_mask_on;
         e.row = 4'(peak_row[g][b]);
         e.col = 4'(peak_col[g][b]);
         expect_q.push_back(e);
+        expect_textured_q.push_back(cls);
       end
     end
     return count;
@@ -265,25 +265,27 @@ module tb_csd_interest;
   // Monitor
   always @(negedge clk) begin
     if (rst_n) begin
-      if (evt.textured !== (peak_valid && peak.textured)) begin
-        $display("ERROR textured event %0d without a matching beat", evt.textured);
+      if (evt.textured && !peak_valid) begin
+        $display("ERROR textured event without a peak beat");
         errors++;
       end
       if (peak_valid) begin
         beats_seen++;
-        textured_seen += peak.textured;
+        textured_seen += evt.textured;
         if (expect_q.size() == 0) begin
           $display("ERROR unexpected peak beat brow %0d block %0d", peak.brow, peak.block);
           errors++;
         end else begin
           csd_peak_t e;
+          bit e_textured;
           e = expect_q.pop_front();
-          if (peak !== e) begin
+          e_textured = expect_textured_q.pop_front();
+          if (peak !== e || evt.textured !== e_textured) begin
             $display("ERROR peak beat, frame %0d brow %0d block %0d", e.frame, e.brow, e.block);
-            $display("  got      last %0d mask %0d tex %0d search %0d row %0d col %0d", peak.last,
-                     peak.mask_on, peak.textured, peak.search, peak.row, peak.col);
-            $display("  expected last %0d mask %0d tex %0d search %0d row %0d col %0d", e.last,
-                     e.mask_on, e.textured, e.search, e.row, e.col);
+            $display("  got      last %0d tex %0d search %0d row %0d col %0d", peak.last,
+                     evt.textured, peak.search, peak.row, peak.col);
+            $display("  expected last %0d tex %0d search %0d row %0d col %0d", e.last,
+                     e_textured, e.search, e.row, e.col);
             if (peak.frame !== e.frame || peak.brow !== e.brow || peak.block !== e.block)
               $display("  got frame %0d brow %0d block %0d", peak.frame, peak.brow, peak.block);
             errors++;

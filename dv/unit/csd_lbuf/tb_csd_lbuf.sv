@@ -204,7 +204,6 @@ module tb_csd_lbuf #(
       in_lbuf_pix.frame = 1'(frame);
       in_lbuf_pix.line = LINE_W'(line);
       in_lbuf_pix.x = XW'(x);
-      in_lbuf_pix.sof = first && (x == 0);
       in_lbuf_pix.eol = (x == W - 1);
       in_lbuf_pix.left = '{c: PIX_W'(cl), y: PIX_W'(yl)};
       in_lbuf_pix.right = '{c: PIX_W'(cr), y: PIX_W'(yr)};

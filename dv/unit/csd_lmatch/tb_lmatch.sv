@@ -122,8 +122,6 @@ module tb_lmatch
     gres.amb = gres_amb;
     gres.lr.kept = gres_kept;
     gres.lr.k = gres_k;
-    gres.rl.kept = 1'b1;
-    gres.rl.k = '1;
     prior.frame = prior_frame;
     prior.row = prior_row;
     prior.col = prior_col;
