@@ -688,15 +688,20 @@ module tb_csd_gmatch;
     int offd;
     int xp_a;
     int xp_b;
+    int xp_b_max;
     int xr_a;
     int xr_b;
+    int xr_b_min;
     offd = frm_offset[slot] >>> 1;
     xp_a = 32 + rnd_range(0, 5);
-    xp_b = xp_a + 16 + rnd_range(0, 63 - 16 - xp_a);
-    xr_a = rnd_range(16, 31);
+    // Both right windows sit in right block 1, each at a legal position
+    xp_b_max = (31 + offd + (cells - 1) < 63) ? 31 + offd + (cells - 1) : 63;
+    xp_b = xp_a + 16 + rnd_range(0, xp_b_max - 16 - xp_a);
+    xr_b_min = (xp_b - offd - (cells - 1) > 16) ? xp_b - offd - (cells - 1) : 16;
+    xr_b = rnd_range(xr_b_min, 31);
     do begin
-      xr_b = rnd_range((xp_b - offd - (cells - 1) > 16) ? xp_b - offd - (cells - 1) : 16, 31);
-    end while (xr_b == xr_a);
+      xr_a = rnd_range(16, 31);
+    end while (xr_a == xr_b);
     pk_col[slot][g][2] = xp_a - 32;
     pk_col[slot][g][3] = xp_b - 48;
     pk_row[slot][g][3] = pk_row[slot][g][2];
