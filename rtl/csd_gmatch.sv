@@ -1,10 +1,11 @@
 // Global matcher
 //
-// Block peaks are collected per block-row into one of two banks, and the prior row of
-// each block-row is fetched into a matching buffer. Every searched block runs a full
-// left-to-right search on the systolic array, then a right-to-left search around the
-// point found, and the uniqueness and consistency checks fill the two result fields and
-// the ambiguity bits, which leave as one row of W/32 beats when the block-row is done.
+// Block peaks are collected per block-row into one of two bank RAMs, and the prior row
+// of each block-row is fetched into the same bank once its peaks are in. Every searched
+// block runs a full left-to-right search on the systolic array, then a right-to-left
+// search around the point found, and the uniqueness and consistency checks fill the two
+// result fields and the ambiguity bits. The left-to-right field and the ambiguity bits
+// leave as one row of W/32 beats when the block-row is done.
 
 module csd_gmatch
   import csd_pkg::*;
@@ -44,13 +45,10 @@ module csd_gmatch
 );
 
   localparam int unsigned BANKS = 2;
-  localparam int unsigned PRIOR_DEPTH = FBLOCKS_MAX;
-  localparam int unsigned PRIOR_AW = $clog2(PRIOR_DEPTH);
   localparam int unsigned PRIOR_W = 2 * $bits(csd_prior_t);
   localparam logic [D_W:0] TWO_K_TOP = (D_W + 1)'(2 * (GCELLS - 1));
   localparam logic [3:0] WINDOW_HALF_ROWS = 4'd4;
   localparam logic signed [GM_XS_W-1:0] K_TOP = GM_XS_W'(GCELLS - 1);
-  localparam int unsigned BLK_AW = (GBLOCKS_MAX > 1) ? $clog2(GBLOCKS_MAX) : 1;
   localparam int unsigned ROWQ_DEPTH = 4;
   localparam int unsigned ROWQ_AW = 2;
 
@@ -65,6 +63,15 @@ module csd_gmatch
     csd_prior_t lr;
   } prior_pair_t;
 
+  // Bank RAM, the prior samples at their fine column and the peaks from PEAK_BASE on
+  // The RAM takes its whole address space, so that it maps to a macro at the layout size
+  // too, where the 180 words in use would stay under the RAM wrapper's 4,096-bit limit.
+  localparam int unsigned PEAK_W = $bits(peak_entry_t);
+  localparam int unsigned BANK_W = (PRIOR_W > PEAK_W) ? PRIOR_W : PEAK_W;
+  localparam int unsigned BANK_AW = $clog2(FBLOCKS_MAX + GBLOCKS_MAX);
+  localparam int unsigned BANK_DEPTH = 1 << BANK_AW;
+  localparam logic [BANK_AW-1:0] PEAK_BASE = BANK_AW'(FBLOCKS_MAX);
+
   typedef struct packed {
     logic              lost;
     logic              bank;
@@ -75,6 +82,7 @@ module csd_gmatch
   typedef enum logic [3:0] {
     SEQ_IDLE,
     SEQ_BLOCK,
+    SEQ_PEAK,
     SEQ_LR_READ,
     SEQ_LR_COST,
     SEQ_LR_PUSH,
@@ -88,8 +96,7 @@ module csd_gmatch
   // Frame start lines
   logic        [  LSEQ_W-1:0] frame_seq0_q     [         2];
 
-  // Peak banks
-  peak_entry_t                peak_q           [     BANKS] [GBLOCKS_MAX];
+  // Banks
   logic                       work_bank_q;
   logic                       fill_bank_q;
   logic                       fill_lost_q;
@@ -138,9 +145,9 @@ module csd_gmatch
   logic                       prior_pick;
   logic                       prior_beat;
   logic                       prior_write;
-  logic                       prior_read;
-  logic        [PRIOR_AW-1:0] prior_rd_addr;
-  prior_pair_t                prior_rdata      [     BANKS];
+  logic                       seq_read;
+  logic        [ BANK_AW-1:0] seq_rd_addr;
+  logic        [  BANK_W-1:0] bank_rdata       [     BANKS];
   prior_pair_t                prior_sample;
 
   // Sequencer
@@ -238,9 +245,6 @@ module csd_gmatch
   assign peak_entry.col = interest_gmatch_peak.col;
 
   always_ff @(posedge clk) begin
-    if (peak_keep) begin
-      peak_q[peak_bank][BLK_AW'(interest_gmatch_peak.block)] <= peak_entry;
-    end
     if (peak_first) begin
       fill_bank_q <= alloc_bank;
     end
@@ -320,6 +324,8 @@ module csd_gmatch
   end
 
   // Prior requests, one outstanding, the older bank first
+  // A bank asks for its prior only once its last peak is written, so that the answer
+  // never meets a peak write at the bank RAM's one port.
   assign prior_pick  = prior_need_q[old_bank] ? old_bank : !old_bank;
   assign prior_issue = !prior_out_q && !prior_req_q && (prior_need_q != '0);
   assign prior_beat  = tstore_gmatch_prior_valid && prior_out_q;
@@ -353,9 +359,11 @@ module csd_gmatch
         end
       end
       if (peak_first && alloc_ok) begin
-        prior_need_q[alloc_bank] <= 1'b1;
         prior_done_q[alloc_bank] <= 1'b0;
         prior_none_q[alloc_bank] <= 1'b0;
+      end
+      if (peak_last && peak_keep) begin
+        prior_need_q[peak_bank] <= 1'b1;
       end
     end
   end
@@ -364,40 +372,57 @@ module csd_gmatch
   assign gmatch_tstore_prior_frame = prior_frame_q;
   assign gmatch_tstore_prior_row = prior_row_q;
 
-  // Prior buffers, written by the answer and read by the work bank's searches
-  // A bank's answer is complete before its block-row starts, so the port is never shared.
+  // Bank RAMs, written by the peaks and then the prior answer of the filling block-row,
+  // and read by the searches of the work bank
+  // A bank's peaks and prior are complete before its block-row starts, so a bank is never
+  // read and written in one cycle.
   assign prior_write = prior_beat && !tstore_gmatch_prior.none;
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_prior
-    logic                       bank_write;
-    logic                       bank_read;
-    logic        [PRIOR_AW-1:0] bank_addr;
-    prior_pair_t                bank_wdata;
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic                      peak_write;
+    logic                      bank_write;
+    logic                      bank_read;
+    logic        [BANK_AW-1:0] bank_addr;
+    logic        [ BANK_W-1:0] bank_wdata;
+    prior_pair_t               prior_wdata;
 
-    assign bank_write = prior_write && (prior_bank_q == 1'(bank));
-    assign bank_read = prior_read && (work_bank_q == 1'(bank));
-    assign bank_addr = bank_write ? PRIOR_AW'(tstore_gmatch_prior.col) : prior_rd_addr;
-    assign bank_wdata.lr = tstore_gmatch_prior.lr;
-    assign bank_wdata.rl = tstore_gmatch_prior.rl;
+    assign peak_write = peak_keep && (peak_bank == 1'(bank));
+    assign bank_write = peak_write || (prior_write && (prior_bank_q == 1'(bank)));
+    assign bank_read = seq_read && (work_bank_q == 1'(bank));
+    assign prior_wdata.lr = tstore_gmatch_prior.lr;
+    assign prior_wdata.rl = tstore_gmatch_prior.rl;
+
+    always_comb begin
+      if (peak_write) begin
+        bank_addr  = PEAK_BASE + BANK_AW'(interest_gmatch_peak.block);
+        bank_wdata = BANK_W'(peak_entry);
+      end else if (bank_write) begin
+        bank_addr  = BANK_AW'(tstore_gmatch_prior.col);
+        bank_wdata = BANK_W'(prior_wdata);
+      end else begin
+        bank_addr  = seq_rd_addr;
+        bank_wdata = BANK_W'(prior_wdata);
+      end
+    end
 
     csd_ram_sp #(
-        .WIDTH(PRIOR_W),
-        .DEPTH(PRIOR_DEPTH)
-    ) u_prior_ram (
+        .WIDTH(BANK_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank_ram (
         .clk      (clk),
         .ram_en   (bank_write || bank_read),
         .ram_we   (bank_write),
         .ram_addr (bank_addr),
         .ram_wdata(bank_wdata),
-        .ram_rdata(prior_rdata[bank])
+        .ram_rdata(bank_rdata[bank])
     );
   end
 
-  assign prior_sample = prior_rdata[work_bank_q];
+  assign prior_sample = prior_pair_t'(bank_rdata[work_bank_q][PRIOR_W-1:0]);
 
   // Sequencer arithmetic
   assign row_params = csr_all_params[bank_frame_q[rowq_head.bank]];
-  assign blk_entry = peak_q[work_bank_q][BLK_AW'(blk_q)];
+  assign blk_entry = peak_entry_t'(bank_rdata[work_bank_q][PEAK_W-1:0]);
   assign blk_xp = DXW'({blk_q, blk_entry.col});
   assign lr_result = best_valid && !best.dir;
   assign rl_result = best_valid && best.dir;
@@ -406,14 +431,18 @@ module csd_gmatch
   assign xr_signed = GM_XS_W'(xr_q);
   assign wd_last_signed = GM_XS_W'(row_wd_q) - 1'b1;
 
+  // Work bank reads, the peak of the block, then the prior samples of its two searches
   always_comb begin
-    prior_read = 1'b0;
-    prior_rd_addr = PRIOR_AW'(blk_xp >> 1);
+    seq_read = 1'b0;
+    seq_rd_addr = PEAK_BASE + BANK_AW'(blk_q);
     if (seq_state_q == SEQ_BLOCK) begin
-      prior_read = (blk_q != row_blocks_q) && blk_entry.search;
+      seq_read = (blk_q != row_blocks_q);
+    end else if (seq_state_q == SEQ_PEAK) begin
+      seq_read = blk_entry.search;
+      seq_rd_addr = BANK_AW'(blk_xp >> 1);
     end else if (seq_state_q == SEQ_LR_WAIT) begin
-      prior_read = lr_result && best.found;
-      prior_rd_addr = PRIOR_AW'(lr_xr >> 1);
+      seq_read = lr_result && best.found;
+      seq_rd_addr = BANK_AW'(lr_xr >> 1);
     end
   end
 
@@ -462,10 +491,16 @@ module csd_gmatch
         SEQ_BLOCK: begin
           if (blk_q == row_blocks_q) begin
             seq_state_q <= SEQ_DRAIN;
-          end else if (prior_read) begin
+          end else begin
+            seq_state_q <= SEQ_PEAK;
+          end
+        end
+        SEQ_PEAK: begin
+          if (blk_entry.search) begin
             seq_state_q <= SEQ_LR_READ;
           end else begin
             blk_q <= blk_q + 1'b1;
+            seq_state_q <= SEQ_BLOCK;
           end
         end
         SEQ_LR_READ: seq_state_q <= SEQ_LR_COST;
@@ -520,7 +555,7 @@ module csd_gmatch
 
   // Block geometry
   always_ff @(posedge clk) begin
-    if ((seq_state_q == SEQ_BLOCK) && prior_read) begin
+    if ((seq_state_q == SEQ_PEAK) && blk_entry.search) begin
       xp_q <= blk_xp;
       lr_centre_q <= GM_XS_W'(blk_xp) - row_offd_q;
       tile_seq_q <= row_seq_q + LSEQ_W'(blk_entry.row) - LSEQ_W'(WINDOW_HALF_ROWS);

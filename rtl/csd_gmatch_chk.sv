@@ -32,6 +32,13 @@ module csd_gmatch_chk
     input logic                         peak_keep,
     input logic                         peak_first,
     input logic                         fill_bank_full,
+    input logic                         prior_issue,
+    input logic                         prior_pick_complete,
+    input logic                         prior_write,
+    input logic                         prior_bank,
+    input logic            [       1:0] bank_peak_write,
+    input logic            [       1:0] bank_write,
+    input logic            [       1:0] bank_read,
     input logic                         fin_valid_s1,
     input logic                         out_busy_q,
     input logic [GM_ADV_COPIES-1:0]     array_advance
@@ -185,6 +192,14 @@ module csd_gmatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) peak_keep && !peak_first |-> fill_bank_full)
   else $error("csd_gmatch: peak written into a free bank");
 
+  // One bank RAM access a cycle, peaks before the prior answer and reads after both
+  assert property (@(posedge clk) disable iff (!rst_n) prior_issue |-> prior_pick_complete)
+  else $error("csd_gmatch: prior requested before the bank's last peak");
+  assert property (@(posedge clk) disable iff (!rst_n) prior_write |-> !bank_peak_write[prior_bank])
+  else $error("csd_gmatch: bank RAM write port wanted by a peak and a prior beat");
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0)
+  else $error("csd_gmatch: bank RAM read and written in one cycle");
+
   logic unused_fields;
   assign unused_fields = ^{interest_gmatch_peak, gmatch_lbuf_hold, tstore_gmatch_prior,
       gmatch_csr_evt, gres_params};
@@ -220,6 +235,13 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .peak_keep                 (peak_keep),
     .peak_first                (peak_first),
     .fill_bank_full            (bank_full_q[fill_bank_q]),
+    .prior_issue               (prior_issue),
+    .prior_pick_complete       (bank_complete_q[prior_pick]),
+    .prior_write               (prior_write),
+    .prior_bank                (prior_bank_q),
+    .bank_peak_write           ({g_bank[1].peak_write, g_bank[0].peak_write}),
+    .bank_write                ({g_bank[1].bank_write, g_bank[0].bank_write}),
+    .bank_read                 ({g_bank[1].bank_read, g_bank[0].bank_read}),
     .fin_valid_s1              (u_result.fin_valid_s1),
     .out_busy_q                (u_result.out_busy_q),
     .array_advance             (array_advance)
