@@ -95,11 +95,11 @@ csd_gmatch keeps each block-row it has taken in one of two banks. A bank is one 
      - 1,024 words of 18 bits each, one macro 2048x39 each
      - 256 words of 18 bits each, one macro 256x32 each
 
-Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank. For every block the sequencer reads the peak, then the left-to-right prior sample at ``xp >> 1`` and, after the left-to-right search, the right-to-left sample at ``xr >> 1``. That is one cycle per block more than with peaks in flops, which is small against the two array passes of ``GCELLS + 15`` cycles each.
+Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank. For every block the sequencer reads the peak, then the left-to-right prior sample at ``xp >> 1`` and, after the left-to-right search, the right-to-left sample at ``xr >> 1``. The peak read costs one cycle per block, but it falls into the right-to-left search of the block before, so the array's rate does not change. At full size a block-row of 60 searched blocks takes 18,098 cycles against the 22,036 cycles of 7 P (``make test-gmatch-full``).
 
 The other arrays of the unit stay in flops:
 
-- The word queues of the tile fetch hold four 8 x 8 decimated words per camera (2,048 bits each). The column feed takes one column of the head word every cycle while tile reads land at up to one word a cycle, so a queue needs a read and a write in the same cycle, which a single-port macro cannot give. A read ahead of a single-port RAM would need a second word register, as large as half the queue.
+- The word queues of the tile fetch hold four 8 x 8 decimated words per camera (2,048 bits each). The column feed takes one column of the head word every cycle while tile reads land at up to one word a cycle, so a queue needs a read and a write in the same cycle, which a single-port macro cannot give. In a single-port RAM the queue would still need the head word and the next one in registers, half of its bits.
 - The result fields hold ``{kept, k}`` and the ambiguity bit of each block, 9 bits a block (540 bits at full size), below 1 kbit. They are written once per searched block, read and cleared while the row leaves, and the right-to-left fields that go with them are removed by synthesis.
 - The systolic array's token, search column, accumulator and running-minimum registers are pipeline registers that every cell reads in every cycle.
 
