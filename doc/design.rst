@@ -78,6 +78,31 @@ The pair is kept when both directions are unique and ``|k1 - k2| <= 1``. The blo
 
 Each searched block counts one ``g_search``, each kept pair one ``g_keep``, and each searched block whose two directions are unique but differ by more than one one ``g_reject`` (a consistency reject). An ambiguous block counts neither, so software finds ambiguous blocks as ``g_search - g_keep - g_reject`` less the blocks with no legal position.
 
+csd_lmatch reads only the left-to-right field and the ambiguity bits, so the global row carries no right-to-left field. csd_gmatch still builds that field, and the testbench compares it with the model in the register that holds it while its block's beat leaves. Nothing else reads it, so synthesis removes it.
+
+Global matcher storage
+----------------------
+
+csd_gmatch keeps each block-row it has taken in one of two banks. A bank is one single-port RAM through ``csd_ram_sp`` and holds the block-row's peaks and its prior row. The prior pair of fine column *c* (``lr`` and ``rl``, 18 bits) sits at word *c*, and the peak of block *b* (search flag, row and column, 9 bits) at word ``W_MAX / 4 + b``. The RAM is declared over its whole address space, so that at the layout size its 256 words of 18 bits map to a macro, where the 180 words in use would stay below the 4,096 bits from which ``csd_ram_sp`` uses one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - array
+     - full size (W_MAX 1920)
+     - layout (W_MAX 640)
+   * - two bank RAMs
+     - 1,024 words of 18 bits each, one macro 2048x39 each
+     - 256 words of 18 bits each, one macro 256x32 each
+
+Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank. For every block the sequencer reads the peak, then the left-to-right prior sample at ``xp >> 1`` and, after the left-to-right search, the right-to-left sample at ``xr >> 1``. The peak read costs one cycle per block, but it falls into the right-to-left search of the block before, so the array's rate does not change. At full size a block-row of 60 searched blocks takes 18,098 cycles against the 22,036 cycles of 7 P (``make test-gmatch-full``).
+
+The other arrays of the unit stay in flops:
+
+- The word queues of the tile fetch hold four 8 x 8 decimated words per camera (2,048 bits each). The column feed takes one column of the head word every cycle while tile reads land at up to one word a cycle, so a queue needs a read and a write in the same cycle, which a single-port macro cannot give. In a single-port RAM the queue would still need the head word and the next one in registers, half of its bits.
+- The result fields hold ``{kept, k}`` and the ambiguity bit of each block, 9 bits a block (540 bits at full size), below 1 kbit. They are written once per searched block, read and cleared while the row leaves, and the right-to-left fields that go with them are removed by synthesis.
+- The systolic array's token, search column, accumulator and running-minimum registers are pipeline registers that every cell reads in every cycle.
+
 Local matching
 --------------
 
@@ -337,7 +362,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``in_all_sof_valid``
      - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``). csd_csr copies the registers in that cycle, and the new set is visible from the next cycle.
    * - ``in_lbuf_pix``
-     - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1, ``sof`` at the first pair of the frame. ``in_lbuf_line`` follows the last pair of the line, not earlier.
+     - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1. ``in_lbuf_line`` follows the last pair of the line, not earlier.
    * - ``in_all_eof``
      - pulses once per frame after its last ``in_lbuf_line``, with the number of complete lines (*H*, or fewer for a truncated frame).
    * - ``in_all_now``
@@ -353,7 +378,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. It serves csd_gmatch first, so csd_gmatch's first beat comes at most ``W_MAX/4 + 8`` cycles after its ``req``, the longest wait being behind a csd_lmatch answer that started in the cycle of the request.
    * - ``gmatch_lmatch_gres``
-     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block`` and ``rl`` to right block ``block``. csd_lmatch keeps ``lr`` and ``amb`` of the latest block-row of each parity.
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each parity.
    * - ``dense_lmatch_free``
      - csd_lmatch may send sparse row *j* of frame *f* only while ``valid`` is set, ``frame`` is *f* and *j* is below ``row``.
    * - path read port

@@ -21,6 +21,7 @@ module csd_gmatch_chk
     input csd_prior_beat_t              tstore_gmatch_prior,
     input logic                         gmatch_lmatch_gres_valid,
     input csd_gres_row_t                gmatch_lmatch_gres,
+    input csd_gres_t                    gres_rl_q,
     input csd_evt_t                     gmatch_csr_evt,
     input logic                         lr_result,
     input logic                         rl_result,
@@ -31,6 +32,13 @@ module csd_gmatch_chk
     input logic                         peak_keep,
     input logic                         peak_first,
     input logic                         fill_bank_full,
+    input logic                         prior_issue,
+    input logic                         prior_pick_complete,
+    input logic                         prior_write,
+    input logic                         prior_bank,
+    input logic            [       1:0] bank_peak_write,
+    input logic            [       1:0] bank_write,
+    input logic            [       1:0] bank_read,
     input logic                         fin_valid_s1,
     input logic                         out_busy_q,
     input logic [GM_ADV_COPIES-1:0]     array_advance
@@ -78,7 +86,7 @@ module csd_gmatch_chk
   assign gres_wd = int'(gres_params.width) / 2;
   assign gres_offd = int'($signed(gres_params.offset)) >>> 1;
   assign lr_first = 16 * int'(gmatch_lmatch_gres.block) - int'(gmatch_lmatch_gres.lr.k) - gres_offd;
-  assign rl_first = 16 * int'(gmatch_lmatch_gres.block) + int'(gmatch_lmatch_gres.rl.k) + gres_offd;
+  assign rl_first = 16 * int'(gmatch_lmatch_gres.block) + int'(gres_rl_q.k) + gres_offd;
 
   // Peak input
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -144,7 +152,7 @@ module csd_gmatch_chk
       gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.lr.kept |-> gmatch_lmatch_gres.lr.k == '0)
   else $error("csd_gmatch: left-to-right field not {0, 0}");
   assert property (@(posedge clk) disable iff (!rst_n)
-      gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.rl.kept |-> gmatch_lmatch_gres.rl.k == '0)
+      gmatch_lmatch_gres_valid && !gres_rl_q.kept |-> gres_rl_q.k == '0)
   else $error("csd_gmatch: right-to-left field not {0, 0}");
   assert property (@(posedge clk) disable iff (!rst_n)
       gmatch_lmatch_gres_valid && gmatch_lmatch_gres.amb |-> !gmatch_lmatch_gres.lr.kept)
@@ -154,8 +162,8 @@ module csd_gmatch_chk
                                                                  && (lr_first <= gres_wd - 1))
   else $error("csd_gmatch: kept left-to-right result at an illegal position");
   assert property (@(posedge clk) disable iff (!rst_n)
-      gmatch_lmatch_gres_valid && gmatch_lmatch_gres.rl.kept |-> (rl_first + 15 >= 0)
-                                                                 && (rl_first <= gres_wd - 1))
+      gmatch_lmatch_gres_valid && gres_rl_q.kept |-> (rl_first + 15 >= 0)
+                                                     && (rl_first <= gres_wd - 1))
   else $error("csd_gmatch: kept right-to-left result at an illegal position");
 
   // Events
@@ -184,6 +192,14 @@ module csd_gmatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) peak_keep && !peak_first |-> fill_bank_full)
   else $error("csd_gmatch: peak written into a free bank");
 
+  // One bank RAM access a cycle, peaks before the prior answer and reads after both
+  assert property (@(posedge clk) disable iff (!rst_n) prior_issue |-> prior_pick_complete)
+  else $error("csd_gmatch: prior requested before the bank's last peak");
+  assert property (@(posedge clk) disable iff (!rst_n) prior_write |-> !bank_peak_write[prior_bank])
+  else $error("csd_gmatch: bank RAM write port wanted by a peak and a prior beat");
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0)
+  else $error("csd_gmatch: bank RAM read and written in one cycle");
+
   logic unused_fields;
   assign unused_fields = ^{interest_gmatch_peak, gmatch_lbuf_hold, tstore_gmatch_prior,
       gmatch_csr_evt, gres_params};
@@ -208,6 +224,7 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .tstore_gmatch_prior       (tstore_gmatch_prior),
     .gmatch_lmatch_gres_valid  (gmatch_lmatch_gres_valid),
     .gmatch_lmatch_gres        (gmatch_lmatch_gres),
+    .gres_rl_q                 (u_result.gres_rl_q),
     .gmatch_csr_evt            (gmatch_csr_evt),
     .lr_result                 (lr_result),
     .rl_result                 (rl_result),
@@ -218,6 +235,13 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .peak_keep                 (peak_keep),
     .peak_first                (peak_first),
     .fill_bank_full            (bank_full_q[fill_bank_q]),
+    .prior_issue               (prior_issue),
+    .prior_pick_complete       (bank_complete_q[prior_pick]),
+    .prior_write               (prior_write),
+    .prior_bank                (prior_bank_q),
+    .bank_peak_write           ({g_bank[1].peak_write, g_bank[0].peak_write}),
+    .bank_write                ({g_bank[1].bank_write, g_bank[0].bank_write}),
+    .bank_read                 ({g_bank[1].bank_read, g_bank[0].bank_read}),
     .fin_valid_s1              (u_result.fin_valid_s1),
     .out_busy_q                (u_result.out_busy_q),
     .array_advance             (array_advance)
