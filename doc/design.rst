@@ -114,6 +114,32 @@ csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BA
 
 Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into one of eight on-chip row slots. The first matcher to ask for a row decides its fate. When the row is complete it is served to both matchers. When it is not, it is used by nobody, counts one ``late_prior`` and its data is dropped when it arrives. A read with an error response counts one ``dram_err`` and makes the row unusable in the same way. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set.
 
+The eight row slots share two one-port RAMs through ``csd_ram_sp``, so that they map to the platform's macros at the full and the layout size. A slot holds up to ``W_MAX / 32`` words of 128 bits (one AXI beat, eight columns). Word *k* of slot *s* is kept in bank ``k[0] ^ b(s)`` at address ``{s, k >> 1}``, where ``b(s)`` is a bit that the slot takes when the first beat of its row arrives. A bank therefore holds half of every slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - size
+     - words a slot
+     - one bank
+     - macros
+   * - full (W_MAX 1920)
+     - 60
+     - 8 slots of 32 words, 256 x 128 bits
+     - 2 x 4 macros 256x32
+   * - layout (W_MAX 640)
+     - 20
+     - 8 slots of 16 words, 128 x 128 bits
+     - 2 x 4 macros 256x32
+
+The banks must take an AXI read beat in every cycle, because ``rready`` is never low, and at the same time feed the one answer in progress, which reads one word every eighth cycle. The bank rule makes this work with one port a bank:
+
+- Reads never come in consecutive cycles. An answer reads a word when it starts and then when it reaches column 6 of a word, so reads are at least eight cycles apart.
+- Writes of consecutive cycles go to different banks. Within a row the word index goes up by one from beat to beat, and the first beat of a row takes ``b(s)`` so that it lands in the other bank than the write of the cycle before. A row of a single beat (W = 32) therefore alternates too.
+- A read takes its bank. A write to the bank being read waits for one cycle in a hold register and is written in the next cycle, when there is no read and the next write, if any, goes to the other bank.
+
+A word in the hold belongs to a row that is still being filled, and a row is read at the earliest two cycles after its last beat, so no read ever finds its word still in the hold. ``csd_tstore_chk`` asserts each part of the rule, that every slot access is made or held and that no bank takes two accesses in a cycle, and compares every word read from the banks with a plain model of the slots.
+
 Dense fields
 ------------
 

@@ -93,6 +93,9 @@ module csd_tstore
   localparam int unsigned TAG_INDEX_W = (LINE_W > FROW_W) ? LINE_W : FROW_W;
   localparam int unsigned TAG_W = 1 + TAG_INDEX_W + 1;
   localparam int unsigned WDATA_DEPTH = 32;
+  localparam int unsigned HALF_W = $clog2((ROW_BEATS_MAX + 1) / 2);
+  localparam int unsigned BANK_AW = SLOT_W + HALF_W;
+  localparam int unsigned BANK_DEPTH = 1 << BANK_AW;
   localparam logic [D_W-1:0] PRIOR_CLAMP = 8'd254;
 
   typedef enum logic [2:0] {
@@ -108,6 +111,7 @@ module csd_tstore
     logic              frame;
     logic [FROW_W-1:0] row;
     logic              err;
+    logic              bank0;
   } slot_t;
 
   typedef struct packed {
@@ -311,35 +315,94 @@ module csd_tstore
   assign rjob_index = fetch_beat_q;
   assign rjob_row_end = fetch_last_burst;
 
-  // Slot RAMs, one per row slot
-  logic [ SLOTS-1:0]                 slot_ram_en;
-  logic [ SLOTS-1:0]                 slot_ram_we;
-  logic [ SLOTS-1:0][    BEAT_W-1:0] slot_ram_addr;
-  logic [ SLOTS-1:0][AXI_DATA_W-1:0] slot_ram_rdata;
-  logic                              serve_rd_en;
-  logic [SLOT_W-1:0]                 serve_slot_q;
-  logic [BEAT_W-1:0]                 serve_word_q;
+  // Slot banks, word k of a slot in bank k[0] ^ bank0 at {slot, k >> 1}
+  // A row's first beat picks bank0 so that it lands in the other bank than the
+  // write of the cycle before, so writes of consecutive cycles never share a
+  // bank. A read wins its bank and a write that meets it waits one cycle in
+  // the hold register, which drains in the next cycle because reads are at
+  // least eight cycles apart.
+  logic [           1:0]                 bank_read;
+  logic [           1:0]                 bank_drain;
+  logic [           1:0]                 bank_write;
+  logic [           1:0]                 bank_en;
+  logic [           1:0]                 bank_we;
+  logic [           1:0][   BANK_AW-1:0] bank_addr;
+  logic [           1:0][AXI_DATA_W-1:0] bank_wdata;
+  logic [           1:0][AXI_DATA_W-1:0] bank_rdata;
+  logic                                  slot_write;
+  logic                                  slot_write_bank;
+  logic [   BANK_AW-1:0]                 slot_write_addr;
+  logic                                  slot_read_bank;
+  logic [   BANK_AW-1:0]                 slot_read_addr;
+  logic                                  last_write_bank_q;
+  logic                                  hold_valid_q;
+  logic                                  hold_bank_q;
+  logic [   BANK_AW-1:0]                 hold_addr_q;
+  logic [AXI_DATA_W-1:0]                 hold_data_q;
+  logic                                  hold_drain;
+  logic                                  hold_fill;
+  logic                                  serve_rd_en;
+  logic [    SLOT_W-1:0]                 serve_slot_q;
+  logic [    BEAT_W-1:0]                 serve_word_q;
+  logic                                  serve_bank_q;
 
-  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_ram
-    logic slot_write;
+  assign slot_write = rbeat_valid && (slot_q[rbeat_slot].state == SLOT_FILLING);
+  assign slot_write_bank = (rbeat_index == '0) ? !last_write_bank_q :
+                           (rbeat_index[0] ^ slot_q[rbeat_slot].bank0);
+  assign slot_write_addr = {rbeat_slot, HALF_W'(rbeat_index >> 1)};
+  assign slot_read_bank = serve_word_q[0] ^ slot_q[serve_slot_q].bank0;
+  assign slot_read_addr = {serve_slot_q, HALF_W'(serve_word_q >> 1)};
 
-    assign slot_write = rbeat_valid && (rbeat_slot == SLOT_W'(slot)) &&
-                        (slot_q[slot].state == SLOT_FILLING);
-    assign slot_ram_we[slot] = slot_write;
-    assign slot_ram_en[slot] = slot_write || (serve_rd_en && (serve_slot_q == SLOT_W'(slot)));
-    assign slot_ram_addr[slot] = slot_write ? rbeat_index : serve_word_q;
+  assign hold_drain = hold_valid_q && !(serve_rd_en && (slot_read_bank == hold_bank_q));
+  assign hold_fill = slot_write && ((serve_rd_en && (slot_read_bank == slot_write_bank)) ||
+                                    (hold_drain && (hold_bank_q == slot_write_bank)));
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign bank_read[bank] = serve_rd_en && (slot_read_bank == 1'(bank));
+    assign bank_drain[bank] = hold_drain && (hold_bank_q == 1'(bank));
+    assign bank_write[bank] = slot_write && !hold_fill && (slot_write_bank == 1'(bank));
+
+    assign bank_en[bank] = bank_read[bank] || bank_drain[bank] || bank_write[bank];
+    assign bank_we[bank] = !bank_read[bank];
+    assign bank_addr[bank] = bank_read[bank] ? slot_read_addr :
+                             bank_drain[bank] ? hold_addr_q : slot_write_addr;
+    assign bank_wdata[bank] = bank_drain[bank] ? hold_data_q : rbeat_data;
 
     csd_ram_sp #(
         .WIDTH(AXI_DATA_W),
-        .DEPTH(ROW_BEATS_MAX)
-    ) u_slot_ram (
+        .DEPTH(BANK_DEPTH)
+    ) u_slot_bank (
         .clk      (clk),
-        .ram_en   (slot_ram_en[slot]),
-        .ram_we   (slot_ram_we[slot]),
-        .ram_addr ($clog2(ROW_BEATS_MAX)'(slot_ram_addr[slot])),
-        .ram_wdata(rbeat_data),
-        .ram_rdata(slot_ram_rdata[slot])
+        .ram_en   (bank_en[bank]),
+        .ram_we   (bank_we[bank]),
+        .ram_addr (bank_addr[bank]),
+        .ram_wdata(bank_wdata[bank]),
+        .ram_rdata(bank_rdata[bank])
     );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_write_bank_q <= 1'b0;
+      hold_valid_q <= 1'b0;
+      hold_bank_q <= 1'b0;
+      hold_addr_q <= '0;
+    end else begin
+      if (slot_write) begin
+        last_write_bank_q <= slot_write_bank;
+      end
+      hold_valid_q <= hold_fill || (hold_valid_q && !hold_drain);
+      if (hold_fill) begin
+        hold_bank_q <= slot_write_bank;
+        hold_addr_q <= slot_write_addr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_fill) begin
+      hold_data_q <= rbeat_data;
+    end
   end
 
   // Requests, one outstanding per matcher
@@ -409,6 +472,7 @@ module csd_tstore
       serve_lmatch_q <= 1'b0;
       serve_slot_q <= '0;
       serve_word_q <= '0;
+      serve_bank_q <= 1'b0;
       serve_col_q <= '0;
       serve_cols_q <= '0;
       serve_word_valid_q <= 1'b0;
@@ -440,6 +504,7 @@ module csd_tstore
         SERVE_STREAM: begin
           if (serve_rd_en) begin
             serve_word_q <= serve_word_q + 1'b1;
+            serve_bank_q <= slot_read_bank;
           end
           if (serve_rd_pending_q) begin
             serve_word_valid_q <= 1'b1;
@@ -462,7 +527,7 @@ module csd_tstore
 
   always_ff @(posedge clk) begin
     if (serve_rd_pending_q) begin
-      serve_word_data_q <= slot_ram_rdata[serve_slot_q];
+      serve_word_data_q <= bank_rdata[serve_bank_q];
     end
   end
 
@@ -502,7 +567,7 @@ module csd_tstore
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_q[slot] <= '{state: SLOT_EMPTY, frame: 1'b0, row: '0, err: 1'b0};
+        slot_q[slot] <= '{state: SLOT_EMPTY, frame: 1'b0, row: '0, err: 1'b0, bank0: 1'b0};
       end
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -511,6 +576,9 @@ module csd_tstore
         end
       end
 
+      if (slot_write && (rbeat_index == '0)) begin
+        slot_q[rbeat_slot].bank0 <= slot_write_bank;
+      end
       if (rbeat_valid && rbeat_last && rbeat_err) begin
         slot_q[rbeat_slot].err <= 1'b1;
       end
@@ -527,7 +595,8 @@ module csd_tstore
             state: SLOT_EMPTY,
             frame: fetch_frame_q,
             row: fetch_row_q,
-            err: 1'b0
+            err: 1'b0,
+            bank0: 1'b0
         };
       end else if (rjob_push && (fetch_beat_q == '0)) begin
         slot_q[fetch_slot].state <= SLOT_FILLING;
@@ -690,7 +759,7 @@ module csd_tstore
   // Fields of the shared structs that this unit does not use
   logic unused_ok;
   assign unused_ok = &{1'b0, lbuf_all_line, dense_tstore_prior.none, in_params, wr_params,
-                       serve_req.valid, serve_slot.err};
+                       serve_req.valid, serve_slot.err, serve_slot.bank0};
 
   csd_tstore_axi #(
       .SLOT_W(SLOT_W),

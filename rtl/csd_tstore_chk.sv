@@ -1,8 +1,13 @@
-// Checker for csd_tstore: AXI master rules and prior stream framing
+// Checker for csd_tstore: AXI master rules, prior stream framing and the slot bank rule
 
 module csd_tstore_chk
   import csd_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS = 8,
+    parameter int unsigned SLOT_W = 3,
+    parameter int unsigned BEAT_W = 7,
+    parameter int unsigned ROW_BEATS_MAX = 8
+) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               aresetn,
@@ -25,7 +30,27 @@ module csd_tstore_chk
     input logic                               tstore_gmatch_prior_valid,
     input csd_prior_beat_t                    tstore_gmatch_prior,
     input logic                               tstore_lmatch_prior_valid,
-    input csd_prior_beat_t                    tstore_lmatch_prior
+    input csd_prior_beat_t                    tstore_lmatch_prior,
+    input logic                               slot_write,
+    input logic                               slot_write_bank,
+    input logic            [      SLOT_W-1:0] rbeat_slot,
+    input logic            [      BEAT_W-1:0] rbeat_index,
+    input logic            [  AXI_DATA_W-1:0] rbeat_data,
+    input logic                               serve_rd_en,
+    input logic                               serve_rd_pending_q,
+    input logic                               slot_read_bank,
+    input logic                               slot_read_ready,
+    input logic            [      SLOT_W-1:0] serve_slot_q,
+    input logic            [      BEAT_W-1:0] serve_word_q,
+    input logic            [             1:0] bank_read,
+    input logic            [             1:0] bank_drain,
+    input logic            [             1:0] bank_write,
+    input logic            [             1:0] bank_en,
+    input logic            [             1:0] bank_we,
+    input logic            [  AXI_DATA_W-1:0] bank_read_data,
+    input logic                               hold_valid_q,
+    input logic                               hold_bank_q,
+    input logic                               hold_fill
 );
 
   // Requests stay until taken, with stable payload
@@ -107,9 +132,96 @@ module csd_tstore_chk
     !(tstore_gmatch_prior_valid && tstore_lmatch_prior_valid))
   else $error("csd_tstore: two prior streams at once");
 
+  // Slot banks: the bank rule
+  // Reads never come in consecutive cycles and writes of consecutive cycles
+  // use different banks, so a write held behind a read drains in the next
+  // cycle. Every access is made or held, and no bank takes two in a cycle.
+  logic       write_before_q;
+  logic       write_bank_before_q;
+  logic [1:0] bank_single;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_before_q <= 1'b0;
+      write_bank_before_q <= 1'b0;
+    end else begin
+      write_before_q <= slot_write;
+      write_bank_before_q <= slot_write_bank;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    assign bank_single[bank] = $onehot0({bank_read[bank], bank_drain[bank], bank_write[bank]});
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) serve_rd_en |=> !serve_rd_en)
+  else $error("csd_tstore: slot reads in consecutive cycles");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_write && write_before_q |-> (slot_write_bank != write_bank_before_q))
+  else $error("csd_tstore: slot writes of consecutive cycles in one bank");
+  assert property (@(posedge clk) disable iff (!rst_n) &bank_single)
+  else $error("csd_tstore: slot bank used twice in a cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (bank_en == (bank_read | bank_drain | bank_write)) &&
+    ((bank_we & bank_en) == (bank_drain | bank_write)))
+  else $error("csd_tstore: slot bank enable does not match its access");
+  assert property (@(posedge clk) disable iff (!rst_n) serve_rd_en |-> bank_read[slot_read_bank])
+  else $error("csd_tstore: slot read not made");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_write |-> bank_write[slot_write_bank] || hold_fill)
+  else $error("csd_tstore: slot write neither made nor held");
+  assert property (@(posedge clk) disable iff (!rst_n) hold_valid_q |-> bank_drain[hold_bank_q])
+  else $error("csd_tstore: held slot write not drained in the next cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) serve_rd_en |-> slot_read_ready)
+  else $error("csd_tstore: slot read while the slot is not ready");
+
+  // Slot words against a plain model, taken when the write is requested
+  localparam int unsigned MODEL_WORDS = 1 << BEAT_W;
+
+  logic [AXI_DATA_W-1:0] model_word     [SLOTS][MODEL_WORDS];
+  logic                  model_valid    [SLOTS][MODEL_WORDS];
+  logic [AXI_DATA_W-1:0] expect_word_q;
+  logic                  expect_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int word = 0; word < MODEL_WORDS; word++) begin
+          model_valid[slot][word] <= 1'b0;
+        end
+      end
+      expect_valid_q <= 1'b0;
+    end else begin
+      if (slot_write) begin
+        model_word[rbeat_slot][rbeat_index]  <= rbeat_data;
+        model_valid[rbeat_slot][rbeat_index] <= 1'b1;
+      end
+      if (serve_rd_en) begin
+        expect_word_q  <= model_word[serve_slot_q][serve_word_q];
+        expect_valid_q <= model_valid[serve_slot_q][serve_word_q];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slot_write |-> (int'(rbeat_index) < ROW_BEATS_MAX))
+  else $error("csd_tstore: slot write beyond the row");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    serve_rd_en |-> (int'(serve_word_q) < ROW_BEATS_MAX) &&
+                    model_valid[serve_slot_q][serve_word_q])
+  else $error("csd_tstore: slot word read before it was written");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    serve_rd_pending_q && expect_valid_q |-> (bank_read_data == expect_word_q))
+  else $error("csd_tstore: slot word read back differs from the word written");
+
 endmodule
 
-bind csd_tstore csd_tstore_chk u_csd_tstore_chk (
+bind csd_tstore csd_tstore_chk #(
+    .SLOTS        (SLOTS),
+    .SLOT_W       (SLOT_W),
+    .BEAT_W       (BEAT_W),
+    .ROW_BEATS_MAX(ROW_BEATS_MAX)
+) u_csd_tstore_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .aresetn                  (aresetn),
@@ -132,5 +244,25 @@ bind csd_tstore csd_tstore_chk u_csd_tstore_chk (
     .tstore_gmatch_prior_valid(tstore_gmatch_prior_valid),
     .tstore_gmatch_prior      (tstore_gmatch_prior),
     .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
-    .tstore_lmatch_prior      (tstore_lmatch_prior)
+    .tstore_lmatch_prior      (tstore_lmatch_prior),
+    .slot_write               (slot_write),
+    .slot_write_bank          (slot_write_bank),
+    .rbeat_slot               (rbeat_slot),
+    .rbeat_index              (rbeat_index),
+    .rbeat_data               (rbeat_data),
+    .serve_rd_en              (serve_rd_en),
+    .serve_rd_pending_q       (serve_rd_pending_q),
+    .slot_read_bank           (slot_read_bank),
+    .slot_read_ready          (slot_q[serve_slot_q].state == SLOT_READY),
+    .serve_slot_q             (serve_slot_q),
+    .serve_word_q             (serve_word_q),
+    .bank_read                (bank_read),
+    .bank_drain               (bank_drain),
+    .bank_write               (bank_write),
+    .bank_en                  (bank_en),
+    .bank_we                  (bank_we),
+    .bank_read_data           (bank_rdata[serve_bank_q]),
+    .hold_valid_q             (hold_valid_q),
+    .hold_bank_q              (hold_bank_q),
+    .hold_fill                (hold_fill)
 );

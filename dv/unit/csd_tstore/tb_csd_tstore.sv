@@ -116,6 +116,7 @@ module tb_csd_tstore;
   int wbeat_in_burst = 0;
   int b_pending = 0;
   int read_latency = 20;
+  bit follow_serve = 1'b0;
   logic [ADDR_W-1:0] late_addr = '1;
   bit slow_w = 1'b0;
   bit error_reads = 1'b0;
@@ -171,6 +172,7 @@ module tb_csd_tstore;
     logic [ADDR_W-1:0] addr;
     int beats;
     int due;
+    int issued;
   } rburst_t;
   rburst_t rq [$];
   int rbeat = 0;
@@ -195,11 +197,22 @@ module tb_csd_tstore;
       burst.beats = int'(arlen) + 1;
       burst.due = cycle + ((araddr >= late_addr && araddr < late_addr + STRIDE) ?
                            LATE_LATENCY : read_latency);
+      burst.issued = cycle;
+      if (follow_serve) burst.due += $urandom_range(0, 40);
       rq.push_back(burst);
     end
   end
 
-  // R beats: one beat at a time from the oldest burst once it is due
+  // R beats: one beat at a time from the oldest burst once it is due. With
+  // follow_serve the latency varies by up to 40 cycles and a burst starts
+  // only while csd_tstore serves a matcher, or FOLLOW_WAIT cycles after its
+  // request, so that the beats meet slot reads.
+  localparam int unsigned FOLLOW_WAIT = 850;
+  logic r_gate;
+
+  assign r_gate = !follow_serve || (rbeat != 0) || (int'(dut.serve_state_q) != 0) ||
+                  (rq.size() > 0 && cycle >= rq[0].issued + FOLLOW_WAIT);
+
   always @(posedge clk) begin
     if (!axi_raw_n) begin
       rvalid <= 1'b0;
@@ -213,7 +226,7 @@ module tb_csd_tstore;
           rbeat++;
         end
       end
-      if (rq.size() > 0 && rq[0].due <= cycle) begin
+      if (rq.size() > 0 && rq[0].due <= cycle && r_gate) begin
         rvalid <= 1'b1;
         rlast <= (rbeat == rq[0].beats - 1);
         rresp <= error_reads ? 2'b10 : 2'b00;
@@ -229,7 +242,9 @@ module tb_csd_tstore;
   end
 
   // Expected prior bytes by frame parity: encode as stored in DRAM
-  byte unsigned written [2][ROWS][COLS][2];
+  byte unsigned written [2][ROWS][W_MAX / 4][2];
+
+  int cols_now = COLS;
 
   function automatic byte unsigned encode(input csd_prior_t sample);
     if (!sample.valid) return 8'hFF;
@@ -241,6 +256,17 @@ module tb_csd_tstore;
   int map_dones = 0;
   csd_prior_beat_t l_got [$];
   csd_prior_beat_t g_got [$];
+
+  // Slot bank traffic: writes held behind a read, and rows whose first beat
+  // directly follows a beat of another row
+  int held_writes = 0, row_switches = 0;
+  logic write_before = 1'b0;
+
+  always @(posedge clk) begin
+    if (dut.hold_fill) held_writes++;
+    if (dut.slot_write && dut.rbeat_index == '0 && write_before) row_switches++;
+    write_before <= dut.slot_write;
+  end
 
   always @(posedge clk) begin
     if (g_valid) g_got.push_back(g_beat);
@@ -291,8 +317,8 @@ module tb_csd_tstore;
     if (got[0].none) begin
       if (got.size() != 1) fail("none answer with more than one beat");
     end else begin
-      if (got.size() != COLS) fail($sformatf("row %0d answered with %0d beats", row, got.size()));
-      for (int c = 0; c < got.size() && c < COLS; c++) begin
+      if (got.size() != cols_now) fail($sformatf("row %0d answered with %0d beats", row, got.size()));
+      for (int c = 0; c < got.size() && c < cols_now; c++) begin
         byte unsigned lr, rl;
         lr = written[~frame][row][c][0];
         rl = written[~frame][row][c][1];
@@ -338,6 +364,13 @@ module tb_csd_tstore;
         ask(1'b1, frame, j, got_l);
         had[j] = got_l;
         if ((j % 4) == 2 && got_g != got_l) fail($sformatf("row %0d served to one matcher only", j));
+        // A second answer for an older row, which sits in the same bank
+        // parity as the row that is arriving
+        if (follow_serve && j >= 2) begin
+          bit got_again;
+          ask(1'b1, frame, j - 2, got_again);
+          if (got_again != had[j-2]) fail($sformatf("row %0d answered differently the second time", j - 2));
+        end
         if (write_dense) dense_row(frame, j);
       end
       tick(LINE / 2);
@@ -352,12 +385,12 @@ module tb_csd_tstore;
   endtask
 
   task automatic dense_row(input bit frame, input int row);
-    for (int c = 0; c < COLS; c++) begin
+    for (int c = 0; c < cols_now; c++) begin
       dense_beat = '0;
       dense_beat.frame = frame;
       dense_beat.row = FROW_W'(row);
       dense_beat.col = FB_W'(c);
-      dense_beat.last = (c == COLS - 1);
+      dense_beat.last = (c == cols_now - 1);
       dense_beat.lr = '{valid: ($urandom_range(0, 5) != 0), d: 8'($urandom)};
       dense_beat.rl = '{valid: ($urandom_range(0, 5) != 0), d: 8'($urandom)};
       written[frame][row][c][0] = encode(dense_beat.lr);
@@ -376,6 +409,7 @@ module tb_csd_tstore;
 
   bit had [ROWS];
   int reads_before;
+  int stress_widths [3] = '{256, 96, 32};
 
   initial begin
     set_params(1'b0, W);
@@ -468,6 +502,38 @@ module tb_csd_tstore;
     if (count(had) != 0) fail("frame written across aresetn was used as a prior");
     run_frame(1'b0, 1'b1, had);
     if (count(had) != ROWS) fail("prior not back after aresetn");
+
+    // Slot banks under load: read data of later rows streams in while the
+    // matchers read, at 8, 3 and 1 beats a row
+    follow_serve = 1'b1;
+    foreach (stress_widths[i]) begin
+      int held_before, switches_before;
+      held_before = held_writes;
+      switches_before = row_switches;
+      cols_now = stress_widths[i] / 4;
+      set_params(1'b1, stress_widths[i]);
+      run_frame(1'b1, 1'b1, had);
+      repeat (3) begin
+        run_frame(1'b0, 1'b1, had);
+        if (count(had) != ROWS) fail($sformatf("W %0d: %0d of %0d rows had a prior",
+                                               stress_widths[i], count(had), ROWS));
+        run_frame(1'b1, 1'b1, had);
+        if (count(had) != ROWS) fail($sformatf("W %0d: %0d of %0d rows had a prior",
+                                               stress_widths[i], count(had), ROWS));
+      end
+      $display("W %0d: %0d slot writes held behind a read, %0d rows right after another",
+               stress_widths[i], held_writes - held_before, row_switches - switches_before);
+      if (held_writes == held_before) fail($sformatf("W %0d: no slot write met a read",
+                                                    stress_widths[i]));
+      if (row_switches == switches_before) begin
+        fail($sformatf("W %0d: no row started right after another row's beat", stress_widths[i]));
+      end
+    end
+    follow_serve = 1'b0;
+    cols_now = COLS;
+    set_params(1'b1, W);
+    run_frame(1'b0, 1'b1, had);
+    run_frame(1'b1, 1'b1, had);
 
     // Depth map: every line of a frame lands at its place, then MAP_DONE.
     // The second frame runs beside prior traffic, so the two write sources
