@@ -1,9 +1,10 @@
 // Clarkston-SDE line buffers.
-// The writer packs camera pairs into 8-pixel Y/C and decimated words, writes each word
-// into the RAM of its line in two rings, and streams 5-row decimated columns of the left
-// camera to the interest operator out of a 4-line window. A line is announced once its
-// last word is written, with the sequence number readers address it by, and its metadata
-// is queued for the renderer. Reader holds are checked at every line start for overruns.
+// The writer packs camera pairs into 8-pixel Y/C and decimated words, writes each Y/C
+// word into the RAM of its line and each decimated word into the bank of its line, and
+// streams 5-row decimated columns of the left camera to the interest operator out of a
+// 4-line window. A line is announced once its last word has gone to both rings, with the
+// sequence number readers address it by, and its metadata is queued for the renderer.
+// Reader holds are checked at every line start for overruns.
 // LUMA_ONLY, set by the depth build, keeps a ring of LUMA_LINES lines of 8-bit luma in
 // place of the Y/C ring, for the local matcher alone, and closes the renderer word ports.
 
@@ -295,11 +296,16 @@ module csd_lbuf
   assign lbuf_interest_col = col_q;
 
   // Rings.
-  // The per-RAM client maps are read only by the bound checker.
+  // The per-RAM client maps and the write buffer state are read only by the bound
+  // checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CAMS-1:0][  YC_RING-1:0][3:0] yc_ram_use;
-  logic [CAMS-1:0][  YC_RING-1:0]      yc_ram_want;
-  logic [CAMS-1:0][DEC_LINES-1:0][1:0] dec_ram_use;
+  logic [      CAMS-1:0][  YC_RING-1:0][3:0] yc_ram_use;
+  logic [      CAMS-1:0][  YC_RING-1:0]      yc_ram_want;
+  logic [      CAMS-1:0][DEC_BANKS-1:0][1:0] dec_ram_use;
+  logic                                      dec_store_valid;
+  logic [DEC_SLOT_W-1:0]                     dec_store_slot;
+  logic                                      dec_pend_valid;
+  logic                                      dec_pend_force;
   /* verilator lint_on UNUSEDSIGNAL */
 
   csd_lbuf_ycring #(
@@ -342,7 +348,11 @@ module csd_lbuf
       .lbuf_gmatch_tile_gnt   (lbuf_gmatch_tile_gnt),
       .lbuf_gmatch_tile_rvalid(lbuf_gmatch_tile_rvalid),
       .lbuf_gmatch_tile       (lbuf_gmatch_tile),
-      .ram_use                (dec_ram_use)
+      .ram_use                (dec_ram_use),
+      .store_valid            (dec_store_valid),
+      .store_slot             (dec_store_slot),
+      .pend_valid             (dec_pend_valid),
+      .pend_force             (dec_pend_force)
   );
 
   // Hold distances at each line start

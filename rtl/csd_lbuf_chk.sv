@@ -46,7 +46,11 @@ module csd_lbuf_chk
     input logic [           LSEQ_W-1:0]                     wr_seq_q,
     input logic [             CAMS-1:0][  YC_RING-1:0][3:0] yc_ram_use,
     input logic [             CAMS-1:0][  YC_RING-1:0]      yc_ram_want,
-    input logic [             CAMS-1:0][DEC_LINES-1:0][1:0] dec_ram_use,
+    input logic [             CAMS-1:0][DEC_BANKS-1:0][1:0] dec_ram_use,
+    input logic                                             dec_store_valid,
+    input logic [$clog2(DEC_LINES)-1:0]                     dec_store_slot,
+    input logic                                             dec_pend_valid,
+    input logic                                             dec_pend_force,
     input logic                                             yc_wr_en_q,
     input logic [  $clog2(YC_RING)-1:0]                     yc_wr_slot_q,
     input logic                                             dec_wr_en_q,
@@ -172,9 +176,9 @@ module csd_lbuf_chk
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(yc_ram_use[cam][slot]))
       else $error("csd_lbuf: two clients on Y/C RAM %0d of camera %0d", slot, cam);
     end
-    for (genvar slot = 0; slot < DEC_LINES; slot++) begin : g_dec
-      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_ram_use[cam][slot]))
-      else $error("csd_lbuf: two clients on decimated RAM %0d of camera %0d", slot, cam);
+    for (genvar bank = 0; bank < DEC_BANKS; bank++) begin : g_dec
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dec_ram_use[cam][bank]))
+      else $error("csd_lbuf: two clients on decimated bank %0d of camera %0d", bank, cam);
     end
     // A renderer port that asks for a RAM gets it, or its twin does, unless the
     // writer has it
@@ -187,10 +191,87 @@ module csd_lbuf_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         yc_wr_en_q |-> yc_ram_use[cam][yc_wr_slot_q][0])
     else $error("csd_lbuf: Y/C write lost");
-    assert property (@(posedge clk) disable iff (!rst_n)
-        dec_wr_en_q |-> dec_ram_use[cam][dec_wr_slot_q][0])
-    else $error("csd_lbuf: decimated write lost");
   end
+
+  // Decimated write buffer.
+  // Words come at most once per 16 cycles, and a word is written at most 15 cycles
+  // after it came, so the one-word buffer never overflows. The model counts the words
+  // owed to the RAMs apart from the buffer.
+  localparam int unsigned DEC_WORD_CYCLES = 2 * WORD_PIX;
+  localparam int unsigned DEC_WAIT_MAX = DEC_WORD_CYCLES - 2;
+
+  logic [CAMS-1:0][DEC_BANKS-1:0] dec_writes;
+  logic [1:0] dec_owed_q;
+  logic [4:0] dec_owed_age_q;
+  logic [1:0] dec_owed_next;
+  logic [$clog2(DEC_LINES)-1:0] dec_owed_slot_q;
+  logic [$clog2(DEC_LINES)-1:0] dec_write_slot;
+
+  always_comb begin
+    for (int cam = 0; cam < CAMS; cam++) begin
+      for (int bank = 0; bank < DEC_BANKS; bank++) begin
+        dec_writes[cam][bank] = dec_ram_use[cam][bank][0];
+      end
+    end
+  end
+
+  assign dec_owed_next = dec_owed_q + 2'(dec_wr_en_q) - 2'(|dec_writes[0]);
+
+  always_ff @(posedge clk) begin
+    if (dec_wr_en_q) begin
+      dec_owed_slot_q <= dec_wr_slot_q;
+    end
+  end
+
+  assign dec_write_slot = (dec_owed_q != '0) ? dec_owed_slot_q : dec_wr_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_owed_q <= '0;
+      dec_owed_age_q <= '0;
+    end else begin
+      dec_owed_q <= dec_owed_next;
+      dec_owed_age_q <= (dec_owed_next == '0) ? '0 : dec_owed_age_q + 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_wr_en_q |=> !dec_wr_en_q [* DEC_WORD_CYCLES - 1])
+  else $error("csd_lbuf: decimated words closer than %0d cycles", DEC_WORD_CYCLES);
+  assert property (@(posedge clk) disable iff (!rst_n) !(dec_wr_en_q && dec_pend_valid))
+  else $error("csd_lbuf: decimated word arrived with the write buffer full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(dec_writes[0]) && $onehot0(dec_writes[1]) && (dec_writes[0] == dec_writes[1]))
+  else $error("csd_lbuf: decimated words not written once, to one bank of each camera");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|dec_writes[0]) |-> dec_store_valid && dec_writes[0][int'(dec_write_slot)%DEC_BANKS])
+  else $error("csd_lbuf: decimated word of slot %0d written to the wrong bank", dec_write_slot);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dec_owed_q <= 2'd1) && (dec_owed_q == 2'(dec_pend_valid)))
+  else $error("csd_lbuf: decimated write lost or doubled (%0d words owed)", dec_owed_q);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_owed_age_q <= 5'(DEC_WAIT_MAX + 1))
+  else $error("csd_lbuf: decimated word buffered for %0d cycles", dec_owed_age_q);
+  assert property (@(posedge clk) disable iff (!rst_n) dec_pend_force |-> (|dec_writes[0]))
+  else $error("csd_lbuf: due decimated word not written");
+
+  // A tile never reads a line with a word still to be written, and is refused only
+  // for that or for a due buffered word
+  function automatic logic dec_on_tile(input logic [$clog2(DEC_LINES)-1:0] slot,
+                                       input logic [LSEQ_W-1:0] seq0);
+    logic [$clog2(DEC_LINES)-1:0] row;
+    row = slot - seq0[$clog2(DEC_LINES)-1:0];
+    return row < 8;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lbuf_gmatch_tile_gnt && dec_store_valid
+      |-> !dec_on_tile(dec_store_slot, gmatch_lbuf_tile_addr.seq0))
+  else $error("csd_lbuf: decimated tile granted on a line with a word still to be written");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmatch_lbuf_tile_req && !lbuf_gmatch_tile_gnt
+      |-> dec_store_valid && (dec_pend_force || dec_on_tile(dec_store_slot,
+                                                           gmatch_lbuf_tile_addr.seq0)))
+  else $error("csd_lbuf: decimated tile refused without a reason");
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_win
     assert property (@(posedge clk) disable iff (!rst_n) !(win_rd[bank] && win_wr[bank]))
@@ -281,6 +362,10 @@ bind csd_lbuf csd_lbuf_chk #(
     .yc_ram_use             (yc_ram_use),
     .yc_ram_want            (yc_ram_want),
     .dec_ram_use            (dec_ram_use),
+    .dec_store_valid        (dec_store_valid),
+    .dec_store_slot         (dec_store_slot),
+    .dec_pend_valid         (dec_pend_valid),
+    .dec_pend_force         (dec_pend_force),
     .yc_wr_en_q             (yc_wr_en_q),
     .yc_wr_slot_q           (yc_wr_slot_q),
     .dec_wr_en_q            (dec_wr_en_q),

@@ -32,6 +32,12 @@ package csd_pkg;
   localparam int unsigned DEC_WORDS_MAX = W_MAX / 2 / WORD_PIX;
   localparam int unsigned YC_LINES = 52;
   localparam int unsigned DEC_LINES = 32;
+  // Decimated ring banks. A RAM holds four lines, or two when that is all that fits in
+  // the 256 words of the 256x32 macro, so the eight rows of a tile always lie in eight
+  // different RAMs.
+  localparam int unsigned DEC_LINE_WORDS = 2 ** $clog2(DEC_WORDS_MAX);
+  localparam int unsigned DEC_RAM_LINES = (DEC_LINE_WORDS <= 64) ? 4 : 2;
+  localparam int unsigned DEC_BANKS = DEC_LINES / DEC_RAM_LINES;
   // Luma ring of the depth build: the local matcher's hold lags the line being
   // written by at most 27 lines under the schedule of the design specification
   localparam int unsigned LUMA_LINES = 28;

@@ -6,8 +6,9 @@
 // specification. Phases with frozen holds and a stalled renderer check overrun
 // counting and the metadata FIFO. Each fixed stretch of lines has a reader ask,
 // against the rule, for the line being written, which must lose every meeting
-// with the writer. LUMA_ONLY runs the luma-only ring of the depth build, with
-// no renderer word reads.
+// with the writer, and one stretch has the decimated tile port asked every cycle,
+// so that every decimated word waits in the write buffer until it is due.
+// LUMA_ONLY runs the luma-only ring of the depth build, with no renderer word reads.
 
 module tb_csd_lbuf #(
     parameter bit LUMA_ONLY = 1'b0
@@ -23,6 +24,8 @@ module tb_csd_lbuf #(
   // Oldest line that a luma tile or a word may read, behind the newest announced
   localparam int LM_SPAN = RING - 8;
   localparam int SY_SPAN = YC_LINES - 8;
+  // Cycles a decimated word may wait in the write buffer before it takes its bank
+  localparam int DEC_WAIT_MAX = 2 * WORD_PIX - 2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -131,6 +134,12 @@ module tb_csd_lbuf #(
   int gm_grants = 0, lm_grants = 0, sy_grants = 0;
   int lm_waits = 0, eye_meetings = 0, wild_denials = 0, wild_cycles = 0, gm_wild_denials = 0;
   int lm_wild_denials = 0;
+  int gm_busy_denials = 0, gm_forced = 0, gm_stale_denials = 0;
+
+  // Decimated write buffer: the word waiting for its bank, by slot
+  bit dec_pend = 1'b0;
+  int dec_pend_slot = 0;
+  int dec_pend_wait = 0;
   int cols_seen = 0, metas_popped = 0;
 
   function automatic int ref_slot(int seq);
@@ -273,6 +282,7 @@ module tb_csd_lbuf #(
   bit                           turn    [CAMS];
   bit                           sy_wild;
   bit                           gm_wild;
+  bit                           gm_busy;
   bit                           lm_wild;
   bit                           gm_done;
   bit                           lm_done;
@@ -446,6 +456,7 @@ module tb_csd_lbuf #(
     sy_req  = sy_req & ~sy_done;
     sy_wild = 1'b0;
     gm_wild = 1'b0;
+    gm_busy = lines_written > 60 && lines_written <= 68;
     lm_wild = 1'b0;
     if (newest < 12) begin
       gm_req = 1'b0;
@@ -454,7 +465,7 @@ module tb_csd_lbuf #(
       return;
     end
     // Every line read has been written since reset and is still inside its ring
-    if (!gm_req && $urandom_range(0, 3) == 0) begin
+    if (!gm_req && (gm_busy || $urandom_range(0, 3) == 0)) begin
       gm_req = 1'b1;
       gm_addr.seq0 = LSEQ_W'(clamp0(newest - 7 - $urandom_range(0, 20)));
       gm_addr.word_l = DECW_W'($urandom_range(0, W / 16 - 1));
@@ -514,7 +525,36 @@ module tb_csd_lbuf #(
   task automatic check_grants();
     bit [EYES-1:0][CAMS-1:0] sy_expect_gnt;
     bit                      lm_expect_gnt;
+    bit                      gm_expect_gnt;
     int                      lm_seq0 = int'(lm_addr.seq0);
+    bit                      store_valid;
+    int                      store_slot;
+    bit                      store_due;
+    bit                      store_on_rows;
+    bit                      store_on_bank;
+
+    // A decimated tile waits while a word of one of its lines is still to be written,
+    // or while the buffered word is due and needs one of its banks. The new word is
+    // taken from the DUT's writer stage.
+    store_valid = dec_pend || dut.dec_wr_en_q;
+    store_slot = dec_pend ? dec_pend_slot : int'(dut.dec_wr_slot_q);
+    store_due = dec_pend && (dec_pend_wait == DEC_WAIT_MAX);
+    store_on_rows = ((store_slot - int'(gm_addr.seq0)) & (DEC_LINES - 1)) < 8;
+    store_on_bank = ((store_slot - int'(gm_addr.seq0)) & (DEC_BANKS - 1)) < 8;
+    gm_expect_gnt = gm_req && !(store_valid && (store_on_rows || (store_due && store_on_bank)));
+    if (gm_req && !gm_expect_gnt && !gm_wild) begin
+      if (gm_busy) gm_busy_denials++;
+      if (store_on_rows) gm_stale_denials++;
+      else gm_forced++;
+    end
+    if (store_valid && gm_expect_gnt && store_on_bank) begin
+      if (!dec_pend) dec_pend_wait = -1;
+      dec_pend = 1'b1;
+      dec_pend_slot = store_slot;
+      dec_pend_wait++;
+    end else begin
+      dec_pend = 1'b0;
+    end
     for (int cam = 0; cam < CAMS; cam++) begin
       bit meet = sy_req[0][cam] && sy_req[1][cam] && same_ram(
           int'(sy_addr[0][cam].seq), int'(sy_addr[1][cam].seq)
@@ -552,8 +592,8 @@ module tb_csd_lbuf #(
       end
     end
     if (gm_wild && !gm_gnt) gm_wild_denials++;
-    if (gm_req && !gm_wild && !gm_gnt) begin
-      $display("ERROR %0d: decimated tile refused", cycle);
+    if (gm_gnt !== gm_expect_gnt) begin
+      $display("ERROR %0d: decimated tile grant %0d, expected %0d", cycle, gm_gnt, gm_expect_gnt);
       errors++;
     end
     if (lm_gnt !== lm_expect_gnt) begin
@@ -665,8 +705,15 @@ module tb_csd_lbuf #(
           wild_denials, gm_wild_denials, lm_wild_denials, LUMA_ONLY ? 0 : W, W / 2, W);
       errors++;
     end
+    // Every decimated word of the busy stretch waits until it is due, or until a tile
+    // asks for its line, and then takes one cycle from the tile port
+    if (gm_busy_denials != 8 * W / 16) begin
+      $display("ERROR %0d decimated tiles refused in the busy stretch, expected %0d",
+               gm_busy_denials, 8 * W / 16);
+      errors++;
+    end
     if ((!LUMA_ONLY && (lm_waits == 0 || eye_meetings == 0)) || (LUMA_ONLY && sy_grants != 0)
-        || drops == 0 || overruns_expected <= drops) begin
+        || drops == 0 || overruns_expected <= drops || gm_forced == 0) begin
       $display(
           "ERROR stimulus too narrow: wild denials %0d, luma waits %0d, meetings %0d, drops %0d",
           wild_denials, lm_waits, eye_meetings, drops);
@@ -677,6 +724,8 @@ module tb_csd_lbuf #(
     $display("csd_lbuf: luma waits %0d, eye meetings %0d", lm_waits, eye_meetings);
     $display("csd_lbuf: writer won %0d word, %0d decimated and %0d luma tile meetings",
              wild_denials, gm_wild_denials, lm_wild_denials);
+    $display("csd_lbuf: decimated tiles refused for a due buffered word %0d, for a line %s %0d",
+             gm_forced, "still being written", gm_stale_denials);
     if (LUMA_ONLY) $display("csd_lbuf: luma-only ring of %0d lines", RING);
     else $display("csd_lbuf: Y/C ring of %0d lines", RING);
     $display("csd_lbuf: overruns %0d (%0d metadata drops)", overruns_seen, drops);
