@@ -292,7 +292,7 @@ csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot 
 Line memory
 -----------
 
-csd_lbuf writes every camera pair into two rings, and a line is announced on ``lbuf_all_line`` once its last word has gone to both. The Y/C ring keeps ``YC_LINES`` = 52 lines of 8-pixel Y/C words for csd_lmatch's five-row luma tiles and the renderer's words, in one single-port RAM per line and camera. The decimated ring keeps ``DEC_LINES`` = 32 lines of 8-pixel decimated words for csd_gmatch's eight-row tiles, each line in the slot given by the low bits of its ``seq``, in banked RAMs as described below. A four-line window of decimated left luma feeds csd_interest. A ring of *n* lines holds the line being written and the *n* - 1 lines before it, and a line start that leaves a reader's hold *n* or more lines behind is an overrun.
+csd_lbuf writes every camera pair into two rings, and a line is announced on ``lbuf_all_line`` once its last word has gone to both. The Y/C ring keeps ``YC_LINES`` = 52 lines of 8-pixel Y/C words for csd_lmatch's five-row luma tiles and the renderer's words, in one single-port RAM per line and camera. The decimated ring keeps ``DEC_LINES`` = 32 lines of 8-pixel decimated words for csd_gmatch's eight-row tiles, each line in the slot given by the low bits of its ``seq``, in banked RAMs as described below. A four-line window of decimated left luma feeds csd_interest. A ring of *n* lines holds the line being written and the *n* - 1 lines before it, and a line start that leaves a reader's hold *n* or more lines behind is an overrun. The announcement carries only the frame, line and ``seq`` of the line (``csd_line_seq_t``), which is all its readers use.
 
 The writer always gets its RAM, a renderer word comes next (the two eyes alternate when they ask for one line), and a luma tile is granted only when none of its five lines is being written or asked for by a renderer port. The grants compare the requested ``seq`` values with each other and with the line of the word being written, on their low bits, which is exact for lines inside the ring. Each Y/C RAM keeps the low ``seq`` bits of its line as a tag, and the granted reads find their RAMs by tag alongside the grant, so a line outside the ring reads no RAM and returns zeros.
 

@@ -16,7 +16,7 @@ module csd_gmatch
     input logic           in_all_sof_valid,
     input logic           in_all_sof_frame,
     input logic           lbuf_all_line_valid,
-    input csd_line_meta_t lbuf_all_line,
+    input csd_line_seq_t  lbuf_all_line,
 
     // Block peaks
     input logic      interest_gmatch_peak_valid,
@@ -674,8 +674,8 @@ module csd_gmatch
 
   // Inputs and fields the matcher does not use
   logic unused_fields;
-  assign unused_fields = ^{in_all_sof_valid, in_all_sof_frame, lbuf_all_line.ts,
-      lbuf_all_line.err, lbuf_all_line.last, interest_gmatch_peak.mask_on,
+  assign unused_fields = ^{in_all_sof_valid, in_all_sof_frame,
+      interest_gmatch_peak.mask_on,
       interest_gmatch_peak.textured, tstore_gmatch_prior.frame, tstore_gmatch_prior.row,
       row_params, lost_params, best.valid, best.cost, best.low_sad, bank_seq_diff};
 

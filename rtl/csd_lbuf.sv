@@ -25,7 +25,7 @@ module csd_lbuf
     input  logic           in_all_sof_valid,
     input  logic           in_all_sof_frame,
     output logic           lbuf_all_line_valid,
-    output csd_line_meta_t lbuf_all_line,
+    output csd_line_seq_t  lbuf_all_line,
 
     // Interest window
     output logic      lbuf_interest_col_valid,
@@ -467,8 +467,8 @@ module csd_lbuf
                            meta_count};
   assign lbuf_synth_meta = meta_head;
 
-  logic           line_valid_q;
-  csd_line_meta_t line_q;
+  logic          line_valid_q;
+  csd_line_seq_t line_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,7 +480,9 @@ module csd_lbuf
 
   always_ff @(posedge clk) begin
     if (meta_valid_s1) begin
-      line_q <= meta_full_s1;
+      line_q.frame <= meta_full_s1.frame;
+      line_q.line  <= meta_full_s1.line;
+      line_q.seq   <= meta_full_s1.seq;
     end
   end
 

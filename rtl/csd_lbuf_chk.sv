@@ -13,12 +13,12 @@ module csd_lbuf_chk
     input csd_params_t csr_all_params[2],
 
     // Writer side
-    input logic           in_lbuf_pix_valid,
-    input csd_pix_pair_t  in_lbuf_pix,
-    input logic           lbuf_all_line_valid,
-    input csd_line_meta_t lbuf_all_line,
-    input logic           lbuf_interest_col_valid,
-    input csd_dcol_t      lbuf_interest_col,
+    input logic          in_lbuf_pix_valid,
+    input csd_pix_pair_t in_lbuf_pix,
+    input logic          lbuf_all_line_valid,
+    input csd_line_seq_t lbuf_all_line,
+    input logic          lbuf_interest_col_valid,
+    input csd_dcol_t     lbuf_interest_col,
 
     // Read ports
     input logic                                 gmatch_lbuf_tile_req,

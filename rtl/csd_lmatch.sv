@@ -18,7 +18,7 @@ module csd_lmatch
     input logic           in_all_eof_valid,
     input csd_frame_end_t in_all_eof,
     input logic           lbuf_all_line_valid,
-    input csd_line_meta_t lbuf_all_line,
+    input csd_line_seq_t  lbuf_all_line,
 
     // Global rows
     input logic          gmatch_lmatch_gres_valid,
@@ -489,6 +489,6 @@ module csd_lmatch
 
   // Frame quality, line timestamps and metadata flags are for other units
   logic unused_top;
-  assign unused_top = ^{in_all_eof.bad, lbuf_all_line.ts, lbuf_all_line.err, lbuf_all_line.last};
+  assign unused_top = in_all_eof.bad;
 
 endmodule

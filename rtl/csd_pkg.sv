@@ -115,6 +115,13 @@ package csd_pkg;
     logic              last;
   } csd_line_meta_t;
 
+  // Line written to the rings, with the sequence number that readers address it by
+  typedef struct packed {
+    logic              frame;
+    logic [LINE_W-1:0] line;
+    logic [LSEQ_W-1:0] seq;
+  } csd_line_seq_t;
+
   // Oldest line a reader may still address
   typedef struct packed {
     logic              valid;

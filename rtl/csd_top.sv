@@ -113,7 +113,7 @@ module csd_top
 
   // Line buffers
   logic            lbuf_all_line_valid;
-  csd_line_meta_t  lbuf_all_line;
+  csd_line_seq_t   lbuf_all_line;
   logic            lbuf_interest_col_valid;
   csd_dcol_t       lbuf_interest_col;
   logic            gmatch_lbuf_tile_req;

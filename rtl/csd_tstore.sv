@@ -22,7 +22,7 @@ module csd_tstore
     input logic           in_all_sof_valid,
     input logic           in_all_sof_frame,
     input logic           lbuf_all_line_valid,
-    input csd_line_meta_t lbuf_all_line,
+    input csd_line_seq_t  lbuf_all_line,
 
     // Next frame's prior
     input logic            dense_tstore_prior_valid,

@@ -76,7 +76,7 @@ module tb_csd_gmatch;
   logic                         sof_valid = 1'b0;
   logic                         sof_frame = 1'b0;
   logic                         line_valid = 1'b0;
-  csd_line_meta_t               line_meta = '0;
+  csd_line_seq_t                line_meta = '0;
   logic                         peak_valid = 1'b0;
   csd_peak_t                    peak = '0;
   logic                         tile_req;

@@ -41,7 +41,7 @@ module tb_csd_lbuf #(
   logic                                 in_all_sof_valid = 1'b0;
   logic                                 in_all_sof_frame = 1'b0;
   logic                                 lbuf_all_line_valid;
-  csd_line_meta_t                       lbuf_all_line;
+  csd_line_seq_t                        lbuf_all_line;
   logic                                 col_valid;
   csd_dcol_t                            col;
   logic                                 gm_req = 1'b0;
@@ -425,10 +425,11 @@ module tb_csd_lbuf #(
           bad_frame[e.frame] = 1'b1;
         end
         e.err = e.err || bad_frame[e.frame];
-        if (lbuf_all_line !== e) begin
-          $display("ERROR %0d: line seq %0d line %0d err %0d, expected seq %0d line %0d err %0d",
-                   cycle, lbuf_all_line.seq, lbuf_all_line.line, lbuf_all_line.err, e.seq, e.line,
-                   e.err);
+        if (lbuf_all_line.frame !== e.frame || lbuf_all_line.line !== e.line
+            || lbuf_all_line.seq !== e.seq) begin
+          $display("ERROR %0d: line seq %0d line %0d frame %0d, expected seq %0d line %0d frame %0d",
+                   cycle, lbuf_all_line.seq, lbuf_all_line.line, lbuf_all_line.frame, e.seq,
+                   e.line, e.frame);
           errors++;
         end
         if (!dropped) fifo_model.push_back(e);

@@ -86,7 +86,7 @@ module tb_lmatch
 
   csd_params_t     params    [2];
   csd_frame_end_t  eof;
-  csd_line_meta_t  line;
+  csd_line_seq_t   line;
   csd_gres_row_t   gres;
   csd_ltile_addr_t tile_addr;
   csd_hold_t       hold;

@@ -38,7 +38,7 @@ module tb_csd_tstore;
   logic            sof_valid = 1'b0;
   logic            sof_frame = 1'b0;
   logic            line_valid = 1'b0;
-  csd_line_meta_t  line_meta = '0;
+  csd_line_seq_t   line_meta = '0;
   logic            map_valid = 1'b0;
   csd_map_word_t   map_word = '0;
   logic            dense_valid = 1'b0;
