@@ -296,7 +296,7 @@ csd_lbuf writes every camera pair into two rings, and a line is announced on ``l
 
 The writer always gets its RAM, a renderer word comes next (the two eyes alternate when they ask for one line), and a luma tile is granted only when none of its five lines is being written or asked for by a renderer port. The grants compare the requested ``seq`` values with each other and with the line of the word being written, on their low bits, which is exact for lines inside the ring. Each Y/C RAM keeps the low ``seq`` bits of its line as a tag, and the granted reads find their RAMs by tag alongside the grant, so a line outside the ring reads no RAM and returns zeros.
 
-Decimated slot *s* of a camera is kept in bank *s* mod ``DEC_BANKS``, at word address (*s* / ``DEC_BANKS``) ``DEC_LINE_WORDS`` + *x*, where ``DEC_LINE_WORDS`` is ``DEC_WORDS_MAX`` rounded up to a power of two. The eight rows of a tile are eight consecutive slots, so they lie in eight different banks and a tile is read in one cycle, as before. A bank holds ``DEC_RAM_LINES`` lines, four, or two when four would not fit in the 256 words of a 256x32 macro.
+Decimated slot *s* of a camera is kept in bank *s* mod ``DEC_BANKS``, at word address (*s* / ``DEC_BANKS``) ``DEC_LINE_WORDS`` + *w* for its word *w*, where ``DEC_LINE_WORDS`` is ``DEC_WORDS_MAX`` rounded up to a power of two. The eight rows of a tile are eight consecutive slots, so they lie in eight different banks and a tile is read in one cycle, as before. A bank holds ``DEC_RAM_LINES`` lines, four, or two when four would not fit in the 256 words of a 256x32 macro.
 
 .. list-table::
    :header-rows: 1
@@ -317,9 +317,9 @@ Decimated slot *s* of a camera is kept in bank *s* mod ``DEC_BANKS``, at word ad
      - 2 RAMs of 480 x 32 bits, 2 macros 2048x39
      - 2 RAMs of 160 x 32 bits, 2 macros 256x32
 
-The writer and a tile can meet on one bank. A decimated word is formed once every 16 pixel pairs, so words come at least 16 cycles apart, also across a line end because W is a multiple of 32. A word whose bank is used by a tile granted in the same cycle waits in a one-word buffer and is written in the next cycle in which no granted tile uses that bank. Once it has waited ``2 WORD_PIX - 2`` = 14 cycles it is due, and a tile that needs its bank is refused for that cycle. A word is therefore written at most 15 cycles after it was formed, before the next word can come, so one word of buffer is enough at every line period, the minimum one included. Because the buffered word can belong to a line that has just been announced, a tile is refused as well while the buffered or arriving word belongs to one of its eight lines, so a tile never reads a word before it is written. This extends the earlier rule that refused a tile that met the writer on one of its lines.
+The writer and a tile can meet on one bank. A decimated word is formed once every 16 pixel pairs, so words come at least 16 cycles apart, also across a line end because W is a multiple of 32. A word whose bank is used by a tile granted in the same cycle waits in a one-word buffer and is written in the next cycle in which no granted tile uses that bank. Once it has waited ``2 WORD_PIX - 2`` = 14 cycles it is due, and a tile that needs its bank is refused for that cycle. A word is therefore written at most 15 cycles after it came, before the next word can come, so one word of buffer is enough at every line period, the minimum one included. Because the buffered word can belong to a line that has just been announced, a tile is refused as well while the buffered or arriving word belongs to one of its eight lines, so a tile never reads a word before it is written. This extends the earlier rule that refused a tile that met the writer on one of its lines.
 
-A word becomes due only after csd_gmatch has been granted its bank in 14 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,097 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,304, against the budget of 22,036. The bound checker counts the words owed to the decimated RAMs apart from the buffer and asserts that a word arrives at most once per 16 cycles, never while the buffer is full, goes to the bank of its slot and is written within 15 cycles, that no bank has two clients in a cycle, and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
+A word becomes due only after csd_gmatch has been granted its bank in 15 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,097 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,304, against the budget of 22,036. In ``top-smoke``, ``top-backpressure``, ``top-min_delay`` and ``top-cut_short``, counted with a print added to the checker for that run only, csd_gmatch was granted at most four cycles in a row, 93 decimated words waited in the buffer, none became due and no tile was refused, so the grants were the same as with the earlier one-RAM-per-line ring. The bound checker counts the words owed to the decimated RAMs apart from the buffer and asserts that a word arrives at most once per 16 cycles, never while the buffer is full, goes to the bank of its slot and is written within 15 cycles, that no bank has two clients in a cycle, and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
 
 The line metadata FIFO (``META_DEPTH`` = 64 entries of ``csd_line_meta_t``, 3,840 bits at the layout size and 3,968 at full size) stays in flops. It is below the 4,096 bits from which ``csd_ram_sp`` uses a macro at both sizes, and the FIFO's show-ahead head, read by the renderer in the cycle after a push or pop, would need a prefetch stage in front of a one-port RAM.
 

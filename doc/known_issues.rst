@@ -86,7 +86,7 @@ Weaknesses
    * - ``csd_path``
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - storage
-     - at the layout size, arrays below the 4,096-bit macro threshold are still built from flops in ``csd_lbuf`` (175,753 flop bits, most of them the decimated ring, whose lines are 2,560 bits at W_MAX 640), ``csd_tstore`` (32,171, the prior row slots among them), ``csd_lmatch`` (42,806) and ``csd_gmatch`` (22,136) (``make synth SYN_SIZE=layout``). Only ``csd_path`` was restructured into banked macros. The split of the other units' flop bits between arrays and pipeline registers was not measured.
+     - at the layout size, arrays below the 4,096-bit macro threshold are still built from flops in ``csd_tstore`` (32,171 flop bits, the prior row slots among them), ``csd_lmatch`` (42,806) and ``csd_gmatch`` (22,136) (``make synth SYN_SIZE=layout``). Only ``csd_path`` and the decimated ring of ``csd_lbuf`` were restructured into banked macros. ``csd_lbuf`` keeps its line metadata FIFO in flops at both sizes (64 entries, 3,840 bits at the layout size and 3,968 at full size), and has 7,925 flop bits in all at the layout size (``make synth-csd_lbuf SYN_SIZE=layout``). Its Y/C ring still has one RAM per line and camera, so at the layout size its 520 macros 256x32 hold lines of 80 words, 4,259,840 macro bits for 1,331,200 bits of lines. The split of the other units' flop bits between arrays and pipeline registers was not measured.
    * - ``csd_path``
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_synth``
@@ -98,6 +98,6 @@ Weaknesses
    * - ``csd_lbuf``
      - a reader whose own hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads whatever the ring holds. The overrun is counted. ``csd_interest`` needs two idle cycles after each line, which the minimum line period gives.
    * - logic read only by the testbench
-     - the right-to-left global field (``rl`` of ``csd_gres_row_t``, 480 flop bits at full size) is observed by the testbench but not used by ``csd_lmatch``. The ``ts``, ``err`` and ``last`` fields of ``lbuf_all_line`` (34 flop bits), ``mask_on`` and ``textured`` of the block peaks (2 bits) and the ``sof`` bit of the pixel pair (1 bit) have no reader in the design either.
+     - the right-to-left global field (``rl`` of ``csd_gres_row_t``, 480 flop bits at full size) is observed by the testbench but not used by ``csd_lmatch``. ``mask_on`` and ``textured`` of the block peaks (2 bits) and the ``sof`` bit of the pixel pair (1 bit) have no reader in the design either.
    * - ``make coverage``
      - the counts of the tests listed in ``dv/known_failures.txt`` are merged like those of passing tests, so a figure can rest on behaviour that a test rejected.

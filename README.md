@@ -97,12 +97,12 @@ Accuracy of the reference model per scene, kept disparities within one pixel / t
 | repeated_texture | **47.6 / 43.4** | **46.1 / 33.9** | **69.7 / 22.8** | **74.5 / 20.8** |
 | flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept |
 
-Synthesis of each unit on ASAP7 RVT, setup at the slow corner, no wire parasitics, at full size (W_MAX 1920, D_MAX 255, eight lanes, `make synth`) and at the layout size (W_MAX 640, D_MAX 63, two lanes, `make synth SYN_SIZE=layout`), and of the tops whole at the layout size (`make synth-tops SYN_SIZE=layout`, with the reset synchronizers' fan-out cut as `syn/synth/tops.sdc` explains). Flop bits count every flop and macro bits the bits of the RAM macros. The unit runs were made on the tree before the last two ``csd_path`` changes, which touched its frame-end logic and not its storage.
+Synthesis of each unit on ASAP7 RVT, setup at the slow corner, no wire parasitics, at full size (W_MAX 1920, D_MAX 255, eight lanes, `make synth`) and at the layout size (W_MAX 640, D_MAX 63, two lanes, `make synth SYN_SIZE=layout`), and of the tops whole at the layout size (`make synth-tops SYN_SIZE=layout`, with the reset synchronizers' fan-out cut as `syn/synth/tops.sdc` explains). Flop bits count every flop and macro bits the bits of the RAM macros. The unit runs were made on the tree before the last two ``csd_path`` changes, which touched its frame-end logic and not its storage. The csd_lbuf row was measured later, with its decimated ring in banked macros (`make synth-csd_lbuf`, with and without `SYN_SIZE=layout`), and replaces 116,458 cells, 7,957 flop bits, 5,468,160 macro bits and +348.4 ps at full size and 822,946 cells, 175,753 flop bits, 4,276,224 macro bits and +300.8 ps at the layout size. The totals and the rows of the whole tops still contain the earlier csd_lbuf.
 
 | unit | full: cells | flop bits | macro bits | setup WS (ps) | layout: cells | flop bits | macro bits | setup WS (ps) |
 |---|---|---|---|---|---|---|---|---|
 | csd_in | 20,518 | 4,224 | 0 | +1136.9 | 20,393 | 4,198 | 0 | +1199.8 |
-| csd_lbuf | 116,458 | 7,957 | 5,468,160 | +348.4 | 822,946 | 175,753 | 4,276,224 | +300.8 |
+| csd_lbuf | 107,866 | 8,067 | 4,943,872 | +347.3 | 99,432 | 7,925 | 4,538,368 | +317.2 |
 | csd_interest | 17,490 | 3,068 | 0 | +1036.8 | 8,791 | 1,447 | 0 | +1074.5 |
 | csd_gmatch | 367,884 | 49,921 | 159,744 | +979.6 | 143,430 | 22,136 | 0 | +907.5 |
 | csd_lmatch | 754,324 | 107,203 | 798,720 | +497.0 | 273,706 | 42,806 | 0 | +559.0 |
@@ -122,7 +122,7 @@ Layout of the layout build, unit by unit, at 425 MHz with a slow (WC) and a fast
 | csd_interest | 9576 | 0 | 1299 | 41.8% | 817.5 / 1155.4 | 47.0 / 7.2 | 0 | pass (second attempt; the first ended with hold -24.9 ps at BC) |
 | csd_csr | 18437 | 0 | 2141 | 53.4% | 679.2 / 1090.0 | 70.2 / 15.0 | 0 | pass (second attempt; the first, with a 25 ps hold repair margin, ended with hold -1.8 ps at BC) |
 | csd_tstore | | | | | | | | not finished: the run was still in clock tree synthesis when the session's time ran out |
-| csd_lbuf | | | | | | | | not run to the end: 822,946 cells at this size, most of them the decimated ring in flops, too large for the machine |
+| csd_lbuf | | | | | | | | not run to the end with the decimated ring in flops (822,946 cells at this size), too large for the machine, and not run since the ring went into macros (99,432 cells) |
 | csd_in, csd_gmatch, csd_lmatch, csd_dense, csd_path, csd_synth, csd_depth_out | | | | | | | | not run this time |
 
 `syn/pnr/config.mk` now repairs hold with a 40 ps margin, the setting of the second csd_csr run. The csd_interest run used 25 ps. Both layouts use the SDC of `syn/pnr/constraint.sdc`, with 50 ps of setup and 20 ps of hold uncertainty.
