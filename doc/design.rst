@@ -321,7 +321,7 @@ The writer and a tile can meet on one bank. A decimated word is formed once ever
 
 A word becomes due only after csd_gmatch has been granted its bank in 15 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,097 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,304, against the budget of 22,036. In ``top-smoke``, ``top-backpressure``, ``top-min_delay`` and ``top-cut_short``, counted with a print added to the checker for that run only, csd_gmatch was granted at most four cycles in a row, 93 decimated words waited in the buffer, none became due and no tile was refused, so the grants were the same as with the earlier one-RAM-per-line ring. The bound checker counts the words owed to the decimated RAMs apart from the buffer and asserts that a word arrives at most once per 16 cycles, never while the buffer is full, goes to the bank of its slot and is written within 15 cycles, that no bank has two clients in a cycle, and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
 
-The line metadata FIFO (``META_DEPTH`` = 64 entries of ``csd_line_meta_t``, 3,840 bits at the layout size and 3,968 at full size) stays in flops. It is below the 4,096 bits from which ``csd_ram_sp`` uses a macro at both sizes, and the FIFO's show-ahead head, read by the renderer in the cycle after a push or pop, would need a prefetch stage in front of a one-port RAM.
+The line metadata FIFO (``META_DEPTH`` = 64 entries of ``csd_line_meta_t``, 3,840 bits at the layout size and 3,968 at full size) stays in flops. It is below the 4,096 bits from which ``csd_ram_sp`` uses a macro at both sizes. The 64x256 macro that a 64-entry RAM would take is 1,556 um² (33.25 by 46.8 um in its LEF), against 1,120 um² for 3,840 flops of 0.2916 um², and the FIFO's show-ahead head, read by the renderer in the cycle after a push or pop, would need a prefetch stage in front of a one-port RAM.
 
 The depth build renders nothing from the Y/C ring, and csd_lmatch reads only ``L = Y >> 2`` from it. Its csd_lbuf (parameter ``LUMA_ONLY``) therefore keeps 8-bit luma without chroma, has no renderer word ports, and keeps only ``LUMA_LINES`` = 28 lines: csd_lmatch's hold is line 4j of the last fine row *j* it started and moves only when the next row starts, so under the schedule above it lags most while row 4g + 3 (held at line 16g + 12) waits for global block-row g + 1, done at 16g + 39, when line 16g + 39 starts 27 lines after the held line. The line metadata for release stays in its own ``META_DEPTH`` = 64 entry FIFO, more than the largest ``OUT_DELAY`` in lines plus 2 (``50 P - W - 64`` cycles is under 50 lines), and the renderer's hold, csd_depth_out's in the depth build, is checked against the 52-line window in both builds. The luma ring holds 860,160 bits at full size and 286,720 at ``W_MAX`` = 640, against 3,993,600 and 1,331,200 for the Y/C ring.
 
