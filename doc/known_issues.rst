@@ -98,7 +98,7 @@ Weaknesses
    * - ``csd_depth_out``
      - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
    * - depth build map overruns
-     - the map writer checks for room at the first word of every 16-word burst, not once a line. At *W* above 128 a line without room can count up to *W* / 128 overruns in ``CNT_OVERRUN``, and a line whose first burst is dropped can have its later bursts written, while ``interface.rst`` says such a line is dropped and counts one. A prior overflow and a map overflow in the same cycle count one overrun. Both were found by reading ``csd_tstore_map`` and ``csd_tstore``; no test provokes a map overrun.
+     - a prior overflow and a map overflow in the same cycle count one overrun, because csd_tstore raises a single overrun event. No test provokes a map overrun, so the rule that a line without room for one of its bursts is dropped whole and counted once rests on reading ``csd_tstore_map``.
    * - map under ``aresetn``
      - ``top-depth_rst_axi_sweep`` runs one seed with a DRAM model that is always ready and answers a write within 17 cycles. A line with a word inside a pulse's window, or a write that may still be open at the fall, is reported as written or lost but not checked, because either is allowed.
    * - ``csd_lbuf``

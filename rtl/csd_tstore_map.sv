@@ -38,6 +38,8 @@ module csd_tstore_map
 
   csd_params_t                              map_params;
   logic                                     mburst_ok_q;
+  logic                                     mline_drop_q;
+  logic                                     mline_dropped;
   logic                                     mburst_first;
   logic                                     mburst_room;
   logic                                     mburst_ok;
@@ -58,8 +60,11 @@ module csd_tstore_map
   assign mburst_first = (mword_place == '0);
   assign mburst_end = depth_tstore_map.last || (mword_place == BURST_LOG2'(BURST_MAX - 1));
   assign mburst_room = (axi_map_data_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !axi_map_job_full;
-  assign mburst_ok = mburst_first ? mburst_room : mburst_ok_q;
-  assign map_evt_overrun = mword_in && mburst_first && !mburst_room;
+  // A line that finds no room for one of its bursts is dropped whole and
+  // counts one overrun, so its later bursts are dropped without a count.
+  assign mline_dropped = mline_drop_q && (depth_tstore_map.index != '0);
+  assign mburst_ok = mburst_first ? (mburst_room && !mline_dropped) : mburst_ok_q;
+  assign map_evt_overrun = mword_in && mburst_first && !mburst_room && !mline_dropped;
   assign mline_addr = (depth_tstore_map.frame ? map_params.map_base1 : map_params.map_base0) +
                       (ADDR_W'(depth_tstore_map.line) << MAP_STRIDE_LOG2);
 
@@ -73,6 +78,14 @@ module csd_tstore_map
       mburst_ok_q <= 1'b0;
     end else if (mword_in) begin
       mburst_ok_q <= mburst_ok;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mline_drop_q <= 1'b0;
+    end else if (mword_in && mburst_first) begin
+      mline_drop_q <= mline_dropped || !mburst_room;
     end
   end
 
