@@ -102,6 +102,38 @@ The winner *d*\ :sub:`1` has the lowest cost, ties to the lower *d*. Right to le
 
 Each direction is tested for uniqueness as in the global matcher, on the SAD alone and with ``MARGIN_L``: it is unique when every legal position *d* of that direction with ``|d - d_win| >= 2`` has ``SAD(d) > s1 + MARGIN_L``, with *s*\ :sub:`1` the SAD of the winner. The positions are all those searched in that direction, in one window or in both windows of a split range, so a rival in the other window counts too. The two windows are at least two positions apart, so no position of the other window is a neighbour of the winner. The right-to-left search always has a legal position (``d1`` brings its window back to *x*). The reset value is 45, one luma level for each of the 45 window pixels. An untextured window matches every position at the same SAD and is rejected here. The pair is kept when both directions are unique and ``|d1 - d2| <= 1``. The left-to-right sparse field holds ``{kept, d1}`` at *b*, or ``{0, 0}``. The right-to-left field holds ``{1, d2}`` at column ``xr >> 2`` for a kept pair, the larger *d*\ :sub:`2` staying when two pairs meet, and ``{0, 0}`` elsewhere. Each searched block (with candidates, four legal positions and an unambiguous global block) counts one ``l_search``, each kept pair one ``l_keep``, and each searched block whose two directions are unique but differ by more than one one ``l_reject``. An ambiguous block counts neither.
 
+Local matcher storage
+---------------------
+
+csd_lmatch keeps its prior rows and its result rows in two one-port RAMs through ``csd_ram_sp``, so that both map to the platform's macros at the full and the layout size. Fine row *j* uses bank *j* mod 2 in each RAM, and the bank is an address bit, not a separate RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - word and address
+     - full size (W_MAX 1920)
+     - layout (W_MAX 640)
+   * - prior rows
+     - both prior samples of columns 2m and 2m + 1 (36 bits) at ``{m, bank}``, ``W_MAX / 4`` words
+     - 480 words, 1 macro 2048x39
+     - 160 words, 2 macros 256x32
+   * - result rows
+     - one left-to-right or right-to-left sample (9 bits) at ``{col, field, bank}``, ``W_MAX`` words
+     - 1,920 words, 1 macro 2048x39
+     - 640 words, 1 macro 2048x39
+
+While row *j* is matched, the prior of row *j* + 1 arrives in the other prior bank, and row *j* - 1 is read as candidates and swept out of the other result bank. A read and a write of different rows therefore meet in a cycle, and each RAM serves them in a fixed order, one access a cycle.
+
+The prior store pairs the beats of csd_tstore, which come in column order at most one a cycle, and writes a pair in the cycle after its odd column (or after a last even column). A write thus takes at most every other cycle and never waits. A lane's right-to-left read comes next, so a lane waits at most one cycle for the write plus its turn among the lanes. The dispatcher's left-to-right read comes last and simply holds its column sweep for that cycle.
+
+The result store serves, in this order, the frame clear (alone, two cycles a column for the two banks), the writer, the dispatcher's candidate read and the sweep. The writer takes one cycle for a result that was not kept and three for a kept one (left-to-right write, right-to-left read, right-to-left write with the larger *d*), so the next result waits until its slot is free. The sweep takes three cycles a column (read both samples, then clear the right-to-left one as the beat is handed out) and uses the cycles the others leave. At full size a fine row of 480 blocks needs at most 3 x 480 cycles of the writer, 480 candidate reads and 3 x 480 sweep cycles, 3,360 cycles in all against the 11,018 cycles (3.5 P) the row has. Both stores hold read data in a register from the cycle after the read, because the next access can change the RAM output before the reader takes it.
+
+Two flop arrays above 1 kbit stay in flops, because a one-port RAM cannot give them the ports they use in one cycle:
+
+- Each lane's window buffers, two slots of eight strip words and two reference words, 320 bits a word (6,400 bits a lane, 51,200 at full size and 12,800 at the layout size). A pass reads two strip columns at independent words and one reference column in every cycle, while the tile port fills the other slot.
+- The dispatcher's global results of two block-rows, 64 blocks of 8 bits each at full size (1,024 bits, 384 at the layout size). Each advancing cycle reads three neighbouring global blocks and an ambiguity bit, while csd_gmatch may write the other block-row.
+
 Prior
 -----
 

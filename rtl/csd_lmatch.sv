@@ -114,9 +114,11 @@ module csd_lmatch
   logic                                          disp_cand_en;
   logic              [     FB_W-1:0]             disp_cand_col;
   csd_sparse_t                                   rowbuf_disp_cand;
+  logic                                          rowbuf_disp_busy;
   logic                                          disp_prior_en;
   logic              [     FB_W-1:0]             disp_prior_col;
   csd_prior_t                                    prior_disp_sample;
+  logic                                          prior_disp_busy;
   logic              [    LANES-1:0]             lane_free;
   logic              [    LANES-1:0]             lane_idle;
   logic              [    LANES-1:0]             job_valid;
@@ -379,6 +381,7 @@ module csd_lmatch
       .disp_prior_en            (disp_prior_en),
       .disp_prior_col           (disp_prior_col),
       .prior_disp_sample        (prior_disp_sample),
+      .prior_disp_busy          (prior_disp_busy),
       .lane_prior_req           (lane_prior_req),
       .lane_prior_col           (lane_prior_col),
       .prior_lane_ack           (prior_lane_ack),
@@ -405,9 +408,11 @@ module csd_lmatch
       .disp_cand_en            (disp_cand_en),
       .disp_cand_col           (disp_cand_col),
       .rowbuf_disp_cand        (rowbuf_disp_cand),
+      .rowbuf_disp_busy        (rowbuf_disp_busy),
       .disp_prior_en           (disp_prior_en),
       .disp_prior_col          (disp_prior_col),
       .prior_disp_sample       (prior_disp_sample),
+      .prior_disp_busy         (prior_disp_busy),
       .lane_disp_free          (lane_free),
       .disp_lane_job_valid     (job_valid),
       .disp_lane_job           (job),
@@ -478,6 +483,7 @@ module csd_lmatch
       .disp_cand_en             (disp_cand_en),
       .disp_cand_col            (disp_cand_col),
       .rowbuf_disp_cand         (rowbuf_disp_cand),
+      .rowbuf_disp_busy         (rowbuf_disp_busy),
       .ctrl_send_start          (send_go),
       .ctrl_send_row            (sent_row_q),
       .ctrl_send_permit         (send_permit),

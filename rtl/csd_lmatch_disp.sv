@@ -33,9 +33,11 @@ module csd_lmatch_disp
     output logic                   disp_cand_en,
     output logic        [FB_W-1:0] disp_cand_col,
     input  csd_sparse_t            rowbuf_disp_cand,
+    input  logic                   rowbuf_disp_busy,
     output logic                   disp_prior_en,
     output logic        [FB_W-1:0] disp_prior_col,
     input  csd_prior_t             prior_disp_sample,
+    input  logic                   prior_disp_busy,
 
     // Jobs
     input  logic            [LANES-1:0] lane_disp_free,
@@ -115,6 +117,7 @@ module csd_lmatch_disp
   logic        [     FB_W-1:0]             issue_col_q;
   logic                                    use_cand_q;
   logic                                    adv;
+  logic                                    issue_go;
   logic                                    r_valid_q;
   logic        [     FB_W-1:0]             r_col_q;
   csd_sparse_t [          2:0]             cand_win_q;
@@ -195,8 +198,8 @@ module csd_lmatch_disp
       r_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
     end else if (adv) begin
-      r_valid_q <= issue_q;
-      if (issue_q) begin
+      r_valid_q <= issue_go;
+      if (issue_go) begin
         issue_col_q <= issue_col_q + 1'b1;
         issue_q <= (issue_col_q != ctrl_blocks);
       end
@@ -204,7 +207,9 @@ module csd_lmatch_disp
     end
   end
 
-  assign disp_cand_en   = issue_q && adv && (issue_col_q != ctrl_blocks);
+  // A column is read only when both RAM ports are free
+  assign issue_go       = issue_q && !rowbuf_disp_busy && !prior_disp_busy;
+  assign disp_cand_en   = issue_go && adv && (issue_col_q != ctrl_blocks);
   assign disp_cand_col  = issue_col_q;
   assign disp_prior_en  = disp_cand_en;
   assign disp_prior_col = issue_col_q;
@@ -214,7 +219,7 @@ module csd_lmatch_disp
       cand_win_q  <= '0;
       prior_win_q <= '0;
     end else if (adv) begin
-      if (issue_q) begin
+      if (issue_go) begin
         r_col_q <= issue_col_q;
       end
       if (r_valid_q) begin

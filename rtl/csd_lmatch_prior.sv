@@ -1,8 +1,8 @@
 // Prior rows of the local matcher.
 // Fine rows are requested one at a time from the temporal store and written
-// into one of two banks, so the next row arrives while the current one is
-// read. The dispatcher reads left-to-right samples in column order, and the
-// lanes read right-to-left samples through a round-robin port.
+// into one of two row banks of a single RAM, so the next row arrives while the
+// current one is read. The dispatcher reads left-to-right samples in column
+// order, and the lanes read right-to-left samples through a round-robin port.
 
 module csd_lmatch_prior
   import csd_pkg::*;
@@ -31,6 +31,7 @@ module csd_lmatch_prior
     input  logic                  disp_prior_en,
     input  logic       [FB_W-1:0] disp_prior_col,
     output csd_prior_t            prior_disp_sample,
+    output logic                  prior_disp_busy,
 
     // Right-to-left samples for the lanes
     input  logic       [LANES-1:0] lane_prior_req,
@@ -40,8 +41,15 @@ module csd_lmatch_prior
     output csd_prior_t             prior_lane_sample
 );
 
-  localparam int unsigned SAMPLE_W = $bits(csd_prior_t);
-  localparam int unsigned RAM_AW = $clog2(FBLOCKS_MAX);
+  // A word holds both samples of two columns, at {col / 2, bank}
+  localparam int unsigned PAIRS = FBLOCKS_MAX / 2;
+  localparam int unsigned PAIR_AW = $clog2(PAIRS);
+  localparam int unsigned RAM_AW = PAIR_AW + 1;
+
+  typedef struct packed {
+    csd_prior_t lr;
+    csd_prior_t rl;
+  } sample_pair_t;
 
   logic              outstanding_q;
   logic              stale_q;
@@ -98,12 +106,42 @@ module csd_lmatch_prior
   assign prior_ctrl_next_row = next_row_q;
   assign beat_write = tstore_lmatch_prior_valid && outstanding_q && !tstore_lmatch_prior.none;
 
+  // Beat pairs: an odd column, or a last even one, completes a word
+  sample_pair_t              beat_pair;
+  sample_pair_t              even_q;
+  logic                      wr_pend_q;
+  logic         [RAM_AW-1:0] wr_addr_q;
+  sample_pair_t [       1:0] wr_word_q;
+
+  assign beat_pair = '{lr: tstore_lmatch_prior.lr, rl: tstore_lmatch_prior.rl};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_pend_q <= 1'b0;
+    end else begin
+      wr_pend_q <= beat_write && (tstore_lmatch_prior.col[0] || tstore_lmatch_prior.last);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_write) begin
+      if (!tstore_lmatch_prior.col[0]) begin
+        even_q <= beat_pair;
+      end
+      wr_addr_q <= {PAIR_AW'(tstore_lmatch_prior.col >> 1), wr_bank_q};
+      wr_word_q[0] <= tstore_lmatch_prior.col[0] ? even_q : beat_pair;
+      wr_word_q[1] <= beat_pair;
+    end
+  end
+
   // Right-to-left read port
   logic [LANE_W-1:0] rr_q;
   logic              pick_valid;
   logic [LANE_W-1:0] pick_lane;
+  logic              lane_read;
   logic              rl_read_q;
   logic [LANE_W-1:0] rl_lane_q;
+  logic              rl_odd_q;
 
   // Round-robin pick, the first request at or after the pointer
   always_comb begin
@@ -125,9 +163,13 @@ module csd_lmatch_prior
     end
   end
 
+  // Port order: the pair write, then a lane, then the dispatcher
+  assign lane_read = pick_valid && !wr_pend_q;
+  assign prior_disp_busy = wr_pend_q || pick_valid;
+
   always_comb begin
     prior_lane_ack = '0;
-    if (pick_valid) begin
+    if (lane_read) begin
       prior_lane_ack[pick_lane] = 1'b1;
     end
   end
@@ -138,8 +180,8 @@ module csd_lmatch_prior
       rl_read_q <= 1'b0;
       rl_lane_q <= '0;
     end else begin
-      rl_read_q <= pick_valid;
-      if (pick_valid) begin
+      rl_read_q <= lane_read;
+      if (lane_read) begin
         rl_lane_q <= pick_lane;
         rr_q <= (pick_lane == LANE_W'(LANES - 1)) ? '0 : pick_lane + 1'b1;
       end
@@ -153,56 +195,71 @@ module csd_lmatch_prior
     end
   end
 
-  // Two banks per field; the row being read never shares a bank with the row being written
-  logic [SAMPLE_W-1:0] lr_rdata[2];
-  logic [SAMPLE_W-1:0] rl_rdata[2];
+  // Both rows in one RAM
+  logic                      ram_en;
+  logic         [RAM_AW-1:0] ram_addr;
+  sample_pair_t [       1:0] ram_rdata;
+  logic                      disp_read_q;
+  logic                      disp_odd_q;
+  csd_prior_t                disp_hold_q;
+  csd_prior_t                disp_sample;
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    logic              wr_here;
-    logic              lr_rd_here;
-    logic              rl_rd_here;
-    logic [RAM_AW-1:0] lr_addr;
-    logic [RAM_AW-1:0] rl_addr;
+  assign ram_en = wr_pend_q || lane_read || disp_prior_en;
 
-    assign wr_here = beat_write && (wr_bank_q == 1'(bank));
-    assign lr_rd_here = disp_prior_en && (ctrl_prior_bank == 1'(bank));
-    assign rl_rd_here = pick_valid && (ctrl_prior_bank == 1'(bank));
-    assign lr_addr = wr_here ? RAM_AW'(tstore_lmatch_prior.col) : RAM_AW'(disp_prior_col);
-    assign rl_addr = wr_here ? RAM_AW'(tstore_lmatch_prior.col)
-                             : RAM_AW'(lane_prior_col[pick_lane]);
-
-    csd_ram_sp #(
-        .WIDTH(SAMPLE_W),
-        .DEPTH(FBLOCKS_MAX)
-    ) u_lr_ram (
-        .clk      (clk),
-        .ram_en   (wr_here || lr_rd_here),
-        .ram_we   (wr_here),
-        .ram_addr (lr_addr),
-        .ram_wdata(tstore_lmatch_prior.lr),
-        .ram_rdata(lr_rdata[bank])
-    );
-
-    csd_ram_sp #(
-        .WIDTH(SAMPLE_W),
-        .DEPTH(FBLOCKS_MAX)
-    ) u_rl_ram (
-        .clk      (clk),
-        .ram_en   (wr_here || rl_rd_here),
-        .ram_we   (wr_here),
-        .ram_addr (rl_addr),
-        .ram_wdata(tstore_lmatch_prior.rl),
-        .ram_rdata(rl_rdata[bank])
-    );
+  always_comb begin
+    if (wr_pend_q) begin
+      ram_addr = wr_addr_q;
+    end else if (lane_read) begin
+      ram_addr = {PAIR_AW'(lane_prior_col[pick_lane] >> 1), ctrl_prior_bank};
+    end else begin
+      ram_addr = {PAIR_AW'(disp_prior_col >> 1), ctrl_prior_bank};
+    end
   end
+
+  csd_ram_sp #(
+      .WIDTH($bits(sample_pair_t) * 2),
+      .DEPTH(2 * PAIRS)
+  ) u_ram (
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (wr_pend_q),
+      .ram_addr (ram_addr),
+      .ram_wdata(wr_word_q),
+      .ram_rdata(ram_rdata)
+  );
+
+  // A lane takes its sample in the cycle after the read. The dispatcher may
+  // take its own later, after other reads have changed the RAM output, so
+  // it is held here.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disp_read_q <= 1'b0;
+    end else begin
+      disp_read_q <= disp_prior_en;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_prior_en) begin
+      disp_odd_q <= disp_prior_col[0];
+    end
+    if (lane_read) begin
+      rl_odd_q <= lane_prior_col[pick_lane][0];
+    end
+    if (disp_read_q) begin
+      disp_hold_q <= ram_rdata[disp_odd_q].lr;
+    end
+  end
+
+  assign disp_sample = disp_read_q ? ram_rdata[disp_odd_q].lr : disp_hold_q;
 
   // A row answered with none has no valid sample
   always_comb begin
-    prior_disp_sample = lr_rdata[ctrl_prior_bank];
+    prior_disp_sample = disp_sample;
     if (none_q[ctrl_prior_bank]) begin
       prior_disp_sample = '0;
     end
-    prior_lane_sample = rl_rdata[ctrl_prior_bank];
+    prior_lane_sample = ram_rdata[rl_odd_q].rl;
     if (none_q[ctrl_prior_bank]) begin
       prior_lane_sample = '0;
     end

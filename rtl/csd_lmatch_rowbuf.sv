@@ -1,10 +1,10 @@
 // Result rows of the local matcher.
 // Lane results are written in any order into the row being searched, with a
 // read-modify-write that keeps the larger disparity when two right-to-left
-// samples meet. Kept left-to-right results also go into the candidate store
-// for the next row. A finished row leaves in column order while the next row
-// is written into the other bank, and the sweep clears the right-to-left
-// field behind it.
+// samples meet. The dispatcher reads the finished row's left-to-right results
+// as candidates for the next row. A finished row leaves in column order while
+// the next row is written, and the sweep clears the right-to-left field
+// behind it. Both rows and both fields share one RAM of one sample a word.
 
 module csd_lmatch_rowbuf
   import csd_pkg::*;
@@ -35,6 +35,7 @@ module csd_lmatch_rowbuf
     input  logic                   disp_cand_en,
     input  logic        [FB_W-1:0] disp_cand_col,
     output csd_sparse_t            rowbuf_disp_cand,
+    output logic                   rowbuf_disp_busy,
 
     // Sparse rows out
     input  logic                         ctrl_send_start,
@@ -47,45 +48,69 @@ module csd_lmatch_rowbuf
 );
 
   localparam int unsigned SRC_W = $clog2(SRC);
-  localparam int unsigned SAMPLE_W = $bits(csd_sparse_t);
-  localparam int unsigned RAM_AW = $clog2(FBLOCKS_MAX);
+  localparam int unsigned COL_AW = $clog2(FBLOCKS_MAX);
+  localparam int unsigned RAM_AW = COL_AW + 2;
+  localparam logic FIELD_LR = 1'b0;
+  localparam logic FIELD_RL = 1'b1;
 
   typedef enum logic [1:0] {
     S_IDLE,
-    S_READ,
-    S_WRITE
+    S_READ_LR,
+    S_READ_RL,
+    S_CLEAR
   } send_state_t;
 
+  // A sample sits at {col, field, bank}
+  function automatic logic [RAM_AW-1:0] ram_at(input logic [COL_AW-1:0] col, input logic field,
+                                               input logic bank);
+    return {col, field, bank};
+  endfunction
+
   // Writer
-  logic            [   SRC_W-1:0] rr_q;
-  logic                           pick_valid;
-  logic            [   SRC_W-1:0] pick_src;
-  logic                           grant_ok;
-  logic                           w0_valid_q;
-  csd_lmatch_res_t                w0_res_q;
-  csd_lmatch_res_t                pick_res;
-  logic                           w1_valid_q;
-  logic            [    FB_W-1:0] w1_col_q;
-  logic            [     D_W-1:0] w1_d_q;
-  logic            [    FB_W-1:0] count_q;
-  logic                           wr_bank_q;
-  csd_sparse_t                    rl_old;
-  csd_sparse_t                    rl_new;
+  logic            [ SRC_W-1:0] rr_q;
+  logic                         pick_valid;
+  logic            [ SRC_W-1:0] pick_src;
+  logic                         grant_ok;
+  logic                         w0_valid_q;
+  csd_lmatch_res_t              w0_res_q;
+  csd_lmatch_res_t              pick_res;
+  logic                         w1_valid_q;
+  logic                         w2_valid_q;
+  logic            [  FB_W-1:0] w1_col_q;
+  logic            [   D_W-1:0] w1_d_q;
+  logic            [  FB_W-1:0] count_q;
+  logic                         wr_bank_q;
+  csd_sparse_t                  rl_old;
+  csd_sparse_t                  rl_new;
 
   // Sweep and clear
-  send_state_t                    send_state_q;
-  logic                           send_bank_q;
-  logic            [  FROW_W-1:0] send_row_q;
-  logic            [    FB_W-1:0] send_col_q;
-  logic                           beat_valid_q;
-  csd_sparse_row_t                beat_q;
-  logic                           beat_take;
-  logic                           clear_busy_q;
-  logic            [    FB_W-1:0] clear_col_q;
+  send_state_t                  send_state_q;
+  logic                         send_bank_q;
+  logic            [FROW_W-1:0] send_row_q;
+  logic            [  FB_W-1:0] send_col_q;
+  logic                         send_last;
+  logic                         sweep_req;
+  logic                         sweep_gnt;
+  logic                         beat_valid_q;
+  csd_sparse_row_t              beat_q;
+  logic                         beat_take;
+  logic                         clear_busy_q;
+  logic            [  FB_W-1:0] clear_col_q;
+  logic                         clear_bank_q;
 
-  logic            [SAMPLE_W-1:0] cand_rdata   [2];
-  logic            [SAMPLE_W-1:0] lr_rdata     [2];
-  logic            [SAMPLE_W-1:0] rl_rdata     [2];
+  // RAM port
+  logic                         ram_en;
+  logic                         ram_we;
+  logic            [RAM_AW-1:0] ram_addr;
+  csd_sparse_t                  ram_wdata;
+  csd_sparse_t                  ram_rdata;
+  logic                         cand_read_q;
+  csd_sparse_t                  cand_hold_q;
+  logic                         sweep_lr_read_q;
+  logic                         sweep_rl_read_q;
+  csd_sparse_t                  sweep_lr_q;
+  csd_sparse_t                  sweep_rl_q;
+  csd_sparse_t                  sweep_rl;
 
   // Round-robin pick, the first request at or after the pointer
   always_comb begin
@@ -116,8 +141,9 @@ module csd_lmatch_rowbuf
     end
   end
 
-  // A kept result holds the right-to-left port for a second cycle
-  assign grant_ok = pick_valid && !(w0_valid_q && w0_res_q.lr.kept);
+  // A kept result takes the port for two more cycles, to read and then
+  // write its right-to-left sample, so the next grant waits
+  assign grant_ok = pick_valid && !(w0_valid_q && w0_res_q.lr.kept) && !w1_valid_q;
 
   always_comb begin
     rowbuf_src_ack = '0;
@@ -131,6 +157,7 @@ module csd_lmatch_rowbuf
       rr_q <= '0;
       w0_valid_q <= 1'b0;
       w1_valid_q <= 1'b0;
+      w2_valid_q <= 1'b0;
       count_q <= '0;
       wr_bank_q <= 1'b0;
     end else begin
@@ -139,6 +166,7 @@ module csd_lmatch_rowbuf
       end
       w0_valid_q <= grant_ok && !ctrl_abort;
       w1_valid_q <= w0_valid_q && w0_res_q.lr.kept;
+      w2_valid_q <= w1_valid_q;
       if (ctrl_row_start) begin
         count_q   <= '0;
         wr_bank_q <= ctrl_row_bank;
@@ -158,12 +186,13 @@ module csd_lmatch_rowbuf
     end
   end
 
-  // Compare on write
-  assign rl_old = rl_rdata[wr_bank_q];
+  // Compare on write, with the sample read in the cycle before
+  assign rl_old = ram_rdata;
   assign rl_new = (rl_old.kept && (rl_old.d >= w1_d_q)) ? rl_old : '{kept: 1'b1, d: w1_d_q};
 
-  assign rowbuf_ctrl_row_done = (count_q == ctrl_blocks) && !w0_valid_q && !w1_valid_q;
-  assign rowbuf_ctrl_idle = !w0_valid_q && !w1_valid_q;
+  assign rowbuf_ctrl_row_done = (count_q == ctrl_blocks) && !w0_valid_q && !w1_valid_q
+                             && !w2_valid_q;
+  assign rowbuf_ctrl_idle = !w0_valid_q && !w1_valid_q && !w2_valid_q;
 
   // Events, one block per cycle at most
   always_ff @(posedge clk or negedge rst_n) begin
@@ -180,8 +209,11 @@ module csd_lmatch_rowbuf
     end
   end
 
-  // Sweep: read a column, hand it out, clear its right-to-left sample
+  // Sweep: read both samples of a column, then hand it out and clear its right-to-left sample
   assign beat_take = beat_valid_q && ctrl_send_permit;
+  assign send_last = (send_col_q == ctrl_blocks - 1'b1);
+  assign sweep_req = (send_state_q == S_READ_LR) || (send_state_q == S_READ_RL)
+                  || ((send_state_q == S_CLEAR) && (!beat_valid_q || beat_take));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,57 +224,70 @@ module csd_lmatch_rowbuf
       beat_valid_q <= 1'b0;
       clear_busy_q <= 1'b0;
       clear_col_q  <= '0;
+      clear_bank_q <= 1'b0;
     end else begin
       if (beat_take) begin
         beat_valid_q <= 1'b0;
       end
-      unique case (send_state_q)
-        S_IDLE: begin
-          if (ctrl_send_start) begin
-            send_state_q <= S_READ;
-            send_bank_q  <= ctrl_send_row[0];
-            send_row_q   <= ctrl_send_row;
-            send_col_q   <= '0;
-          end
-        end
-        S_READ: begin
-          if (ctrl_abort) begin
-            send_state_q <= S_IDLE;
-          end else if (!beat_valid_q || beat_take) begin
-            send_state_q <= S_WRITE;
-          end
-        end
-        S_WRITE: begin
-          beat_valid_q <= 1'b1;
-          send_col_q   <= send_col_q + 1'b1;
-          send_state_q <= (send_col_q == ctrl_blocks - 1'b1) ? S_IDLE : S_READ;
-        end
-        default: send_state_q <= S_IDLE;
-      endcase
       if (ctrl_abort) begin
+        send_state_q <= S_IDLE;
         beat_valid_q <= 1'b0;
+      end else begin
+        unique case (send_state_q)
+          S_IDLE: begin
+            if (ctrl_send_start) begin
+              send_state_q <= S_READ_LR;
+              send_bank_q  <= ctrl_send_row[0];
+              send_row_q   <= ctrl_send_row;
+              send_col_q   <= '0;
+            end
+          end
+          S_READ_LR: begin
+            if (sweep_gnt) begin
+              send_state_q <= S_READ_RL;
+            end
+          end
+          S_READ_RL: begin
+            if (sweep_gnt) begin
+              send_state_q <= S_CLEAR;
+            end
+          end
+          S_CLEAR: begin
+            if (sweep_gnt) begin
+              beat_valid_q <= 1'b1;
+              send_col_q   <= send_col_q + 1'b1;
+              send_state_q <= send_last ? S_IDLE : S_READ_LR;
+            end
+          end
+          default: send_state_q <= S_IDLE;
+        endcase
       end
 
+      // Frame clear, both banks of a column in turn
       if (ctrl_clear_start) begin
         clear_busy_q <= 1'b1;
         clear_col_q  <= '0;
+        clear_bank_q <= 1'b0;
       end else if (clear_busy_q) begin
-        clear_col_q <= clear_col_q + 1'b1;
-        if (clear_col_q == ctrl_blocks - 1'b1) begin
-          clear_busy_q <= 1'b0;
+        clear_bank_q <= !clear_bank_q;
+        if (clear_bank_q) begin
+          clear_col_q <= clear_col_q + 1'b1;
+          if (clear_col_q == ctrl_blocks - 1'b1) begin
+            clear_busy_q <= 1'b0;
+          end
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (send_state_q == S_WRITE) begin
+    if ((send_state_q == S_CLEAR) && sweep_gnt) begin
       beat_q.frame <= ctrl_frame;
       beat_q.row <= send_row_q;
       beat_q.col <= send_col_q;
-      beat_q.last <= (send_col_q == ctrl_blocks - 1'b1);
-      beat_q.lr <= lr_rdata[send_bank_q];
-      beat_q.rl <= rl_rdata[send_bank_q];
+      beat_q.last <= send_last;
+      beat_q.lr <= sweep_lr_q;
+      beat_q.rl <= sweep_rl;
     end
   end
 
@@ -251,99 +296,81 @@ module csd_lmatch_rowbuf
   assign lmatch_dense_sparse_valid = beat_take;
   assign lmatch_dense_sparse = beat_q;
 
-  // Banks
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    logic                     write_here;
-    logic                     send_here;
-    logic                     cand_en;
-    logic                     cand_we;
-    logic        [RAM_AW-1:0] cand_addr;
-    logic                     lr_en;
-    logic                     lr_we;
-    logic        [RAM_AW-1:0] lr_addr;
-    logic                     rl_en;
-    logic                     rl_we;
-    logic        [RAM_AW-1:0] rl_addr;
-    csd_sparse_t              rl_wdata;
+  // Port order: frame clear, writer, dispatcher, sweep. The dispatcher waits
+  // while the writer holds the port, and the sweep takes the cycles left.
+  assign rowbuf_disp_busy = clear_busy_q || w0_valid_q || w1_valid_q || w2_valid_q;
+  assign sweep_gnt = sweep_req && !rowbuf_disp_busy && !disp_cand_en;
 
-    assign write_here = (wr_bank_q == 1'(bank));
-    assign send_here = (send_bank_q == 1'(bank));
-
-    // Candidates: written by this row, read by the next
-    assign cand_we = w0_valid_q && write_here;
-    assign cand_en = cand_we || (disp_cand_en && !write_here);
-    assign cand_addr = cand_we ? RAM_AW'(w0_res_q.block) : RAM_AW'(disp_cand_col);
-
-    // Left-to-right field
-    assign lr_we = w0_valid_q && write_here;
-    assign lr_en = lr_we || ((send_state_q == S_READ) && send_here);
-    assign lr_addr = lr_we ? RAM_AW'(w0_res_q.block) : RAM_AW'(send_col_q);
-
-    // Right-to-left field: writer, then sweep, then clear
-    always_comb begin
-      rl_en = 1'b0;
-      rl_we = 1'b0;
-      rl_addr = RAM_AW'(send_col_q);
-      rl_wdata = '0;
-      if (clear_busy_q) begin
-        rl_en   = 1'b1;
-        rl_we   = 1'b1;
-        rl_addr = RAM_AW'(clear_col_q);
-      end else if (write_here && w1_valid_q) begin
-        rl_en = 1'b1;
-        rl_we = 1'b1;
-        rl_addr = RAM_AW'(w1_col_q);
-        rl_wdata = rl_new;
-      end else if (write_here && w0_valid_q && w0_res_q.lr.kept) begin
-        rl_en   = 1'b1;
-        rl_addr = RAM_AW'(w0_res_q.rl_col);
-      end else if (send_here && (send_state_q == S_READ)) begin
-        rl_en = 1'b1;
-      end else if (send_here && (send_state_q == S_WRITE)) begin
-        rl_en = 1'b1;
-        rl_we = 1'b1;
+  always_comb begin
+    ram_en = 1'b1;
+    ram_we = 1'b0;
+    ram_addr = ram_at(COL_AW'(send_col_q), FIELD_RL, send_bank_q);
+    ram_wdata = '0;
+    if (clear_busy_q) begin
+      ram_we   = 1'b1;
+      ram_addr = ram_at(COL_AW'(clear_col_q), FIELD_RL, clear_bank_q);
+    end else if (w0_valid_q) begin
+      ram_we = 1'b1;
+      ram_addr = ram_at(COL_AW'(w0_res_q.block), FIELD_LR, wr_bank_q);
+      ram_wdata = w0_res_q.lr;
+    end else if (w1_valid_q) begin
+      ram_addr = ram_at(COL_AW'(w1_col_q), FIELD_RL, wr_bank_q);
+    end else if (w2_valid_q) begin
+      ram_we = 1'b1;
+      ram_addr = ram_at(COL_AW'(w1_col_q), FIELD_RL, wr_bank_q);
+      ram_wdata = rl_new;
+    end else if (disp_cand_en) begin
+      ram_addr = ram_at(COL_AW'(disp_cand_col), FIELD_LR, !wr_bank_q);
+    end else if (sweep_gnt) begin
+      if (send_state_q == S_READ_LR) begin
+        ram_addr = ram_at(COL_AW'(send_col_q), FIELD_LR, send_bank_q);
       end
+      ram_we = (send_state_q == S_CLEAR);
+    end else begin
+      ram_en = 1'b0;
     end
-
-    csd_ram_sp #(
-        .WIDTH(SAMPLE_W),
-        .DEPTH(FBLOCKS_MAX)
-    ) u_cand_ram (
-        .clk      (clk),
-        .ram_en   (cand_en),
-        .ram_we   (cand_we),
-        .ram_addr (cand_addr),
-        .ram_wdata(w0_res_q.lr),
-        .ram_rdata(cand_rdata[bank])
-    );
-
-    csd_ram_sp #(
-        .WIDTH(SAMPLE_W),
-        .DEPTH(FBLOCKS_MAX)
-    ) u_lr_ram (
-        .clk      (clk),
-        .ram_en   (lr_en),
-        .ram_we   (lr_we),
-        .ram_addr (lr_addr),
-        .ram_wdata(w0_res_q.lr),
-        .ram_rdata(lr_rdata[bank])
-    );
-
-    csd_ram_sp #(
-        .WIDTH(SAMPLE_W),
-        .DEPTH(FBLOCKS_MAX)
-    ) u_rl_ram (
-        .clk      (clk),
-        .ram_en   (rl_en),
-        .ram_we   (rl_we),
-        .ram_addr (rl_addr),
-        .ram_wdata(rl_wdata),
-        .ram_rdata(rl_rdata[bank])
-    );
   end
 
-  // Candidates come from the bank the current row does not write
-  assign rowbuf_disp_cand = cand_rdata[!wr_bank_q];
+  csd_ram_sp #(
+      .WIDTH($bits(csd_sparse_t)),
+      .DEPTH(4 * FBLOCKS_MAX)
+  ) u_ram (
+      .clk      (clk),
+      .ram_en   (ram_en),
+      .ram_we   (ram_we),
+      .ram_addr (ram_addr),
+      .ram_wdata(ram_wdata),
+      .ram_rdata(ram_rdata)
+  );
+
+  // Read data is taken in the cycle after its read and held, because the
+  // next access may change the RAM output before the reader moves on
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_read_q <= 1'b0;
+      sweep_lr_read_q <= 1'b0;
+      sweep_rl_read_q <= 1'b0;
+    end else begin
+      cand_read_q <= disp_cand_en;
+      sweep_lr_read_q <= sweep_gnt && (send_state_q == S_READ_LR);
+      sweep_rl_read_q <= sweep_gnt && (send_state_q == S_READ_RL);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_read_q) begin
+      cand_hold_q <= ram_rdata;
+    end
+    if (sweep_lr_read_q) begin
+      sweep_lr_q <= ram_rdata;
+    end
+    if (sweep_rl_read_q) begin
+      sweep_rl_q <= ram_rdata;
+    end
+  end
+
+  assign rowbuf_disp_cand = cand_read_q ? ram_rdata : cand_hold_q;
+  assign sweep_rl = sweep_rl_read_q ? ram_rdata : sweep_rl_q;
 
   logic unused_rowbuf;
   assign unused_rowbuf = ^{disp_cand_col, w1_col_q};
