@@ -87,6 +87,8 @@ Weaknesses
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - storage
      - at the layout size, arrays below the 4,096-bit macro threshold are still built from flops in ``csd_lbuf`` (175,753 flop bits, most of them the decimated ring, whose lines are 2,560 bits at W_MAX 640), ``csd_tstore`` (32,171, the prior row slots among them), ``csd_lmatch`` (42,806) and ``csd_gmatch`` (22,136) (``make synth SYN_SIZE=layout``). Only ``csd_path`` was restructured into banked macros. The split of the other units' flop bits between arrays and pipeline registers was not measured.
+   * - ``csd_lmatch``
+     - the lanes' window buffers (6,400 bits a lane, 12,800 flop bits at the layout size and 51,200 at full size) and the dispatcher's global result store (1,024 bits at full size) stay in flops, because each is read at three places in one cycle (a lane's pass while its other slot is filled, the dispatcher's three neighbouring global blocks). Reading whole words into a few registers ahead of each stream would let the window buffers move to a one-port RAM per lane, but that is not built. The prior and result rows are in macros at both sizes (see "Local matcher storage" in ``doc/design.rst``).
    * - ``csd_path``
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_synth``
