@@ -125,11 +125,11 @@ csd_lmatch keeps its prior rows and its result rows in two one-port RAMs through
 
 While row *j* is matched, the prior of row *j* + 1 arrives in the other prior bank, and row *j* - 1 is read as candidates and swept out of the other result bank. A read and a write of different rows therefore meet in a cycle, and each RAM serves them in a fixed order, one access a cycle.
 
-The prior store pairs the beats of csd_tstore, which come in column order at most one a cycle, and writes a pair in the cycle after its odd column (or after a last even column). A write thus takes at most every other cycle and never waits. A lane's right-to-left read comes next, so a lane waits at most one cycle for the write plus its turn among the lanes. The dispatcher's left-to-right read comes last and simply holds its column sweep for that cycle.
+The prior store pairs the beats of csd_tstore, which come in column order at most one a cycle, and writes a pair in the cycle after its odd column (or after a last even column). A write thus takes at most every other cycle and never waits. A lane's right-to-left read comes next, so a lane waits at most one cycle for the write plus its turn among the lanes. The dispatcher reads last. It reads the candidate and the prior sample of a column together, so its column sweep holds in any cycle in which either RAM is taken.
 
-The result store serves, in this order, the frame clear (alone, two cycles a column for the two banks), the writer, the dispatcher's candidate read and the sweep. The writer takes one cycle for a result that was not kept and three for a kept one (left-to-right write, right-to-left read, right-to-left write with the larger *d*), so the next result waits until its slot is free. The sweep takes three cycles a column (read both samples, then clear the right-to-left one as the beat is handed out) and uses the cycles the others leave. At full size a fine row of 480 blocks needs at most 3 x 480 cycles of the writer, 480 candidate reads and 3 x 480 sweep cycles, 3,360 cycles in all against the 11,018 cycles (3.5 P) the row has. Both stores hold read data in a register from the cycle after the read, because the next access can change the RAM output before the reader takes it.
+The result store serves, in this order, the frame clear (alone, two cycles a column for the two banks), the writer, the dispatcher's candidate read and the sweep. The writer takes one cycle for a result that was not kept and three for a kept one (left-to-right write, right-to-left read, right-to-left write with the larger *d*), so the next result waits until its slot is free. The sweep takes three cycles a column (read both samples, then clear the right-to-left one as the beat is handed out) and uses the cycles the others leave. At full size a fine row of 480 blocks needs at most 3 x 480 cycles of the writer, 480 candidate reads and 3 x 480 sweep cycles, 3,360 cycles in all against the 11,018 cycles (3.5 P) the row has. At the layout size a row of 160 blocks needs 1,120 cycles, against more than 14,000 (3.5 P at the minimum line period of 4,115 cycles). Both stores hold read data in a register from the cycle after the read, because the next access can change the RAM output before the reader takes it. The bound checkers assert one access a cycle in each RAM, that a waiting access keeps its request until it is served, and that the sweep and the writer never share a bank, nor the prior reads and the row being fetched.
 
-Two flop arrays above 1 kbit stay in flops, because a one-port RAM cannot give them the ports they use in one cycle:
+Two flop arrays of 1 kbit or more stay in flops, because a one-port RAM cannot give them the ports they use in one cycle:
 
 - Each lane's window buffers, two slots of eight strip words and two reference words, 320 bits a word (6,400 bits a lane, 51,200 at full size and 12,800 at the layout size). A pass reads two strip columns at independent words and one reference column in every cycle, while the tile port fills the other slot.
 - The dispatcher's global results of two block-rows, 64 blocks of 8 bits each at full size (1,024 bits, 384 at the layout size). Each advancing cycle reads three neighbouring global blocks and an ambiguity bit, while csd_gmatch may write the other block-row.
