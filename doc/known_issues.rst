@@ -86,11 +86,13 @@ Weaknesses
    * - ``csd_path``
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - storage
-     - at the layout size, arrays below the 4,096-bit macro threshold are still built from flops in ``csd_tstore`` (32,171 flop bits, the prior row slots among them), ``csd_lmatch`` (42,806) and ``csd_gmatch`` (22,136) (``make synth SYN_SIZE=layout``). Only ``csd_path`` and the decimated ring of ``csd_lbuf`` were restructured into banked macros. ``csd_lbuf`` keeps its line metadata FIFO in flops at both sizes (64 entries, 3,840 bits at the layout size and 3,968 at full size), and has 7,925 flop bits in all at the layout size (``make synth-csd_lbuf SYN_SIZE=layout``). Its Y/C ring still has one RAM per line and camera, so at the layout size its 520 macros 256x32 hold lines of 80 words, 4,259,840 macro bits for 1,331,200 bits of lines. The split of the other units' flop bits between arrays and pipeline registers was not measured.
+     - at the layout size, the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits above which ``csd_ram_sp`` maps to a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, each read and written in one cycle), the write-data queues of ``csd_tstore_axi`` (two of 4,096 bits, each pushed and popped in one cycle), and the ``csd_lmatch`` and ``csd_path`` arrays of the rows below (``make synth SYN_SIZE=layout``).
+   * - ``csd_lmatch``
+     - the lanes' window buffers (6,400 bits a lane, 12,800 flop bits at the layout size and 51,200 at full size) and the dispatcher's global result store (1,024 bits at full size) stay in flops, because each is read at three places in one cycle (a lane's pass while its other slot is filled, the dispatcher's three neighbouring global blocks). Reading whole words into a few registers ahead of each stream would let the window buffers move to a one-port RAM per lane, but that is not built. The prior and result rows are in macros at both sizes (see "Local matcher storage" in ``doc/design.rst``).
    * - ``csd_path``
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_tstore``
-     - the two write-data queues in ``csd_tstore_axi``, one for the prior and one for the depth map, are 32 words of 128 bits each (8,192 bits) and are still built from flops at both sizes. Each is exactly at the 4,096-bit threshold of ``csd_ram_sp`` and takes a push and a pop in the same cycle, so moving them to a macro needs a banked or shared RAM. After the row slots moved to banked RAMs, csd_tstore has 11,436 flop bits at full size and 10,831 at the layout size (``make synth-csd_tstore``, ``make synth-csd_tstore SYN_SIZE=layout``), most of them these queues.
+     - the two write-data queues in ``csd_tstore_axi``, one for the prior and one for the depth map, are 32 words of 128 bits each (4,096 bits each, 8,192 together) and are still built from flops at both sizes. Each is exactly at the 4,096-bit threshold of ``csd_ram_sp`` and takes a push and a pop in the same cycle, so moving them to a macro needs a banked or shared RAM. After the row slots moved to banked RAMs, csd_tstore has 11,436 flop bits at full size and 10,831 at the layout size (``make synth-csd_tstore``, ``make synth-csd_tstore SYN_SIZE=layout``), most of them these queues.
    * - ``csd_tstore``
      - the ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench, since both matchers take the answer to their one outstanding request. They are kept because the same fields carry the rows from csd_dense into csd_tstore, the answer drives them from the request register that the slot lookup reads anyway, and no synthesized module reads them.
    * - ``csd_synth``
