@@ -87,6 +87,8 @@ Weaknesses
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - storage
      - at the layout size, the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits above which ``csd_ram_sp`` maps to a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, each read and written in one cycle), the write-data queues of ``csd_tstore_axi`` (two of 4,096 bits, each pushed and popped in one cycle), and the ``csd_lmatch`` and ``csd_path`` arrays of the rows below (``make synth SYN_SIZE=layout``).
+   * - ``csd_lbuf``
+     - the Y/C ring keeps one RAM per line and camera, so at the layout size its 520 macros of 256x32 hold lines of 80 words: 4,259,840 macro bits for 1,331,200 bits of lines (``make synth-csd_lbuf SYN_SIZE=layout``). Banking it like the decimated ring would cut the macro count, but the renderer's reads and the luma tiles meet on it in more patterns, and it was not done.
    * - ``csd_lmatch``
      - the lanes' window buffers (6,400 bits a lane, 12,800 flop bits at the layout size and 51,200 at full size) and the dispatcher's global result store (1,024 bits at full size) stay in flops, because each is read at three places in one cycle (a lane's pass while its other slot is filled, the dispatcher's three neighbouring global blocks). Reading whole words into a few registers ahead of each stream would let the window buffers move to a one-port RAM per lane, but that is not built. The prior and result rows are in macros at both sizes (see "Local matcher storage" in ``doc/design.rst``).
    * - ``csd_path``
