@@ -71,12 +71,32 @@ Camera and eye pixels carry Y in ``tdata[9:0]`` and C in ``tdata[19:10]``, Cb on
 
 Camera ``tready`` is high whenever ``rst_n`` is released, so the cameras are never stalled. The two cameras may be skewed by up to 64 pixels. Each line is timestamped in the cycle its first left pixel is accepted.
 
-The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``. Both eye streams run independently under their own ``tready``. A line whose path is not available by the renderer's lead before its release time (287 cycles at full size, 191 in the test build) leaves on time as black pixels with ``tuser[1]`` set and counts one late line. The lead lets the walker run ahead of the output, so that a long run of one command kind never starves it.
+The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``. Both eye streams run independently under their own ``tready`` (see `Output backpressure`_). A line whose path is not available by the renderer's lead before its release time (287 cycles at full size, 191 in the test build) leaves on time as black pixels with ``tuser[1]`` set and counts one late line. The lead lets the walker run ahead of the output, so that a long run of one command kind never starves it.
 
 Line period and output delay
 ----------------------------
 
 The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two frames are in flight. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and lines whose camera data has been overwritten are black and counted as overruns.
+
+Output backpressure
+-------------------
+
+Every output stream runs under its own ``tready``: the two eyes of ``csd_top``, and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, each as soon as the line before it has left, and the stream catches up by sending its lines back to back. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
+
+The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. The *deadline* of line *y* is its release time less the stream's lead (191 cycles for an eye in the test build and 287 at full size, ``W/2 + 64`` for the disparity and command streams). A stream is within its window at the deadline of line *y* when it has finished every line up to the fourth line before *y* by then, where a line is finished once it has been sent completely or dropped. The count runs across frame boundaries, so for line 2 of a frame the fourth line before it is line *H* - 2 of the frame before, or the last line of a frame closed early.
+
+A stream that is outside its window at the deadline of line *y* drops the rest of the frame of line *y*, and the user sees the following:
+
+- the stream finishes the line it is sending. Beats of that line that its renderer had not yet produced are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
+- no later line of that frame is sent, so on this stream the frame ends early, as a frame closed by missing lines does. When line *y* belongs to the frame after the one being sent, the rest of both frames is dropped.
+- each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines.
+- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the deadline of line 0.
+
+The stream that stays ready is not affected, and ``FRAME_DONE`` is set when the frame's last line has left or been dropped on both streams. For example, in the test build with *W* = 128, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the deadline of line 16, 128 cycles before its release time. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing.
+
+In the depth build, the DRAM map is written from the disparity stream's lines. A frame whose disparity stream drops lines writes the lines sent with the beats sent, leaves the dropped lines of its buffer undefined and raises no ``MAP_DONE``.
+
+An eye renders from the Y/C ring too. With ``OUT_DELAY`` below 48 *P* plus the eye's lead, the ring still holds the camera lines of every line that an eye within its window renders. With a larger ``OUT_DELAY``, a camera line can be overwritten before the eye leaves its window, and the ring counts that as an overrun of its own.
 
 Input errors
 ------------
@@ -271,7 +291,7 @@ Where requests meet
 Depth build
 -----------
 
-``csd_depth_top`` has the ports of ``csd_top`` without ``eye0_*`` and ``eye1_*``, and adds two AXI4-Stream masters. Both carry ``tuser[0]`` on the first beat of a frame, ``tuser[1]`` from the first line affected by an error, and ``tlast`` on the last beat of each line, and both release line *y* at the time eye line *y* would leave, ``OUT_DELAY`` cycles after camera line *y* entered.
+``csd_depth_top`` has the ports of ``csd_top`` without ``eye0_*`` and ``eye1_*``, and adds two AXI4-Stream masters. Both carry ``tuser[0]`` on the first beat of a frame, ``tuser[1]`` from the first line affected by an error, and ``tlast`` on the last beat of each line, and both release line *y* at the time eye line *y* would leave, ``OUT_DELAY`` cycles after camera line *y* entered. Each stream runs under its own ``tready`` as `Output backpressure`_ describes.
 
 .. list-table::
    :header-rows: 1
