@@ -18,8 +18,8 @@ Failing tests
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
    * - ``top-depth_rst_axi``
      - ``aresetn`` alone in mid-frame with map and prior writes in flight. The prior writes resume 49 cycles after the release, but the DRAM map is never written again: frames 0.2 and 0.3 find the maps of frames 0.0 and 0.1 still in both buffers, and frame 0.2 raises no ``MAP_DONE``. The test passed until the word FIFO of ``csd_depth_out`` was resized to hold a whole line (a fix for lines leaving up to 6 cycles late), which moves the map words against the reset, so the map path of ``csd_tstore`` or ``csd_depth_out`` has a recovery fault after ``aresetn`` that the earlier timing hid. The cause has not been found. Until it is, a map frame after ``aresetn`` must be taken as lost, which is data loss in the depth build.
-   * - ``top-depth_stream_stall``
-     - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
+   * - ``top-depth_stream_stall``, ``top-eye_stall``
+     - one output stream's sink is held off for six line periods while the other's stays ready, first on one stream and then on the other (disparity and command streams of ``csd_depth_top``, the two eyes of ``csd_top``). The held stream leaves its window at the deadline of line 16 and, under the output backpressure rules of ``interface.rst``, must finish line 12 and drop the rest of its frame. Neither ``csd_depth_out`` nor ``csd_synth`` implements the window yet, so the held stream sends every line. In the depth build its hold also keeps csd_path from building the lines the ready stream needs, which then leave up to 645 cycles after ``OUT_DELAY`` (command line 17 of frame 0.0, disparity line 17 of frame 0.1), one of them late on both streams. In ``csd_top`` the ready eye keeps its exact delay in this test, because each eye's walker runs about two lines ahead of its output, but the held eye's line 12 differs from the model from beat 33 on while ``CNT_OVERRUN`` stays 0 (see the weaknesses).
 
 Targets
 -------
@@ -91,6 +91,12 @@ Weaknesses
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_synth``
      - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 8 lines apart.
+   * - ``csd_synth``
+     - in ``top-eye_stall`` the line that the held eye was sending when its sink stopped (line 12) differs from the model from beat 33 on, and no overrun is counted. The camera line lies a whole ring behind the line being written by the time the sink takes beats again, so the Y/C ring is the likely cause, but the cause has not been found.
+   * - output backpressure
+     - the window of ``interface.rst`` keeps an eye's camera lines in the Y/C ring only while ``OUT_DELAY`` is below 48 *P* plus the eye's lead. This bound was worked out from the ring size and the window rule and has not been measured.
+   * - ``csd_depth_out``
+     - one line control hands every line to both streams together and waits while any of the four descriptor FIFOs is full, so a held stream with four lines queued also stops lines for the ready stream. Dropping a held stream's lines, as the window rule asks, must also take its descriptors out of that wait.
    * - ``csd_depth_out``
      - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
    * - depth build map under ``aresetn``

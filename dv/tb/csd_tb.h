@@ -9,6 +9,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <tuple>
 #include <vector>
 
 #include "csd_model.h"
@@ -338,6 +339,15 @@ class Env {
   std::vector<uint64_t> epoch_start;  // release cycle of each rst_n epoch
   std::map<std::pair<int, int>, int> eye_count[2];  // (epoch, frame) -> lines
   std::vector<csd::FrameResult> expected;  // model result per input frame
+  // Streams that check_stall judged line by line, which the comparisons leave
+  // to it, and the lines it found lost as (epoch, frame, line)
+  bool stall_checked[2] = {false, false};
+  std::set<std::tuple<int, int, int>> lost_lines[2];
+  // A stream may end a frame early after leaving its window, which shows only
+  // when its next frame's first line leaves, so the watchdog waits longer
+  bool frames_may_end_early = false;
+  int watchdog_extra_periods = 0;
+  bool frame_out(int stream, const InFrame& frame) const;
   bool stopped = false;
   bool quiet = true;           // power-up: outputs are not checked before the first release
   int assertion_baseline = 0;  // checker failures during power-up

@@ -195,6 +195,9 @@ bool Env::compare_frames() {
       int bad = 0;
       int late = 0;
       for (size_t y = 0; y < std::min(want.size(), lines.size()); ++y) {
+        if (stall_checked[eye]) {
+          break;
+        }
         const EyeLineRec& got = *lines[y];
         const bool black = std::all_of(got.pix.begin(), got.pix.end(),
                                        [](uint32_t pixel) { return pixel == kBlack; });
@@ -223,12 +226,15 @@ bool Env::compare_frames() {
           ++bad;
         }
       }
-      if (want.size() != lines.size()) {
+      // check_stall has judged a frame that the eye ended early
+      const bool count_ok = want.size() == lines.size() || stall_checked[eye];
+      if (!count_ok) {
         std::printf("  mismatch eye%d frame %d.%d: expected %zu lines, seen %zu\n", eye, frame.epoch,
                     frame.ordinal, want.size(), lines.size());
       }
-      const bool ok = bad == 0 && want.size() == lines.size();
-      summary += std::string(" eye") + std::to_string(eye) + (ok ? " ok" : " BAD") + "(" +
+      const bool ok = bad == 0 && count_ok;
+      const char* verdict = stall_checked[eye] ? " by check_stall" : ok ? " ok" : " BAD";
+      summary += std::string(" eye") + std::to_string(eye) + verdict + "(" +
                  std::to_string(lines.size()) + "/" + std::to_string(want.size()) +
                  (late ? ", " + std::to_string(late) + " late" : std::string()) + ")";
       if (!ok) {

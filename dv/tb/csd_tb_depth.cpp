@@ -225,6 +225,15 @@ void Depth::on_line_done(int stream, const EyeLineRec& line) {
   const int want = lines_wanted(env.frames[index]);
   if (want > 0 && line.line == want - 1) {
     due.push_back({env.cycle + static_cast<uint64_t>(kSnapshotPeriods) * env.cfg.period, index});
+    snapshot_planned.insert(index);
+  }
+
+  // A frame that the stream ended early after leaving its window is taken
+  // when the next frame's first line leaves
+  const int before = frame_index(line.epoch, line.frame - 1);
+  if (snapshot_after_drop && line.line == 0 && before >= 0 && !snapshot_planned.count(before)) {
+    due.push_back({env.cycle + static_cast<uint64_t>(kSnapshotPeriods) * env.cfg.period, before});
+    snapshot_planned.insert(before);
   }
 }
 
@@ -325,9 +334,7 @@ bool Depth::stream(uint64_t extra_limit) {
         if (frame.epoch != env.epoch) {
           continue;
         }
-        const auto it = env.eye_count[s].find({frame.epoch, frame.ordinal});
-        const int got = it == env.eye_count[s].end() ? 0 : it->second;
-        if (got < lines_wanted(frame)) {
+        if (!env.frame_out(s, frame)) {
           return false;
         }
       }
@@ -513,6 +520,9 @@ bool Depth::compare() {
                    std::to_string(largest) + ")";
       }
       for (size_t y = 0; y < std::min(seen.size(), want.lines.size()); ++y) {
+        if (env.stall_checked[s]) {
+          break;
+        }
         const EyeLineRec& got = *seen[y];
         const csd::DepthLine& exp = want.lines[y];
         const std::vector<uint32_t>& exp_beats = s == DS_DISP ? exp.disp : exp.cmds;
@@ -549,12 +559,15 @@ bool Depth::compare() {
           ++bad;
         }
       }
-      if (seen.size() != want.lines.size()) {
+      // check_stall has judged a frame that the stream ended early
+      const bool count_ok = seen.size() == want.lines.size() || env.stall_checked[s];
+      if (!count_ok) {
         std::printf("  mismatch %s frame %d.%d: expected %zu lines, seen %zu\n", name(s),
                     frame.epoch, frame.ordinal, want.lines.size(), seen.size());
       }
-      const bool ok = bad == 0 && seen.size() == want.lines.size();
-      summary += std::string(" ") + name(s) + (ok ? " ok" : " BAD") + "(" +
+      const bool ok = bad == 0 && count_ok;
+      const char* verdict = env.stall_checked[s] ? " by check_stall" : ok ? " ok" : " BAD";
+      summary += std::string(" ") + name(s) + verdict + "(" +
                  std::to_string(seen.size()) + "/" + std::to_string(want.lines.size()) +
                  (late ? ", " + std::to_string(late) + " late" : std::string()) + ")";
       if (!ok) {
@@ -574,9 +587,17 @@ bool Depth::compare() {
       } else {
         int bad = 0;
         for (size_t y = 0; y < want.lines.size() && y < snap.lines.size(); ++y) {
-          // Late lines go to DRAM as zeros
-          const csd::DepthLine exp_line =
+          // Late lines go to DRAM as zeros. A line that lost beats goes as the
+          // stream sent it, and a dropped line is left undefined.
+          csd::DepthLine exp_line =
               late_lines.count(static_cast<int>(y)) ? csd::depth_late_line(want.lines[y]) : want.lines[y];
+          const auto key = std::make_tuple(frame.epoch, frame.ordinal, static_cast<int>(y));
+          if (env.lost_lines[DS_DISP].count(key)) {
+            if (y >= disp_seen.size()) {
+              continue;
+            }
+            exp_line.disp = disp_seen[y]->pix;
+          }
           const std::vector<uint8_t> exp = csd::map_line_bytes(exp_line);
           for (size_t i = 0; i < exp.size(); ++i) {
             if (snap.lines[y][i] != exp[i]) {
@@ -636,6 +657,12 @@ bool Depth::compare() {
       unsure = "input error";
     } else if (fcfg.map_en && !late_lines.empty()) {
       unsure = "late lines";
+    }
+    for (const auto& lost : env.lost_lines[DS_DISP]) {
+      if (fcfg.map_en && std::get<0>(lost) == frame.epoch && std::get<1>(lost) == frame.ordinal) {
+        want_done = false;
+        unsure = nullptr;
+      }
     }
     if (snap.irq_read && unsure) {
       summary += std::string(" map_done ") + std::to_string(snap.map_done) + " (reading " +

@@ -86,6 +86,8 @@ class Depth {
   uint64_t first_aw_after[3] = {0, 0, 0};  // by reset
   uint64_t first_ar_after[3] = {0, 0, 0};
   std::deque<std::pair<uint64_t, int>> due;  // cycle, frame
+  std::set<int> snapshot_planned;             // frames with a snapshot in due
+  bool snapshot_after_drop = false;           // also for frames that end early on disp
 
   void write(uint32_t addr, uint32_t data);
   void program_map(bool enable, uint64_t base0, uint64_t base1);

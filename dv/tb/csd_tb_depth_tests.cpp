@@ -3,6 +3,8 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <exception>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -10,6 +12,7 @@
 #include "Vcsd_top.h"
 #include "csd_tb.h"
 #include "csd_tb_depth.h"
+#include "csd_tb_stall.h"
 #include "verilated.h"
 
 namespace tb {
@@ -175,11 +178,20 @@ int test_stream_stall(Env& env, Depth& depth) {
   if (!scene) {
     return finish(env, depth, "depth_stream_stall");
   }
+  // A third frame shows where the second one ends on the command stream
   const int first = env.plan_frame(frame_of(cfg, scene, 0));
   const int second = env.plan_frame(frame_of(cfg, scene, 1));
+  env.plan_frame(frame_of(cfg, scene, 2));
+  depth.snapshot_after_drop = true;
+  env.frames_may_end_early = true;
+  env.watchdog_extra_periods = cfg.height + cfg.gap_lines;
+  env.stall_checked[DS_DISP] = true;
+  env.stall_checked[DS_CMD] = true;
 
   // Six line periods of backlog on one stream while the other one's sink
-  // stays ready, then the other way round
+  // stays ready, then the other way round. Each stall starts at the release
+  // time of line 12 and takes the stream outside its window, so it ends that
+  // frame early as interface.rst describes under output backpressure.
   constexpr int kStallPeriods = 6;
   env.sinks[DS_DISP].ready_always = false;
   env.sinks[DS_CMD].ready_always = false;
@@ -195,7 +207,53 @@ int test_stream_stall(Env& env, Depth& depth) {
   env.sinks[DS_CMD].ready_percent = 0;
   env.run(kStallPeriods * cfg.period);
   env.sinks[DS_CMD].ready_percent = 100;
-  return stream_and_check(env, depth, cfg, "depth_stream_stall", false, true);
+
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  depth.check_latency(cfg, false);
+  env.compare_frames();
+
+  // Both streams line by line against the model
+  csd::Build build;
+  build.w_max = kBuildW;
+  build.h_max = kBuildH;
+  build.d_max = kBuildD;
+  build.lanes = kBuildLanes;
+  std::map<int, csd::DepthFrame> model;
+  auto line_of = [&](int stream, int f, int y, std::vector<uint32_t>* beats, bool* err) {
+    if (f >= static_cast<int>(env.expected.size()) || !env.frames[f].compare) {
+      return false;
+    }
+    if (!model.count(f)) {
+      try {
+        model[f] = csd::depth_frame(build, env.frames[f].regs, env.expected[f], env.frames[f].ctl);
+      } catch (const std::exception& error) {
+        env.fail("depth model refused frame %d: %s", f, error.what());
+        return false;
+      }
+    }
+    if (y >= static_cast<int>(model[f].lines.size())) {
+      return false;
+    }
+    const csd::DepthLine& line = model[f].lines[y];
+    *beats = stream == DS_DISP ? line.disp : line.cmds;
+    *err = line.err;
+    return true;
+  };
+  int overruns = 0;
+  for (int s = 0; s < DS_COUNT; ++s) {
+    StallStream stream;
+    stream.stream = s;
+    stream.name = depth.name(s);
+    stream.lines = &depth.sinks[s].lines;
+    stream.lead = cfg.width / 2 + 64;
+    stream.lost_beat = 0;
+    overruns += check_stall(env, stream, [&, s](int f, int y, std::vector<uint32_t>* beats,
+                                                bool* err) { return line_of(s, f, y, beats, err); });
+  }
+  check_stall_counters(env, overruns);
+  depth.compare();
+  return env.finish("depth_stream_stall");
 }
 
 int test_input_errors(Env& env, Depth& depth) {

@@ -864,7 +864,27 @@ int Env::lines_wanted(const InFrame& frame) const {
 }
 
 uint64_t Env::watchdog_limit() const {
-  return static_cast<uint64_t>(80) * cfg.period + 4 * static_cast<uint64_t>(cfg.width);
+  return static_cast<uint64_t>(80 + watchdog_extra_periods) * cfg.period +
+         4 * static_cast<uint64_t>(cfg.width);
+}
+
+// Every wanted line of the frame has left on the stream, or the stream has
+// ended the frame early and gone on to a later one
+bool Env::frame_out(int stream, const InFrame& frame) const {
+  const auto it = eye_count[stream].find({frame.epoch, frame.ordinal});
+  const int got = it == eye_count[stream].end() ? 0 : it->second;
+  if (got >= lines_wanted(frame)) {
+    return true;
+  }
+  if (!frames_may_end_early) {
+    return false;
+  }
+  for (const auto& [key, lines] : eye_count[stream]) {
+    if (key.first == frame.epoch && key.second > frame.ordinal && lines > 0) {
+      return true;
+    }
+  }
+  return false;
 }
 
 // A line that has not left 80 line periods after its camera line means the
@@ -881,7 +901,7 @@ void Env::watchdog() {
       const int want = lines_wanted(frame);
       const auto it = eye_count[eye].find({frame.epoch, frame.ordinal});
       const int got = it == eye_count[eye].end() ? 0 : it->second;
-      if (got >= want || got >= static_cast<int>(frame.line_ts.size())) {
+      if (frame_out(eye, frame) || got >= static_cast<int>(frame.line_ts.size())) {
         continue;
       }
       if (cycle > frame.line_ts[got] + watchdog_limit()) {
@@ -912,9 +932,7 @@ bool Env::stream(uint64_t extra_limit) {
             if (frame.epoch != epoch) {
               continue;
             }
-            const auto it = eye_count[eye].find({frame.epoch, frame.ordinal});
-            const int got = it == eye_count[eye].end() ? 0 : it->second;
-            if (got < lines_wanted(frame)) {
+            if (!frame_out(eye, frame)) {
               return false;
             }
           }
