@@ -41,6 +41,7 @@ export HOLD_SLACK_MARGIN = 40
 # Timing repair after clock tree synthesis runs from syn/pnr/cts_repair.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL = $(CSD_ROOT)/syn/pnr/cts_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(CSD_ROOT)/syn/pnr/grt_place.tcl
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
