@@ -33,6 +33,7 @@ include dv/tests/coverage.mk
 # Implementation flows, outside CI
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gls.mk
 
 # Proofs, each fragment appending its target to FORMAL_TARGETS
 FORMAL_TARGETS :=
