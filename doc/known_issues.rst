@@ -37,6 +37,78 @@ Targets
    * - layout (``make pnr``)
      - see the layout table in the README. Units without a finished layout are listed there with the reason.
 
+Netlist reset check
+-------------------
+
+``make gls-reset`` simulates each unit's layout-size netlist, as ``make synth SYN_SIZE=layout`` writes it, in Icarus with the platform's ASAP7 RVT cell models and RAM macro models. Every flop and every macro word starts at X. The data and valid inputs and the parameter sets are held at 0 and the sink ready inputs at 1. ``rst_n``, ``aresetn`` and ``presetn`` are held low for 16 cycles of a running clock and released together, and a quiesce input is high while its reset is low, as the top's reset synchronizer drives it. Every output bit must then be known in each of the 128 cycles from cycle 2 to cycle 129, the first rising edge after the release being cycle 1. We start at cycle 2 because the first edge moves the unit out of its reset state and a register behind that state needs one edge more. An unreset register that is still X by then has already had 16 clocked cycles of known inputs, so it stays X until a transfer loads it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 8 40 26
+
+   * - unit
+     - cells (macros)
+     - result
+     - outputs X in every cycle from 2 to 129 (X bits of width)
+     - Icarus compile / run, peak memory
+   * - ``csd_interest``
+     - 8,791
+     - fail
+     - ``interest_gmatch_peak`` (23 of 23)
+     - 1.4 s, 105 MB / 1.1 s, 38 MB
+   * - ``csd_csr``
+     - 10,809
+     - pass
+     -
+     - 2.0 s, 173 MB / 4.4 s, 67 MB
+   * - ``csd_path``
+     - 11,702 (10)
+     - fail
+     - ``path_synth_rd_data`` (128 of 128), ``path_csr_evt`` (1 of 15, the ``frame`` tag)
+     - 2.0 s, 161 MB / 2.0 s, 60 MB
+   * - ``csd_depth_out``
+     - 13,497 (3)
+     - fail
+     - ``synth_path_rd_addr`` (18 of 30), ``disp_tdata`` (9 of 16), ``disp_tuser`` (2 of 2), ``disp_tlast``, ``cmd_tdata`` (32 of 32), ``cmd_tuser`` (2 of 2), ``cmd_tlast``, ``depth_tstore_map`` (90 of 146)
+     - 1.4 s, 153 MB / 1.5 s, 56 MB
+   * - ``csd_in``
+     - 20,393
+     - fail
+     - ``in_lbuf_pix`` (62 of 62), ``in_lbuf_line`` (44 of 60), ``in_all_eof`` (11 of 11)
+     - 2.3 s, 213 MB / 2.0 s, 78 MB
+   * - ``csd_dense``
+     - 31,023 (32)
+     - pass
+     -
+     - 3.6 s, 369 MB / 6.0 s, 141 MB
+   * - ``csd_synth``
+     - 61,486 (2)
+     - fail
+     - ``synth_lbuf_rd_addr`` (92 of 92), ``synth_path_rd_addr`` (18 of 30), ``eye0_tdata`` and ``eye1_tdata`` (20 of 24), ``eye0_tuser`` and ``eye1_tuser`` (2 of 2), ``eye0_tlast``, ``eye1_tlast``
+     - 6.9 s, 601 MB / 8.0 s, 219 MB
+   * - ``csd_tstore``
+     - 165,124
+     - fail
+     - ``tstore_gmatch_prior`` and ``tstore_lmatch_prior`` (18 of 36), ``axi_awaddr`` (40 of 40), ``axi_awlen`` (8 of 8), ``axi_wdata`` (128 of 128), ``axi_wlast``, ``axi_araddr`` (40 of 40), ``axi_arlen`` (8 of 8)
+     - 14.0 s, 1,570 MB / 22.4 s, 571 MB
+   * - ``csd_gmatch``
+     - 143,430
+     - fail
+     - ``gmatch_lbuf_tile_addr`` (28 of 28), ``gmatch_lmatch_gres`` (25 of 25)
+     - 14.8 s, 1,383 MB / 15.1 s, 509 MB
+   * - ``csd_lmatch``
+     - 273,706
+     - fail
+     - ``lmatch_lbuf_tile_addr`` (14 of 30), ``lmatch_dense_sparse`` (35 of 35)
+     - 23.7 s, 2,606 MB / 34.0 s, 955 MB
+   * - ``csd_lbuf``
+     - 822,946 (522)
+     - fail
+     - ``lbuf_all_line`` (60 of 60), ``lbuf_interest_col`` (60 of 60), ``lbuf_gmatch_tile`` (1,024 of 1,024), ``lbuf_lmatch_tile`` (640 of 640), ``lbuf_synth_rd_data`` (640 of 640), ``lbuf_synth_meta`` (60 of 60)
+     - 148.7 s, 7,979 MB / 123.2 s, 2,911 MB
+
+In every unit, every valid, ready, request, enable, hold and parameter output and every event pulse bit is known, from the first edge of the reset on. What stays X is the payload beside a valid, request or enable that is low. These are registers without a reset that are loaded only by a transfer, so they stay X until the first transfer on their interface. At the pins of ``csd_top`` that means the eye ``tdata``, ``tuser`` and ``tlast`` until the first eye line, which leaves at least 46 line periods after the first camera line, and the AXI ``awaddr``, ``awlen``, ``wdata``, ``wlast``, ``araddr`` and ``arlen`` until the first DRAM access. ``csd_depth_top`` has the same on its disparity and command streams. AXI4 and AXI4-Stream allow any value there while valid is low, but the sign-off asks for known outputs, so these are open findings. ``path_synth_rd_data`` is the read data of the path RAM macros, whose words start at X and whose models return X in the cycle after one without an access, and the tile and read data of ``csd_lbuf`` come from its line rings in the same way. The RTL was not changed.
+
 Not built
 ---------
 
@@ -50,8 +122,8 @@ Not built
      - the RTL and its bound checkers contain no ``cover property``, and no cover points are defined for the tests, so ``make coverage`` reports line and branch points only.
    * - unbounded proof for ``csd_tstore``
      - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound. The frame-end logic of ``csd_path`` has no proof.
-   * - gate-level simulation
-     - the synthesized netlist has not been simulated.
+   * - a top-level test on the netlist
+     - no top-level test has run on a synthesized netlist, only the unit reset check above. The netlist for it is ``csd_top`` synthesized whole at the layout size (``make synth-tops SYN_SIZE=layout``, 1,481,176 cells). Icarus took 8 GB to compile ``csd_lbuf`` (822,946 cells), so the top, 1.8 times larger, would take about 14 GB of this shared machine, and ``make top-layout`` runs ten frames of 80 lines at 4,115 cycles each, over 3.3 million cycles. The harness would need these changes: build ``make top-layout`` on the netlist in place of the RTL, leave out the monitor bound into ``csd_top`` (its block peaks, rows and ``u_path.line_obs_*`` have no names in a flattened netlist) and the bound checkers, which are not synthesized, and compare at the ports only. Verilator reads neither the platform's flop primitives (the netlists use ``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) nor X, so it needs behavioural flop models and RAM macro models that write and hold like ``csd_ram_sp``. The X part of the sign-off stays with Icarus, whose speed on a netlist of that size was not measured.
 
 Mutation testing
 ----------------
@@ -101,5 +173,9 @@ Weaknesses
      - the right-to-left global field (``rl`` of ``csd_gres_row_t``, 480 flop bits at full size) is observed by the testbench but not used by ``csd_lmatch``. The ``ts``, ``err`` and ``last`` fields of ``lbuf_all_line`` (34 flop bits), ``mask_on`` and ``textured`` of the block peaks (2 bits) and the ``sof`` bit of the pixel pair (1 bit) have no reader in the design either.
    * - layout build at the top level
      - ``make top-layout`` and ``make top-depth-layout`` run the layout build at W = 640 but only 80 lines high, on one seed, with every sink ready and no input error or reset. Even on ``layout_bars``, where about three quarters of the local searches take two windows, every sparse row is done at least 9 line periods ahead of the schedule, so the local matcher's budget of 3.5 P per fine row at two lanes is not approached there. The specification gives the minimum line period only by its formula, which is 4,115 cycles for this build, and names no renderer lead for it.
+   * - RAM macro models in ``make gls-reset``
+     - the platform's ``fakeram7_256x32`` and ``fakeram7_2048x39`` models carry an edge-sensitive path that Icarus rejects, so the run compiles copies of them without their specify block in the build folder. ``fakeram7_64x256`` ships as an empty blackbox and is modelled in ``dv/gls/fakeram7_64x256.v``. No unit uses ``fakeram7_2048x39`` at the layout size, so its model is compiled but not exercised. The platform models OR a write into the addressed word and return X read data after every cycle without ``ce_in``, where the array of ``csd_ram_sp`` replaces the word and holds its read data. No control output in the reset check depends on this, but a functional netlist run needs models that behave like the RTL, and we have not checked whether a unit relies on held read data in the macro build.
+   * - ``make gls-reset``
+     - it checks idle units only, with the parameter sets at 0 rather than their reset values, and one reset of all three domains together. The unit's reset ports are driven directly, so the reset synchronizers and the glue of the tops are not in it, and neither is a reset in mid-operation or of one domain alone.
    * - ``make coverage``
      - the counts of the tests listed in ``dv/known_failures.txt`` are merged like those of passing tests, so a figure can rest on behaviour that a test rejected.

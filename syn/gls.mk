@@ -4,7 +4,7 @@
 # missing is synthesized just before its simulation.
 GLS_ORDER := csd_interest csd_csr csd_path csd_depth_out csd_in csd_dense csd_synth \
   csd_tstore csd_gmatch csd_lmatch csd_lbuf
-GLS_UNITS ?= $(filter $(GLS_ORDER),$(SYN_UNITS)) $(filter-out $(GLS_ORDER),$(SYN_UNITS))
+GLS_UNITS ?= $(filter $(SYN_UNITS),$(GLS_ORDER)) $(filter-out $(GLS_ORDER),$(SYN_UNITS))
 GLS_BUILD := $(BUILD)/gls
 GLS_NETLISTS := build/synth/layout
 GLS_TIMEOUT ?= 14400
@@ -20,11 +20,13 @@ GLS_SOURCES := dv/gls/gls_reset.py dv/gls/gls_reset_tb.sv $(GLS_MACROS)
 gls-reset:
 	@for unit in $(GLS_UNITS); do \
 	  rm -f $(GLS_BUILD)/$$unit/error.txt; \
-	  $(MAKE) --no-print-directory SYN_SIZE=layout gls-reset-$$unit || true; \
+	  $(MAKE) --no-print-directory SYN_SIZE=layout gls-reset-$$unit \
+	    || rm -f $(GLS_BUILD)/$$unit/result.json; \
 	done
 	@$(PYTHON) dv/gls/gls_reset.py summary --build $(GLS_BUILD) $(GLS_UNITS)
 
-# The netlist rule of syn/synth.mk is for SYN_SIZE=layout only in a sub-make
+# A sub-make with SYN_SIZE=layout, so that the netlist rule of syn/synth.mk
+# covers build/synth/layout
 $(addprefix gls-reset-,$(SYN_UNITS)): gls-reset-%:
 	@$(MAKE) --no-print-directory SYN_SIZE=layout $(GLS_BUILD)/$*/result.json
 

@@ -183,7 +183,7 @@ def run(args):
     except (OSError, RuntimeError) as error:
         return fail(f"netlist ports: {error}")
 
-    macros = [strip_specify(path, os.path.join(out, "models")) for path in args.macros]
+    macro_models = [strip_specify(path, os.path.join(out, "models")) for path in args.macros]
 
     # Compile, then run
     image = os.path.join(out, "sim.vvp")
@@ -191,7 +191,7 @@ def run(args):
     started = time.time()
     code, compile_s, compile_kb = timed(
         ["iverilog", "-g2012", "-o", image, "-s", "gls_reset_tb", "-I", out, TESTBENCH,
-         args.netlist] + args.cells + macros, compile_log, args.timeout)
+         args.netlist] + args.cells + macro_models, compile_log, args.timeout)
     if code != 0:
         reason = "time-out" if code is None else f"exit {code}"
         return fail(f"iverilog {reason}, see {compile_log}")
@@ -284,7 +284,7 @@ def summary(args):
                 with open(error_path) as handle:
                     detail = handle.read().strip()
             else:
-                detail = f"no result (netlist build/synth/layout/{unit}/netlist.v not made?)"
+                detail = f"no result, no netlist build/synth/layout/{unit}/netlist.v or its synthesis failed"
         rows.append((unit, state, timing, detail))
 
     print("gls-reset: unit netlists (layout size) from X through reset")
