@@ -402,7 +402,7 @@ Decimated slot *s* of a camera is kept in bank *s* mod ``DEC_BANKS``, at word ad
 
 The writer and a tile can meet on one bank. A decimated word is formed once every 16 pixel pairs, so words come at least 16 cycles apart, also across a line end because W is a multiple of 32. A word whose bank is used by a tile granted in the same cycle waits in a one-word buffer and is written in the next cycle in which no granted tile uses that bank. Once it has waited ``2 WORD_PIX - 2`` = 14 cycles it is due, and a tile that needs its bank is refused for that cycle. A word is therefore written at most 15 cycles after it came, before the next word can come, so one word of buffer is enough at every line period, the minimum one included. Because the buffered word can belong to a line that has just been announced, a tile is refused as well while the buffered or arriving word belongs to one of its eight lines, so a tile never reads a word before it is written. This extends the earlier rule that refused a tile that met the writer on one of its lines.
 
-A word becomes due only after csd_gmatch has been granted its bank in 15 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,097 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,304, against the budget of 22,036. In ``top-smoke``, ``top-backpressure``, ``top-min_delay`` and ``top-cut_short``, counted with a print added to the checker for that run only, csd_gmatch was granted at most four cycles in a row, 93 decimated words waited in the buffer, none became due and no tile was refused, so the grants were the same as with the earlier one-RAM-per-line ring. The bound checker counts the words owed to the decimated RAMs apart from the buffer and asserts that a word arrives at most once per 16 cycles, never while the buffer is full, goes to the bank of its slot and is written within 15 cycles, that no bank has two clients in a cycle, and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
+A word becomes due only after csd_gmatch has been granted its bank in 15 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,098 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,305, against the budget of 22,036. In ``top-smoke``, ``top-backpressure``, ``top-min_delay`` and ``top-cut_short``, counted with a print added to the checker for that run only, csd_gmatch was granted at most four cycles in a row, 93 decimated words waited in the buffer, none became due and no tile was refused, so the grants were the same as with the earlier one-RAM-per-line ring. The bound checker counts the words owed to the decimated RAMs apart from the buffer and asserts that a word arrives at most once per 16 cycles, never while the buffer is full, goes to the bank of its slot and is written within 15 cycles, that no bank has two clients in a cycle, and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
 
 The line metadata FIFO (``META_DEPTH`` = 64 entries of ``csd_line_meta_t``, 3,840 bits at the layout size and 3,968 at full size) stays in flops. It is below the 4,096 bits from which ``csd_ram_sp`` uses a macro at both sizes. The 64x256 macro that a 64-entry RAM would take is 1,556 um² (33.25 by 46.8 um in its LEF), against 1,120 um² for 3,840 flops of 0.2916 um², and the FIFO's show-ahead head, read by the renderer in the cycle after a push or pop, would need a prefetch stage in front of a one-port RAM.
 
