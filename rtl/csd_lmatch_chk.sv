@@ -14,6 +14,16 @@ module csd_lmatch_chk
     input logic              frame_q,
     input logic              row_go,
     input logic [FROW_W-1:0] next_row_q,
+    input logic [FROW_W-1:0] sent_row_q,
+
+    // Row start rule
+    input logic                   rowbuf_send_busy,
+    input logic                   sweep_bank,
+    input logic                   prior_outstanding,
+    input logic                   prior_stale,
+    input logic                   prior_fetch_bank,
+    input logic [1:0]             prior_done,
+    input logic [1:0][FROW_W-1:0] prior_row,
 
     // Tile arbiter
     input logic            [ LANES-1:0] tile_lane_ack,
@@ -134,6 +144,17 @@ module csd_lmatch_chk
                && (next_row_q < dense_lmatch_free.row))
   else $error("csd_lmatch: row started above the free mark");
 
+  // Row start rule: row j + 1 takes bank (j + 1) mod 2 of both RAMs only after
+  // the sweep of row j - 1 has finished and its own prior row is complete
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_go |-> (FROW_W'(next_row_q - sent_row_q) <= FROW_W'(1))
+               && !(rowbuf_send_busy && (sweep_bank == next_row_q[0])))
+  else $error("csd_lmatch: row started before the sweep of its result bank finished");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_go |-> prior_done[next_row_q[0]] && (prior_row[next_row_q[0]] == next_row_q)
+               && !(prior_outstanding && !prior_stale && (prior_fetch_bank == next_row_q[0])))
+  else $error("csd_lmatch: row started before its prior row was complete");
+
   // Events
   assert property (@(posedge clk) disable iff (!rst_n)
     (lmatch_csr_evt.l_keep || lmatch_csr_evt.l_reject) |-> lmatch_csr_evt.l_search)
@@ -156,6 +177,14 @@ bind csd_lmatch csd_lmatch_chk u_csd_lmatch_chk (
     .frame_q                  (frame_q),
     .row_go                   (row_go),
     .next_row_q               (next_row_q),
+    .sent_row_q               (sent_row_q),
+    .rowbuf_send_busy         (rowbuf_send_busy),
+    .sweep_bank               (u_rowbuf.send_bank_q),
+    .prior_outstanding        (u_prior.outstanding_q),
+    .prior_stale              (u_prior.stale_q),
+    .prior_fetch_bank         (u_prior.wr_bank_q),
+    .prior_done               (prior_done),
+    .prior_row                (prior_row),
     .tile_lane_ack            (tile_lane_ack),
     .lmatch_lbuf_tile_req     (lmatch_lbuf_tile_req),
     .lmatch_lbuf_tile_addr    (lmatch_lbuf_tile_addr),
