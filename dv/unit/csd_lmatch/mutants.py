@@ -27,6 +27,8 @@ counts as caught when the run fails (a mismatch, a coverage error or a checker a
 | veto_neighbour       | the veto is taken from the global block to the right     |
 | reject_if_ambiguous  | a far-apart pair counts l_reject even when ambiguous     |
 | reject_every_loss    | every searched block that is not kept counts l_reject    |
+| no_sweep_wait        | a row starts while the row two back is still swept       |
+| no_prior_wait        | a row starts before its prior row is complete            |
 """
 
 import os
@@ -72,6 +74,9 @@ BUGS = {
                             'rl_res_q.reject <= cells_res_found && !close_enough;'),
     'reject_every_loss': ('csd_lmatch_rowbuf.sv', 'lmatch_csr_evt.l_reject <= w0_res_q.reject;',
                           'lmatch_csr_evt.l_reject <= !w0_res_q.lr.kept;'),
+    'no_sweep_wait': ('csd_lmatch.sv', "(FROW_W'(next_row_q - sent_row_q) <= FROW_W'(1)) && !disp_busy",
+                      '!disp_busy'),
+    'no_prior_wait': ('csd_lmatch.sv', '&& row_gres_ok && row_prior_ok;', '&& row_gres_ok;'),
 }
 
 RTL = ['csd_pkg.sv', 'csd_lmatch_pkg.sv', 'csd_ram_sp.sv', 'csd_lmatch_cells.sv', 'csd_lmatch_lane.sv',

@@ -9,6 +9,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
+#include <map>
 #include <random>
 #include <string>
 #include <vector>
@@ -57,6 +58,7 @@ struct Frame {
   bool gres_late = false;      // global row g only after every line and rows 0 .. 4g - 1
   int gres_gap = 0;            // idle cycles between global beats
   bool reset_before = false;   // reset the unit, then start this frame at once
+  std::map<int, std::pair<int, int>> prior_slow;  // row: cycles to the first beat, cycles a beat
   std::vector<uint8_t> L, R;   // h x w luma
   std::vector<std::vector<Gres>> gres;  // [brow][gblock]
   std::vector<PriorRow> prior;          // [fine row]
@@ -374,10 +376,11 @@ static void paint_texture(Frame& f, int x0, int x1) {
     for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)urand(0, 255);
 }
 
-// One luma level per column, so SAD(d) = 45 |d - d_true| away from the edges
+// One luma level per column, so SAD(d) = 45 |d - d_true| away from the edges.
+// The ramp starts again every 256 columns.
 static void paint_ramp(Frame& f, int x0, int x1) {
   for (int y = 0; y < f.h; y++)
-    for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)clampi(x, 0, 255);
+    for (int x = x0; x < x1; x++) f.L[y * f.w + x] = (uint8_t)(x & 255);
 }
 
 // Copy the nine columns around x to x + shift in every line of one image
@@ -409,6 +412,11 @@ static void make_prior(Frame& f, double none_prob, double valid_prob, int jitter
 
 // ---------------------------------------------------------------------------
 // Simulation
+
+// Cycle of each row's start, end of its writes, last sparse beat and last prior beat
+struct RowTimes {
+  std::vector<uint64_t> start, done, sent, prior;
+};
 
 struct Tb {
   Vtb_lmatch* top;
@@ -471,7 +479,7 @@ struct Tb {
   // Runs one frame; returns false on a watchdog time-out
   bool run_frame(Frame& f, const Frame* next, Model& m, int& out_of_order,
                  std::vector<uint64_t>& row_start_cycle, uint64_t& hold_release_cycle,
-                 uint64_t& held_row_first_beat) {
+                 uint64_t& held_row_first_beat, RowTimes& times) {
     const int W = f.w, G = frame_brows(f), J = 4 * G, NB = W / 4, NG = W / 32;
     const int p = parity;
     auto set_params = [this, p](const Frame& fr) {
@@ -521,6 +529,11 @@ struct Tb {
     bool held = (f.free_mode == 2);
     const uint64_t watchdog = cycle + 400000ull + (uint64_t)J * NB * 400;
     row_start_cycle.assign(J, 0);
+    times.start.assign(J, 0);
+    times.done.assign(J, 0);
+    times.sent.assign(J, 0);
+    times.prior.assign(J, 0);
+    int done_rows = 0;
 
     while (rows_done < J && !(aborting && cycle >= abort_end && !prior_out)) {
       if (cycle > watchdog) {
@@ -612,6 +625,8 @@ struct Tb {
           top->prior_rl_d = pr.rl_d[prior_col];
           if (++prior_col == NB) prior_out = false;
         }
+        if (f.prior_slow.count(prior_row)) prior_due = cycle + f.prior_slow.at(prior_row).second;
+        if (!prior_out) times.prior[prior_row] = cycle;
       }
 
       // free mark
@@ -678,7 +693,10 @@ struct Tb {
         prior_expect++;
         prior_col = 0;
         prior_out = true;
-        prior_due = cycle + 1 + urand(0, f.prior_delay);
+        if (f.prior_slow.count(prior_row))
+          prior_due = cycle + 1 + f.prior_slow.at(prior_row).first;
+        else
+          prior_due = cycle + 1 + urand(0, f.prior_delay);
       }
 
       // events
@@ -695,6 +713,30 @@ struct Tb {
         int blk = top->mon_write_block;
         if (blk < last_write_block) out_of_order++;
         last_write_block = blk;
+      }
+
+      // Row start rule: row r writes the result bank of row r - 2 and reads the
+      // prior bank that row r's answer fills
+      if (top->mon_row_start && !aborting) {
+        const int r = top->mon_row;
+        if (r < J) {
+          times.start[r] = cycle;
+          char buf[160];
+          if (r >= 2 && rows_done < r - 1) {
+            std::snprintf(buf, sizeof buf, "%s row %d started while sparse row %d was still leaving",
+                          f.name.c_str(), r, r - 2);
+            error(buf);
+          }
+          if (!times.prior[r] || (prior_out && prior_row == r)) {
+            std::snprintf(buf, sizeof buf, "%s row %d started before its prior row was complete",
+                          f.name.c_str(), r);
+            error(buf);
+          }
+        }
+      }
+      if ((int)top->mon_done_rows != done_rows) {
+        done_rows = top->mon_done_rows;
+        if (done_rows >= 1 && done_rows <= J) times.done[done_rows - 1] = cycle;
       }
 
       // sparse beats
@@ -725,6 +767,7 @@ struct Tb {
             if (f.free_mode == 2 && rows_done == f.hold_row) held_row_first_beat = cycle;
           }
           if (++exp_col == NB) {
+            times.sent[rows_done] = cycle;
             exp_col = 0;
             rows_done++;
             last_write_block = -1;
@@ -1125,6 +1168,44 @@ int main(int argc, char** argv) {
     f.timing = true;
     frames.push_back(f);
   }
+  // Row start rule. Block-row 1 is ambiguous, so rows 4 to 7 have no valid
+  // block and finish in about two cycles a block, while the sweep of the row
+  // two back gets almost no result RAM cycles. The prior of row 5 starts
+  // W_MAX/4 + 8 cycles late, the longest wait stated for the temporal store. The
+  // prior of row 8 comes at a beat every 64 cycles, slower than the lanes take
+  // blocks, so that it is the last thing row 8 waits for. Rows 4 to 7 have a
+  // prior at 30 and the others at 10 with ALPHA_L 100. A row 8 that read row
+  // 6's samples would then lose its kept blocks, and a row 5 written over row
+  // 3 would clear row 3's.
+  {
+    Frame f = base_frame("row_start", WT, 48, 0);
+    f.L.assign(f.w * f.h, 0);
+    paint_ramp(f, 0, f.w);
+    shift_right(f, 10, 0);
+    set_gres(f, {5});
+    for (auto& g : f.gres[1]) g = Gres{false, 0, true};
+    make_prior(f, 0.0, 1.0, 0, std::vector<int>{10});
+    for (int j = 4; j < 8; j++) {
+      std::fill(f.prior[j].lr_d.begin(), f.prior[j].lr_d.end(), 30);
+      std::fill(f.prior[j].rl_d.begin(), f.prior[j].rl_d.end(), 30);
+    }
+    f.alpha = 100;
+    f.prior_delay = 2;
+    f.prior_slow[5] = {W_MAX / 4 + 8, 1};
+    f.prior_slow[8] = {W_MAX / 4 + 8, 64};
+    frames.push_back(f);
+  }
+  // +frame=NAME runs that frame alone, without the checks over all frames
+  const char* only_arg = Verilated::commandArgsPlusMatch("frame=");
+  const std::string only = only_arg[0] ? std::string(only_arg).substr(7) : std::string();
+  if (!only.empty()) {
+    frames.erase(std::remove_if(frames.begin(), frames.end(),
+                                [&](const Frame& f) { return f.name != only; }),
+                 frames.end());
+    if (frames.empty()) tb.error("no frame of that name");
+    std::printf("frame %s alone, coverage over all frames not checked\n", only.c_str());
+  }
+
   ModelStats total;
   int ooo_total = 0;
   bool timing_ok = true;
@@ -1134,11 +1215,12 @@ int main(int argc, char** argv) {
     Model m = run_model(f);
     int ooo = 0;
     std::vector<uint64_t> starts;
+    RowTimes times;
     uint64_t release = 0, held_first = 0;
     uint64_t t0 = tb.cycle;
     int err0 = tb.errors;
     if (f.reset_before) tb.reset();
-    bool done = tb.run_frame(f, next, m, ooo, starts, release, held_first);
+    bool done = tb.run_frame(f, next, m, ooo, starts, release, held_first, times);
     std::printf("frame %-14s W %4d H %3d OFFSET %4d: %5llu cycles, search %d keep %d reject %d "
                 "ambiguous %d, split %d, few-legal %d, no-candidate %d, meetings %d, "
                 "out-of-order writes %d, %s\n",
@@ -1224,6 +1306,41 @@ int main(int argc, char** argv) {
       want(u.reject >= 8 && u.ambiguous >= 8 && u.keep > 0,
            "at least eight consistency rejects and eight ambiguous blocks");
     }
+    if (f.name == "row_start" && done) {
+      // Each wait must have been the last one before some row start
+      const int NB = f.w / 4;
+      int sweep_row = -1, prior_row = -1;
+      for (int r = 2; r < (int)times.start.size(); r++) {
+        const uint64_t sweep = times.sent[r - 2], prior = times.prior[r], done_prev = times.done[r - 1];
+        if (sweep_row < 0 && sweep > done_prev + NB && sweep > prior) sweep_row = r;
+        if (prior_row < 0 && prior > std::max(done_prev, sweep) + NB) prior_row = r;
+      }
+      int lr_kept3 = 0, lr_kept8 = 0, valid4 = 0;
+      for (int b = 0; b < NB; b++) {
+        lr_kept3 += m.rows[3][b].lrk;
+        lr_kept8 += m.rows[8][b].lrk;
+        valid4 += m.rows[4][b].lrk || m.rows[4][b].rlk;
+      }
+      want(valid4 == 0 && lr_kept3 >= NB / 8 && lr_kept8 >= NB / 8,
+           "no valid block in row 4 and kept blocks in rows 3 and 8");
+      want(sweep_row >= 0, "a row held by the sweep of the row two back");
+      want(prior_row >= 0, "a row held by its own prior");
+      if (sweep_row >= 0) {
+        const int r = sweep_row;
+        std::printf("  row %d: row %d done %llu cycles after it started, sweep of row %d out %llu "
+                    "cycles later, row %d started %llu cycles after row %d\n",
+                    r, r - 1, (unsigned long long)(times.done[r - 1] - times.start[r - 1]), r - 2,
+                    (unsigned long long)(times.sent[r - 2] - times.done[r - 1]), r,
+                    (unsigned long long)(times.start[r] - times.start[r - 1]), r - 1);
+      }
+      if (prior_row >= 0) {
+        const int r = prior_row;
+        std::printf("  row %d: prior complete %llu cycles after row %d was done and the sweep of "
+                    "row %d out, row %d started %llu cycles after row %d\n",
+                    r, (unsigned long long)(times.prior[r] - std::max(times.done[r - 1], times.sent[r - 2])),
+                    r - 1, r - 2, r, (unsigned long long)(times.start[r] - times.start[r - 1]), r - 1);
+      }
+    }
     ooo_total += ooo;
     if (!done) break;
     if (f.free_mode == 2) {
@@ -1246,7 +1363,7 @@ int main(int argc, char** argv) {
   }
 
   // Every listed case must have happened
-  if (!full_size) {
+  if (!full_size && only.empty()) {
     if (total.split == 0) tb.error("no block searched with two windows");
     if (total.few_legal == 0) tb.error("no block with fewer than four legal positions");
     if (total.no_cand == 0) tb.error("no block without a candidate");

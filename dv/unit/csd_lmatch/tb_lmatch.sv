@@ -81,7 +81,12 @@ module tb_lmatch
 
     // Result writes inside the unit, for the out-of-order count
     output logic            mon_write_valid,
-    output logic [FB_W-1:0] mon_write_block
+    output logic [FB_W-1:0] mon_write_block,
+
+    // Row starts and finished rows inside the unit, for the row start rule
+    output logic              mon_row_start,
+    output logic [FROW_W-1:0] mon_row,
+    output logic [FROW_W-1:0] mon_done_rows
 );
 
   csd_params_t     params    [2];
@@ -187,5 +192,8 @@ module tb_lmatch
                    | evt.map_done;
   assign mon_write_valid = u_dut.u_rowbuf.w0_valid_q;
   assign mon_write_block = u_dut.u_rowbuf.w0_res_q.block;
+  assign mon_row_start = u_dut.row_go;
+  assign mon_row = u_dut.next_row_q;
+  assign mon_done_rows = u_dut.done_row_q;
 
 endmodule
