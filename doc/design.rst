@@ -152,7 +152,53 @@ While row *j* is matched, the prior of row *j* + 1 arrives in the other prior ba
 
 The prior store pairs the beats of csd_tstore, which come in column order at most one a cycle, and writes a pair in the cycle after its odd column (or after a last even column). A write thus takes at most every other cycle and never waits. A lane's right-to-left read comes next, so a lane waits at most one cycle for the write plus its turn among the lanes. The dispatcher reads last. It reads the candidate and the prior sample of a column together, so its column sweep holds in any cycle in which either RAM is taken.
 
-The result store serves, in this order, the frame clear (alone, two cycles a column for the two banks), the writer, the dispatcher's candidate read and the sweep. The writer takes one cycle for a result that was not kept and three for a kept one (left-to-right write, right-to-left read, right-to-left write with the larger *d*), so the next result waits until its slot is free. The sweep takes three cycles a column (read both samples, then clear the right-to-left one as the beat is handed out) and uses the cycles the others leave. At full size a fine row of 480 blocks needs at most 3 x 480 cycles of the writer, 480 candidate reads and 3 x 480 sweep cycles, 3,360 cycles in all against the 11,018 cycles (3.5 P) the row has. At the layout size a row of 160 blocks needs 1,120 cycles, against more than 14,000 (3.5 P at the minimum line period of 4,115 cycles). Both stores hold read data in a register from the cycle after the read, because the next access can change the RAM output before the reader takes it. The bound checkers assert one access a cycle in each RAM, that a waiting access keeps its request until it is served, and that the sweep and the writer never share a bank, nor the prior reads and the row being fetched.
+The result store serves, in this order, the frame clear (alone, two cycles a column for the two banks), the writer, the dispatcher's candidate read and the sweep. The writer takes one cycle for a result that was not kept and three for a kept one (left-to-right write, right-to-left read, right-to-left write with the larger *d*), so the next result waits until its slot is free. The sweep takes three cycles a column (read both samples, then clear the right-to-left one as the beat is handed out) and uses the cycles the others leave. At full size a fine row of 480 blocks needs at most 3 x 480 cycles of the writer, 480 candidate reads and 3 x 480 sweep cycles, 3,360 cycles in all against the 11,018 cycles (3.5 P) the row has. At the layout size a row of 160 blocks needs 1,120 cycles, against more than 14,000 (3.5 P at the minimum line period of 4,115 cycles). Both stores hold read data in a register from the cycle after the read, because the next access can change the RAM output before the reader takes it. The bound checkers assert one access a cycle in each RAM and that a waiting access keeps its request until it is served.
+
+Row *j* + 1 uses bank (*j* + 1) mod 2 of both RAMs, which held row *j* - 1. Besides its global row, its camera lines and a free sparse slot (see `Schedule and budgets`_), it therefore starts only when three things are done:
+
+- every result of row *j* is written, because one row is matched at a time;
+- the sweep of row *j* - 1 has handed out its last beat, because the writer of row *j* + 1 would otherwise overwrite results that the sweep has not read yet;
+- the last beat of the prior of row *j* + 1 has arrived, because the dispatcher and the lanes of row *j* + 1 read that bank from the cycle the row starts, while the answer is still writing it.
+
+We call this the row start rule. ``csd_lmatch_chk`` asserts it at every row start. ``csd_lmatch_rowbuf_chk`` asserts that the writer never uses the bank being swept, and ``csd_lmatch_prior_chk`` that no prior read uses the bank being fetched.
+
+The rule costs time only in rows that finish early. Take a frame without texture, where every local block is invalid. The dispatcher writes each block in one cycle and reads its candidate in another, so row *j* is done after about 2 NB cycles (NB = W/4 blocks). The sweep of row *j* - 1, last in the port order, has had almost no cycle by then and still needs 3 NB, so row *j* + 1 starts about 5 NB cycles after row *j*, and at most 7 NB when row *j* keeps every block. The prior of row *j* + 1 is requested when row *j* starts, or later when the lines of row *j* + 1 come later. csd_tstore serves csd_gmatch first, so the request can wait behind a csd_gmatch answer. We count ``W_MAX/4 + 8`` cycles to the first beat, the bound stated for csd_gmatch's wait, and W/4 cycles for the beats, which csd_tstore sends one a cycle from a complete row. In a row whose every block is searched in two windows, the lanes take up to 180 cycles a block, the writer and the dispatcher take at most 4 NB cycles of the port, and the sweep of row *j* - 1 finishes on the cycles they leave, so the rule adds nothing to the worst row. At the least line period of each build, every one of these times fits the 3.5 P that a fine row has:
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - W, LANES, P
+     - 3.5 P
+     - worst row, 180 NB / LANES
+     - row after a row without texture, at most 7 NB
+     - prior row, ``W_MAX/4 + 8 + W/4``
+   * - test
+     - 128, 4, 412
+     - 1,442
+     - 1,440
+     - 224
+     - 104
+   * - test
+     - 256, 4, 823
+     - 2,880.5
+     - 2,880
+     - 448
+     - 136
+   * - layout
+     - 640, 2, 4,115
+     - 14,402.5
+     - 14,400
+     - 1,120
+     - 328
+   * - full
+     - 1,920, 8, 3,086
+     - 10,801
+     - 10,800
+     - 3,360
+     - 968
+
+The ``row_start`` frame of ``make test-lmatch`` drives this case. Its block-row 1 is ambiguous, so rows 4 to 7 have no valid block, the prior of row 5 starts ``W_MAX/4 + 8`` cycles late, and the prior of row 8 comes at one beat every 64 cycles, slower than csd_tstore ever sends, so that it is the last thing row 8 waits for. Row 5 is held by the sweep of row 3. At W = 256, row 4 is done 165 cycles after it started and row 5 starts 323 cycles after row 4 (5 NB is 320). At W = 1920 the figures are 1,203 and 2,403 cycles (5 NB is 2,400). A row that waits for its lines also waits for the prior answer that follows them, and the sparse row times that ``make top-full`` measures include that wait.
 
 Two flop arrays of 1 kbit or more stay in flops, because a one-port RAM cannot give them the ports they use in one cycle:
 
@@ -370,7 +416,7 @@ Times are in line periods *P* after line 0 of the frame entered, at W = 1920 and
 
 The matchers' budgets are 7 P per block-row for csd_gmatch and 3.5 P per fine row for csd_lmatch, whose worst block (two windows in both directions, with tile contention) takes at most 180 cycles. ``OUT_DELAY`` must be at least 46 P, and the Y/C ring of 52 lines admits at most ``50 P - W - 64`` cycles, which holds the reset value of 48 P (151,104 cycles). The minimum line period is ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles.
 
-csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot that row *j* overwrites. The wait is bounded, because csd_dense needs one line period per row against 3.5 for csd_lmatch, so an easy scene never overwrites rows that are still read.
+csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot that row *j* overwrites, and only under the row start rule of `Local matcher storage`_. The wait is bounded, because csd_dense needs one line period per row against 3.5 for csd_lmatch, so an easy scene never overwrites rows that are still read.
 
 Line memory
 -----------

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding of those three tables was fixed in the specification before the unit it concerns was written. A later review of the specification alone, after csd_lmatch moved its rows into one-port RAMs, gives the fourth table. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
 
 First review
 ------------
@@ -168,3 +168,23 @@ Third review: uniqueness test
      - not covered
 
 The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.
+
+Fourth review: local matcher storage
+------------------------------------
+
+The reviewers read only the documents. The RTL already waited as the fix below describes, so the finding was a gap in the specification, and the rule is now written down and asserted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - a frame without texture, every local block invalid: fine row *j* is done after about 2 NB result RAM cycles while the sweep of row *j* - 1, last in the port order, has hardly started, and the prior of row *j* + 1 may still be arriving. Row *j* + 1 uses the banks of row *j* - 1, so if it started then it would overwrite results not yet swept and read prior samples not yet written, and nothing in the text made it wait
+     - high
+     - the row start rule in "Local matcher storage": row *j* + 1 starts only after the sweep of row *j* - 1 has handed out its last beat and the last beat of its own prior has arrived. ``csd_lmatch_chk`` asserts it at every row start. It adds at most 7 NB cycles after an early row and nothing to the worst row, within 3.5 P at the least line period of every build
+     - ``test-lmatch`` (``row_start`` frame at W = 256 and 1920: rows without a valid block, a prior ``W_MAX/4 + 8`` cycles late and a slower one; the deliberate test bugs ``no_sweep_wait`` and ``no_prior_wait`` of ``dv/unit/csd_lmatch/mutants.py`` make that frame fail)

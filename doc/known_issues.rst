@@ -79,6 +79,8 @@ Weaknesses
      - the uniqueness test reads the SAD accumulators of the cell array one cycle after the minimum tree has picked the winner. This is safe only because every search covers at least five positions. A bound checker asserts it in simulation (``test-lmatch``), but it is not proved.
    * - ``csd_gmatch``
      - a block-row waits for its prior answer without a time-out. The wait is bounded by ``W_MAX/4 + 8`` cycles, which ``csd_gmatch_chk`` asserts in every test, but nothing recovers if ``csd_tstore`` breaks it.
+   * - ``csd_lmatch``
+     - under the row start rule a fine row waits for the last beat of its prior answer without a time-out. Unlike csd_gmatch's wait, the wait for csd_lmatch's first beat has no bound in the interface and no checker asserts one. The row budgets in ``doc/design.rst`` count ``W_MAX/4 + 8`` cycles for it, and an answer that never came would stop csd_lmatch at that row.
    * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
      - none of them restarts at a start of frame. Rows already in work finish.
    * - ``csd_tstore``
