@@ -5,10 +5,11 @@
 //
 // Each frame writes its median-filtered grid fields to the DRAM buffer of its
 // parity and reads the other buffer, row j when the input reaches line 4j-4,
-// into one of eight row slots. A matcher's request is answered from a slot
-// only when the row is complete at that moment; otherwise the row is dead for
-// the whole frame and both matchers get no prior for it. Nothing here ever
-// waits on DRAM, so a slow or failing memory costs priors, not video.
+// into slot j mod 8. A matcher's request is answered from a slot only when the
+// row is complete at that moment; otherwise the row is dead for the whole
+// frame and both matchers get no prior for it. A row takes its slot even while
+// an older row's read is still out, and the older answer is dropped. Nothing
+// here ever waits on DRAM, so a slow or failing memory costs priors, not video.
 
 module csd_tstore
   import csd_pkg::*;
@@ -90,6 +91,8 @@ module csd_tstore
   localparam int unsigned BEAT_W = $clog2(ROW_BEATS_MAX + 16 + 1);
   localparam int unsigned STRIDE_LOG2 = $clog2(W_MAX / 2);
   localparam int unsigned BURST_MAX = 16;
+  localparam int unsigned JOBS_MAX = 16;  // read bursts csd_tstore_axi holds, queued and issued
+  localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam int unsigned TAG_INDEX_W = (LINE_W > FROW_W) ? LINE_W : FROW_W;
   localparam int unsigned TAG_W = 1 + TAG_INDEX_W + 1;
   localparam int unsigned WDATA_DEPTH = 32;
@@ -315,6 +318,59 @@ module csd_tstore
   assign rjob_index = fetch_beat_q;
   assign rjob_row_end = fetch_last_burst;
 
+  // Read bursts in flight, by slot
+  // A row can take its slot while the slot's previous row is still being
+  // read, which happens whenever DRAM answers more than eight rows late. The
+  // answers come back in job order, so the slot drops as many bursts as it had
+  // in flight when the new row took it, and only then takes beats again.
+  logic [SLOTS-1:0][JOBS_W-1:0] slot_jobs_q;
+  logic [SLOTS-1:0][JOBS_W-1:0] slot_stale_q;
+  logic [SLOTS-1:0][JOBS_W-1:0] slot_jobs;
+  logic [SLOTS-1:0][JOBS_W-1:0] slot_stale;
+  logic [SLOTS-1:0]             slot_own_q;
+  logic                         rbeat_own;
+
+  always_comb begin
+    slot_jobs  = slot_jobs_q;
+    slot_stale = slot_stale_q;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (rbeat_valid && rbeat_last && (rbeat_slot == SLOT_W'(slot)) &&
+          (slot_jobs_q[slot] != '0)) begin
+        slot_jobs[slot] = slot_jobs_q[slot] - 1'b1;
+        if (slot_stale_q[slot] != '0) begin
+          slot_stale[slot] = slot_stale_q[slot] - 1'b1;
+        end
+      end
+      if (fetch_start_q && (fetch_slot == SLOT_W'(slot))) begin
+        slot_stale[slot] = slot_jobs[slot];
+      end
+      if (rjob_push && (fetch_slot == SLOT_W'(slot))) begin
+        slot_jobs[slot] = slot_jobs[slot] + 1'b1;
+      end
+    end
+  end
+
+  // Every read in flight is lost to the AXI reset inside axi_quiesce
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_jobs_q  <= '0;
+      slot_stale_q <= '0;
+      slot_own_q   <= '0;
+    end else if (axi_quiesce) begin
+      slot_jobs_q  <= '0;
+      slot_stale_q <= '0;
+      slot_own_q   <= '0;
+    end else begin
+      slot_jobs_q  <= slot_jobs;
+      slot_stale_q <= slot_stale;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        slot_own_q[slot] <= (slot_stale[slot] == '0) && (slot_jobs[slot] != '0);
+      end
+    end
+  end
+
+  assign rbeat_own = rbeat_valid && slot_own_q[rbeat_slot];
+
   // Slot banks, word k of a slot in bank k[0] ^ bank0 at {slot, k >> 1}
   // A row's first beat picks bank0 so that it lands in the other bank than the
   // write of the cycle before, so writes of consecutive cycles never share a
@@ -346,7 +402,7 @@ module csd_tstore
   logic [    BEAT_W-1:0]                 serve_word_q;
   logic                                  serve_bank_q;
 
-  assign slot_write = rbeat_valid && (slot_q[rbeat_slot].state == SLOT_FILLING);
+  assign slot_write = rbeat_own && (slot_q[rbeat_slot].state == SLOT_FILLING);
   assign slot_write_bank = (rbeat_index == '0) ? !last_write_bank_q :
                            (rbeat_index[0] ^ slot_q[rbeat_slot].bank0);
   assign slot_write_addr = {rbeat_slot, HALF_W'(rbeat_index >> 1)};
@@ -579,10 +635,10 @@ module csd_tstore
       if (slot_write && (rbeat_index == '0)) begin
         slot_q[rbeat_slot].bank0 <= slot_write_bank;
       end
-      if (rbeat_valid && rbeat_last && rbeat_err) begin
+      if (rbeat_own && rbeat_last && rbeat_err) begin
         slot_q[rbeat_slot].err <= 1'b1;
       end
-      if (rbeat_valid && rbeat_row_end && (slot_q[rbeat_slot].state == SLOT_FILLING)) begin
+      if (rbeat_own && rbeat_row_end && (slot_q[rbeat_slot].state == SLOT_FILLING)) begin
         slot_q[rbeat_slot].state <= (slot_q[rbeat_slot].err || rbeat_err) ? SLOT_ERROR : SLOT_READY;
       end
 
@@ -592,14 +648,12 @@ module csd_tstore
 
       if (fetch_start_q) begin
         slot_q[fetch_slot] <= '{
-            state: SLOT_EMPTY,
+            state: fetch_ok ? SLOT_FILLING : SLOT_EMPTY,
             frame: fetch_frame_q,
             row: fetch_row_q,
             err: 1'b0,
             bank0: 1'b0
         };
-      end else if (rjob_push && (fetch_beat_q == '0)) begin
-        slot_q[fetch_slot].state <= SLOT_FILLING;
       end
     end
   end

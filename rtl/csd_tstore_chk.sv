@@ -1,4 +1,4 @@
-// Checker for csd_tstore: AXI master rules, prior stream framing and the slot bank rule
+// Checker for csd_tstore: AXI master rules, prior stream framing, the slot bank rule and prior row identity
 
 module csd_tstore_chk
   import csd_pkg::*;
@@ -6,51 +6,68 @@ module csd_tstore_chk
     parameter int unsigned SLOTS = 8,
     parameter int unsigned SLOT_W = 3,
     parameter int unsigned BEAT_W = 7,
-    parameter int unsigned ROW_BEATS_MAX = 8
+    parameter int unsigned ROW_BEATS_MAX = 8,
+    parameter int unsigned JOBS_MAX = 16,
+    parameter int unsigned JOBS_W = 5
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               aresetn,
-    input logic                               pipe_quiesce,
-    input logic                               axi_awvalid,
-    input logic                               axi_awready,
-    input logic            [      ADDR_W-1:0] axi_awaddr,
-    input logic            [             7:0] axi_awlen,
-    input logic                               axi_wvalid,
-    input logic                               axi_wready,
-    input logic            [  AXI_DATA_W-1:0] axi_wdata,
-    input logic            [AXI_DATA_W/8-1:0] axi_wstrb,
-    input logic                               axi_wlast,
-    input logic                               axi_arvalid,
-    input logic                               axi_arready,
-    input logic            [      ADDR_W-1:0] axi_araddr,
-    input logic            [             7:0] axi_arlen,
-    input logic                               gmatch_tstore_prior_req,
-    input logic                               lmatch_tstore_prior_req,
-    input logic                               tstore_gmatch_prior_valid,
-    input csd_prior_beat_t                    tstore_gmatch_prior,
-    input logic                               tstore_lmatch_prior_valid,
-    input csd_prior_beat_t                    tstore_lmatch_prior,
-    input logic                               slot_write,
-    input logic                               slot_write_bank,
-    input logic            [      SLOT_W-1:0] rbeat_slot,
-    input logic            [      BEAT_W-1:0] rbeat_index,
-    input logic            [  AXI_DATA_W-1:0] rbeat_data,
-    input logic                               serve_rd_en,
-    input logic                               serve_rd_pending_q,
-    input logic                               slot_read_bank,
-    input logic                               slot_read_ready,
-    input logic            [      SLOT_W-1:0] serve_slot_q,
-    input logic            [      BEAT_W-1:0] serve_word_q,
-    input logic            [             1:0] bank_read,
-    input logic            [             1:0] bank_drain,
-    input logic            [             1:0] bank_write,
-    input logic            [             1:0] bank_en,
-    input logic            [             1:0] bank_we,
-    input logic            [  AXI_DATA_W-1:0] bank_read_data,
-    input logic                               hold_valid_q,
-    input logic                               hold_bank_q,
-    input logic                               hold_fill
+    input logic                                           clk,
+    input logic                                           rst_n,
+    input logic                                           aresetn,
+    input logic                                           pipe_quiesce,
+    input logic                                           axi_awvalid,
+    input logic                                           axi_awready,
+    input logic            [      ADDR_W-1:0]             axi_awaddr,
+    input logic            [             7:0]             axi_awlen,
+    input logic                                           axi_wvalid,
+    input logic                                           axi_wready,
+    input logic            [  AXI_DATA_W-1:0]             axi_wdata,
+    input logic            [AXI_DATA_W/8-1:0]             axi_wstrb,
+    input logic                                           axi_wlast,
+    input logic                                           axi_arvalid,
+    input logic                                           axi_arready,
+    input logic            [      ADDR_W-1:0]             axi_araddr,
+    input logic            [             7:0]             axi_arlen,
+    input logic                                           gmatch_tstore_prior_req,
+    input logic                                           lmatch_tstore_prior_req,
+    input logic                                           tstore_gmatch_prior_valid,
+    input csd_prior_beat_t                                tstore_gmatch_prior,
+    input logic                                           tstore_lmatch_prior_valid,
+    input csd_prior_beat_t                                tstore_lmatch_prior,
+    input logic                                           slot_write,
+    input logic                                           slot_write_bank,
+    input logic            [      SLOT_W-1:0]             rbeat_slot,
+    input logic            [      BEAT_W-1:0]             rbeat_index,
+    input logic            [  AXI_DATA_W-1:0]             rbeat_data,
+    input logic                                           serve_rd_en,
+    input logic                                           serve_rd_pending_q,
+    input logic                                           slot_read_bank,
+    input logic                                           slot_read_ready,
+    input logic            [      SLOT_W-1:0]             serve_slot_q,
+    input logic            [      BEAT_W-1:0]             serve_word_q,
+    input logic            [             1:0]             bank_read,
+    input logic            [             1:0]             bank_drain,
+    input logic            [             1:0]             bank_write,
+    input logic            [             1:0]             bank_en,
+    input logic            [             1:0]             bank_we,
+    input logic            [  AXI_DATA_W-1:0]             bank_read_data,
+    input logic                                           hold_valid_q,
+    input logic                                           hold_bank_q,
+    input logic                                           hold_fill,
+    input logic                                           fetch_start_q,
+    input logic                                           fetch_frame_q,
+    input logic            [      FROW_W-1:0]             fetch_row_q,
+    input logic                                           rjob_push,
+    input logic                                           axi_job_pop,
+    input logic                                           axi_job_issue,
+    input logic                                           rbeat_valid,
+    input logic                                           rbeat_last,
+    input logic                                           rbeat_err,
+    input logic            [       SLOTS-1:0][JOBS_W-1:0] slot_jobs_q,
+    input logic                                           serve_lookup,
+    input logic                                           serve_stream,
+    input logic                                           serve_req_frame,
+    input logic            [      FROW_W-1:0]             serve_req_row,
+    input logic            [      BEAT_W-1:0]             serve_row_words
 );
 
   // Requests stay until taken, with stable payload
@@ -214,13 +231,135 @@ module csd_tstore_chk
     serve_rd_pending_q && expect_valid_q |-> (bank_read_data == expect_word_q))
   else $error("csd_tstore: slot word read back differs from the word written");
 
+  // Prior row identity
+  // Every row fetch gets a number, and every read burst carries the number of
+  // its fetch through a copy of csd_tstore_axi's job and issue queues, so each
+  // slot word is known by the fetch it was read for. A row answered as present
+  // must hold only words of the latest fetch of that frame and row, complete
+  // and without error at the first lookup of the row after that fetch, when
+  // its fate is decided.
+  typedef struct {
+    int unsigned fetch;
+    logic        frame;
+    int unsigned row;
+  } read_t;
+
+  read_t       job_queue          [    $];
+  read_t       issue_queue        [    $];
+  read_t       beat_read;
+  int unsigned fetch_count = 0;
+  int unsigned row_fetch          [    2] [  FROWS_MAX];
+  logic        row_err            [    2] [  FROWS_MAX];
+  logic        row_decided        [    2] [  FROWS_MAX];
+  logic        row_verdict        [    2] [  FROWS_MAX];
+  int unsigned word_fetch         [SLOTS] [MODEL_WORDS];
+  logic        lookup_q = 1'b0;
+  logic        lookup_ok_q = 1'b0;
+  int unsigned queue_over = 0;
+
+  always @(posedge clk) begin
+    if (!aresetn) begin
+      job_queue.delete();
+      issue_queue.delete();
+    end
+    if (!rst_n) begin
+      for (int frame = 0; frame < 2; frame++) begin
+        for (int row = 0; row < FROWS_MAX; row++) begin
+          row_fetch[frame][row] = 0;
+          row_err[frame][row] = 1'b0;
+          row_decided[frame][row] = 1'b0;
+          row_verdict[frame][row] = 1'b0;
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        for (int word = 0; word < MODEL_WORDS; word++) begin
+          word_fetch[slot][word] = 0;
+        end
+      end
+      lookup_q = 1'b0;
+    end
+
+    // Read queues, in the order of csd_tstore_axi
+    if (aresetn) begin
+      if (rbeat_valid && issue_queue.size() > 0) begin
+        beat_read = issue_queue[0];
+        if (slot_write) begin
+          word_fetch[rbeat_slot][rbeat_index] = beat_read.fetch;
+        end
+        if (rbeat_err && row_fetch[beat_read.frame][beat_read.row] == beat_read.fetch) begin
+          row_err[beat_read.frame][beat_read.row] = 1'b1;
+        end
+        if (rbeat_last) begin
+          void'(issue_queue.pop_front());
+        end
+      end
+      if (axi_job_pop && job_queue.size() > 0) begin
+        if (axi_job_issue) begin
+          issue_queue.push_back(job_queue[0]);
+        end
+        void'(job_queue.pop_front());
+      end
+      if (rjob_push && !pipe_quiesce) begin
+        job_queue.push_back('{fetch: fetch_count, frame: fetch_frame_q, row: int'(fetch_row_q)});
+      end
+      if (job_queue.size() + issue_queue.size() > JOBS_MAX) begin
+        queue_over++;
+      end
+    end
+
+    // Fetches and first lookups
+    if (rst_n) begin
+      if (fetch_start_q) begin
+        fetch_count = fetch_count + 1;
+        row_fetch[fetch_frame_q][fetch_row_q] = fetch_count;
+        row_err[fetch_frame_q][fetch_row_q] = 1'b0;
+        row_decided[fetch_frame_q][fetch_row_q] = 1'b0;
+      end
+      lookup_q = serve_lookup;
+      if (serve_lookup) begin
+        logic complete;
+        complete = !row_err[serve_req_frame][serve_req_row] &&
+                   (row_fetch[serve_req_frame][serve_req_row] != 0);
+        for (int word = 0; word < int'(serve_row_words); word++) begin
+          if (word_fetch[serve_req_row[SLOT_W-1:0]][word] !=
+              row_fetch[serve_req_frame][serve_req_row]) begin
+            complete = 1'b0;
+          end
+        end
+        if (!row_decided[serve_req_frame][serve_req_row]) begin
+          row_decided[serve_req_frame][serve_req_row] = 1'b1;
+          row_verdict[serve_req_frame][serve_req_row] = complete;
+        end
+        lookup_ok_q = complete && row_verdict[serve_req_frame][serve_req_row];
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_q && serve_stream |-> lookup_ok_q)
+  else
+    $error(
+        "csd_tstore: prior row answered as present that was not read whole for its frame and row before its first request"
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+    serve_rd_en |-> (word_fetch[serve_slot_q][serve_word_q] ==
+                     row_fetch[serve_req_frame][serve_req_row]))
+  else $error("csd_tstore: prior word served from another read than its row's");
+  assert property (@(posedge clk) disable iff (!aresetn) queue_over == 0)
+  else $error("csd_tstore: more read bursts in flight than csd_tstore_axi holds");
+  for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot_jobs
+    assert property (@(posedge clk) disable iff (!rst_n) slot_jobs_q[slot] <= JOBS_W'(JOBS_MAX))
+    else $error("csd_tstore: read bursts in flight counted past the queue depth");
+  end
+
 endmodule
 
 bind csd_tstore csd_tstore_chk #(
     .SLOTS        (SLOTS),
     .SLOT_W       (SLOT_W),
     .BEAT_W       (BEAT_W),
-    .ROW_BEATS_MAX(ROW_BEATS_MAX)
+    .ROW_BEATS_MAX(ROW_BEATS_MAX),
+    .JOBS_MAX     (JOBS_MAX),
+    .JOBS_W       (JOBS_W)
 ) u_csd_tstore_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -264,5 +403,20 @@ bind csd_tstore csd_tstore_chk #(
     .bank_read_data           (bank_rdata[serve_bank_q]),
     .hold_valid_q             (hold_valid_q),
     .hold_bank_q              (hold_bank_q),
-    .hold_fill                (hold_fill)
+    .hold_fill                (hold_fill),
+    .fetch_start_q            (fetch_start_q),
+    .fetch_frame_q            (fetch_frame_q),
+    .fetch_row_q              (fetch_row_q),
+    .rjob_push                (rjob_push),
+    .axi_job_pop              (u_axi.rjob_pop),
+    .axi_job_issue            (u_axi.rpend_push),
+    .rbeat_valid              (rbeat_valid),
+    .rbeat_last               (rbeat_last),
+    .rbeat_err                (rbeat_err),
+    .slot_jobs_q              (slot_jobs_q),
+    .serve_lookup             (serve_state_q == SERVE_LOOKUP),
+    .serve_stream             (serve_state_q == SERVE_STREAM),
+    .serve_req_frame          (serve_req.frame),
+    .serve_req_row            (serve_req.row),
+    .serve_row_words          (BEAT_W'(csr_all_params[serve_req.frame].width >> 5))
 );

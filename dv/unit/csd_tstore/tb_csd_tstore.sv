@@ -118,6 +118,8 @@ module tb_csd_tstore;
   int read_latency = 20;
   bit follow_serve = 1'b0;
   logic [ADDR_W-1:0] late_addr = '1;
+  int late_rows = 1;
+  int late_latency = LATE_LATENCY;
   bit slow_w = 1'b0;
   bit error_reads = 1'b0;
 
@@ -195,8 +197,8 @@ module tb_csd_tstore;
       ar_count++;
       burst.addr = araddr;
       burst.beats = int'(arlen) + 1;
-      burst.due = cycle + ((araddr >= late_addr && araddr < late_addr + STRIDE) ?
-                           LATE_LATENCY : read_latency);
+      burst.due = cycle + ((araddr >= late_addr && araddr < late_addr + late_rows * STRIDE) ?
+                           late_latency : read_latency);
       burst.issued = cycle;
       if (follow_serve) burst.due += $urandom_range(0, 40);
       rq.push_back(burst);
@@ -440,6 +442,30 @@ module tb_csd_tstore;
     if (had[5] || count(had) != ROWS - 1) fail("late row 5 not dropped alone");
     if (late_count != 1) fail($sformatf("late rows counted %0d, expected 1", late_count));
     late_addr = '1;
+
+    // From row 3 on every read comes back 36 line periods late, so rows 11
+    // to 15 take their slots while the reads of rows 3 to 7 are still out.
+    // Every late row counts once and none is served, the old answers that
+    // reach the new rows' slots included, and the next frame has every row.
+    late_addr = (BASE0 << 4) + ADDR_W'(3 * STRIDE);
+    late_rows = ROWS - 3;
+    late_latency = 36 * LINE;
+    late_count = 0;
+    run_frame(1'b1, 1'b1, had);
+    tick(40 * LINE);
+    if (count(had) != 3 || !had[0] || !had[1] || !had[2]) begin
+      fail($sformatf("rows late past their slots: %0d rows had a prior, expected rows 0 to 2",
+                     count(had)));
+    end
+    if (late_count != ROWS - 3) begin
+      fail($sformatf("rows late past their slots: %0d counted late, expected %0d", late_count,
+                     ROWS - 3));
+    end
+    late_addr = '1;
+    late_rows = 1;
+    late_latency = LATE_LATENCY;
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after the rows late past their slots");
 
     // A change of width drops the prior for one frame
     set_params(1'b1, W - 32);
