@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding of the three reviews was fixed in the specification before the unit it concerns was written. Faults that tests found later in the RTL, where the specification left the case open, are in the last table. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
 
 First review
 ------------
@@ -168,3 +168,21 @@ Third review: uniqueness test
      - not covered
 
 The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.
+
+Found by tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - prior rows answered 40 line periods late from row 8 on, so row *j* + 8 takes the slot of row *j* while row *j*'s read is still out. Row *j*'s late answer completes the slot as row *j* + 8, which is then served with the wrong row's data and not counted late (``CNT_LATE_PRIOR`` 37 against 54)
+     - high
+     - the specification now says that a row takes its slot at its fetch time and that an older answer still in flight is dropped. csd_tstore counts the read bursts in flight per slot and drops that many before the slot takes beats again, and a row counts as being read from its fetch time
+     - ``top-stress_dram``, ``top-depth_stress_dram``, ``test-csd_tstore`` (rows 3 to 15 answered 36 line periods late), the row identity assertions of ``csd_tstore_chk``

@@ -16,8 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
-   * - ``top-stress_dram``, ``top-depth_stress_dram``
-     - prior reads of 1 to 1,700 cycles with the AXI channels ready half the time, at the minimum line period. In the second and third frames the prior rows from row 8 and from row 2 on are answered 40 line periods late, so each of them is late under the schedule and up to ten are outstanding at once, more than the eight row slots of ``csd_tstore``. From then on every row is read only when the late data of the row eight before it has arrived and freed its slot. The model expects 54 late rows, but ``CNT_LATE_PRIOR`` reads 37, and some of the 17 rows not counted are used: in frame 1 sparse row 17 is the first to differ (column 29 keeps ``rl_d`` 3 where the model has 2), followed by the dense, fused, path and output stages and the prior written back. With only rows 24 to 31 of frame 1 late (``+late_from=24``) the test passes, and with rows 23 to 31 late (``+late_from=23``) it counts 8 of the 9, so the fault needs more late rows outstanding than there are slots. Which data such a row is served with has not been found. Until it is, a DRAM stall of more than about eight prior rows can make a frame use prior data that should have been dropped, without a count. ``+stress_trace`` prints every prior read and response and the count as it rises.
    * - ``top-depth_stream_stall``
      - one depth stream's sink is held off for six line periods while the other's stays ready. The ready stream must keep presenting every line exactly ``OUT_DELAY`` after its camera line, but command line 17 of the first frame leaves 645 cycles late and disparity line 17 of the second frame 536 cycles late, and one line leaves late on both streams. A stall of four line periods passes and one of five delays the ready stream, because the stalled stream's hold keeps csd_path from building the lines that the ready stream needs. The same holds for the two eye streams of ``csd_top``, which share csd_path in the same way, although no test stalls one eye for that long.
 
@@ -83,6 +81,8 @@ Weaknesses
      - none of them restarts at a start of frame. Rows already in work finish.
    * - ``csd_tstore``
      - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
+   * - ``csd_tstore``
+     - the read bursts in flight for each row slot are counted on the pipeline reset, so after ``rst_n`` alone csd_tstore no longer knows about reads issued before the reset. Such an answer is dropped while its slot has no new read out, but one that comes after the slot's next read was issued would be taken as that row's data. The first frame after ``rst_n`` has no prior, so this needs a prior read answered more than a frame late. No test does that. Found by reading ``csd_tstore``.
    * - ``csd_path``
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - storage
