@@ -112,9 +112,9 @@ Prior storage
 
 csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
 
-Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is used by nobody, counts one ``late_prior`` and its data is dropped when it arrives. A row is being read from its fetch time on, even while its bursts still wait for room in the read queue. A read with an error response counts one ``dram_err`` and makes the row unusable in the same way. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set.
+Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is used by nobody, counts one ``late_prior`` and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. A read with an error response counts one ``dram_err`` and makes the row unusable in the same way. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set.
 
-A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (the ``top-stress_dram`` test), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
+A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
 
 ``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that frame and row, complete and without an error at the first lookup of the row.
 
