@@ -92,7 +92,7 @@ Weaknesses
    * - ``csd_path``
      - the written-word bitmap (1,920 bits at full size) stays in flops, because it needs a one-bit write and two reads in a cycle, which a one-port macro without a write mask cannot give.
    * - ``csd_tstore``
-     - the two write-data queues in ``csd_tstore_axi``, one for the prior and one for the depth map, are 32 words of 128 bits each (8,192 bits) and are still built from flops at both sizes. Each is exactly at the 4,096-bit threshold of ``csd_ram_sp`` and takes a push and a pop in the same cycle, so moving them to a macro needs a banked or shared RAM. After the row slots moved to banked RAMs, csd_tstore has 11,436 flop bits at full size and 10,831 at the layout size (``make synth-csd_tstore``, ``make synth-csd_tstore SYN_SIZE=layout``), most of them these queues.
+     - the two write-data queues in ``csd_tstore_axi``, one for the prior and one for the depth map, are 32 words of 128 bits each (8,192 bits) and are still built from flops at both sizes. Each is exactly at the 4,096-bit threshold of ``csd_ram_sp`` and takes a push and a pop in the same cycle, so moving them to a macro needs a banked or shared RAM. After the row slots moved to banked RAMs, csd_tstore has 11,515 flop bits at full size and 10,911 at the layout size, 80 of them the read counts of the row slots (``make synth-csd_tstore``, ``make synth-csd_tstore SYN_SIZE=layout``), most of them these queues.
    * - ``csd_tstore``
      - the ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench, since both matchers take the answer to their one outstanding request. They are kept because the same fields carry the rows from csd_dense into csd_tstore, the answer drives them from the request register that the slot lookup reads anyway, and no synthesized module reads them.
    * - ``csd_synth``
