@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding of those three tables was fixed in the specification before the unit it concerns was written. A later review of the specification alone, after csd_lmatch moved its rows into one-port RAMs, gives the fourth table. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding of those three tables was fixed in the specification before the unit it concerns was written. The storage and output-stream changes of a later round were reviewed the same way, from the specification alone, which gives the fourth table. Faults that tests found later in the RTL, where the specification left the case open, are in the last table. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
 
 First review
 ------------
@@ -188,3 +188,21 @@ The reviewers read only the documents. The RTL already waited as the fix below d
      - high
      - the row start rule in "Local matcher storage": row *j* + 1 starts only after the sweep of row *j* - 1 has handed out its last beat and the last beat of its own prior has arrived. ``csd_lmatch_chk`` asserts it at every row start. It adds at most 7 NB cycles after an early row and nothing to the worst row, within 3.5 P at the least line period of every build
      - ``test-lmatch`` (``row_start`` frame at W = 256 and 1920: rows without a valid block, a prior ``W_MAX/4 + 8`` cycles late and a slower one; the deliberate test bugs ``no_sweep_wait`` and ``no_prior_wait`` of ``dv/unit/csd_lmatch/mutants.py`` make that frame fail)
+
+Found by tests
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - prior rows answered 40 line periods late from row 8 on, so row *j* + 8 takes the slot of row *j* while row *j*'s read is still out. Row *j*'s late answer completes the slot as row *j* + 8, which is then served with the wrong row's data and not counted late (``CNT_LATE_PRIOR`` 37 against 54)
+     - high
+     - the specification now says that a row takes its slot at its fetch time and that an older answer still in flight is dropped. csd_tstore counts the read bursts in flight per slot and drops that many before the slot takes beats again, and a row counts as being read from its fetch time
+     - ``top-stress_dram``, ``top-depth_stress_dram``, ``test-csd_tstore`` (rows 3 to 15 answered 36 line periods late), the row identity assertions of ``csd_tstore_chk``
