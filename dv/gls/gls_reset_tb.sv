@@ -1,4 +1,4 @@
-// Unit netlist from X through reset, checking that every output is known
+// Unit netlist from X through reset, checking control and qualified payload outputs
 
 `timescale 1ns / 10ps
 
@@ -16,59 +16,66 @@ module gls_reset_tb;
   logic clk = 1'b0;
   logic reset_n = 1'b0;
   int cycle = 1 - RESET_CYCLES;
+  int drive_cycle = 1 - RESET_CYCLES;
 
-  // Unit ports, instance and output count, written per unit by gls_reset.py
+  // Unit ports, instance, output parts and qualifiers, written per unit by gls_reset.py
   `include "gls_unit.vh"
 
-  int last_x[OUTPUTS];
-  int window_x[OUTPUTS];
-  int unknown_outputs = 0;
+  int checked[PARTS];
+  int unknown[PARTS];
+  int last_x[PARTS];
+  int unknown_parts = 0;
 
   // Zero-delay netlist, so the period is arbitrary
   always #1 clk = ~clk;
 
-  task automatic sample(input int index, input string name, input logic reduced,
+  task automatic sample(input int index, input logic qualified, input logic reduced,
                         input string value);
-    if (reduced === 1'bx) begin
-      last_x[index] = cycle;
-      if (cycle >= CHECK_FROM) begin
-        if (window_x[index] == 0) begin
-          $display("GLS x %s cycle %0d value %s", name, cycle, value);
+    if (cycle >= CHECK_FROM && qualified) begin
+      checked[index]++;
+      if (reduced === 1'bx) begin
+        if (unknown[index] == 0) begin
+          $display("GLS x %0d cycle %0d value %s", index, cycle, value);
         end
-        window_x[index]++;
+        unknown[index]++;
+        last_x[index] = cycle;
       end
     end
   endtask
 
-  task automatic summary(input int index, input string name);
-    $display("GLS output %s last_x %0d window_x %0d", name, last_x[index], window_x[index]);
-    if (window_x[index] != 0) begin
-      unknown_outputs++;
-    end
-  endtask
-
-  // Sample in mid-cycle, after the rising edge has settled
+  // Inputs change at the falling edge. Outputs are sampled late in the cycle,
+  // after the inputs for the next edge have settled, which is what a receiver
+  // flop sees at that edge and what a same-cycle answer such as a grant needs.
   initial begin
-    for (int index = 0; index < OUTPUTS; index++) begin
+    for (int index = 0; index < PARTS; index++) begin
+      checked[index] = 0;
+      unknown[index] = 0;
       last_x[index] = NEVER;
-      window_x[index] = 0;
     end
 
     @(posedge clk);
     while (cycle <= LAST_CYCLE) begin
-      #0.5;
-      sample_outputs();
       @(negedge clk);
+      drive_cycle = cycle + 1;
       if (cycle == 0) begin
         reset_n = 1'b1;
       end
+      #0.5;
+      sample_outputs();
+      shift_history();
       @(posedge clk);
       cycle++;
     end
 
-    summary_outputs();
-    $display("GLS done reset %0d check %0d %0d outputs %0d unknown %0d", RESET_CYCLES,
-             CHECK_FROM, LAST_CYCLE, OUTPUTS, unknown_outputs);
+    for (int index = 0; index < PARTS; index++) begin
+      $display("GLS part %0d checked %0d unknown %0d last %0d", index, checked[index],
+               unknown[index], last_x[index]);
+      if (unknown[index] != 0) begin
+        unknown_parts++;
+      end
+    end
+    $display("GLS done reset %0d check %0d %0d parts %0d unknown %0d", RESET_CYCLES,
+             CHECK_FROM, LAST_CYCLE, PARTS, unknown_parts);
     $finish;
   end
 
