@@ -155,6 +155,27 @@ STIMULUS = {
     # csd_tstore: one prior request from each matcher, frame 0 row 0
     "gmatch_tstore_prior_req": "drive_cycle == 10",
     "lmatch_tstore_prior_req": "drive_cycle == 40",
+    # csd_in: the first line of a 32 x 16 frame on both cameras, black pixels
+    # from edge 20 to edge 51
+    "caml_tvalid": "drive_cycle >= 20 && drive_cycle <= 51",
+    "camr_tvalid": "drive_cycle >= 20 && drive_cycle <= 51",
+    "caml_tuser": "drive_cycle == 20",
+    "camr_tuser": "drive_cycle == 20",
+    "caml_tlast": "drive_cycle == 51",
+    "camr_tlast": "drive_cycle == 51",
+    "caml_tdata": "24'h080040",
+    "camr_tdata": "24'h080040",
+}
+
+# Inputs driven differently in one unit, with the width they must have. The
+# csd_in parameter sets carry the frame size of its line above (width and
+# height lead csd_params_t, 10 and 9 bits at the layout size).
+UNIT_STIMULUS = {
+    ("csd_in", "csr_all_params"): (672, "{2{10'd32, 9'd16, 317'd0}}"),
+    # The frame tags of the ten event sources and the parity beside the idle
+    # start of frame are X, as their sources leave them while nothing pulses.
+    ("csd_csr", "unit_csr_evt"): (150, "{10{1'bx, 14'd0}}"),
+    ("csd_csr", "in_all_sof_frame"): (1, "1'bx"),
 }
 
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;")
@@ -197,8 +218,13 @@ def net(name):
     return "port_" + re.sub(r"\W", "_", plain(name))
 
 
-def input_drive(name, width):
+def input_drive(unit, name, width):
     """Value of an input port: resets and quiesce follow the reset, sinks are ready."""
+    if (unit, name) in UNIT_STIMULUS:
+        expected, value = UNIT_STIMULUS[(unit, name)]
+        if width != expected:
+            raise RuntimeError(f"input {name} has {width} bits, its stimulus {expected}")
+        return value
     if name in RESETS:
         return "reset_n"
     if name in QUIESCE:
@@ -312,7 +338,7 @@ def write_binding(unit, ports, path):
     for _, name, width in inputs:
         if name == "clk":
             continue
-        lines.append(f"  wire [{width - 1}:0] {net(name)} = {input_drive(name, width)};")
+        lines.append(f"  wire [{width - 1}:0] {net(name)} = {input_drive(unit, name, width)};")
     for _, name, width in outputs:
         lines.append(f"  wire [{width - 1}:0] {net(name)};")
     for port, (width, depth) in history.items():
@@ -457,7 +483,8 @@ def run(args):
                 first_x[int(fields[2])] = {"first": int(fields[4]), "value": fields[6]}
             elif fields[:2] == ["GLS", "part"]:
                 counts[int(fields[2])] = {"checked": int(fields[4]), "unknown": int(fields[6]),
-                                          "last": int(fields[8])}
+                                          "last": int(fields[8]),
+                                          "unqualified_x": int(fields[10])}
             elif fields[:2] == ["GLS", "done"]:
                 done = {"reset": int(fields[3]), "check_from": int(fields[5]),
                         "check_to": int(fields[6]), "part_count": int(fields[8]),
@@ -495,6 +522,7 @@ def run(args):
                   macro_warnings=macro_warnings,
                   control_parts=len(parts) - len(payload), payload_parts=len(payload),
                   payload_checked=sum(1 for part in payload if part["checked"]),
+                  payload_unqualified_x=sum(1 for part in payload if part["unqualified_x"]),
                   unknown=unknown, parts=parts, **done)
     with open(result_path, "w") as handle:
         json.dump(result, handle, indent=1)
@@ -526,7 +554,8 @@ def summary(args):
                 result = json.load(handle)
             window = result["check_to"] - result["check_from"] + 1
             checked = (f"{result['control_parts']} control parts, payload checked in "
-                       f"{result['payload_checked']} of {result['payload_parts']} parts")
+                       f"{result['payload_checked']} of {result['payload_parts']} parts and "
+                       f"X with its qualifier low in {result['payload_unqualified_x']}")
             if result["passed"]:
                 state = "PASS"
                 detail = f"{checked}, all known in cycles {result['check_from']} to " \

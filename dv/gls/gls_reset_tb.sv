@@ -24,6 +24,7 @@ module gls_reset_tb;
   int checked[PARTS];
   int unknown[PARTS];
   int last_x[PARTS];
+  int unqualified_x[PARTS];
   int unknown_parts = 0;
 
   // Zero-delay netlist, so the period is arbitrary
@@ -40,6 +41,8 @@ module gls_reset_tb;
         unknown[index]++;
         last_x[index] = cycle;
       end
+    end else if (cycle >= CHECK_FROM && reduced === 1'bx) begin
+      unqualified_x[index]++;
     end
   endtask
 
@@ -51,6 +54,7 @@ module gls_reset_tb;
       checked[index] = 0;
       unknown[index] = 0;
       last_x[index] = NEVER;
+      unqualified_x[index] = 0;
     end
 
     @(posedge clk);
@@ -68,8 +72,8 @@ module gls_reset_tb;
     end
 
     for (int index = 0; index < PARTS; index++) begin
-      $display("GLS part %0d checked %0d unknown %0d last %0d", index, checked[index],
-               unknown[index], last_x[index]);
+      $display("GLS part %0d checked %0d unknown %0d last %0d unqualified_x %0d", index,
+               checked[index], unknown[index], last_x[index], unqualified_x[index]);
       if (unknown[index] != 0) begin
         unknown_parts++;
       end
