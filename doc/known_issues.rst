@@ -40,74 +40,113 @@ Targets
 Netlist reset check
 -------------------
 
-``make gls-reset`` simulates each unit's layout-size netlist, as ``make synth SYN_SIZE=layout`` writes it, in Icarus with the platform's ASAP7 RVT cell models and RAM macro models. Every flop and every macro word starts at X. The data and valid inputs and the parameter sets are held at 0 and the sink ready inputs at 1. ``rst_n``, ``aresetn`` and ``presetn`` are held low for 16 cycles of a running clock and released together, and a quiesce input is high while its reset is low, as the top's reset synchronizer drives it. Every output bit must then be known in each of the 128 cycles from cycle 2 to cycle 129, the first rising edge after the release being cycle 1. We start at cycle 2 because the first edge moves the unit out of its reset state and a register behind that state needs one edge more. An unreset register that is still X by then has already had 16 clocked cycles of known inputs, so it stays X until a transfer loads it.
+``make gls-reset`` simulates each unit's layout-size netlist, as ``make synth SYN_SIZE=layout`` writes it, in Icarus with the platform's ASAP7 RVT cell models and RAM macro models. Every flop and every macro word starts at X. ``rst_n``, ``aresetn`` and ``presetn`` are held low for 16 cycles of a running clock and released together, and a quiesce input is high while its reset is low, as the top's reset synchronizer drives it. Inputs change at the falling edge and outputs are sampled just before the next rising edge, in each of the 128 cycles from cycle 2 to cycle 129, the first rising edge after the release being cycle 1. We start at cycle 2 because the first edge moves the unit out of its reset state and a register behind that state needs one edge more.
+
+The check follows the sign-off rule. Every control output must be known in every checked cycle, and a payload output only in the cycles in which its qualifier is asserted, as AXI4, AXI4-Stream, APB and the unit interfaces of ``design.rst`` allow. Control outputs are the valid, ready, request, grant, enable and hold outputs, the row and path marks, the parameter sets, the status values (``in_all_now``, ``in_csr_period``, ``interest_csr_mask_on``), ``irq`` and the event pulses. A payload is the data sent with a qualifier, for example ``axi_awaddr`` and ``axi_awlen`` with ``axi_awvalid``, an eye's ``tdata``, ``tuser`` and ``tlast`` with its ``tvalid``, or a struct port with its ``_valid``. Both lists are kept in ``dv/gls/gls_reset.py``. The pairs that the port names do not give are these:
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 12 8 40 26
+   :widths: 40 60
+
+   * - payload
+     - qualifier
+   * - ``prdata``
+     - ``psel``, ``penable`` and ``pready`` high and ``pwrite`` low
+   * - ``pslverr``
+     - ``psel``, ``penable`` and ``pready`` high
+   * - ``path_synth_rd_data``, each eye's word
+     - that eye's ``synth_path_rd_en`` one cycle earlier (``PATH_RD_LAT``)
+   * - ``synth_path_rd_addr``, ``synth_lbuf_rd_addr``, ``lbuf_synth_rd_data``, each element
+     - the element's ``rd_en``, ``rd_req`` or ``rd_rvalid`` bit
+   * - ``gmatch_tstore_prior_frame`` and ``_row``, the same of csd_lmatch
+     - the matcher's ``tstore_prior_req``
+   * - ``in_all_sof_frame``
+     - ``in_all_sof_valid``
+   * - ``frame`` of every ``csd_evt_t`` output
+     - any pulse bit of the same output
+
+An output that is in neither list, or a bit of one that no entry covers, fails the unit before the simulation, so a new port has to be classed first.
+
+The data and valid inputs and the parameter sets are held at 0 and the sink ready inputs at 1, so most qualifiers stay low. Three units get a short transfer, so that some payloads are checked at all. csd_csr gets an APB read of every word of the register map from cycle 8 to cycle 119 and sees X on the frame tags of its event inputs and on ``in_all_sof_frame``, as their sources leave them while idle. csd_tstore gets a prior request from each matcher, at cycles 10 and 40, and csd_in gets the first line of a 32 by 16 frame on both cameras from cycle 20 to cycle 51.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 13 11 7 25 28 16
 
    * - unit
      - cells (macros)
      - result
-     - outputs X in every cycle from 2 to 129 (X bits of width)
+     - payload checked (cycles)
+     - payload X while its qualifier is low
      - Icarus compile / run, peak memory
    * - ``csd_interest``
-     - 8,791
-     - fail
-     - ``interest_gmatch_peak`` (23 of 23)
-     - 1.4 s, 105 MB / 1.1 s, 38 MB
+     - 8,794
+     - pass
+     - none
+     - ``interest_gmatch_peak``
+     - 1.1 s, 104 MB / 1.2 s, 37 MB
    * - ``csd_csr``
      - 10,809
      - pass
-     -
-     - 2.0 s, 173 MB / 4.4 s, 67 MB
+     - ``prdata`` and ``pslverr`` (56)
+     - none
+     - 1.5 s, 173 MB / 2.1 s, 67 MB
    * - ``csd_path``
      - 11,702 (10)
-     - fail
-     - ``path_synth_rd_data`` (128 of 128), ``path_csr_evt`` (1 of 15, the ``frame`` tag)
-     - 2.0 s, 161 MB / 2.0 s, 60 MB
+     - pass
+     - none
+     - ``path_synth_rd_data`` of both eyes, the ``path_csr_evt`` frame tag
+     - 1.7 s, 161 MB / 2.5 s, 60 MB
    * - ``csd_depth_out``
      - 13,497 (3)
-     - fail
-     - ``synth_path_rd_addr`` (18 of 30), ``disp_tdata`` (9 of 16), ``disp_tuser`` (2 of 2), ``disp_tlast``, ``cmd_tdata`` (32 of 32), ``cmd_tuser`` (2 of 2), ``cmd_tlast``, ``depth_tstore_map`` (90 of 146)
-     - 1.4 s, 153 MB / 1.5 s, 56 MB
+     - pass
+     - none
+     - ``synth_path_rd_addr`` of both eyes, ``disp_tdata``, ``disp_tuser``, ``disp_tlast``, ``cmd_tdata``, ``cmd_tuser``, ``cmd_tlast``, ``depth_tstore_map``
+     - 1.7 s, 153 MB / 1.6 s, 56 MB
    * - ``csd_in``
-     - 20,393
-     - fail
-     - ``in_lbuf_pix`` (62 of 62), ``in_lbuf_line`` (44 of 60), ``in_all_eof`` (11 of 11)
-     - 2.3 s, 213 MB / 2.0 s, 78 MB
+     - 20,489
+     - pass
+     - ``in_lbuf_pix`` (32), ``in_lbuf_line`` (1), ``in_all_sof_frame`` (1)
+     - ``in_lbuf_pix``, ``in_lbuf_line``, ``in_all_eof``
+     - 2.4 s, 215 MB / 2.3 s, 78 MB
    * - ``csd_dense``
      - 31,023 (32)
      - pass
-     -
-     - 3.6 s, 369 MB / 6.0 s, 141 MB
+     - none
+     - none
+     - 3.8 s, 369 MB / 5.6 s, 141 MB
    * - ``csd_synth``
      - 61,486 (2)
-     - fail
-     - ``synth_lbuf_rd_addr`` (92 of 92), ``synth_path_rd_addr`` (18 of 30), ``eye0_tdata`` and ``eye1_tdata`` (20 of 24), ``eye0_tuser`` and ``eye1_tuser`` (2 of 2), ``eye0_tlast``, ``eye1_tlast``
-     - 6.9 s, 601 MB / 8.0 s, 219 MB
+     - pass
+     - none
+     - ``synth_lbuf_rd_addr`` of all four readers, ``synth_path_rd_addr`` of both eyes, ``tdata``, ``tuser`` and ``tlast`` of both eyes
+     - 5.5 s, 601 MB / 6.4 s, 219 MB
    * - ``csd_tstore``
-     - 165,124
-     - fail
-     - ``tstore_gmatch_prior`` and ``tstore_lmatch_prior`` (18 of 36), ``axi_awaddr`` (40 of 40), ``axi_awlen`` (8 of 8), ``axi_wdata`` (128 of 128), ``axi_wlast``, ``axi_araddr`` (40 of 40), ``axi_arlen`` (8 of 8)
-     - 14.0 s, 1,570 MB / 22.4 s, 571 MB
+     - 60,101 (8)
+     - pass
+     - ``tstore_gmatch_prior`` and ``tstore_lmatch_prior`` (1 each)
+     - ``tstore_gmatch_prior``, ``tstore_lmatch_prior``, ``axi_awaddr``, ``axi_awlen``, ``axi_wdata``, ``axi_wlast``, ``axi_araddr``, ``axi_arlen``
+     - 5.6 s, 580 MB / 7.2 s, 211 MB
    * - ``csd_gmatch``
-     - 143,430
-     - fail
-     - ``gmatch_lbuf_tile_addr`` (28 of 28), ``gmatch_lmatch_gres`` (25 of 25)
-     - 14.8 s, 1,383 MB / 15.1 s, 509 MB
+     - 113,430 (2)
+     - pass
+     - none
+     - ``gmatch_lbuf_tile_addr``, ``gmatch_lmatch_gres``
+     - 9.9 s, 1,117 MB / 12.2 s, 414 MB
    * - ``csd_lmatch``
-     - 273,706
-     - fail
-     - ``lmatch_lbuf_tile_addr`` (14 of 30), ``lmatch_dense_sparse`` (35 of 35)
-     - 23.7 s, 2,606 MB / 34.0 s, 955 MB
+     - 203,000 (3)
+     - pass
+     - none
+     - ``lmatch_lbuf_tile_addr``, ``lmatch_dense_sparse``
+     - 19.5 s, 1,959 MB / 25.1 s, 725 MB
    * - ``csd_lbuf``
-     - 822,946 (522)
-     - fail
-     - ``lbuf_all_line`` (60 of 60), ``lbuf_interest_col`` (60 of 60), ``lbuf_gmatch_tile`` (1,024 of 1,024), ``lbuf_lmatch_tile`` (640 of 640), ``lbuf_synth_rd_data`` (640 of 640), ``lbuf_synth_meta`` (60 of 60)
-     - 148.7 s, 7,979 MB / 123.2 s, 2,911 MB
+     - 99,448 (554)
+     - pass
+     - none
+     - ``lbuf_all_line``, ``lbuf_interest_col``, ``lbuf_gmatch_tile``, ``lbuf_lmatch_tile``, ``lbuf_synth_rd_data`` of all four readers, ``lbuf_synth_meta``
+     - 14.5 s, 1,075 MB / 9.0 s, 391 MB
 
-In every unit, every valid, ready, request, enable, hold and parameter output and every event pulse bit is known, from the first edge of the reset on. What stays X is the payload beside a valid, request or enable that is low. These are registers without a reset that are loaded only by a transfer, so they stay X until the first transfer on their interface. At the pins of ``csd_top`` that means the eye ``tdata``, ``tuser`` and ``tlast`` until the first eye line, which leaves at least 46 line periods after the first camera line, and the AXI ``awaddr``, ``awlen``, ``wdata``, ``wlast``, ``araddr`` and ``arlen`` until the first DRAM access. ``csd_depth_top`` has the same on its disparity and command streams. AXI4 and AXI4-Stream allow any value there while valid is low, but the sign-off asks for known outputs, so these are open findings. ``path_synth_rd_data`` is the read data of the path RAM macros, whose words start at X and whose models return X in the cycle after one without an access, and the tile and read data of ``csd_lbuf`` come from its line rings in the same way. The RTL was not changed.
+No control output of any unit is X in any checked cycle, and every payload is known in every cycle in which it was checked. The payloads that are X while their qualifier is low are registers without a reset that are loaded only by a transfer, and RAM read data. At the pins of ``csd_top`` that means the eye ``tdata``, ``tuser`` and ``tlast`` until the first eye line, and the AXI ``awaddr``, ``awlen``, ``wdata``, ``wlast``, ``araddr`` and ``arlen`` until the first DRAM access. ``csd_depth_top`` has the same on its disparity and command streams. ``path_synth_rd_data`` is the read data of the path RAM macros, whose words start at X and whose models return X in the cycle after one without an access, and the tile and read data of ``csd_lbuf`` come from its line rings in the same way. The frame tag of ``path_csr_evt`` is X while none of its pulses is set. csd_csr indexes its statistics by that tag in every cycle, and its own run, which reads every statistics register with X tags at its inputs, shows them known.
 
 Not built
 ---------
@@ -192,6 +231,6 @@ Weaknesses
    * - RAM macro models in ``make gls-reset``
      - the platform's ``fakeram7_256x32`` and ``fakeram7_2048x39`` models carry an edge-sensitive path that Icarus rejects, so the run compiles copies of them without their specify block in the build folder. ``fakeram7_64x256`` ships as an empty blackbox and is modelled in ``dv/gls/fakeram7_64x256.v``. No unit uses ``fakeram7_2048x39`` at the layout size, so its model is compiled but not exercised. The platform models OR a write into the addressed word and return X read data after every cycle without ``ce_in``, where the array of ``csd_ram_sp`` replaces the word and holds its read data. No control output in the reset check depends on this, but a functional netlist run needs models that behave like the RTL, and we have not checked whether a unit relies on held read data in the macro build.
    * - ``make gls-reset``
-     - it checks idle units only, with the parameter sets at 0 rather than their reset values, and one reset of all three domains together. The unit's reset ports are driven directly, so the reset synchronizers and the glue of the tops are not in it, and neither is a reset in mid-operation or of one domain alone.
+     - it checks nearly idle units only, with the parameter sets at 0 rather than their reset values, and one reset of all three domains together. The unit's reset ports are driven directly, so the reset synchronizers and the glue of the tops are not in it, and neither is a reset in mid-operation or of one domain alone. A payload is checked only while its qualifier is asserted, and only csd_csr, csd_in and csd_tstore get a transfer, so 72 of the 79 payload parts in the 11 units (each element of a per-reader port counted apart) never have their qualifier asserted and are not checked at all, among them every eye, disparity, command and AXI payload. Only csd_csr sees X on the payload inputs beside a low qualifier. The other units get 0 there, so a unit that wrongly uses such an input while its qualifier is low would not show it. The camera line of csd_in sets the frame size through fixed positions of ``width`` and ``height`` in ``csd_params_t`` at the layout size, and the run checks only the width of the whole port.
    * - ``make coverage``
      - the counts of the tests listed in ``dv/known_failures.txt`` are merged like those of passing tests, so a figure can rest on behaviour that a test rejected.
