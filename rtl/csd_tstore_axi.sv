@@ -2,9 +2,11 @@
 //
 // Read and write jobs come from csd_tstore as whole bursts, in order, and
 // leave on one read ID and one write ID, so responses return in issue order
-// and two small FIFOs are enough to pair them with their jobs. While the
-// pipeline is in reset we issue nothing new, finish an open write burst with
-// zero strobes and still take every R beat and B response.
+// and two small FIFOs are enough to pair them with their jobs. When the
+// pipeline enters reset, everything queued or outstanding belongs to the old
+// pipeline: we drop the queued jobs and words, finish every burst already on
+// AW with zero strobes and take the responses without handing them on, also
+// after the release when that takes longer than the reset.
 
 module csd_tstore_axi
   import csd_pkg::*;
@@ -95,6 +97,7 @@ module csd_tstore_axi
   localparam int unsigned RPEND_W = SLOT_W + BEAT_W + 1;
   localparam int unsigned WJOB_W = ADDR_W + 5 + TAG_W;
   localparam int unsigned WPEND_W = 1 + 5 + TAG_W;
+  localparam int unsigned OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [2:0] AXI_SIZE_16B = 3'd4;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
@@ -162,12 +165,15 @@ module csd_tstore_axi
   // AR issue, one burst per job. A request already shown stays until taken,
   // and jobs still queued when the pipeline enters reset are dropped.
   logic ar_hold_q;
+  logic ar_stale_q;
 
   always_ff @(posedge clk or negedge aresetn) begin
     if (!aresetn) begin
-      ar_hold_q <= 1'b0;
+      ar_hold_q  <= 1'b0;
+      ar_stale_q <= 1'b0;
     end else begin
-      ar_hold_q <= axi_arvalid && !axi_arready;
+      ar_hold_q  <= axi_arvalid && !axi_arready;
+      ar_stale_q <= axi_arvalid && !axi_arready && (pipe_quiesce || ar_stale_q);
     end
   end
 
@@ -197,6 +203,20 @@ module csd_tstore_axi
       .fifo_count(rpend_count)
   );
 
+  // Read bursts of the old pipeline, oldest first in the pending queue
+  logic [OUT_CNT_W-1:0] rburst_stale_q;
+
+  always_ff @(posedge clk or negedge aresetn) begin
+    if (!aresetn) begin
+      rburst_stale_q <= '0;
+    end else if (pipe_quiesce) begin
+      rburst_stale_q <= rpend_count + OUT_CNT_W'(rpend_push) - OUT_CNT_W'(rpend_pop);
+    end else begin
+      rburst_stale_q <= rburst_stale_q + OUT_CNT_W'(rpend_push && ar_stale_q) -
+                        OUT_CNT_W'(rpend_pop && (rburst_stale_q != '0));
+    end
+  end
+
   // R beats, always accepted
   logic [BEAT_W-1:0] rbeat_offset_q;
   logic              rburst_err_q;
@@ -214,7 +234,8 @@ module csd_tstore_axi
     end
   end
 
-  assign axi_tstore_rbeat_valid = axi_rvalid && !rpend_empty;
+  assign axi_tstore_rbeat_valid = axi_rvalid && !rpend_empty && !pipe_quiesce &&
+                                  (rburst_stale_q == '0);
   assign axi_tstore_rbeat_slot = rpend_head.slot;
   assign axi_tstore_rbeat_index = rpend_head.index + rbeat_offset_q;
   assign axi_tstore_rbeat_data = axi_rdata;
@@ -242,6 +263,8 @@ module csd_tstore_axi
   wpend_t                                                    bpend_head;
   logic   [$clog2(OUT_DEPTH+1)-1:0]                          wpend_count;
   logic   [$clog2(OUT_DEPTH+1)-1:0]                          bpend_count;
+  logic   [               WSRC-1:0][                    5:0] words_stale_q;
+  logic   [               WSRC-1:0]                          wdata_drop;
 
   for (genvar src = 0; src < WSRC; src++) begin : g_wsrc
     csd_fifo #(
@@ -280,6 +303,7 @@ module csd_tstore_axi
   // AW issue, alternating between sources that have a job. Each job is
   // pushed only after its data, so W never waits long.
   logic aw_hold_q;
+  logic aw_stale_q;
   logic aw_src_q;
   logic aw_last_src_q;
   logic aw_src;
@@ -300,11 +324,13 @@ module csd_tstore_axi
   always_ff @(posedge clk or negedge aresetn) begin
     if (!aresetn) begin
       aw_hold_q <= 1'b0;
+      aw_stale_q <= 1'b0;
       aw_src_q <= 1'b0;
       aw_last_src_q <= 1'b1;
     end else begin
-      aw_hold_q <= axi_awvalid && !axi_awready;
-      aw_src_q  <= aw_src;
+      aw_hold_q  <= axi_awvalid && !axi_awready;
+      aw_stale_q <= axi_awvalid && !axi_awready && (pipe_quiesce || aw_stale_q);
+      aw_src_q   <= aw_src;
       if (axi_awvalid && axi_awready) begin
         aw_last_src_q <= aw_src;
       end
@@ -341,8 +367,27 @@ module csd_tstore_axi
       .fifo_count(wpend_count)
   );
 
-  // W beats follow AW order. During a pipeline reset an open burst finishes
-  // with zero strobes; a beat already shown keeps its data and strobes.
+  // Bursts of the old pipeline, from AW on. Their words went with the data
+  // queues, so every beat still to go goes with zero strobes.
+  logic [OUT_CNT_W-1:0] wburst_stale_q;
+  logic [OUT_CNT_W-1:0] bresp_stale_q;
+
+  always_ff @(posedge clk or negedge aresetn) begin
+    if (!aresetn) begin
+      wburst_stale_q <= '0;
+      bresp_stale_q  <= '0;
+    end else if (pipe_quiesce) begin
+      wburst_stale_q <= wpend_count + OUT_CNT_W'(wpend_push) - OUT_CNT_W'(wpend_pop);
+      bresp_stale_q  <= bpend_count + OUT_CNT_W'(wpend_pop) - OUT_CNT_W'(bpend_pop);
+    end else begin
+      wburst_stale_q <= wburst_stale_q + OUT_CNT_W'(wpend_push && aw_stale_q) -
+                        OUT_CNT_W'(wpend_pop && (wburst_stale_q != '0));
+      bresp_stale_q <= bresp_stale_q + OUT_CNT_W'(wpend_pop && (wburst_stale_q != '0)) -
+                       OUT_CNT_W'(bpend_pop && (bresp_stale_q != '0));
+    end
+  end
+
+  // W beats follow AW order. A beat already shown keeps its data and strobes.
   logic [4:0] wbeat_count_q;
   logic       wbeat_last;
   logic       wbeat_fire;
@@ -350,21 +395,35 @@ module csd_tstore_axi
   logic       w_zero_q;
   logic       w_zero;
   logic       w_src;
+  logic       w_live_word;
 
   assign w_src = wpend_head.src;
-  assign w_zero = w_hold_q ? w_zero_q : pipe_quiesce;
+  assign w_zero = w_hold_q ? w_zero_q : (pipe_quiesce || (wburst_stale_q != '0));
+  assign w_live_word = !wdata_empty[w_src] && (words_stale_q[w_src] == '0);
   assign wbeat_last = (wbeat_count_q == wpend_head.len - 5'd1);
-  assign axi_wvalid = !wpend_empty && !bpend_full && (w_zero || !wdata_empty[w_src]);
+  assign axi_wvalid = w_hold_q || (!wpend_empty && !bpend_full && (w_zero || w_live_word));
   assign axi_wdata = w_zero ? '0 : wdata_head[w_src];
   assign axi_wstrb = w_zero ? '0 : '1;
   assign axi_wlast = wbeat_last;
   assign wbeat_fire = axi_wvalid && axi_wready;
   assign wpend_pop = wbeat_fire && wbeat_last;
 
+  // Words of the old pipeline, oldest first in each data queue, are dropped
+  // one a cycle. A word already shown on W goes out first.
   for (genvar src = 0; src < WSRC; src++) begin : g_wdata_pop
-    assign wdata_pop[src] = (wbeat_fire && !w_zero && (w_src == 1'(src))) ||
-                            (pipe_quiesce && !wdata_empty[src] &&
-                             !(w_hold_q && !w_zero_q && (w_src == 1'(src))));
+    assign wdata_drop[src] = (pipe_quiesce || (words_stale_q[src] != '0)) && !wdata_empty[src] &&
+                             !(w_hold_q && !w_zero_q && (w_src == 1'(src)));
+    assign wdata_pop[src] = (wbeat_fire && !w_zero && (w_src == 1'(src))) || wdata_drop[src];
+
+    always_ff @(posedge clk or negedge aresetn) begin
+      if (!aresetn) begin
+        words_stale_q[src] <= '0;
+      end else if (pipe_quiesce) begin
+        words_stale_q[src] <= axi_tstore_wdata_count[src] - 6'(wdata_pop[src]);
+      end else if (wdata_pop[src] && (words_stale_q[src] != '0)) begin
+        words_stale_q[src] <= words_stale_q[src] - 6'd1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge aresetn) begin
@@ -399,7 +458,7 @@ module csd_tstore_axi
   // B responses, always accepted
   assign axi_bready = 1'b1;
   assign bpend_pop = axi_bvalid && !bpend_empty;
-  assign axi_tstore_bdone_valid = bpend_pop;
+  assign axi_tstore_bdone_valid = bpend_pop && !pipe_quiesce && (bresp_stale_q == '0);
   assign axi_tstore_bdone_src = bpend_head.src;
   assign axi_tstore_bdone_tag = bpend_head.tag;
   assign axi_tstore_bdone_err = (axi_bresp != AXI_RESP_OKAY);

@@ -1,8 +1,10 @@
 // Top-level tests of csd_depth_top and the harness entry point
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <string>
 #include <vector>
@@ -599,6 +601,211 @@ int test_rst_axi_sweep(Env& env, Depth& depth) {
   return env.finish("depth_rst_axi_sweep");
 }
 
+// rst_n alone against the write queues of csd_tstore_axi, which stays out of
+// reset. Each pulse falls after a chosen number of words of a map burst or of
+// a prior row has gone to csd_tstore, and the frame after it must write its
+// map and its prior in step. With stall set, every AXI channel is held off
+// from shortly before the burst until after the release, so that the queues
+// hold more words than the quiesce lasts cycles.
+constexpr int kShortReset = 8;  // the least rst_n pulse of the specification
+
+struct PipeHit {
+  bool map = true;  // a map burst, else a prior row
+  int words = 0;    // words of the burst seen before the fall
+  bool stall = false;
+};
+
+// Prior buffer of a frame as it stood before the next pulse
+struct PriorSnap {
+  int frame = -1;
+  std::map<uint64_t, uint8_t> bytes;
+};
+
+// Runs until the map line has passed the given number of words
+bool run_to_map_word(Env& env, Depth& depth, int plan, int line, int words) {
+  while (!env.stopped) {
+    const int frame = frame_of_plan(env, plan);
+    if (frame >= 0) {
+      const MapLineRec* rec = map_line_of(env, depth, frame, line);
+      if (rec && rec->words >= words) {
+        return true;
+      }
+    }
+    depth.take_due();
+    env.tick();
+  }
+  return false;
+}
+
+// Runs until the dense prior row of the frame has reached the column
+bool run_to_prior_col(Env& env, Depth& depth, int plan, int row, int col) {
+  while (!env.stopped) {
+    const int frame = frame_of_plan(env, plan);
+    if (frame >= 0 && !env.stage_tx[ST_DENSE].empty()) {
+      const Tx& tx = env.stage_tx[ST_DENSE].back();
+      if (tx.parity == env.frames[frame].parity && tx.row == row && tx.col >= col &&
+          tx.cycle > env.frames[frame].sof_cycle) {
+        return true;
+      }
+    }
+    depth.take_due();
+    env.tick();
+  }
+  return false;
+}
+
+void check_prior_snap(Env& env, const PriorSnap& snap) {
+  if (snap.frame < 0 || snap.frame >= static_cast<int>(env.expected.size())) {
+    env.fail("prior snapshot of frame %d has no model result", snap.frame);
+    return;
+  }
+  const InFrame& in = env.frames[snap.frame];
+  int bad = 0, checked = 0;
+  for (const csd::PriorTx& t : env.expected[snap.frame].dense) {
+    const uint64_t addr = env.dram.base[in.parity] + static_cast<uint64_t>(t.row) * kPriorStride + 2 * t.col;
+    const int want_lr = t.lr_valid ? std::min(t.lr_d, 254) : 255;
+    const int want_rl = t.rl_valid ? std::min(t.rl_d, 254) : 255;
+    const auto lr = snap.bytes.find(addr);
+    const auto rl = snap.bytes.find(addr + 1);
+    ++checked;
+    if (lr == snap.bytes.end() || rl == snap.bytes.end() || lr->second != want_lr ||
+        rl->second != want_rl) {
+      if (bad < 4) {
+        std::printf("  mismatch prior buffer %d frame %d.%d row %d col %d\n", in.parity, in.epoch,
+                    in.ordinal, t.row, t.col);
+      }
+      ++bad;
+    }
+  }
+  std::printf("prior buffer %d before the next pulse: %d of %d samples differ from frame %d.%d\n",
+              in.parity, bad, checked, in.epoch, in.ordinal);
+  if (bad || checked == 0) {
+    env.fail("prior buffer %d of frame %d.%d: %d of %d samples differ", in.parity, in.epoch,
+             in.ordinal, bad, checked);
+  }
+}
+
+int test_rst_pipe_sweep(Env& env, Depth& depth) {
+  TestCfg cfg = small_cfg();
+  cfg.prior_en = true;
+  const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true, kIrqMapDone);
+  if (!scene) {
+    return finish(env, depth, "depth_rst_pipe_sweep");
+  }
+
+  // At W 128 a map line is one burst of 16 words and a prior row one of 4
+  const std::vector<PipeHit> hits = {
+      {true, 7, false}, {true, 3, true},   {true, 7, true},  {true, 11, true},
+      {true, 15, true}, {false, 1, false}, {false, 2, true}, {false, 3, true},
+  };
+  constexpr int kMapLine = 8;        // written while input line 56 comes in
+  constexpr int kPriorRow = 10;      // written after input line 40
+  constexpr int kStallBefore = 24;   // cycles of stall before word 0 of a map line
+  constexpr int kStallAfter = 40;    // cycles of stall after the release
+  const int map_words = cfg.width / 8;
+  const int prior_cols = cfg.width / 4;
+
+  // Each hit frame is the second of its epoch, so it reads a prior and writes
+  // one. The whole frame after it is compared, map included, and its prior
+  // buffer is kept before the next pulse.
+  std::vector<int> hit_plans;
+  std::vector<int> after_plans;
+  env.plan_frame(frame_of(cfg, scene, 0));
+  for (size_t h = 0; h < hits.size(); ++h) {
+    FramePlan hit = frame_of(cfg, scene, 1);
+    hit.compare = false;
+    hit.expect_lines = 0;
+    hit_plans.push_back(env.plan_frame(hit));
+    after_plans.push_back(env.plan_frame(frame_of(cfg, scene, 0)));
+  }
+  env.plan_frame(frame_of(cfg, scene, 1));
+
+  std::vector<PriorSnap> prior_snaps;
+  for (size_t h = 0; h < hits.size(); ++h) {
+    const PipeHit& hit = hits[h];
+    const int plan = hit_plans[h];
+    bool reached = false;
+    if (hit.map) {
+      reached = run_to_map_word(env, depth, plan, kMapLine - 1, map_words);
+      const int frame = frame_of_plan(env, plan);
+      const MapLineRec* before = frame >= 0 ? map_line_of(env, depth, frame, kMapLine - 1) : nullptr;
+      if (reached && before && hit.stall) {
+        const uint64_t stall_at =
+            predict_map_line(env, depth, plan, kMapLine, *before) - kStallBefore;
+        while (env.cycle < stall_at && !env.stopped) {
+          depth.take_due();
+          env.tick();
+        }
+        env.dram.ready_percent = 0;
+      }
+      reached = reached && run_to_map_word(env, depth, plan, kMapLine, hit.words);
+    } else {
+      if (hit.stall) {
+        reached = run_to_prior_col(env, depth, plan, kPriorRow, 0);
+        env.dram.ready_percent = 0;
+      }
+      reached = run_to_prior_col(env, depth, plan, kPriorRow, std::min(8 * hit.words, prior_cols - 1));
+    }
+    if (!reached) {
+      env.fail("hit %zu: the %s burst was never reached", h, hit.map ? "map" : "prior");
+      return finish(env, depth, "depth_rst_pipe_sweep");
+    }
+
+    // The quiesce reaches csd_tstore_axi 2 cycles after the fall, so a word
+    // more may still be queued
+    const int frame = frame_of_plan(env, plan);
+    std::printf("rst_n falls at cycle %llu after %d words of %s of frame %d.%d%s\n",
+                static_cast<unsigned long long>(env.cycle), hit.words,
+                hit.map ? "map line 8" : "prior row 10", env.frames[frame].epoch,
+                env.frames[frame].ordinal, hit.stall ? ", AXI stalled" : "");
+    env.assert_rst(0, true);
+    env.run(kShortReset);
+    env.assert_rst(0, false);
+    if (hit.stall) {
+      env.run(kStallAfter);
+      env.dram.ready_percent = 100;
+    }
+
+    // Prior buffer of the whole frame after the pulse, just before the next
+    // hit frame starts
+    const int after = after_plans[h];
+    if (!run_to(env, depth, after, cfg.height + cfg.gap_lines - 2, 0)) {
+      return finish(env, depth, "depth_rst_pipe_sweep");
+    }
+    PriorSnap snap;
+    snap.frame = frame_of_plan(env, after);
+    if (snap.frame >= 0) {
+      const uint64_t base = env.dram.base[env.frames[snap.frame].parity];
+      for (int row = 0; row < cfg.height / 4; ++row) {
+        for (int i = 0; i < 2 * prior_cols; ++i) {
+          const uint64_t addr = base + static_cast<uint64_t>(row) * kPriorStride + i;
+          snap.bytes[addr] = env.dram.peek(addr);
+        }
+      }
+    }
+    prior_snaps.push_back(snap);
+  }
+
+  depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+  env.run(64);
+  depth.check_latency(cfg, true);
+  env.check_counters(false);
+  const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
+  const uint32_t dram_err = env.apb_read(REG_CNT_DRAM_ERR);
+  if (overrun != 0 || dram_err != 0) {
+    env.fail("CNT_OVERRUN reads %u and CNT_DRAM_ERR %u after rst_n alone, expected 0", overrun,
+             dram_err);
+  }
+  env.compare_frames();
+  for (const PriorSnap& snap : prior_snaps) {
+    check_prior_snap(env, snap);
+  }
+  env.check_prior_memory();
+  depth.compare();
+  report_first_access(env, depth, 0, "rst_n");
+  return env.finish("depth_rst_pipe_sweep");
+}
+
 int test_rst_apb(Env& env, Depth& depth) {
   TestCfg cfg = small_cfg();
   const csd::Scene* scene = start(env, depth, cfg, "slanted_planes", true, kIrqMapDone);
@@ -735,6 +942,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_axi_sweep", test_rst_axi_sweep, "aresetn released at twelve points of the map stream at W 256, from 100 cycles before a line's first map word to past its last"},
+      {"depth_rst_pipe_sweep", test_rst_pipe_sweep, "rst_n of 8 cycles after 1 to 15 words of a map burst or a prior row, some with the AXI channels stalled"},
       {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
       {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late, AXI ready half the time"},
       {"depth_offset", test_offset, "OFFSET of +16, then -20"},
