@@ -97,10 +97,12 @@ module csd_tstore_map
     depth_tstore_map.frame, TAG_INDEX_W'(depth_tstore_map.line), depth_tstore_map.last
   };
 
-  // A frame's map is done when all of its lines came back without error
+  // A frame's map is done when all of its lines came back without error.
+  // The quiesce is the cut for an AXI reset: a response in its first cycle
+  // already counts as lost, although the failed flags are set only after it.
   assign map_evt_frame = axi_map_bdone_tag[TAG_W-1];
   assign map_evt_done = axi_map_bdone_valid && !axi_map_bdone_err && axi_map_bdone_tag[0] &&
-                    !map_fail_q[map_evt_frame] &&
+                    !axi_quiesce && !map_fail_q[map_evt_frame] &&
                     (map_lines_q[map_evt_frame] + 1'b1 ==
                      csr_all_params[map_evt_frame].height);
 
