@@ -746,13 +746,26 @@ module csd_tstore
       .map_evt_frame         (map_done_frame)
   );
 
+  // A map overrun in the cycle of a prior overrun is counted a cycle later.
+  // Each comes only at the first word of a burst, so neither can follow in
+  // the next cycle.
+  logic moverflow_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moverflow_late_q <= 1'b0;
+    end else begin
+      moverflow_late_q <= moverflow && woverflow;
+    end
+  end
+
   // Events
   always_comb begin
     tstore_csr_evt = '0;
     tstore_csr_evt.frame = late_event ? serve_req.frame :
                            map_done ? map_done_frame : dense_tstore_prior.frame;
     tstore_csr_evt.late_prior = late_event;
-    tstore_csr_evt.overrun = woverflow || moverflow;
+    tstore_csr_evt.overrun = woverflow || moverflow || moverflow_late_q;
     tstore_csr_evt.dram_err = (rbeat_valid && rbeat_last && rbeat_err) || (bdone_valid && bdone_err);
     tstore_csr_evt.map_done = map_done;
   end
