@@ -119,6 +119,7 @@ module tb_csd_tstore;
   bit follow_serve = 1'b0;
   logic [ADDR_W-1:0] late_addr = '1;
   bit slow_w = 1'b0;
+  bit hold_w = 1'b0;
   bit error_reads = 1'b0;
 
   assign awready = 1'b1;
@@ -134,7 +135,7 @@ module tb_csd_tstore;
     end
   end
 
-  always_ff @(posedge clk) wready <= slow_w ? ($urandom_range(0, 3) == 0) : 1'b1;
+  always_ff @(posedge clk) wready <= !hold_w && (slow_w ? ($urandom_range(0, 3) == 0) : 1'b1);
 
   always @(posedge clk) begin
     if (axi_raw_n && wvalid && wready) begin
@@ -254,6 +255,12 @@ module tb_csd_tstore;
   // Answers seen by the matchers
   int g_beats = 0, l_beats = 0, g_none = 0, l_none = 0, late_count = 0, dram_errs = 0;
   int map_dones = 0;
+  int overruns = 0;
+  bit line0_fall = 1'b0;
+  bit line0_quiesce = 1'b0;
+  bit line0_quiesce_before = 1'b0;
+  bit line0_quiesce_last = 1'b0;
+  bit quiesce_before = 1'b0;
   csd_prior_beat_t l_got [$];
   csd_prior_beat_t g_got [$];
 
@@ -274,6 +281,14 @@ module tb_csd_tstore;
     if (evt.late_prior) late_count++;
     if (evt.dram_err) dram_errs++;
     if (evt.map_done) map_dones++;
+    if (evt.overrun) overruns++;
+    quiesce_before <= axi_quiesce;
+    if (map_valid && map_word.line == '0 && map_word.index == '0) begin
+      line0_fall <= !axi_raw_n;
+      line0_quiesce <= axi_quiesce;
+      line0_quiesce_before <= quiesce_before;
+      line0_quiesce_last <= axi_quiesce && u_axi_rst.lead_chain_q[2];
+    end
   end
 
   task automatic tick(input int n = 1);
@@ -399,6 +414,45 @@ module tb_csd_tstore;
       tick();
     end
     dense_valid = 1'b0;
+  endtask
+
+  // Map words of one line, from word first on, with gap idle cycles after each
+  logic [AXI_DATA_W-1:0] line_words [W / 8];
+
+  task automatic map_line(input bit frame, input int y, input int first = 0,
+                          input int words = W / 8, input int gap = 7);
+    for (int k = first; k < first + words; k++) begin
+      map_word = '0;
+      map_word.frame = frame;
+      map_word.line = LINE_W'(y);
+      map_word.index = YCW_W'(k);
+      map_word.last = (k == W / 8 - 1);
+      map_word.data = {$urandom, $urandom, $urandom, $urandom};
+      line_words[k] = map_word.data;
+      map_valid = 1'b1;
+      tick();
+      map_valid = 1'b0;
+      tick(gap);
+    end
+  endtask
+
+  function automatic bit map_line_in_mem(input bit frame, input int y);
+    for (int k = 0; k < W / 8; k++) begin
+      for (int b = 0; b < 16; b++) begin
+        logic [ADDR_W-1:0] a;
+        a = (frame ? params[0].map_base1 : params[0].map_base0) +
+            ADDR_W'(y * (1 << $clog2(2 * W_MAX)) + 16 * k + b);
+        if (!mem.exists(a) || mem[a] != line_words[k][8*b+:8]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // A whole map frame, with the MAP_DONE events counted from its start
+  task automatic map_frame(input bit frame);
+    map_dones = 0;
+    for (int y = 0; y < H; y++) map_line(frame, y);
+    tick(500);
   endtask
 
   function automatic int count(input bit had [ROWS]);
@@ -534,6 +588,104 @@ module tb_csd_tstore;
     set_params(1'b1, W);
     run_frame(1'b0, 1'b1, had);
     run_frame(1'b1, 1'b1, had);
+
+    // Pipeline reset alone while W is held off, with a map burst on AW and
+    // the first 15 words of the next one queued, more words than the quiesce
+    // lasts cycles. The map test below then finds every line at its place.
+    for (int p = 0; p < 2; p++) params[p].map_en = 1'b1;
+    hold_w = 1'b1;
+    map_line(1'b0, 0, 0, W / 8, 0);
+    map_line(1'b0, 1, 0, W / 8 - 1, 0);
+    tick();
+    if (dut.u_axi.axi_tstore_wdata_count[1] != 6'(W / 4 - 1)) begin
+      fail($sformatf("%0d map words queued before the short rst_n, expected %0d",
+                     dut.u_axi.axi_tstore_wdata_count[1], W / 4 - 1));
+    end
+    rst_raw_n = 1'b0;
+    tick(8);
+    rst_raw_n = 1'b1;
+    tick(40);
+    hold_w = 1'b0;
+    tick(200);
+    if (wbeats_expected.size() != 0) fail("map burst not finished after a short rst_n");
+    map_line(1'b0, 5);
+    tick(100);
+    if (!map_line_in_mem(1'b0, 5)) fail("map line after a short rst_n not at its place");
+
+    // A prior overrun and a map overrun in one cycle count two. W is held
+    // until both queues are past the room for a burst.
+    hold_w = 1'b1;
+    map_line(1'b0, 0, 0, W / 8, 0);
+    map_line(1'b0, 1, 0, W / 8, 0);
+    for (int j = 0; j < 5; j++) dense_row(1'b0, j);
+    overruns = 0;
+    for (int c = 0; c < cols_now; c++) begin
+      dense_beat = '0;
+      dense_beat.frame = 1'b0;
+      dense_beat.row = FROW_W'(5);
+      dense_beat.col = FB_W'(c);
+      dense_beat.last = (c == cols_now - 1);
+      dense_valid = 1'b1;
+      map_valid = 1'b0;
+      if (c >= 7 && c < 7 + W / 8) begin
+        map_word = '0;
+        map_word.frame = 1'b0;
+        map_word.line = LINE_W'(2);
+        map_word.index = YCW_W'(c - 7);
+        map_word.last = (c - 7 == W / 8 - 1);
+        map_valid = 1'b1;
+      end
+      tick();
+    end
+    dense_valid = 1'b0;
+    map_valid = 1'b0;
+    tick(2);
+    if (overruns != 2) fail($sformatf("prior and map overrun in one cycle counted %0d, expected 2",
+                                      overruns));
+    hold_w = 1'b0;
+    tick(500);
+
+    // MAP_DONE against aresetn. The cut is the first cycle of axi_quiesce, 2
+    // cycles after the fall, and the AXI side is out of reset when
+    // axi_quiesce is low. A frame whose first map word comes after the fall
+    // but before the cut raises none, nor does one with its first word in
+    // the last cycle of the quiesce. One whose first word comes in the
+    // first cycle out of reset raises it.
+    axi_raw_n = 1'b0;
+    map_line(1'b0, 0, 0, 1, 0);
+    fork
+      begin
+        tick(7);
+        axi_raw_n = 1'b1;
+      end
+      map_line(1'b0, 0, 1, W / 8 - 1);
+    join
+    for (int y = 1; y < H; y++) map_line(1'b0, y);
+    tick(500);
+    if (!line0_fall || line0_quiesce) fail("first map word not between the fall and the cut");
+    if (map_dones != 0) fail("MAP_DONE for a frame whose first map word came before the cut");
+    axi_raw_n = 1'b0;
+    tick(8);
+    axi_raw_n = 1'b1;
+    wait (axi_quiesce);
+    tick();
+    while (u_axi_rst.lead_chain_q[1] == 1'b0) tick();
+    map_frame(1'b1);
+    if (!line0_quiesce_last) fail("first map word not in the last quiesce cycle");
+    if (map_dones != 0) fail("MAP_DONE for a frame whose first map word came in the quiesce");
+    axi_raw_n = 1'b0;
+    tick(8);
+    axi_raw_n = 1'b1;
+    while (u_axi_rst.lead_chain_q[2] == 1'b0) tick();
+    map_frame(1'b1);
+    if (line0_quiesce || !line0_quiesce_before) fail("first map word not in the first cycle out of reset");
+    if (map_dones != 1) begin
+      fail($sformatf("%0d MAP_DONE for a frame whose first map word came as the AXI side left reset",
+                     map_dones));
+    end
+
+    // A frame after the resets, so that the next frame of parity 1 has a prior
+    run_frame(1'b0, 1'b1, had);
 
     // Depth map: every line of a frame lands at its place, then MAP_DONE.
     // The second frame runs beside prior traffic, so the two write sources
