@@ -394,18 +394,36 @@ Cameras are never stalled, and backpressure enters only at the eye outputs. When
 AXI reset
 ---------
 
-csd_tstore runs on the pipeline reset, except for its AXI channel logic, csd_tstore_axi, which runs on the synchronized ``aresetn``. From 2 cycles after ``aresetn`` falls until the AXI side leaves reset, 6 cycles after it rises, the pipeline side sees ``axi_quiesce``. The AXI side's reset comes 4 cycles after the quiesce starts and empties its job and data queues.
+csd_tstore runs on the pipeline reset, except for its AXI channel logic, csd_tstore_axi, which runs on the synchronized ``aresetn``. From 2 cycles after ``aresetn`` falls until 6 cycles after it rises, the pipeline side sees ``axi_quiesce``. We call its first cycle the cut, and the AXI side is out of reset exactly when ``axi_quiesce`` is low. The AXI side's own reset comes 4 cycles after the cut and empties its job and data queues.
 
 Both writers, the prior writer and the map writer, push a burst's words into their source's data queue and the burst's job together with its last word. The W channel takes each job's beats from the head of that queue, so a job must follow exactly its own words. If it does not, every later burst of the source is written with the words of another burst, and the error persists until the next reset. A writer therefore decides at the first word of a burst whether the whole burst fits, and then takes or drops all of it. During the quiesce the writers take nothing and drop the burst they were in, because its first words went with the queues. The map writer finds a burst from the word index alone, as its bursts sit at multiples of 16 words in the line, so after the release it starts again at the first burst that begins. For example, a line of 32 words whose words 3 to 5 fall in the quiesce loses words 0 to 15 and writes words 16 to 31.
 
 The prior writer counts the words of a row, so after a quiesce in mid-row it can write the rest of that row at a shifted place in the row. The frame's prior is already marked failed by the quiesce, so no frame reads that row.
 
-The map writer keeps one failed flag per buffer. The quiesce sets both, and the first word of line 0 clears the flag of its buffer when the AXI side is out of reset. A frame in flight therefore raises no MAP_DONE, and the next frame starts clean. The checker of csd_tstore_axi counts, for each source, the words taken since the source's last job, and asserts that every job comes with its last word and claims exactly that many.
+The map writer keeps one failed flag per buffer. The quiesce sets both in each of its cycles, not once, so a line 0 word can clear its buffer's flag only while the AXI side is out of reset. The map writer ignores a response taken at the cut, although the flags are set only in the cycle after it, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean.
+
+Under ``rst_n`` alone csd_tstore_axi stays out of reset, while both writers are reset behind it. When ``pipe_quiesce`` rises, every job, word, burst and response in csd_tstore_axi belongs to the old pipeline. The AXI side drops the queued jobs, one a cycle. A legal ``rst_n`` of 8 cycles gives a quiesce of at least 12 cycles, which is more than the 8 jobs a queue can hold, so no old job is left at the release. The data queues hold up to 32 words each, and the W channel may have announced up to 8 bursts on AW that are still waiting for their beats, for example while the DRAM holds ``WREADY`` low. So the AXI side counts, for each queue, the entries that were there during the quiesce and works them off after the release too:
+
+.. list-table::
+   :header-rows: 1
+
+   * - queue
+     - old entries
+   * - write data, per source
+     - dropped one a cycle from the head, before any new word is sent. A word already shown on W keeps its place and goes out.
+   * - W bursts announced on AW, and an AW shown during the quiesce
+     - every beat still to go is sent with zero strobes
+   * - write responses and read bursts
+     - taken and not handed on
+
+New words queue behind the old ones, so the writers see the old words in the queue count and find less room for a few cycles after the release. The dense rows and map lines of the new pipeline come many line periods later. Responses are dropped because the pipeline side that asked for them has been reset: a stale write response of the map writer would otherwise count a line of the new frame of that parity, and stale read beats would fill a row slot.
+
+The checker of csd_tstore_axi counts, for each source, the words taken since the source's last job, and asserts that every job comes with its last word and claims exactly that many. The quiesce drops the open burst, so the count starts again there. The checker also follows the words claimed by the jobs since the last quiesce and asserts that the data queue holds exactly those, the words of the open burst and the old words still to drop, that no beat with strobes takes an old word unless it was shown before the quiesce, and that no job is left at the release.
 
 Unit interfaces
 ---------------
 
-Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow.
+Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later.
 
 .. list-table::
    :header-rows: 1

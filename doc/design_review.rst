@@ -167,4 +167,39 @@ Third review: uniqueness test
      - none; the matching has no limit on the SAD itself. Listed in ``known_issues.rst``
      - not covered
 
+Fourth review: resets of the prior store
+----------------------------------------
+
+The reset rules of the prior store were reviewed from the documents alone after csd_tstore was built. Each case was then run against the RTL, and the failing case column says what that showed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - ``rst_n`` alone after words 0 to 6 of a 16-word map burst. Words whose job was never pushed stay in the write-data queue, the next burst takes them, and from then on every map and prior burst is written one burst out of step while MAP_DONE is still raised. In the RTL the quiesce already dropped one queued word a cycle, so this case passed, but with the DRAM holding W off from just before the burst the queue held more words than the 12 cycles of a short reset's quiesce, or a burst already on AW still had beats to send, and four frames after such pulses had every map line out of step
+     - high
+     - on ``rst_n`` the AXI side drops every queued word and job not yet on AW and finishes every burst already on AW with ``WSTRB`` zero, counting these from the head of each queue, so that it finishes after the release when that takes longer; responses to earlier requests are not handed on. The checker asserts that a data queue holds exactly the words of the jobs taken since the quiesce, the open burst and the old words still to drop
+     - ``top-depth_rst_pipe_sweep``, ``test-csd_tstore`` (short ``rst_n`` with W held off)
+   * - 2
+     - a last map write answered within 2 cycles of the fall of ``aresetn``: one sentence loses it and another raises MAP_DONE. No rule covers a frame whose first map word comes between the fall and 6 cycles later, nor whether the quiesce sets the failed flags once or holds them
+     - medium
+     - one cut, the first cycle of ``axi_quiesce``, for lost bursts and MAP_DONE alike, and "out of reset" means ``axi_quiesce`` low. The flags are held through the quiesce, and the map writer ignores a response taken in the cut cycle
+     - ``test-csd_tstore`` (first map word before the cut, in the last quiesce cycle and in the first cycle out of reset), ``top-depth_rst_axi``, ``top-depth_rst_axi_sweep``
+   * - 3
+     - nothing says that the DRAM slave is reset with ``aresetn``, so a prior read answered 4 us after the reset would land in a new request
+     - medium
+     - the assumption is stated at the AXI port
+     - not covered; the testbench's DRAM model is reset with ``aresetn``
+   * - 4
+     - a prior overrun and a map overrun in one cycle count one overrun, although every error is to be counted
+     - low
+     - the map's overrun is counted a cycle later
+     - ``test-csd_tstore`` (two overruns in one cycle)
+
 The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.

@@ -64,6 +64,8 @@ Ports
      - 1
      - level interrupt, high while any enabled status bit is set
 
+The DRAM slave on the AXI4 master port, and any interconnect in between, must be reset by ``aresetn`` as well, so that nothing requested before ``aresetn`` falls is answered after it. The master keeps no record of its requests across its own reset, so it would take a late answer for the answer to a new request. For example, read data of a prior row requested before the reset and returned 4 us later would land in the row requested after it.
+
 Video streams
 -------------
 
@@ -261,6 +263,8 @@ Where requests meet
      - both are counted
    * - line errors of both cameras in one cycle
      - both are counted
+   * - prior overrun and map overrun in one cycle (depth build)
+     - both are counted, the map's one cycle later
    * - csd_in writer and a reader on one line RAM
      - cannot happen, readers never address the line being written
    * - csd_synth and csd_lmatch on one line RAM
@@ -306,7 +310,7 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - effect
      - first access after release
    * - ``rst_n``
-     - camera ``tready`` low, eye ``tvalid`` low, every unit and both parameter sets reset; an eye line cut in mid-line is not completed; the AXI port finishes its open write burst with ``WSTRB`` zero, takes every outstanding response and issues nothing new; registers and counters keep their values
+     - camera ``tready`` low, eye ``tvalid`` low, every unit and both parameter sets reset; an eye line cut in mid-line is not completed; the AXI port issues no new request and drops every prior and map word not yet announced on AW, finishes every write burst already announced with ``WSTRB`` zero and takes every outstanding response without using it (see below); registers and counters keep their values
      - camera pixels are dropped until ``tuser[0]`` on both cameras; the first eye line carries ``tuser[0]``; the first frame uses no prior and its mask is off
    * - ``aresetn``
      - the AXI master's channel logic is reset and issues nothing; every outstanding transfer counts as failed, so the rows involved have no prior and the frame being written is not used as a prior; in the depth build the map lines around the reset are lost (see below)
@@ -315,9 +319,11 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - ``pready`` low; software registers, counters, statistics and the interrupt return to their reset values; the frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set
      - an APB access in the first cycle after release completes normally; the next start of frame takes the reset values unless software has written new ones
 
-In the depth build, ``aresetn`` alone costs the DRAM map a few lines and the frame its MAP_DONE, and nothing more. The map is written in bursts of 16 words (128 pixels) at fixed places in the line. A burst is lost when it is still unanswered as ``aresetn`` falls, or when any of its words comes from the disparity walker between that point and the cycle the AXI side leaves reset, 6 cycles after ``aresetn`` rises. Every burst whose first word comes later is written normally. A line with a lost burst is a lost line, and its bytes in DRAM are undefined, so they may still hold the previous frame of that parity, the new data, or a mix of both. The other lines of the frame are written whole. For example, at *W* = 256 a line is two bursts, and a release in the middle of its first burst loses the first 128 pixels and writes the second 128.
+The AXI port stays out of reset under ``rst_n`` alone, and its write queues may still hold words of a prior row or map line whose burst had not yet been announced on AW. These words are dropped, and every burst already announced is finished with ``WSTRB`` zero, so the first burst of either writer after the release is written in full at its own address, whatever the length of the reset. The port works off what is left at one word a cycle, also after the release, and responses to requests made before the reset are taken and never used. A row or line being written at the reset keeps in DRAM the beats sent before it, and the rest of it is left unchanged.
 
-Lost lines count no overrun (``CNT_OVERRUN``) and no DRAM error. A frame whose map is being written when ``aresetn`` falls, which is from its first map word until its MAP_DONE, raises no MAP_DONE, even when none of its lines turns out to be lost. A last write answered within 2 cycles of the fall still raises it, because the reset takes that long to reach the map writer. A frame whose first map word comes while the AXI side is in reset has lost line 0 and raises no MAP_DONE either. From the first frame whose first map word comes after the AXI side has left reset, the map is whole again and MAP_DONE follows the usual rules.
+In the depth build, ``aresetn`` alone costs the DRAM map a few lines and the frame its MAP_DONE, and nothing more. The reset takes effect at the cut, 2 cycles after ``aresetn`` falls, and the AXI side is out of reset again 6 cycles after ``aresetn`` rises. The map is written in bursts of 16 words (128 pixels) at fixed places in the line. A burst answered before the cut is written. A burst still unanswered at the cut is lost, and so is a burst with any word from the disparity walker between the cut and the AXI side leaving reset. Every burst whose first word comes later is written normally. Because the DRAM slave is reset with ``aresetn``, in practice every burst unanswered when ``aresetn`` falls is lost. A line with a lost burst is a lost line, and its bytes in DRAM are undefined, so they may still hold the previous frame of that parity, the new data, or a mix of both. The other lines of the frame are written whole. For example, at *W* = 256 a line is two bursts, and a release in the middle of its first burst loses the first 128 pixels and writes the second 128.
+
+Lost lines count no overrun (``CNT_OVERRUN``) and no DRAM error. A frame raises MAP_DONE only when its whole map, from its first map word to the response to its last line, lies between the AXI side leaving reset and the next cut. A frame whose map is being written at the cut therefore raises none, even when none of its lines turns out to be lost. Neither does a frame whose first map word comes after ``aresetn`` falls and before the AXI side leaves reset again: up to the cut its line 0 is still unanswered at the cut, and from the cut on its line 0 is not taken. From the first frame whose first map word comes after the AXI side has left reset, the map is whole again and MAP_DONE follows the usual rules.
 
 Observation points
 ------------------

@@ -98,7 +98,9 @@ Weaknesses
    * - ``csd_depth_out``
      - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
    * - depth build map overruns
-     - a prior overflow and a map overflow in the same cycle count one overrun, because csd_tstore raises a single overrun event. No test provokes a map overrun, so the rule that a line without room for one of its bursts is dropped whole and counted once rests on reading ``csd_tstore_map``.
+     - no top-level test provokes a map overrun. ``test-csd_tstore`` provokes one with W held off and checks its count, but not the lines that follow, so the rule that a line without room for one of its bursts is dropped whole and counted once rests on reading ``csd_tstore_map``.
+   * - ``csd_tstore`` under ``rst_n``
+     - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. The AXI side's rule that no job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 12 cycles for at most 8 jobs; a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - map under ``aresetn``
      - ``top-depth_rst_axi_sweep`` runs one seed with a DRAM model that is always ready and answers a write within 17 cycles. A line with a word inside a pulse's window, or a write that may still be open at the fall, is reported as written or lost but not checked, because either is allowed.
    * - ``csd_lbuf``
