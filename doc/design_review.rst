@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding of the three reviews was fixed in the specification before the unit it concerns was written. Faults that tests found later in the RTL, where the specification left the case open, are in the last table. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding of the three reviews was fixed in the specification before the unit it concerns was written. A fourth review read the reset rules of the prior store after csd_tstore was built. Faults that tests found later in the RTL, where the specification left the case open, are in the last table. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
 
 First review
 ------------
@@ -167,6 +167,8 @@ Third review: uniqueness test
      - none; the matching has no limit on the SAD itself. Listed in ``known_issues.rst``
      - not covered
 
+The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.
+
 Fourth review: resets of the prior store
 ----------------------------------------
 
@@ -201,8 +203,6 @@ The reset rules of the prior store were reviewed from the documents alone after 
      - low
      - the map's overrun is counted a cycle later
      - ``test-csd_tstore`` (two overruns in one cycle)
-
-The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.
 
 Found by tests
 --------------

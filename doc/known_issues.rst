@@ -84,7 +84,7 @@ Weaknesses
    * - ``csd_tstore``
      - a request for row *j* that comes after row *j* + 8 has taken the slot, 32 lines after the fetch of row *j*, finds another row there and is answered with no prior and no ``late_prior`` count, even when the other matcher was served the row. The schedule has csd_lmatch finish row *j* by line ``4j + 26.5``, and it asks for the prior before that, but a matcher held back longer, for example by csd_dense, is not caught by any assertion. Found by reading ``csd_tstore``.
    * - ``csd_tstore``
-     - the read bursts in flight for each row slot are counted on the pipeline reset, so after ``rst_n`` alone csd_tstore no longer knows about reads issued before the reset. Such an answer is dropped while its slot has no new read out, but one that comes after the slot's next read was issued would be taken as that row's data. The first frame after ``rst_n`` has no prior, so this needs a prior read answered more than a frame late. No test does that. Found by reading ``csd_tstore``.
+     - the read bursts in flight for each row slot are counted on the pipeline reset, so after ``rst_n`` alone csd_tstore no longer knows about reads issued before the reset. csd_tstore_axi, which stays out of reset, keeps the beats of those reads from csd_tstore, so a late answer cannot complete a row of the new pipeline. No test answers a read across ``rst_n`` (the first frame after it has no prior, so that needs an answer more than a frame late), and this rests on reading ``csd_tstore_axi``.
    * - ``csd_path``
      - the marks still name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame lasts could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so a run of frames shorter than 16 lines is not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - storage

@@ -59,6 +59,7 @@ module csd_tstore_chk
     input logic                                           rjob_push,
     input logic                                           axi_job_pop,
     input logic                                           axi_job_issue,
+    input logic                                           axi_burst_done,
     input logic                                           rbeat_valid,
     input logic                                           rbeat_last,
     input logic                                           rbeat_err,
@@ -289,9 +290,10 @@ module csd_tstore_chk
         if (rbeat_err && row_fetch[beat_read.frame][beat_read.row] == beat_read.fetch) begin
           row_err[beat_read.frame][beat_read.row] = 1'b1;
         end
-        if (rbeat_last) begin
-          void'(issue_queue.pop_front());
-        end
+      end
+      // Bursts issued before a pipeline reset end without beats handed on
+      if (axi_burst_done && issue_queue.size() > 0) begin
+        void'(issue_queue.pop_front());
       end
       if (axi_job_pop && job_queue.size() > 0) begin
         if (axi_job_issue) begin
@@ -410,6 +412,7 @@ bind csd_tstore csd_tstore_chk #(
     .rjob_push                (rjob_push),
     .axi_job_pop              (u_axi.rjob_pop),
     .axi_job_issue            (u_axi.rpend_push),
+    .axi_burst_done           (u_axi.rpend_pop),
     .rbeat_valid              (rbeat_valid),
     .rbeat_last               (rbeat_last),
     .rbeat_err                (rbeat_err),
