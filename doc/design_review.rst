@@ -169,10 +169,10 @@ Third review: uniqueness test
 
 The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.
 
-Fourth review: local matcher storage
-------------------------------------
+Fourth review: storage, resets and output streams
+-------------------------------------------------
 
-The reviewers read only the documents. The RTL already waited as the fix below describes, so the finding was a gap in the specification, and the rule is now written down and asserted.
+The storage changes of csd_gmatch, csd_lbuf, csd_tstore and csd_lmatch, the reset rules of the prior store and the output backpressure window were reviewed from the documents alone, after the RTL of the storage changes was written. Each case was then run against the RTL. Where the RTL already did what the fix describes, the finding was a gap in the specification, and the rule is now written down and asserted.
 
 .. list-table::
    :header-rows: 1
@@ -188,6 +188,26 @@ The reviewers read only the documents. The RTL already waited as the fix below d
      - high
      - the row start rule in "Local matcher storage": row *j* + 1 starts only after the sweep of row *j* - 1 has handed out its last beat and the last beat of its own prior has arrived. ``csd_lmatch_chk`` asserts it at every row start. It adds at most 7 NB cycles after an early row and nothing to the worst row, within 3.5 P at the least line period of every build
      - ``test-lmatch`` (``row_start`` frame at W = 256 and 1920: rows without a valid block, a prior ``W_MAX/4 + 8`` cycles late and a slower one; the deliberate test bugs ``no_sweep_wait`` and ``no_prior_wait`` of ``dv/unit/csd_lmatch/mutants.py`` make that frame fail)
+   * - 2
+     - ``rst_n`` alone after words 0 to 6 of a 16-word map burst. Words whose job was never pushed stay in the write-data queue, the next burst takes them, and from then on every map and prior burst is written one burst out of step while MAP_DONE is still raised. In the RTL the quiesce already dropped one queued word a cycle, so this case passed, but with the DRAM holding W off from just before the burst the queue held more words than the 12 cycles of a short reset's quiesce, or a burst already on AW still had beats to send, and four frames after such pulses had every map line out of step
+     - high
+     - on ``rst_n`` the AXI side drops every queued word and job not yet on AW and finishes every burst already on AW with ``WSTRB`` zero, counting these from the head of each queue, so that it finishes after the release when that takes longer; responses to earlier requests are not handed on. The checker asserts that a data queue holds exactly the words of the jobs taken since the quiesce, the open burst and the old words still to drop
+     - ``top-depth_rst_pipe_sweep``, ``test-csd_tstore`` (short ``rst_n`` with W held off)
+   * - 3
+     - a last map write answered within 2 cycles of the fall of ``aresetn``: one sentence loses it and another raises MAP_DONE. No rule covers a frame whose first map word comes between the fall and 6 cycles later, nor whether the quiesce sets the failed flags once or holds them
+     - medium
+     - one cut, the first cycle of ``axi_quiesce``, for lost bursts and MAP_DONE alike, and "out of reset" means ``axi_quiesce`` low. The flags are held through the quiesce, and the map writer ignores a response taken in the cut cycle
+     - ``test-csd_tstore`` (first map word before the cut, in the last quiesce cycle and in the first cycle out of reset), ``top-depth_rst_axi``, ``top-depth_rst_axi_sweep``
+   * - 4
+     - nothing says that the DRAM slave is reset with ``aresetn``, so a prior read answered 4 us after the reset would land in a new request
+     - medium
+     - the assumption is stated at the AXI port
+     - not covered; the testbench's DRAM model is reset with ``aresetn``
+   * - 5
+     - a prior overrun and a map overrun in one cycle count one overrun, although every error is to be counted
+     - low
+     - the map's overrun is counted a cycle later
+     - ``test-csd_tstore`` (two overruns in one cycle)
 
 Found by tests
 --------------
