@@ -29,6 +29,8 @@ Widths and names come from ``rtl/csd_pkg.sv``. *W* and *H* are the run-time fram
 
 Disparity *d* inside the engine is an 8-bit value in [0, D_MAX] relative to the signed ``OFFSET``, so left pixel *x* corresponds to right pixel *x* - *d* - OFFSET. Reads outside the image return the edge pixel (the column or row index is clamped). A search position is legal only when the centre of its window lies inside the image, and an illegal position never wins.
 
+Every RAM is a one-port ``csd_ram_sp`` with one cycle of read latency. Above 4,096 bits it maps to the platform's macros, and below that to flops. Its read data is defined only in the cycle after a read, because the macros give none after a cycle without one. The simulation model returns X there, so a reader that needs the word later keeps it in a register of its own, as the interest window of csd_lbuf does when the odd pixel of a pair comes late.
+
 Luma and decimation
 -------------------
 

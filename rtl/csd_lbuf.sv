@@ -265,12 +265,39 @@ module csd_lbuf
     );
   end
 
+  // Window read hold
+  // A macro's read data is defined only in the cycle after the read, and the
+  // odd pixel of a pair can come later than that, so the rows are kept.
+  logic                            win_rd_q;
+  logic                            win_bank_q;
+  logic [WIN_ROWS-1:0][LUMA_W-1:0] win_held_q;
+  logic [WIN_ROWS-1:0][LUMA_W-1:0] win_read;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_rd_q <= 1'b0;
+    end else begin
+      win_rd_q <= |win_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|win_rd) begin
+      win_bank_q <= dec_x[0];
+    end
+    if (win_rd_q) begin
+      win_held_q <= win_rdata[win_bank_q];
+    end
+  end
+
+  assign win_read = win_rd_q ? win_rdata[win_bank_q] : win_held_q;
+
   // Rows above line 0 repeat line 0
   always_comb begin
     if (pix_s1.line == '0) begin
       win_above = {WIN_ROWS{dec_pix[0]}};
     end else begin
-      win_above = win_rdata[dec_x[0]];
+      win_above = win_read;
     end
   end
 
@@ -463,8 +490,7 @@ module csd_lbuf
   );
 
   assign lbuf_synth_meta_valid = !meta_empty;
-  assign unused_inputs = ^{csr_all_params[0], csr_all_params[1], in_all_sof_frame,
-                           meta_count};
+  assign unused_inputs = ^{csr_all_params[0], csr_all_params[1], in_all_sof_frame, meta_count};
   assign lbuf_synth_meta = meta_head;
 
   logic          line_valid_q;

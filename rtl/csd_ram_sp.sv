@@ -96,15 +96,18 @@ module csd_ram_sp #(
   end
 `else
   // Behavioural array
+  // Read data is undefined after any cycle without a read, as on the macros,
+  // so that no reader can come to rely on it being held.
   logic [WIDTH-1:0] mem_q[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (ram_en) begin
-      if (ram_we) begin
-        mem_q[ram_addr] <= ram_wdata;
-      end else begin
-        ram_rdata <= mem_q[ram_addr];
-      end
+    if (ram_en && !ram_we) begin
+      ram_rdata <= mem_q[ram_addr];
+    end else begin
+      ram_rdata <= 'x;
+    end
+    if (ram_en && ram_we) begin
+      mem_q[ram_addr] <= ram_wdata;
     end
   end
 `endif
