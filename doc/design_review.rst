@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
+The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases through the plan and recomputed its budgets, and a second review of the plan added six more cases. The uniqueness test of the matchers changed the matching arithmetic later, so it was reviewed the same way before its RTL was finished, which gives the third table. The output backpressure section of ``interface.rst`` was reviewed before its RTL was written, which gives the fourth table. Every finding below was fixed in the specification before the unit it concerns was written. The last column names the test or run that covers it, and ``known_issues.rst`` says which of those do not pass yet.
 
 First review
 ------------
@@ -168,3 +168,31 @@ Third review: uniqueness test
      - not covered
 
 The review also found four places where two readers would have built different things, and the specification now settles each: statistics saturate, a reject is a consistency reject, a split local range judges uniqueness over both windows, and the right-to-left search always has a legal position.
+
+Fourth review: output backpressure
+----------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - one sink stops at the first beat of line *H* - 3 of frame *f* and takes beats again just after the deadline of line 0 of *f* + 1. The stream has finished line *H* - 4, so under a window of four lines it stays inside, but both path slots still hold lines *H* - 6 to *H* - 3 and *H* - 2 to *H* - 1, interval 0 of *f* + 1 cannot be built, and the ready stream's line 0 leaves black and late
+     - high
+     - the window is counted by interval. At the deadline of line *y*, with *i* the interval of the line after *y*, every line up to the end of interval *i* - 2 must be finished. The check comes one line period before the ready stream needs interval *i*, so the build fits whether the held stream is found inside or outside its window. The form first proposed (interval *i* - 2 and the first line of interval *i* - 1 at the deadline of a line of interval *i*) was not taken: it decides at the deadline of the first line of interval *i*, when the ready stream already needs it, and it would need every path reader to run a line and a build ahead of its output, which the command reader (four words ahead) does not
+     - ``top-eye_stall``, ``top-depth_stream_stall``
+   * - 2
+     - both sinks stop for two frame periods, both streams drop frame *f* + 1 whole and take up again in *f* + 2, which has the parity of *f*. csd_path numbers frames by following the hold, counts one new frame instead of two, and lines leave late until ``rst_n``
+     - high
+     - a dropping stream lets go of its paths at once and its hold steps through every line it drops, so the hold takes a value in every frame that has lines
+     - not covered; no test stops both sinks for a frame
+   * - 3
+     - the frame boundary was counted back wrongly for a frame closed early (the fourth line before line 2 is *L* - 2, not *L* - 1). The text did not say whether a line finished in the deadline cycle counts, when the overruns of dropped lines are counted, or that its example assumes *H* = 64
+     - low
+     - the last interval of a frame closed early is given, a transfer in the deadline cycle counts, the time of each overrun is given, and the example names *H*
+     - ``top-eye_stall``, ``top-depth_stream_stall``

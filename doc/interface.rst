@@ -83,20 +83,44 @@ Output backpressure
 
 Every output stream runs under its own ``tready``: the two eyes of ``csd_top``, and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, each as soon as the line before it has left, and the stream catches up by sending its lines back to back. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
 
-The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. The *deadline* of line *y* is its release time less the stream's lead (191 cycles for an eye in the test build and 287 at full size, ``W/2 + 64`` for the disparity and command streams). A stream is within its window at the deadline of line *y* when it has finished every line up to the fourth line before *y* by then, where a line is finished once it has been sent completely or dropped. The count runs across frame boundaries, so for line 2 of a frame the fourth line before it is line *H* - 2 of the frame before, or the last line of a frame closed early.
+The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. An interval is built into the slot of the interval two before it, once both streams have finished reading that one, and a build takes less than a line period.
+
+The *deadline* of line *y* is its release time less the stream's lead (191 cycles for an eye in the test build and 287 at full size, ``W/2 + 64`` for the disparity and command streams). Let *i* be the interval of the line after *y*, which for the last line of a frame is interval 0 of the next frame. A stream is within its window at the deadline of line *y* when it has finished every line up to the end of interval *i* - 2 by then. A line is finished once its last beat has been transferred or the line has been dropped, and a transfer in the deadline cycle itself counts. Intervals are counted across frame boundaries, so intervals -1 and -2 of a frame are the last two intervals of the frame before. The check comes one line period before the other stream needs interval *i*, which leaves time for the build whether the stream is found within its window or not.
+
+The table gives the last line that must be finished at the deadline of line *y* in frames of 64 lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - line *y*
+     - finished up to
+   * - 0
+     - line 61 of the frame before
+   * - 1 to 4
+     - line 63 of the frame before
+   * - 5 to 8, 9 to 12, ..., 57 to 60
+     - line 1, 5, ..., 53
+   * - 61, 62
+     - line 57
+   * - 63
+     - line 61
+
+In a frame closed early after *L* lines, the last interval starts at line ``max(0, 4 floor((L + 1) / 4) - 2)``, so the last line of such a frame and line 0 of the next look back to the line before that one.
 
 A stream that is outside its window at the deadline of line *y* drops the rest of the frame of line *y*, and the user sees the following:
 
-- the stream finishes the line it is sending. Beats of that line that its renderer had not yet produced are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
+- the stream finishes the line it is sending, that is, the line whose first beat has been presented and whose last beat has not been transferred. Beats of that line that had not reached the stream's output buffer when the stream left its window are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
 - no later line of that frame is sent, so on this stream the frame ends early, as a frame closed by missing lines does. When line *y* belongs to the frame after the one being sent, the rest of both frames is dropped.
-- each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines.
+- each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines. The overruns of the lines in flight are counted when the stream leaves its window, the overrun of a line that loses beats when its first black or zero beat is loaded, and the overrun of every later line of the frame as soon as that line reaches the output unit, at the latest at its release time.
 - the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the deadline of line 0.
 
-The stream that stays ready is not affected, and ``FRAME_DONE`` is set when the frame's last line has left or been dropped on both streams. For example, in the test build with *W* = 128, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the deadline of line 16, 128 cycles before its release time. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing.
+A stream that drops lines lets go of their paths and camera lines at once, and its path hold steps through every line it drops, so csd_path still sees every frame that has lines when both streams drop a frame whole. The stream that stays ready is not affected, and ``FRAME_DONE`` is set when the frame's last line has left or been dropped on both streams.
+
+For example, in the test build with *W* = 128, *H* = 64, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the deadline of line 17, which needs every line up to 13. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing. A sink that stops at the first beat of line 61 and takes beats again just after the deadline of line 0 of the next frame leaves its window at the deadline of line 63. The stream finishes line 61, drops lines 62 and 63, and since line 61 has not been sent by the deadline of line 0 either, it drops the next frame whole.
 
 In the depth build, the DRAM map is written from the disparity stream's lines. A frame whose disparity stream drops lines writes the lines sent with the beats sent, leaves the dropped lines of its buffer undefined and raises no ``MAP_DONE``.
 
-An eye renders from the Y/C ring too. With ``OUT_DELAY`` below 48 *P* plus the eye's lead, the ring still holds the camera lines of every line that an eye within its window renders. With a larger ``OUT_DELAY``, a camera line can be overwritten before the eye leaves its window, and the ring counts that as an overrun of its own.
+An eye renders from the Y/C ring too. Within its window an eye can still be rendering camera line *z* at the deadline of line *z* + 7, about ``7 P + OUT_DELAY`` after the line entered, while the ring of 52 lines keeps it for 52 *P*. At every ``OUT_DELAY`` above ``45 P`` plus the eye's lead, which includes the whole legal range, an eye held off for more than about three line periods can therefore find the camera line it renders overwritten, and the ring counts that as an overrun of its own.
 
 Input errors
 ------------

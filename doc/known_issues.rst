@@ -19,7 +19,7 @@ Failing tests
    * - ``top-stress_dram``, ``top-depth_stress_dram``
      - prior reads of 1 to 1,700 cycles with the AXI channels ready half the time, at the minimum line period. In the second and third frames the prior rows from row 8 and from row 2 on are answered 40 line periods late, so each of them is late under the schedule and up to ten are outstanding at once, more than the eight row slots of ``csd_tstore``. From then on every row is read only when the late data of the row eight before it has arrived and freed its slot. The model expects 54 late rows, but ``CNT_LATE_PRIOR`` reads 37, and some of the 17 rows not counted are used: in frame 1 sparse row 17 is the first to differ (column 29 keeps ``rl_d`` 3 where the model has 2), followed by the dense, fused, path and output stages and the prior written back. With only rows 24 to 31 of frame 1 late (``+late_from=24``) the test passes, and with rows 23 to 31 late (``+late_from=23``) it counts 8 of the 9, so the fault needs more late rows outstanding than there are slots. Which data such a row is served with has not been found. Until it is, a DRAM stall of more than about eight prior rows can make a frame use prior data that should have been dropped, without a count. ``+stress_trace`` prints every prior read and response and the count as it rises.
    * - ``top-depth_stream_stall``, ``top-eye_stall``
-     - one output stream's sink is held off for six line periods while the other's stays ready, first on one stream and then on the other (disparity and command streams of ``csd_depth_top``, the two eyes of ``csd_top``). The held stream leaves its window at the deadline of line 16 and, under the output backpressure rules of ``interface.rst``, must finish line 12 and drop the rest of its frame. Neither ``csd_depth_out`` nor ``csd_synth`` implements the window yet, so the held stream sends every line. In the depth build its hold also keeps csd_path from building the lines the ready stream needs, which then leave up to 645 cycles after ``OUT_DELAY`` (command line 17 of frame 0.0, disparity line 17 of frame 0.1), one of them late on both streams. In ``csd_top`` the ready eye keeps its exact delay in this test, because each eye's walker runs about two lines ahead of its output, but the held eye's line 12 differs from the model from beat 33 on while ``CNT_OVERRUN`` stays 0 (see the weaknesses).
+     - one output stream's sink is held off for six line periods while the other's stays ready, first on one stream and then on the other (disparity and command streams of ``csd_depth_top``, the two eyes of ``csd_top``). The held stream leaves its window at the deadline of line 17 and, under the output backpressure rules of ``interface.rst``, must finish line 12 and drop the rest of its frame. Neither ``csd_depth_out`` nor ``csd_synth`` implements the window yet, so the held stream sends every line. In the depth build its hold also keeps csd_path from building the lines the ready stream needs, which then leave up to 645 cycles after ``OUT_DELAY`` (command line 17 of frame 0.0, disparity line 17 of frame 0.1), one of them late on both streams. In ``csd_top`` the ready eye keeps its exact delay in this test, because each eye's walker runs about two lines ahead of its output, but the held eye's line 12 differs from the model from beat 33 on while ``CNT_OVERRUN`` stays 0 (see the weaknesses).
 
 Targets
 -------

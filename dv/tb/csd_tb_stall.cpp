@@ -26,6 +26,24 @@ struct Slot {
   Window window = Window::in;
 };
 
+// Lines from the last one that must be finished back to line y: the end of
+// interval i - 2, with i the interval of the line after y and the intervals
+// of a frame holding lines 4i - 2 to 4i + 1. 0 when there is no frame before
+// to count back into.
+int window_back(int y, int lines_in, int prev_lines) {
+  auto last_interval = [](int lines) { return std::min(lines, ((lines + 1) & 3) + 1); };
+  if (y + 1 == lines_in) {
+    return last_interval(lines_in);
+  }
+  if (y == 0) {
+    return prev_lines > 0 ? 1 + last_interval(prev_lines) : 0;
+  }
+  if (y <= 4) {
+    return prev_lines > 0 ? y + 1 : 0;
+  }
+  return 4 + ((y - 1) & 3);
+}
+
 }  // namespace
 
 int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expected) {
@@ -52,27 +70,45 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
   }
 
   // Every line that entered, and the window at its deadline: every line up
-  // to the fourth before it sent or dropped by then
+  // to the end of interval i - 2 sent or dropped by then, with i the interval
+  // of the line after
   std::vector<Slot> slots;
+  std::vector<int> back;
   for (size_t f = 0; f < env.frames.size(); ++f) {
     const InFrame& frame = env.frames[f];
-    for (int y = 0; y < static_cast<int>(frame.line_ts.size()); ++y) {
+    const int lines_in = static_cast<int>(frame.line_ts.size());
+    const bool has_prev = f > 0 && env.frames[f - 1].epoch == frame.epoch;
+    const int prev_lines = has_prev ? static_cast<int>(env.frames[f - 1].line_ts.size()) : 0;
+    for (int y = 0; y < lines_in; ++y) {
       Slot slot;
       slot.frame = static_cast<int>(f);
       slot.line = y;
       slot.sent = y < sent[f] ? first[f] + y : -1;
       slot.deadline = static_cast<int64_t>(frame.line_ts[y]) + frame.out_delay - stream.lead;
       slots.push_back(slot);
+      back.push_back(window_back(y, lines_in, has_prev ? prev_lines : -1));
     }
   }
-  int64_t last_done = -1;  // last sent line up to the fourth before
+  int64_t last_done = -1;  // last sent line up to the end of interval i - 2
+  int done_epoch = -1;
+  size_t upto = 0;  // slots below this one are counted in last_done
   for (size_t i = 0; i < slots.size(); ++i) {
-    if (i >= 4) {
-      const Slot& back = slots[i - 4];
-      if (env.frames[back.frame].epoch != env.frames[slots[i].frame].epoch) {
+    if (back[i] <= 0 || static_cast<size_t>(back[i]) > i) {
+      continue;
+    }
+    const size_t need = i - static_cast<size_t>(back[i]);
+    const int epoch = env.frames[slots[i].frame].epoch;
+    if (env.frames[slots[need].frame].epoch != epoch) {
+      continue;
+    }
+    for (; upto <= need; ++upto) {
+      const int at = env.frames[slots[upto].frame].epoch;
+      if (at != done_epoch) {
+        done_epoch = at;
         last_done = -1;
-      } else if (back.sent >= 0) {
-        last_done = static_cast<int64_t>(lines[back.sent].done);
+      }
+      if (slots[upto].sent >= 0) {
+        last_done = static_cast<int64_t>(lines[slots[upto].sent].done);
       }
     }
     if (last_done > slots[i].deadline + kWindowSlack) {
@@ -107,12 +143,12 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
       env.lost_lines[stream.stream].insert(std::make_tuple(frame.epoch, frame.ordinal, slot.line));
       if (slot.line == sent[slot.frame]) {
         bool left = false;
-        for (size_t j = i; j < slots.size() && j <= i + 3; ++j) {
+        for (size_t j = i; j < slots.size() && j <= i + 6; ++j) {
           left = left || slots[j].window != Window::in;
         }
         if (!left) {
           env.fail("%s frame %d.%d ends after %d lines, but the stream was within its window at "
-                   "the deadlines of the four lines from there",
+                   "the deadlines of the seven lines from there",
                    stream.name, frame.epoch, frame.ordinal, slot.line);
         }
         ends += " " + std::to_string(frame.epoch) + "." + std::to_string(frame.ordinal) +
