@@ -1,8 +1,11 @@
 // Eye generators: two renderers sharing the line queue, holds and events.
 // Line metadata is popped from csd_lbuf into a small queue that both eyes read
-// with their own pointers; an entry retires once its line has left both eyes,
-// which is when late lines and frame ends are counted. The holds given to
-// csd_lbuf and csd_path are those of whichever eye is further behind.
+// with their own pointers; an entry retires once its line has left or been
+// dropped on both eyes, which is when late lines and frame ends are counted.
+// A check pointer walks the queue by deadline and drops the rest of a frame on
+// an eye that has fallen outside its window. The holds given to csd_lbuf and
+// csd_path are those of whichever eye is further behind, a dropping eye's
+// being the line after the last one it took or dropped.
 
 module csd_synth
   import csd_pkg::*;
@@ -66,6 +69,11 @@ module csd_synth
   logic                                      rt_frame;
   logic                                      rt_last;
   csd_synth_need_t                           init_need;
+  logic            [     BACK_W-1:0]         queue_back_q   [LINEQ_DEPTH];
+  logic            [     BACK_W-1:0]         push_back;
+  logic            [     LINE_W-1:0]         push_line_q;
+  logic            [     LINE_W-1:0]         line_count;
+  logic            [     BACK_W-1:0]         line_count_tail;
 
   // Eye links
   logic            [       EYES-1:0]         eye_valid;
@@ -84,6 +92,49 @@ module csd_synth
   // verilator lint_on UNUSEDSIGNAL
   csd_synth_need_t [       EYES-1:0]         path_need;
   csd_synth_need_t [       EYES-1:0]         lbuf_need;
+  logic            [       EYES-1:0][   2:0] eye_lost;
+  logic            [       EYES-1:0]         eye_tail;
+
+  // Window check
+  typedef enum logic [2:0] {
+    CHK_IDLE,
+    CHK_RELEASE,
+    CHK_DEADLINE,
+    CHK_SETTLE,
+    CHK_WAIT
+  } chk_state_e;
+
+  chk_state_e                                chk_state_q;
+  chk_state_e                                chk_state_d;
+  logic            [       QP_W-1:0]         chk_ptr_q;
+  logic            [     LSEQ_W-1:0]         chk_seq_q;
+  logic            [       TS_W-1:0]         chk_ts_q;
+  logic            [     BACK_W-1:0]         chk_back_q;
+  logic            [      DLY_W-1:0]         chk_delay_q;
+  logic            [       TS_W-1:0]         chk_release_q;
+  logic            [       TS_W-1:0]         chk_deadline_q;
+  logic            [       TS_W-1:0]         chk_diff;
+  logic                                      chk_dead_q;
+  logic                                      chk_fire;
+  logic                                      chk_skip;
+  logic            [     LSEQ_W-1:0]         chk_need_seq;
+  logic            [       EYES-1:0]         chk_out;
+
+  // Drops
+  logic            [       EYES-1:0]         drop_q;
+  logic            [       EYES-1:0]         drop_start;
+  logic            [       EYES-1:0]         abort_q;
+  logic            [       EYES-1:0]         passed_q;
+  logic            [       QP_W-1:0]         drop_ptr_q     [       EYES];
+  logic            [       EYES-1:0]         skip;
+  logic            [       EYES-1:0]         skip_end;
+  logic            [       QP_W-1:0]         ctl_next       [       EYES];
+  logic            [       QP_W-1:0]         done_now       [       EYES];
+  csd_line_meta_t  [       EYES-1:0]         ctl_meta;
+  csd_synth_need_t [       EYES-1:0]         take_need_q;
+  logic            [     LSEQ_W-1:0]         tail_seq_q     [       EYES];
+  logic            [     OWED_W-1:0]         owed_q         [       EYES];
+  logic            [       EYES-1:0]         owed_pay;
 
   // Holds
   logic            [     LSEQ_W-1:0]         path_diff;
@@ -121,12 +172,8 @@ module csd_synth
         rt_ptr_q <= rt_ptr_q + 1'b1;
       end
       for (int e = 0; e < EYES; e++) begin
-        if (eye_take[e]) begin
-          ctl_ptr_q[e] <= ctl_ptr_q[e] + 1'b1;
-        end
-        if (eye_line_done[e]) begin
-          done_ptr_q[e] <= done_ptr_q[e] + 1'b1;
-        end
+        ctl_ptr_q[e]  <= ctl_next[e];
+        done_ptr_q[e] <= done_now[e];
       end
       for (int i = 0; i < LINEQ_DEPTH; i++) begin
         if (push && (wr_ptr_q[QA_W-1:0] == QA_W'(i))) begin
@@ -152,9 +199,42 @@ module csd_synth
   always_ff @(posedge clk) begin
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
+      queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
       if (prev_queued && (queue_meta_q[prev_slot].frame != lbuf_synth_meta.frame)) begin
         queue_meta_q[prev_slot].last <= 1'b1;
+        queue_back_q[prev_slot] <= line_count_tail;
       end
+    end
+  end
+
+  // Window of each line, as the number of lines back to the last one that
+  // must be finished at its deadline: the end of interval i - 2, with i the
+  // interval of the line after. The last interval of a frame of n lines has
+  // min(n, ((n + 1) & 3) + 1) lines. Before the first frame there are fewer
+  // lines than that, so the count never finds the eye outside.
+  assign line_count = push_line_q + 1'b1;
+  assign line_count_tail = (line_count < LINE_W'(4)) ? BACK_W'(line_count)
+                                                     : BACK_W'(line_count[1:0] + 2'd1) + 1'b1;
+
+  always_comb begin
+    if (lbuf_synth_meta.last) begin
+      push_back = (lbuf_synth_meta.line < LINE_W'(3))
+                ? BACK_W'(lbuf_synth_meta.line + 1'b1)
+                : BACK_W'(lbuf_synth_meta.line[1:0] + 2'd2) + 1'b1;
+    end else if (lbuf_synth_meta.line == '0) begin
+      push_back = line_count_tail + 1'b1;
+    end else if (lbuf_synth_meta.line <= LINE_W'(4)) begin
+      push_back = BACK_W'(lbuf_synth_meta.line + 1'b1);
+    end else begin
+      push_back = BACK_W'(3'd4 + BACK_W'(2'(lbuf_synth_meta.line[1:0] - 2'd1)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_line_q <= '0;
+    end else if (push) begin
+      push_line_q <= lbuf_synth_meta.line;
     end
   end
 
@@ -168,8 +248,9 @@ module csd_synth
 
   // Eyes
   for (genvar e = 0; e < EYES; e++) begin : g_eye
-    assign eye_valid[e] = (ctl_ptr_q[e] != wr_ptr_q);
-    assign eye_meta[e]  = queue_meta_q[ctl_ptr_q[e][QA_W-1:0]];
+    assign ctl_meta[e] = queue_meta_q[ctl_ptr_q[e][QA_W-1:0]];
+    assign eye_valid[e] = (ctl_ptr_q[e] != wr_ptr_q) && !drop_q[e];
+    assign eye_meta[e] = ctl_meta[e];
 
     csd_synth_eye #(
         .EYE(e)
@@ -182,6 +263,11 @@ module csd_synth
         .queue_eye_meta     (eye_meta[e]),
         .eye_queue_take     (eye_take[e]),
         .eye_queue_late     (eye_late[e]),
+        .queue_eye_drop     (drop_q[e]),
+        .queue_eye_abort    (abort_q[e]),
+        .queue_eye_need     (take_need_q[e]),
+        .eye_queue_lost     (eye_lost[e]),
+        .eye_queue_tail     (eye_tail[e]),
         .eye_lbuf_rd_req    (synth_lbuf_rd_req[e]),
         .eye_lbuf_rd_addr   (synth_lbuf_rd_addr[e]),
         .lbuf_eye_rd_gnt    (lbuf_synth_rd_gnt[e]),
@@ -205,6 +291,137 @@ module csd_synth
     );
   end
 
+  // Window check, one queued line at a time at its deadline. A line that
+  // retires before its deadline has been dropped on both eyes and is passed.
+  assign chk_skip = retire && (rt_ptr_q == chk_ptr_q);
+  assign chk_fire = (chk_state_q == CHK_WAIT) && chk_dead_q && !chk_skip;
+  assign chk_diff = in_all_now - chk_deadline_q;
+  assign chk_need_seq = chk_seq_q - LSEQ_W'(chk_back_q);
+
+  always_comb begin
+    chk_state_d = chk_state_q;
+    unique case (chk_state_q)
+      CHK_IDLE: begin
+        if (chk_ptr_q != wr_ptr_q) begin
+          chk_state_d = CHK_RELEASE;
+        end
+      end
+      CHK_RELEASE: chk_state_d = CHK_DEADLINE;
+      CHK_DEADLINE: chk_state_d = CHK_SETTLE;
+      CHK_SETTLE: chk_state_d = CHK_WAIT;
+      CHK_WAIT: begin
+        if (chk_fire) begin
+          chk_state_d = CHK_IDLE;
+        end
+      end
+      default: chk_state_d = CHK_IDLE;
+    endcase
+    if (chk_skip) begin
+      chk_state_d = CHK_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_state_q <= CHK_IDLE;
+      chk_ptr_q   <= '0;
+      chk_dead_q  <= 1'b0;
+    end else begin
+      chk_state_q <= chk_state_d;
+      chk_dead_q  <= !chk_diff[TS_W-1];
+      if (chk_fire || chk_skip) begin
+        chk_ptr_q <= chk_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unique case (chk_state_q)
+      CHK_IDLE: begin
+        chk_seq_q   <= queue_meta_q[chk_ptr_q[QA_W-1:0]].seq;
+        chk_ts_q    <= queue_meta_q[chk_ptr_q[QA_W-1:0]].ts;
+        chk_back_q  <= queue_back_q[chk_ptr_q[QA_W-1:0]];
+        chk_delay_q <= csr_all_params[queue_meta_q[chk_ptr_q[QA_W-1:0]].frame].out_delay;
+      end
+      CHK_RELEASE: begin
+        chk_release_q <= chk_ts_q + TS_W'(chk_delay_q);
+      end
+      CHK_DEADLINE: begin
+        chk_deadline_q <= chk_release_q - TS_W'(LEAD_CYCLES);
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // An eye is outside its window when chk_back_q or more lines before the
+  // checked one are unfinished, or when the line it is still finishing after
+  // a drop lies at or before the last line that must be finished.
+  for (genvar e = 0; e < EYES; e++) begin : g_window
+    logic [QP_W-1:0] unfinished;
+    logic [LSEQ_W-1:0] tail_diff;
+
+    assign unfinished = chk_ptr_q - done_ptr_q[e];
+    assign tail_diff = chk_need_seq - tail_seq_q[e];
+    assign chk_out[e] = (!unfinished[QP_W-1] && (unfinished >= QP_W'(chk_back_q)))
+                     || (eye_tail[e] && !tail_diff[LSEQ_W-1]);
+    assign drop_start[e] = chk_fire && chk_out[e] && !drop_q[e];
+  end
+
+  // Drops. A dropping eye gives up every line it has taken, finishing only the
+  // one it is sending, then skips queued lines up to the first line 0 after
+  // the checked one.
+  for (genvar e = 0; e < EYES; e++) begin : g_drop
+    logic [QP_W-1:0] ahead;
+
+    assign ahead = ctl_next[e] - chk_ptr_q;
+    assign skip_end[e] = passed_q[e] && (ctl_meta[e].line == '0);
+    assign skip[e] = drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && !skip_end[e];
+    assign ctl_next[e] = ctl_ptr_q[e] + QP_W'(eye_take[e] || skip[e]);
+
+    always_comb begin
+      done_now[e] = done_ptr_q[e];
+      if (drop_start[e]) begin
+        done_now[e] = ctl_next[e];
+      end else if (skip[e] || (eye_line_done[e] && !drop_q[e])) begin
+        done_now[e] = done_ptr_q[e] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_q[e] <= 1'b0;
+        abort_q[e] <= 1'b0;
+        passed_q[e] <= 1'b0;
+        drop_ptr_q[e] <= '0;
+        tail_seq_q[e] <= '0;
+        take_need_q[e] <= '0;
+      end else begin
+        abort_q[e] <= drop_start[e];
+        if (drop_start[e]) begin
+          drop_q[e] <= 1'b1;
+          drop_ptr_q[e] <= chk_ptr_q;
+          passed_q[e] <= (ahead != '0) && !ahead[QP_W-1];
+          tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0] + QA_W'(eye_line_done[e])].seq;
+        end else if (drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && skip_end[e]) begin
+          drop_q[e] <= 1'b0;
+        end else if (skip[e] && (ctl_ptr_q[e] == drop_ptr_q[e])) begin
+          passed_q[e] <= 1'b1;
+        end
+        if (push && !seen_q) begin
+          take_need_q[e] <= init_need;
+        end else if (eye_take[e] || skip[e]) begin
+          take_need_q[e] <= '{
+              valid: 1'b1,
+              seq: ctl_meta[e].seq + 1'b1,
+              frame: ctl_meta[e].frame ^ ctl_meta[e].last,
+              line: ctl_meta[e].last ? '0 : ctl_meta[e].line + 1'b1
+          };
+        end
+      end
+    end
+  end
+
   assign eye_tready = {eye1_tready, eye0_tready};
   assign eye0_tvalid = eye_tvalid[0];
   assign eye0_tdata = eye_tdata[0];
@@ -215,7 +432,8 @@ module csd_synth
   assign eye1_tuser = eye_tuser[1];
   assign eye1_tlast = eye_tlast[1];
 
-  // Holds of the eye further behind
+  // Holds of the eye further behind. Each eye gives the line after the last
+  // one it took or dropped while it drops lines or finishes a line.
   assign path_diff = path_need[0].seq - path_need[1].seq;
   assign lbuf_diff = lbuf_need[0].seq - lbuf_need[1].seq;
   assign path_old_frame = path_diff[LSEQ_W-1] ? path_need[0].frame : path_need[1].frame;
@@ -242,12 +460,30 @@ module csd_synth
   assign synth_path_hold = path_hold_q;
   assign synth_lbuf_hold = lbuf_hold_q;
 
-  // Events, counted when a line has left both eyes
+  // Overruns of dropped and cut lines, owed per eye and paid one a cycle
+  assign owed_pay[0] = (owed_q[0] != '0);
+  assign owed_pay[1] = (owed_q[1] != '0) && !owed_pay[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < EYES; e++) begin
+        owed_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < EYES; e++) begin
+        owed_q[e] <= owed_q[e] + OWED_W'(eye_lost[e]) + OWED_W'(skip[e]) - OWED_W'(owed_pay[e]);
+      end
+    end
+  end
+
+  // Events; late lines and frame ends are counted when a line has left or
+  // been dropped on both eyes
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_q <= '0;
     end else begin
       evt_q <= '0;
+      evt_q.overrun <= |owed_pay;
       if (retire) begin
         evt_q.frame <= rt_frame;
         evt_q.late_line <= queue_late_q[rt_ptr_q[QA_W-1:0]];

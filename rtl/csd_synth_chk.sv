@@ -24,7 +24,16 @@ module csd_synth_chk
     input logic [EYES-1:0][$clog2(REC_WORDS+1)-1:0] recq_words,
     input logic [EYES-1:0] pixq_full,
     input logic [EYES-1:0] pixq_push,
-    input logic [$clog2(LINEQ_DEPTH):0] lineq_used
+    input logic [$clog2(LINEQ_DEPTH):0] lineq_used,
+    input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] eye_taken,
+    input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] eye_ahead,
+    input logic [EYES-1:0] eye_drop,
+    input logic [EYES-1:0] eye_take,
+    input logic [EYES-1:0] eye_abort_busy,
+    input logic [EYES-1:0] eye_flush_end,
+    input logic [EYES-1:0][CAMS-1:0] wordq_empty,
+    input logic [EYES-1:0][OWED_W-1:0] owed,
+    input logic [EYES-1:0][2:0] lost
 );
 
   logic [EYES-1:0][XW-1:0] count_q;
@@ -111,6 +120,26 @@ module csd_synth_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lineq_used) <= LINEQ_DEPTH)
   else $error("csd_synth: line queue overflow");
 
+  // Drops: an eye never finishes a line it has not taken, takes no line while
+  // it drops or empties its stages, leaves its stages empty, and every
+  // overrun owed is paid before the count could wrap
+  for (genvar e = 0; e < EYES; e++) begin : g_drop
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(eye_taken[e]) <= LINEQ_DEPTH)
+    else $error("csd_synth: eye %0d finished a line it had not taken", e);
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(eye_ahead[e]) <= LINEQ_DEPTH)
+    else $error("csd_synth: eye %0d took a line that was not queued", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_take[e] |-> !eye_drop[e] && !eye_abort_busy[e])
+    else $error("csd_synth: eye %0d took a line while dropping", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      eye_flush_end[e] |-> (&wordq_empty[e]) && (32'(wordq_room[e][0]) == WORDQ_DEPTH)
+                        && (32'(wordq_room[e][1]) == WORDQ_DEPTH) && (recq_words[e] == '0))
+    else $error("csd_synth: eye %0d stages not empty after a drop", e);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(owed[e]) + 32'(lost[e]) + 1 < (1 << OWED_W))
+    else $error("csd_synth: eye %0d overrun count overflow", e);
+  end
+
 endmodule
 
 bind csd_synth csd_synth_chk u_csd_synth_chk (
@@ -134,5 +163,16 @@ bind csd_synth csd_synth_chk u_csd_synth_chk (
     .recq_words  ({g_eye[1].u_eye.u_recq.ram_cnt_q, g_eye[0].u_eye.u_recq.ram_cnt_q}),
     .pixq_full   ({g_eye[1].u_eye.u_out.pq_full, g_eye[0].u_eye.u_out.pq_full}),
     .pixq_push   ({g_eye[1].u_eye.u_out.b3_valid_q, g_eye[0].u_eye.u_out.b3_valid_q}),
-    .lineq_used  (wr_ptr_q - rt_ptr_q)
+    .lineq_used  (wr_ptr_q - rt_ptr_q),
+    .eye_taken   ({ctl_ptr_q[1] - done_ptr_q[1], ctl_ptr_q[0] - done_ptr_q[0]}),
+    .eye_ahead   ({wr_ptr_q - ctl_ptr_q[1], wr_ptr_q - ctl_ptr_q[0]}),
+    .eye_drop    (drop_q),
+    .eye_take    (eye_take),
+    .eye_abort_busy({g_eye[1].u_eye.abort_busy, g_eye[0].u_eye.abort_busy}),
+    .eye_flush_end({
+      g_eye[1].u_eye.abort_cnt_q == 1, g_eye[0].u_eye.abort_cnt_q == 1
+    }),
+    .wordq_empty ({g_eye[1].u_eye.u_fetch.wq_empty, g_eye[0].u_eye.u_fetch.wq_empty}),
+    .owed        ({owed_q[1], owed_q[0]}),
+    .lost        (eye_lost)
 );

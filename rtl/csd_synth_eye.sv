@@ -4,7 +4,10 @@
 // frame, and starts the line once its path is available. A path still missing
 // LEAD_CYCLES before the release time makes the line a black late line, since
 // a walk started later could not keep up one pixel per cycle. Lines are rendered
-// ahead into the record queue and released by csd_synth_out.
+// ahead into the record queue and released by csd_synth_out. When the eye
+// leaves its window, every stage is emptied for ABORT_CYCLES, the line being
+// sent is finished from the pixels already blended, and the eye takes no line
+// until that line has left.
 
 module csd_synth_eye
   import csd_pkg::*;
@@ -22,6 +25,13 @@ module csd_synth_eye
     input  csd_line_meta_t queue_eye_meta,
     output logic           eye_queue_take,
     output logic           eye_queue_late,
+
+    // Drops
+    input  logic            queue_eye_drop,
+    input  logic            queue_eye_abort,
+    input  csd_synth_need_t queue_eye_need,
+    output logic [     2:0] eye_queue_lost,
+    output logic            eye_queue_tail,
 
     // Camera words
     output logic           [CAMS-1:0] eye_lbuf_rd_req,
@@ -121,8 +131,8 @@ module csd_synth_eye
   // verilator lint_off UNUSEDSIGNAL
   logic            [   $clog2(DESC_DEPTH+1)-1:0] walk_q_count;
   logic            [   $clog2(DESC_DEPTH+1)-1:0] seq_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] out_q_count;
   // verilator lint_on UNUSEDSIGNAL
+  logic            [   $clog2(DESC_DEPTH+1)-1:0] out_q_count;
   logic                                          walk_pop;
   logic                                          seq_pop;
   logic                                          out_pop;
@@ -145,6 +155,15 @@ module csd_synth_eye
   logic                                          fetch_out_valid;
   csd_synth_samp_t                               fetch_out_samp;
 
+  // Drops
+  logic            [ $clog2(ABORT_CYCLES+1)-1:0] abort_cnt_q;
+  logic                                          abort_busy;
+  logic                                          flush;
+  logic                                          out_busy;
+  logic                                          out_tail;
+  logic                                          out_lost;
+  logic                                          held_off;
+
   // Holds
   csd_synth_need_t                               path_need_q;
   csd_synth_need_t                               lbuf_need_q;
@@ -159,7 +178,7 @@ module csd_synth_eye
     state_d = state_q;
     unique case (state_q)
       CTL_IDLE: begin
-        if (queue_eye_valid) begin
+        if (queue_eye_valid && !held_off) begin
           state_d = CTL_EYEPOS;
         end
       end
@@ -184,6 +203,9 @@ module csd_synth_eye
         state_d = CTL_IDLE;
       end
     endcase
+    if (held_off) begin
+      state_d = CTL_IDLE;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -253,7 +275,7 @@ module csd_synth_eye
     end
   end
 
-  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q)
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && !held_off
               && !walk_q_full && !seq_q_full && !out_q_full;
   assign late = !avail_q;
   assign eye_queue_take = issue;
@@ -315,7 +337,7 @@ module csd_synth_eye
       .rst_n     (rst_n),
       .fifo_push (issue),
       .fifo_wdata(walk_d),
-      .fifo_pop  (walk_pop),
+      .fifo_pop  (walk_pop || (flush && !walk_q_empty)),
       .fifo_rdata(walk_q_rdata),
       .fifo_empty(walk_q_empty),
       .fifo_full (walk_q_full),
@@ -330,7 +352,7 @@ module csd_synth_eye
       .rst_n     (rst_n),
       .fifo_push (issue),
       .fifo_wdata(seq_d),
-      .fifo_pop  (seq_pop),
+      .fifo_pop  (seq_pop || (flush && !seq_q_empty)),
       .fifo_rdata(seq_q_rdata),
       .fifo_empty(seq_q_empty),
       .fifo_full (seq_q_full),
@@ -345,7 +367,7 @@ module csd_synth_eye
       .rst_n     (rst_n),
       .fifo_push (issue),
       .fifo_wdata(out_d),
-      .fifo_pop  (out_pop),
+      .fifo_pop  (out_pop || (flush && !out_q_empty)),
       .fifo_rdata(out_q_rdata),
       .fifo_empty(out_q_empty),
       .fifo_full (out_q_full),
@@ -356,6 +378,7 @@ module csd_synth_eye
   csd_synth_walk u_walk (
       .clk               (clk),
       .rst_n             (rst_n),
+      .eye_walk_abort    (flush),
       .desc_walk_valid   (!walk_q_empty),
       .desc_walk         (walk_q_rdata),
       .walk_desc_pop     (walk_pop),
@@ -373,6 +396,7 @@ module csd_synth_eye
   csd_synth_recq u_recq (
       .clk            (clk),
       .rst_n          (rst_n),
+      .eye_recq_flush (flush),
       .walk_recq_valid(walk_recq_valid),
       .walk_recq_rec  (walk_recq_rec),
       .walk_recq_flush(walk_recq_flush),
@@ -385,6 +409,7 @@ module csd_synth_eye
   csd_synth_fetch u_fetch (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .eye_fetch_flush     (flush),
       .desc_seq_valid      (!seq_q_empty),
       .desc_seq            (seq_q_rdata),
       .seq_desc_pop        (seq_pop),
@@ -407,6 +432,11 @@ module csd_synth_eye
       .clk              (clk),
       .rst_n            (rst_n),
       .in_all_now       (in_all_now),
+      .eye_out_abort    (queue_eye_abort),
+      .eye_out_hold     (flush),
+      .out_eye_busy     (out_busy),
+      .out_eye_tail     (out_tail),
+      .out_eye_lost     (out_lost),
       .fetch_out_valid  (fetch_out_valid),
       .fetch_out_samp   (fetch_out_samp),
       .out_fetch_ready  (out_fetch_ready),
@@ -422,7 +452,27 @@ module csd_synth_eye
       .out_eye_width    (eye_chk_width)
   );
 
-  // Next line each part still needs
+  // Abort of every stage, and the overruns of the lines given up: every line
+  // issued but not yet started at the output, and the line being sent once it
+  // loses a pixel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_cnt_q <= '0;
+    end else if (queue_eye_abort) begin
+      abort_cnt_q <= ($clog2(ABORT_CYCLES + 1))'(ABORT_CYCLES);
+    end else if (abort_busy) begin
+      abort_cnt_q <= abort_cnt_q - 1'b1;
+    end
+  end
+
+  assign abort_busy = (abort_cnt_q != '0);
+  assign flush = queue_eye_abort || abort_busy;
+  assign held_off = queue_eye_drop || flush || out_busy;
+  assign eye_queue_lost = (queue_eye_abort ? 3'(out_q_count) : 3'd0) + 3'(out_lost);
+  assign eye_queue_tail = out_tail;
+
+  // Next line each part still needs; while the eye is held off, the line
+  // after the last one it took or dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_need_q <= '0;
@@ -431,6 +481,9 @@ module csd_synth_eye
       if (queue_eye_hold_init) begin
         path_need_q <= queue_eye_init_need;
         lbuf_need_q <= queue_eye_init_need;
+      end else if (held_off) begin
+        path_need_q <= queue_eye_need;
+        lbuf_need_q <= queue_eye_need;
       end else begin
         if (walk_eye_done) begin
           path_need_q.seq   <= walk_eye_done_desc.seq + 1'b1;

@@ -14,6 +14,9 @@ module csd_synth_fetch
     input logic clk,
     input logic rst_n,
 
+    // Drop of the eye: drop every column and wait for the words in flight
+    input logic eye_fetch_flush,
+
     // Line descriptors
     input  logic           desc_seq_valid,
     input  csd_synth_seq_t desc_seq,
@@ -104,13 +107,14 @@ module csd_synth_fetch
   logic            [                   CAMS-1:0][                 SUB_W-1:0] sub;
 
   // Output column sequencer
-  assign seq_start = !seq_active_q && desc_seq_valid;
+  assign seq_start = !seq_active_q && desc_seq_valid && !eye_fetch_flush;
   assign seq_desc_pop = seq_start;
   assign col_s = SX_W'(col_q);
   assign col_rec = !seq_desc_q.black && (col_s >= seq_desc_q.o_lo) && (col_s <= seq_desc_q.o_hi);
   assign col_border = (col_s < seq_desc_q.border_lo) || (col_s >= seq_desc_q.border_hi);
   assign col_last = (col_q == seq_desc_q.width - 1'b1);
-  assign seq_gen = seq_active_q && (!slot_valid_q || slot_done) && (!col_rec || recq_seq_valid);
+  assign seq_gen = seq_active_q && (!slot_valid_q || slot_done) && (!col_rec || recq_seq_valid)
+                && !eye_fetch_flush;
   assign seq_recq_pop = seq_gen && col_rec;
 
   always_comb begin
@@ -123,6 +127,8 @@ module csd_synth_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      seq_active_q <= 1'b0;
+    end else if (eye_fetch_flush) begin
       seq_active_q <= 1'b0;
     end else if (seq_start) begin
       seq_active_q <= 1'b1;
@@ -142,6 +148,8 @@ module csd_synth_fetch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      slot_valid_q <= 1'b0;
+    end else if (eye_fetch_flush) begin
       slot_valid_q <= 1'b0;
     end else if (seq_gen) begin
       slot_valid_q <= 1'b1;
@@ -190,7 +198,7 @@ module csd_synth_fetch
         .rst_n     (rst_n),
         .fifo_push (rq_push[c]),
         .fifo_wdata(rq_wdata[c]),
-        .fifo_pop  (grant[c]),
+        .fifo_pop  (grant[c] || (eye_fetch_flush && !rq_empty[c])),
         .fifo_rdata(rq_rdata[c]),
         .fifo_empty(rq_empty[c]),
         .fifo_full (rq_full[c]),
@@ -198,7 +206,7 @@ module csd_synth_fetch
     );
 
     // Issue while the word FIFO has room for the answer
-    assign fetch_lbuf_rd_req[c] = !rq_empty[c] && (room_q[c] != '0);
+    assign fetch_lbuf_rd_req[c] = !rq_empty[c] && (room_q[c] != '0) && !eye_fetch_flush;
     assign fetch_lbuf_rd_addr[c] = rq_rdata[c];
     assign grant[c] = fetch_lbuf_rd_req[c] && lbuf_fetch_rd_gnt[c];
 
@@ -228,7 +236,7 @@ module csd_synth_fetch
     );
   end
 
-  assign slot_done = slot_valid_q && (&cam_ok) && !pend_full;
+  assign slot_done = slot_valid_q && (&cam_ok) && !pend_full && !eye_fetch_flush;
 
   // Pending columns
   assign pend_in = '{
@@ -253,7 +261,7 @@ module csd_synth_fetch
       .rst_n     (rst_n),
       .fifo_push (slot_done),
       .fifo_wdata(pend_in),
-      .fifo_pop  (join_go),
+      .fifo_pop  (join_go || (eye_fetch_flush && !pend_empty)),
       .fifo_rdata(pend_rdata),
       .fifo_empty(pend_empty),
       .fifo_full (pend_full),
@@ -267,11 +275,11 @@ module csd_synth_fetch
   assign fetch_eye_done_seq = pend_head.seq;
 
   // Join a column with its words
-  assign join_go = !pend_empty && out_fetch_ready
+  assign join_go = !pend_empty && out_fetch_ready && !eye_fetch_flush
                 && (!pend_head.need_l || !wq_empty[0])
                 && (!pend_head.need_r || !wq_empty[1]);
-  assign wq_pop[0] = join_go && pend_head.need_l;
-  assign wq_pop[1] = join_go && pend_head.need_r;
+  assign wq_pop[0] = (join_go && pend_head.need_l) || (eye_fetch_flush && !wq_empty[0]);
+  assign wq_pop[1] = (join_go && pend_head.need_r) || (eye_fetch_flush && !wq_empty[1]);
   assign use_word[0] = pend_head.need_l ? csd_ycword_t'(wq_rdata[0]) : cur_word_q[0];
   assign use_word[1] = pend_head.need_r ? csd_ycword_t'(wq_rdata[1]) : cur_word_q[1];
   assign sub[0] = pend_head.l_sub;

@@ -3,7 +3,9 @@
 // Cb and Cr, with the products in their own stage, and queued as a finished
 // pixel. A line starts when its release time has come and the previous line
 // has left; the release compare is registered one cycle ahead, so the first
-// pixel is presented exactly at the release time.
+// pixel is presented exactly at the release time. When the eye drops lines,
+// the line being sent is finished with the pixels already in the queue and
+// then black, and the queue is emptied before the next line may start.
 
 module csd_synth_out
   import csd_pkg::*;
@@ -12,6 +14,13 @@ module csd_synth_out
     input logic            clk,
     input logic            rst_n,
     input logic [TS_W-1:0] in_all_now,
+
+    // Drop of the eye
+    input  logic eye_out_abort,
+    input  logic eye_out_hold,
+    output logic out_eye_busy,
+    output logic out_eye_tail,
+    output logic out_eye_lost,
 
     // Samples from the fetch
     input  logic            fetch_out_valid,
@@ -100,6 +109,18 @@ module csd_synth_out
   logic           [                1:0] tuser_q;
   logic                                 tlast_q;
   logic           [           TS_W-1:0] rel_diff;
+
+  // Line finished after a drop
+  logic                                 tail_q;
+  logic                                 arm_q;
+  logic                                 empty_q;
+  logic                                 lost_q;
+  logic           [             XW-1:0] keep_q;
+  logic           [             XW-1:0] left_now;
+  logic                                 in_line;
+  logic                                 tail_load;
+  logic                                 tail_black;
+  logic                                 line_end;
 
   // Credit for the pixel queue
   assign inflight = 3'(fetch_out_valid) + 3'(b1_valid_q) + 3'(b2_valid_q) + 3'(b3_valid_q);
@@ -200,13 +221,18 @@ module csd_synth_out
 
   assign rel_diff = in_all_now - desc_out.release_m2;
 
-  // Line start and pixel loads
+  // Line start and pixel loads. In a line finished after a drop, keep_q
+  // pixels still come from the queue and the rest are black.
   assign take = !tvalid_q || eye_tready;
-  assign start = !active_q && rel_ready_q && !pq_empty && take;
-  assign load = active_q && !pq_empty && take;
+  assign start = !active_q && rel_ready_q && !pq_empty && take && !out_eye_busy;
+  assign load = active_q && !pq_empty && take && !tail_q && !eye_out_hold;
+  assign tail_load = active_q && tail_q && !arm_q && take && !eye_out_hold
+                  && ((keep_q == '0) || !pq_empty);
+  assign tail_black = tail_load && (keep_q == '0);
   assign load_last = (count_q == line_q.width - 1'b1);
-  assign pq_pop = start || load;
+  assign pq_pop = start || load || (tail_load && !tail_black) || (empty_q && !pq_empty);
   assign out_desc_pop = start;
+  assign line_end = tvalid_q && eye_tready && tlast_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,10 +241,10 @@ module csd_synth_out
     end else begin
       if (start) begin
         active_q <= 1'b1;
-      end else if (load && load_last) begin
+      end else if ((load || tail_load) && load_last) begin
         active_q <= 1'b0;
       end
-      if (start || load) begin
+      if (start || load || tail_load) begin
         tvalid_q <= 1'b1;
       end else if (eye_tready) begin
         tvalid_q <= 1'b0;
@@ -233,19 +259,65 @@ module csd_synth_out
       tdata_q <= {4'b0000, pq_rdata};
       tuser_q <= {desc_out.bad, desc_out.sof};
       tlast_q <= 1'b0;
-    end else if (load) begin
+    end else if (load || tail_load) begin
       count_q <= count_q + 1'b1;
-      tdata_q <= {4'b0000, pq_rdata};
+      tdata_q <= tail_black ? {4'b0000, BLACK_C, BLACK_Y} : {4'b0000, pq_rdata};
       tuser_q <= {line_q.bad, 1'b0};
       tlast_q <= load_last;
     end
   end
 
+  // Drop: a line is being sent while its first pixel has been presented and
+  // its last one not taken. Its pixels in the queue are counted once the
+  // blend pipeline has drained into it, and the queue is emptied afterwards.
+  assign in_line = active_q || (tvalid_q && !line_end);
+  assign left_now = line_q.width - count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q  <= 1'b0;
+      arm_q   <= 1'b0;
+      empty_q <= 1'b0;
+      lost_q  <= 1'b0;
+      keep_q  <= '0;
+    end else begin
+      if (eye_out_abort) begin
+        tail_q  <= in_line;
+        arm_q   <= in_line;
+        empty_q <= 1'b0;
+        lost_q  <= 1'b0;
+      end else begin
+        if (arm_q && !eye_out_hold) begin
+          arm_q  <= 1'b0;
+          keep_q <= (XW'(pq_count) < left_now) ? XW'(pq_count) : left_now;
+        end else if (tail_load && !tail_black) begin
+          keep_q <= keep_q - 1'b1;
+        end
+        if (tail_black && !lost_q) begin
+          lost_q <= 1'b1;
+        end
+        if (tail_q && line_end && !active_q) begin
+          tail_q <= 1'b0;
+          arm_q  <= 1'b0;
+        end
+        if ((tail_q && line_end && !active_q) || (!tail_q && eye_out_hold)) begin
+          empty_q <= 1'b1;
+        end else if (empty_q && pq_empty && !eye_out_hold) begin
+          empty_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign out_eye_busy = tail_q || empty_q || eye_out_hold || eye_out_abort;
+  assign out_eye_tail = tail_q;
+  assign out_eye_lost = tail_black && !lost_q;
+
   assign eye_tvalid = tvalid_q;
   assign eye_tdata = tdata_q;
   assign eye_tuser = tuser_q;
   assign eye_tlast = tlast_q;
-  assign out_eye_line_done = tvalid_q && eye_tready && tlast_q;
+  assign out_eye_line_done = line_end && !tail_q;
   assign out_eye_width = line_q.width;
 
 endmodule

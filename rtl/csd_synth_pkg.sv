@@ -18,6 +18,12 @@ package csd_synth_pkg;
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned LINEQ_DEPTH = 8;
 
+  // Stream drops: cycles to empty an eye's stages, enough for the pending
+  // column FIFO, and the lines back to the last one that must be finished
+  localparam int unsigned ABORT_CYCLES = PEND_DEPTH + 4;
+  localparam int unsigned BACK_W = 3;
+  localparam int unsigned OWED_W = 6;
+
   // Widths
   localparam int unsigned SX_W = XW + 2;
   localparam int unsigned S_W = 9;

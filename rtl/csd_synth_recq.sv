@@ -12,6 +12,9 @@ module csd_synth_recq
     input logic clk,
     input logic rst_n,
 
+    // Drop of the eye: forget every record
+    input logic eye_recq_flush,
+
     // From the walker
     input  logic           [1:0] walk_recq_valid,
     input  csd_synth_rec_t [1:0] walk_recq_rec,
@@ -90,6 +93,9 @@ module csd_synth_recq
     if (!rst_n) begin
       asm_cnt_q <= '0;
       pack_valid_q <= 1'b0;
+    end else if (eye_recq_flush) begin
+      asm_cnt_q <= '0;
+      pack_valid_q <= 1'b0;
     end else begin
       pack_valid_q <= word_done;
       if (recq_walk_ready) begin
@@ -120,7 +126,7 @@ module csd_synth_recq
   // Writes take the port first; a word waits at most one cycle
   assign recq_walk_ready = (32'(ram_cnt_q) + 32'(pack_valid_q)) < REC_WORDS;
   assign ram_we = pack_valid_q;
-  assign ram_re = !pack_valid_q && (ram_cnt_q != '0)
+  assign ram_re = !pack_valid_q && (ram_cnt_q != '0) && !eye_recq_flush
                && ((32'(obuf_count) + 32'(rd_pend_q)) < OBUF_DEPTH);
   assign ram_en = ram_we || ram_re;
   assign ram_addr = ram_we ? wr_addr_q : rd_addr_q;
@@ -139,6 +145,11 @@ module csd_synth_recq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_addr_q <= '0;
+      rd_addr_q <= '0;
+      ram_cnt_q <= '0;
+      rd_pend_q <= 1'b0;
+    end else if (eye_recq_flush) begin
       wr_addr_q <= '0;
       rd_addr_q <= '0;
       ram_cnt_q <= '0;
@@ -166,9 +177,9 @@ module csd_synth_recq
   ) u_obuf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (rd_pend_q),
+      .fifo_push (rd_pend_q && !eye_recq_flush),
       .fifo_wdata(ram_rdata),
-      .fifo_pop  (seq_recq_pop && head_end),
+      .fifo_pop  ((seq_recq_pop && head_end) || (eye_recq_flush && !obuf_empty)),
       .fifo_rdata(obuf_rdata),
       .fifo_empty(obuf_empty),
       .fifo_full (obuf_full),
@@ -182,6 +193,8 @@ module csd_synth_recq
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sub_q <= '0;
+    end else if (eye_recq_flush) begin
       sub_q <= '0;
     end else if (seq_recq_pop) begin
       sub_q <= head_end ? '0 : sub_q + 1'b1;

@@ -12,6 +12,9 @@ module csd_synth_walk
     input logic clk,
     input logic rst_n,
 
+    // Drop of the eye: stop the line and empty the path words
+    input logic eye_walk_abort,
+
     // Line descriptors
     input  logic            desc_walk_valid,
     input  csd_synth_walk_t desc_walk,
@@ -96,14 +99,15 @@ module csd_synth_walk
   logic                           out_flush_q;
   logic                           done_q;
 
-  assign start = !active_q && desc_walk_valid;
+  assign start = !active_q && desc_walk_valid && !eye_walk_abort;
   assign walk_desc_pop = start;
 
   // Path words, one ahead
-  assign rd_issue = active_q && !nxt_valid_q && !rd_pend_q && (rd_idx_q < words_q);
+  assign rd_issue = active_q && !nxt_valid_q && !rd_pend_q && (rd_idx_q < words_q)
+                 && !eye_walk_abort;
   assign walk_path_rd_en = rd_issue;
   assign walk_path_rd_addr = '{line: desc_q.line, index: rd_idx_q};
-  assign step = active_q && cur_valid_q && recq_walk_ready;
+  assign step = active_q && cur_valid_q && recq_walk_ready && !eye_walk_abort;
   assign cur_take = nxt_valid_q && (!cur_valid_q || (step && (pos_q == '1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,6 +116,10 @@ module csd_synth_walk
       nxt_valid_q <= 1'b0;
       rd_pend_q <= 1'b0;
       rd_idx_q <= '0;
+    end else if (eye_walk_abort) begin
+      cur_valid_q <= 1'b0;
+      nxt_valid_q <= 1'b0;
+      rd_pend_q <= 1'b0;
     end else begin
       rd_pend_q <= rd_issue;
       if (start) begin
@@ -193,6 +201,9 @@ module csd_synth_walk
     if (!rst_n) begin
       active_q <= 1'b0;
       done_q   <= 1'b0;
+    end else if (eye_walk_abort) begin
+      active_q <= 1'b0;
+      done_q   <= 1'b0;
     end else begin
       done_q <= 1'b0;
       if (start) begin
@@ -234,6 +245,9 @@ module csd_synth_walk
   // Output registers, taken by the queue whenever it is ready
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      out_valid_q <= '0;
+      out_flush_q <= 1'b0;
+    end else if (eye_walk_abort) begin
       out_valid_q <= '0;
       out_flush_q <= 1'b0;
     end else if (recq_walk_ready) begin
