@@ -4,7 +4,9 @@
 // late to the walker and the command reader, which read its path ahead of the
 // release. An entry retires once its line has left both streams, which is when
 // late lines and frame ends are counted. A frame closed early is ended by the
-// next frame's first line, as in csd_synth.
+// next frame's first line, as in csd_synth. A check pointer walks the queue
+// by deadline, and a stream found outside its window drops the rest of the
+// frame: the line control stops handing it lines and no longer waits for it.
 
 module csd_depth_out
   import csd_pkg::*;
@@ -169,6 +171,68 @@ module csd_depth_out
   csd_hold_t                                     lbuf_hold_q;
   csd_evt_t                                      evt_q;
 
+  // Window of each queued line
+  logic            [                 BACK_W-1:0] queue_back_q       [LINEQ_DEPTH];
+  logic            [                 BACK_W-1:0] push_back;
+  logic            [                 LINE_W-1:0] push_line_q;
+  logic            [                 LINE_W-1:0] line_count;
+  logic            [                 BACK_W-1:0] line_count_tail;
+
+  // Window check
+  typedef enum logic [2:0] {
+    CHK_IDLE,
+    CHK_RELEASE,
+    CHK_DEADLINE,
+    CHK_SETTLE,
+    CHK_WAIT
+  } chk_state_e;
+
+  chk_state_e                                    chk_state_q;
+  chk_state_e                                    chk_state_d;
+  logic            [                   QP_W-1:0] chk_ptr_q;
+  logic            [                 LSEQ_W-1:0] chk_seq_q;
+  logic            [                   TS_W-1:0] chk_ts_q;
+  logic            [                 BACK_W-1:0] chk_back_q;
+  logic            [                  DLY_W-1:0] chk_delay_q;
+  logic            [                   TS_W-1:0] chk_lead_q;
+  logic            [                   TS_W-1:0] chk_release_q;
+  logic            [                   TS_W-1:0] chk_deadline_q;
+  logic            [                   TS_W-1:0] chk_diff;
+  logic                                          chk_dead_q;
+  logic                                          chk_fire;
+  logic                                          chk_skip;
+  logic            [                 LSEQ_W-1:0] chk_need_seq;
+  logic                                          chk_frame;
+  logic            [                     XW-1:0] chk_width;
+  logic            [                STREAMS-1:0] chk_out;
+
+  // Drops
+  logic            [                STREAMS-1:0] drop_q;
+  logic            [                STREAMS-1:0] drop_start;
+  logic            [                STREAMS-1:0] abort_q;
+  logic            [                STREAMS-1:0] passed_q;
+  logic            [                   QP_W-1:0] drop_ptr_q         [    STREAMS];
+  logic            [                STREAMS-1:0] skip;
+  logic            [                STREAMS-1:0] take;
+  logic            [                STREAMS-1:0] stream_ready;
+  logic            [                STREAMS-1:0] drop_end;
+  logic            [                   QP_W-1:0] ctl_next;
+  logic            [                   QP_W-1:0] done_now           [    STREAMS];
+  logic            [                LSEQ_W-1:0]  tail_seq_q         [    STREAMS];
+  logic            [                 OWED_W-1:0] owed_q             [    STREAMS];
+  logic            [                STREAMS-1:0] owed_pay;
+  logic            [  $clog2(ABORT_CYCLES+1)-1:0] abort_cnt_q        [    STREAMS];
+  logic            [                STREAMS-1:0] flush;
+  logic            [                STREAMS-1:0] rel_busy;
+  logic            [                STREAMS-1:0] rel_tail;
+  logic            [                STREAMS-1:0] rel_lost;
+  logic            [                STREAMS-1:0] src_flush;
+  logic            [                STREAMS-1:0] held_off;
+  logic            [                STREAMS-1:0][3:0] lost;
+  logic            [                     XW-1:0] disp_count;
+  logic            [                     XW-1:0] cmd_count;
+  csd_depth_need_t                               ctl_need_q;
+
   // Checker taps and spare descriptor fields
   logic                                          unused_ok;
 
@@ -221,14 +285,12 @@ module csd_depth_out
       if (retire) begin
         rt_ptr_q <= rt_ptr_q + 1'b1;
       end
+      ctl_ptr_q <= ctl_next;
       if (issue) begin
-        ctl_ptr_q <= ctl_ptr_q + 1'b1;
-        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late;
+        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late && (|take);
       end
       for (int s = 0; s < STREAMS; s++) begin
-        if (line_done[s]) begin
-          done_ptr_q[s] <= done_ptr_q[s] + 1'b1;
-        end
+        done_ptr_q[s] <= done_now[s];
       end
     end
   end
@@ -236,9 +298,44 @@ module csd_depth_out
   always_ff @(posedge clk) begin
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
+      queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
+    end
+    if (cut && prev_live) begin
+      queue_back_q[prev_slot] <= line_count_tail;
+    end
+  end
+
+  // Window of each line, as the number of lines back to the last one that
+  // must be finished at its deadline: the end of interval i - 2, with i the
+  // interval of the line after. The last interval of a frame of n lines has
+  // min(n, ((n + 1) & 3) + 1) lines. Before the first frame there are fewer
+  // lines than that, so the count never finds a stream outside.
+  assign line_count = push_line_q + 1'b1;
+  assign line_count_tail = (line_count < LINE_W'(4)) ? BACK_W'(line_count)
+                                                     : BACK_W'(line_count[1:0] + 2'd1) + 1'b1;
+
+  always_comb begin
+    if (lbuf_synth_meta.last) begin
+      push_back = (lbuf_synth_meta.line < LINE_W'(3))
+                ? BACK_W'(lbuf_synth_meta.line + 1'b1)
+                : BACK_W'(lbuf_synth_meta.line[1:0] + 2'd2) + 1'b1;
+    end else if (lbuf_synth_meta.line == '0) begin
+      push_back = line_count_tail + 1'b1;
+    end else if (lbuf_synth_meta.line <= LINE_W'(4)) begin
+      push_back = BACK_W'(lbuf_synth_meta.line + 1'b1);
+    end else begin
+      push_back = BACK_W'(3'd4 + BACK_W'(2'(lbuf_synth_meta.line[1:0] - 2'd1)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_line_q <= '0;
+    end else if (push) begin
+      push_line_q <= lbuf_synth_meta.line;
     end
   end
 
@@ -308,8 +405,26 @@ module csd_depth_out
     end
   end
 
-  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q)
-              && !walk_q_full && !read_q_full && !disp_q_full && !cmd_q_full;
+  // A dropping stream is handed no line and not waited for, up to the first
+  // line 0 after the line whose deadline found it outside its window
+  for (genvar s = 0; s < STREAMS; s++) begin : g_take
+    logic keep_line;
+    logic room;
+
+    assign keep_line = !drop_q[s] || (passed_q[s] && (line_q.line == '0));
+    if (s == S_DISP) begin : g_disp
+      assign room = !walk_q_full && !disp_q_full;
+    end else begin : g_cmd
+      assign room = !read_q_full && !cmd_q_full;
+    end
+    assign take[s] = issue && keep_line;
+    assign skip[s] = issue && !keep_line;
+    assign stream_ready[s] = !keep_line || room;
+    assign drop_end[s] = drop_q[s] && keep_line;
+  end
+
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready) && !(|flush);
+  assign ctl_next = ctl_ptr_q + QP_W'(issue);
   assign late = !avail_q;
 
   // Error flag for the rest of the frame
@@ -369,9 +484,9 @@ module csd_depth_out
   ) u_walk_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_DISP]),
       .fifo_wdata(walk_d),
-      .fifo_pop  (walk_pop),
+      .fifo_pop  (walk_pop || (flush[S_DISP] && !walk_q_empty)),
       .fifo_rdata(walk_q_rdata),
       .fifo_empty(walk_q_empty),
       .fifo_full (walk_q_full),
@@ -384,9 +499,9 @@ module csd_depth_out
   ) u_read_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_CMD]),
       .fifo_wdata(read_d),
-      .fifo_pop  (read_pop),
+      .fifo_pop  (read_pop || (flush[S_CMD] && !read_q_empty)),
       .fifo_rdata(read_q_rdata),
       .fifo_empty(read_q_empty),
       .fifo_full (read_q_full),
@@ -399,9 +514,9 @@ module csd_depth_out
   ) u_disp_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_DISP]),
       .fifo_wdata(disp_rel_d),
-      .fifo_pop  (disp_pop),
+      .fifo_pop  (disp_pop || (flush[S_DISP] && !disp_q_empty)),
       .fifo_rdata(disp_q_rdata),
       .fifo_empty(disp_q_empty),
       .fifo_full (disp_q_full),
@@ -414,9 +529,9 @@ module csd_depth_out
   ) u_cmd_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_CMD]),
       .fifo_wdata(cmd_rel_d),
-      .fifo_pop  (cmd_pop),
+      .fifo_pop  (cmd_pop || (flush[S_CMD] && !cmd_q_empty)),
       .fifo_rdata(cmd_q_rdata),
       .fifo_empty(cmd_q_empty),
       .fifo_full (cmd_q_full),
@@ -427,7 +542,8 @@ module csd_depth_out
   csd_depth_out_walk u_walk (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .desc_walk_valid       (!walk_q_empty),
+      .top_walk_abort        (flush[S_DISP]),
+      .desc_walk_valid       (!walk_q_empty && !rel_busy[S_DISP]),
       .desc_walk             (walk_q_rdata),
       .walk_desc_pop         (walk_pop),
       .walk_path_rd_en       (synth_path_rd_en[S_DISP]),
@@ -445,6 +561,8 @@ module csd_depth_out
   csd_depth_out_disp u_disp (
       .clk           (clk),
       .rst_n         (rst_n),
+      .rel_disp_flush(src_flush[S_DISP]),
+      .disp_rel_count(disp_count),
       .walk_disp_push(walk_disp_push),
       .walk_disp_word(walk_disp_word),
       .disp_walk_held(disp_walk_held),
@@ -459,6 +577,13 @@ module csd_depth_out
       .clk              (clk),
       .rst_n            (rst_n),
       .in_all_now       (in_all_now),
+      .top_rel_abort    (abort_q[S_DISP]),
+      .top_rel_hold     (flush[S_DISP]),
+      .src_rel_count    (disp_count),
+      .rel_src_flush    (src_flush[S_DISP]),
+      .rel_top_busy     (rel_busy[S_DISP]),
+      .rel_top_tail     (rel_tail[S_DISP]),
+      .rel_top_lost     (rel_lost[S_DISP]),
       .desc_rel_valid   (!disp_q_empty),
       .desc_rel         (disp_q_rdata),
       .rel_desc_pop     (disp_pop),
@@ -480,7 +605,10 @@ module csd_depth_out
   csd_depth_out_cmd u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
-      .desc_cmd_valid   (!read_q_empty),
+      .top_cmd_abort    (flush[S_CMD]),
+      .rel_cmd_flush    (src_flush[S_CMD]),
+      .cmd_rel_count    (cmd_count),
+      .desc_cmd_valid   (!read_q_empty && !rel_busy[S_CMD]),
       .desc_cmd         (read_q_rdata),
       .cmd_desc_pop     (read_pop),
       .cmd_path_rd_en   (synth_path_rd_en[S_CMD]),
@@ -499,6 +627,13 @@ module csd_depth_out
       .clk              (clk),
       .rst_n            (rst_n),
       .in_all_now       (in_all_now),
+      .top_rel_abort    (abort_q[S_CMD]),
+      .top_rel_hold     (flush[S_CMD]),
+      .src_rel_count    (cmd_count),
+      .rel_src_flush    (src_flush[S_CMD]),
+      .rel_top_busy     (rel_busy[S_CMD]),
+      .rel_top_tail     (rel_tail[S_CMD]),
+      .rel_top_lost     (rel_lost[S_CMD]),
       .desc_rel_valid   (!cmd_q_empty),
       .desc_rel         (cmd_q_rdata),
       .rel_desc_pop     (cmd_pop),
@@ -514,11 +649,135 @@ module csd_depth_out
       .rel_chk_beats    (cmd_beats)
   );
 
-  // Next line each reader still needs
+  // Window check, one queued line at a time at its deadline. A line that
+  // retires before its deadline has been dropped on both streams and is passed.
+  assign chk_skip = retire && (rt_ptr_q == chk_ptr_q);
+  assign chk_fire = (chk_state_q == CHK_WAIT) && chk_dead_q && !chk_skip;
+  assign chk_diff = in_all_now - chk_deadline_q;
+  assign chk_need_seq = chk_seq_q - LSEQ_W'(chk_back_q);
+  assign chk_frame = queue_meta_q[chk_ptr_q[QA_W-1:0]].frame;
+  assign chk_width = chk_frame ? csr_all_params[1].width : csr_all_params[0].width;
+
+  always_comb begin
+    chk_state_d = chk_state_q;
+    case (chk_state_q)
+      CHK_IDLE: chk_state_d = (chk_ptr_q != wr_ptr_q) ? CHK_RELEASE : CHK_IDLE;
+      CHK_RELEASE: chk_state_d = CHK_DEADLINE;
+      CHK_DEADLINE: chk_state_d = CHK_SETTLE;
+      CHK_SETTLE: chk_state_d = CHK_WAIT;
+      CHK_WAIT: chk_state_d = chk_fire ? CHK_IDLE : CHK_WAIT;
+      default: chk_state_d = CHK_IDLE;
+    endcase
+    if (chk_skip) begin
+      chk_state_d = CHK_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_state_q <= CHK_IDLE;
+      chk_ptr_q   <= '0;
+      chk_dead_q  <= 1'b0;
+    end else begin
+      chk_state_q <= chk_state_d;
+      chk_dead_q  <= !chk_diff[TS_W-1];
+      if (chk_fire || chk_skip) begin
+        chk_ptr_q <= chk_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    case (chk_state_q)
+      CHK_IDLE: begin
+        chk_seq_q   <= queue_meta_q[chk_ptr_q[QA_W-1:0]].seq;
+        chk_ts_q    <= queue_meta_q[chk_ptr_q[QA_W-1:0]].ts;
+        chk_back_q  <= queue_back_q[chk_ptr_q[QA_W-1:0]];
+        chk_delay_q <= chk_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
+        chk_lead_q  <= TS_W'(chk_width >> 1) + TS_W'(LEAD_BASE);
+      end
+      CHK_RELEASE: begin
+        chk_release_q <= chk_ts_q + TS_W'(chk_delay_q);
+      end
+      CHK_DEADLINE: begin
+        chk_deadline_q <= chk_release_q - chk_lead_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // A stream is outside its window when chk_back_q or more lines before the
+  // checked one are unfinished, or when the line it is still finishing after
+  // a drop lies at or before the last line that must be finished.
+  for (genvar s = 0; s < STREAMS; s++) begin : g_window
+    logic [  QP_W-1:0] unfinished;
+    logic [LSEQ_W-1:0] tail_diff;
+
+    assign unfinished = chk_ptr_q - done_ptr_q[s];
+    assign tail_diff = chk_need_seq - tail_seq_q[s];
+    assign chk_out[s] = (!unfinished[QP_W-1] && (unfinished >= QP_W'(chk_back_q)))
+                     || (rel_tail[s] && !tail_diff[LSEQ_W-1]);
+    assign drop_start[s] = chk_fire && chk_out[s] && !drop_q[s];
+  end
+
+  // Drops. A dropping stream gives up every line it has been handed, finishing
+  // only the one it is sending, and its stages are emptied for ABORT_CYCLES.
+  for (genvar s = 0; s < STREAMS; s++) begin : g_drop
+    logic [QP_W-1:0] ahead;
+
+    assign ahead = ctl_next - chk_ptr_q;
+    assign flush[s] = abort_q[s] || (abort_cnt_q[s] != '0);
+    assign held_off[s] = drop_q[s] || flush[s] || rel_busy[s];
+
+    always_comb begin
+      done_now[s] = done_ptr_q[s];
+      if (drop_start[s]) begin
+        done_now[s] = ctl_next;
+      end else if (skip[s] || (line_done[s] && !drop_q[s])) begin
+        done_now[s] = done_ptr_q[s] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_q[s] <= 1'b0;
+        abort_q[s] <= 1'b0;
+        abort_cnt_q[s] <= '0;
+        passed_q[s] <= 1'b0;
+        drop_ptr_q[s] <= '0;
+        tail_seq_q[s] <= '0;
+      end else begin
+        abort_q[s] <= drop_start[s];
+        if (abort_q[s]) begin
+          abort_cnt_q[s] <= ($clog2(ABORT_CYCLES + 1))'(ABORT_CYCLES);
+        end else if (abort_cnt_q[s] != '0) begin
+          abort_cnt_q[s] <= abort_cnt_q[s] - 1'b1;
+        end
+        if (drop_start[s]) begin
+          drop_q[s] <= 1'b1;
+          drop_ptr_q[s] <= chk_ptr_q;
+          passed_q[s] <= (ahead != '0) && !ahead[QP_W-1];
+          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0] + QA_W'(line_done[s])].seq;
+        end else if (issue && drop_end[s]) begin
+          drop_q[s] <= 1'b0;
+        end else if (skip[s] && (ctl_ptr_q == drop_ptr_q[s])) begin
+          passed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lost[S_DISP] = (abort_q[S_DISP] ? 4'(disp_q_count) : 4'd0) + 4'(rel_lost[S_DISP]);
+  assign lost[S_CMD] = (abort_q[S_CMD] ? 4'(cmd_q_count) : 4'd0) + 4'(rel_lost[S_CMD]);
+
+  // Next line each reader still needs; while a stream is held off, the line
+  // after the last one the line control has handed on or dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_need_q <= '0;
       cmd_need_q  <= '0;
+      ctl_need_q  <= '0;
       lbuf_seq_q  <= '0;
     end else if (push && !seen_q) begin
       walk_need_q <= '{
@@ -533,14 +792,32 @@ module csd_depth_out
           frame: lbuf_synth_meta.frame,
           line: lbuf_synth_meta.line
       };
+      ctl_need_q <= '{
+          valid: 1'b1,
+          seq: lbuf_synth_meta.seq,
+          frame: lbuf_synth_meta.frame,
+          line: lbuf_synth_meta.line
+      };
       lbuf_seq_q <= lbuf_synth_meta.seq;
     end else begin
-      if (walk_top_done) begin
+      if (issue) begin
+        ctl_need_q <= '{
+            valid: 1'b1,
+            seq: line_q.seq + 1'b1,
+            frame: line_q.frame ^ line_q.last,
+            line: line_q.last ? '0 : line_q.line + 1'b1
+        };
+      end
+      if (held_off[S_DISP]) begin
+        walk_need_q <= ctl_need_q;
+      end else if (walk_top_done) begin
         walk_need_q.seq   <= walk_top_done_desc.seq + 1'b1;
         walk_need_q.frame <= walk_top_done_desc.frame ^ walk_top_done_desc.last;
         walk_need_q.line  <= walk_top_done_desc.last ? '0 : walk_top_done_desc.line + 1'b1;
       end
-      if (cmd_top_done) begin
+      if (held_off[S_CMD]) begin
+        cmd_need_q <= ctl_need_q;
+      end else if (cmd_top_done) begin
         cmd_need_q.seq   <= cmd_top_done_desc.seq + 1'b1;
         cmd_need_q.frame <= cmd_top_done_desc.frame ^ cmd_top_done_desc.last;
         cmd_need_q.line  <= cmd_top_done_desc.last ? '0 : cmd_top_done_desc.line + 1'b1;
@@ -575,12 +852,30 @@ module csd_depth_out
   assign synth_path_hold = path_hold_q;
   assign synth_lbuf_hold = lbuf_hold_q;
 
-  // Events, counted when a line has left both streams
+  // Overruns of dropped and cut lines, owed per stream and paid one a cycle
+  assign owed_pay[S_DISP] = (owed_q[S_DISP] != '0);
+  assign owed_pay[S_CMD]  = (owed_q[S_CMD] != '0) && !owed_pay[S_DISP];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        owed_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        owed_q[s] <= owed_q[s] + OWED_W'(lost[s]) + OWED_W'(skip[s]) - OWED_W'(owed_pay[s]);
+      end
+    end
+  end
+
+  // Events; late lines and frame ends are counted when a line has left or
+  // been dropped on both streams
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_q <= '0;
     end else begin
       evt_q <= '0;
+      evt_q.overrun <= |owed_pay;
       if (cut_done_now) begin
         evt_q.frame <= queue_meta_q[prev_slot].frame;
         evt_q.frame_done <= 1'b1;
@@ -595,8 +890,7 @@ module csd_depth_out
 
   assign depth_csr_evt = evt_q;
 
-  assign unused_ok = ^{walk_q_count, read_q_count, disp_q_count, cmd_q_count, disp_beats,
-                       cmd_beats, walk_top_done_desc, cmd_top_done_desc, need_old.seq,
-                       need_old.valid};
+  assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
+                       cmd_top_done_desc, need_old.seq, need_old.valid};
 
 endmodule

@@ -39,7 +39,16 @@ module csd_depth_out_chk
 
     // Holds and queue
     input csd_hold_t                         lbuf_hold,
-    input logic      [$clog2(LINEQ_DEPTH):0] lineq_used
+    input logic      [$clog2(LINEQ_DEPTH):0] lineq_used,
+
+    // Drops, disparity first
+    input logic [1:0][$clog2(LINEQ_DEPTH):0] str_taken,
+    input logic [1:0]                        str_take,
+    input logic [1:0]                        str_flush,
+    input logic [1:0]                        str_busy,
+    input logic [1:0]                        stage_start,
+    input logic [1:0][           OWED_W-1:0] owed,
+    input logic [1:0][                  3:0] lost
 );
 
   logic [       1:0][XW-1:0] count_q;
@@ -127,6 +136,22 @@ module csd_depth_out_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lineq_used) <= LINEQ_DEPTH)
   else $error("csd_depth_out: line queue overflow");
 
+  // Drops: a stream never finishes a line it was not handed, is handed no
+  // line while its stages are emptied, starts no line in its walker or command
+  // reader while it finishes or empties, and every overrun owed is paid
+  // before the count could wrap
+  for (genvar s = 0; s < 2; s++) begin : g_drop
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(str_taken[s]) <= LINEQ_DEPTH)
+    else $error("csd_depth_out: stream %0d finished a line it was not handed", s);
+    assert property (@(posedge clk) disable iff (!rst_n) str_take[s] |-> !str_flush[s])
+    else $error("csd_depth_out: stream %0d handed a line while emptied", s);
+    assert property (@(posedge clk) disable iff (!rst_n) stage_start[s] |-> !str_busy[s])
+    else $error("csd_depth_out: stream %0d started a line while finishing one", s);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(owed[s]) + 32'(lost[s]) + 1 < (1 << OWED_W))
+    else $error("csd_depth_out: stream %0d overrun count overflow", s);
+  end
+
   assign lbuf_step = lbuf_hold.seq - lbuf_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,5 +191,12 @@ bind csd_depth_out csd_depth_out_chk u_csd_depth_out_chk (
     .map_valid       (depth_tstore_map_valid),
     .map_word        (depth_tstore_map),
     .lbuf_hold       (synth_lbuf_hold),
-    .lineq_used      (wr_ptr_q - rt_ptr_q)
+    .lineq_used      (wr_ptr_q - rt_ptr_q),
+    .str_taken       ({ctl_ptr_q - done_ptr_q[1], ctl_ptr_q - done_ptr_q[0]}),
+    .str_take        (take),
+    .str_flush       (flush),
+    .str_busy        (rel_busy),
+    .stage_start     ({read_pop, walk_pop}),
+    .owed            ({owed_q[1], owed_q[0]}),
+    .lost            (lost)
 );

@@ -10,6 +10,11 @@ module csd_depth_out_cmd
     input logic clk,
     input logic rst_n,
 
+    // Drop of the stream: stop the line; empty the words after its tail
+    input logic top_cmd_abort,
+    input logic rel_cmd_flush,
+    output logic [XW-1:0] cmd_rel_count,
+
     // Line descriptors
     input  logic            desc_cmd_valid,
     input  csd_depth_read_t desc_cmd,
@@ -48,9 +53,9 @@ module csd_depth_out_cmd
   logic            [  CQ_C_W-1:0] cq_count;
   logic                           unused_ok;
 
-  assign start = !active_q && desc_cmd_valid;
+  assign start = !active_q && desc_cmd_valid && !top_cmd_abort && !rel_cmd_flush;
   assign cmd_desc_pop = start;
-  assign issue = active_q && ((32'(cq_count) + 32'(pend_q)) < CMDQ_DEPTH);
+  assign issue = active_q && ((32'(cq_count) + 32'(pend_q)) < CMDQ_DEPTH) && !top_cmd_abort;
   assign issue_last = (idx_q == desc_q.words - 1'b1);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,6 +63,9 @@ module csd_depth_out_cmd
       active_q <= 1'b0;
       idx_q <= '0;
       pend_q <= 1'b0;
+    end else if (top_cmd_abort) begin
+      active_q <= 1'b0;
+      pend_q <= issue;
     end else begin
       pend_q <= issue;
       if (start) begin
@@ -104,9 +112,9 @@ module csd_depth_out_cmd
   ) u_wordq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (pend_q),
+      .fifo_push (pend_q && !rel_cmd_flush),
       .fifo_wdata(word_d),
-      .fifo_pop  (rel_cmd_pop),
+      .fifo_pop  (rel_cmd_pop || (rel_cmd_flush && !cq_empty)),
       .fifo_rdata(cmd_rel_word),
       .fifo_empty(cq_empty),
       .fifo_full (cq_full),
@@ -114,6 +122,7 @@ module csd_depth_out_cmd
   );
 
   assign cmd_rel_valid = !cq_empty;
+  assign cmd_rel_count = XW'(cq_count);
 
   // Flags go to the walker only; the full flag is a checker tap
   assign unused_ok = ^{path_cmd_rd_data.flags, cq_full};

@@ -16,6 +16,8 @@ module csd_depth_out_disp
     output logic            [WQ_C_W-1:0] disp_walk_held,
 
     // To the disparity stream
+    input  logic           rel_disp_flush,
+    output logic [ XW-1:0] disp_rel_count,
     output logic           disp_rel_valid,
     output csd_depth_pix_t disp_rel_pix,
     input  logic           rel_disp_pop
@@ -50,7 +52,7 @@ module csd_depth_out_disp
   logic                           unused_ok;
 
   assign ram_we = walk_disp_push;
-  assign ram_re = !walk_disp_push && (ram_cnt_q != '0)
+  assign ram_re = !walk_disp_push && (ram_cnt_q != '0) && !rel_disp_flush
                && ((32'(obuf_count) + 32'(rd_pend_q)) < OBUF_DEPTH);
   assign ram_en = ram_we || ram_re;
   assign ram_addr = ram_we ? wr_addr_q : rd_addr_q;
@@ -69,6 +71,12 @@ module csd_depth_out_disp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      wr_addr_q <= '0;
+      rd_addr_q <= '0;
+      ram_cnt_q <= '0;
+      rd_pend_q <= 1'b0;
+      held_q <= '0;
+    end else if (rel_disp_flush) begin
       wr_addr_q <= '0;
       rd_addr_q <= '0;
       ram_cnt_q <= '0;
@@ -94,6 +102,7 @@ module csd_depth_out_disp
   end
 
   assign disp_walk_held = held_q;
+  assign disp_rel_count = XW'(held_q) * XW'(MAP_PIX) - XW'(sub_q);
 
   csd_fifo #(
       .WIDTH(WORD_W),
@@ -101,9 +110,9 @@ module csd_depth_out_disp
   ) u_obuf (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (rd_pend_q),
+      .fifo_push (rd_pend_q && !rel_disp_flush),
       .fifo_wdata(ram_rdata),
-      .fifo_pop  (obuf_pop),
+      .fifo_pop  (obuf_pop || (rel_disp_flush && !obuf_empty)),
       .fifo_rdata(obuf_rdata),
       .fifo_empty(obuf_empty),
       .fifo_full (obuf_full),
@@ -119,6 +128,8 @@ module csd_depth_out_disp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sub_q <= '0;
+    end else if (rel_disp_flush) begin
       sub_q <= '0;
     end else if (rel_disp_pop) begin
       sub_q <= sub_q + 1'b1;

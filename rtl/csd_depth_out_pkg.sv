@@ -14,11 +14,19 @@ package csd_depth_out_pkg;
   localparam int unsigned LEAD_BASE = 64;
   localparam int unsigned WORDQ_WORDS = W_MAX / MAP_PIX + 2 + WALK_SLACK;
 
-  // Queues
+  // Queues. A stream held off within its window can still have six lines
+  // to send when the other stream is handed the next one, so each descriptor
+  // FIFO holds eight.
   localparam int unsigned LINEQ_DEPTH = 8;
-  localparam int unsigned DESC_DEPTH = 4;
+  localparam int unsigned DESC_DEPTH = 8;
   localparam int unsigned CMDQ_DEPTH = 4;
   localparam int unsigned PATHQ_DEPTH = 2;
+
+  // Stream drops: cycles to empty a stream's stages, enough for a full
+  // descriptor FIFO, and the lines back to the last one that must be finished
+  localparam int unsigned ABORT_CYCLES = DESC_DEPTH + 4;
+  localparam int unsigned BACK_W = 3;
+  localparam int unsigned OWED_W = 6;
 
   // Widths
   localparam int unsigned Q_W = XW + 2;

@@ -2,7 +2,9 @@
 // A line starts when its release time has come and the previous line has
 // left; the compare is registered one cycle ahead, so the first beat is
 // presented exactly at the release time. Beats come from a show-ahead source
-// that the stream pops one per transfer.
+// that the stream pops one per transfer. When the stream drops lines, the
+// line being sent is finished with the beats its source already holds and
+// then zeros, and the source is emptied before the next line may start.
 
 module csd_depth_out_rel
   import csd_pkg::*;
@@ -13,6 +15,15 @@ module csd_depth_out_rel
     input logic            clk,
     input logic            rst_n,
     input logic [TS_W-1:0] in_all_now,
+
+    // Drop of the stream
+    input  logic          top_rel_abort,
+    input  logic          top_rel_hold,
+    input  logic [XW-1:0] src_rel_count,
+    output logic          rel_src_flush,
+    output logic          rel_top_busy,
+    output logic          rel_top_tail,
+    output logic          rel_top_lost,
 
     // Release descriptors
     input  logic           desc_rel_valid,
@@ -51,6 +62,18 @@ module csd_depth_out_rel
   logic [       1:0] tuser_q;
   logic              tlast_q;
 
+  // Line finished after a drop
+  logic              tail_q;
+  logic              arm_q;
+  logic              empty_q;
+  logic              lost_q;
+  logic [    XW-1:0] keep_q;
+  logic [    XW-1:0] left_now;
+  logic              in_line;
+  logic              tail_load;
+  logic              tail_zero;
+  logic              line_end;
+
   // Release time reached by the next cycle
   assign rel_diff = in_all_now - desc_rel.release_m2;
 
@@ -62,13 +85,18 @@ module csd_depth_out_rel
     end
   end
 
-  // Line start and beat loads
+  // Line start and beat loads. In a line finished after a drop, keep_q beats
+  // still come from the source and the rest are zero.
   assign take = !tvalid_q || rel_tready;
-  assign start = !active_q && rel_ready_q && src_rel_valid && take;
-  assign load = active_q && src_rel_valid && take;
+  assign start = !active_q && rel_ready_q && src_rel_valid && take && !rel_top_busy;
+  assign load = active_q && src_rel_valid && take && !tail_q && !top_rel_hold;
+  assign tail_load = active_q && tail_q && !arm_q && take && !top_rel_hold
+                  && ((keep_q == '0) || src_rel_valid);
+  assign tail_zero = tail_load && (keep_q == '0);
   assign load_last = (count_q == beats_q - 1'b1);
-  assign rel_src_pop = start || load;
+  assign rel_src_pop = start || load || (tail_load && !tail_zero);
   assign rel_desc_pop = start;
+  assign line_end = tvalid_q && rel_tready && tlast_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,10 +105,10 @@ module csd_depth_out_rel
     end else begin
       if (start) begin
         active_q <= 1'b1;
-      end else if (load && load_last) begin
+      end else if ((load || tail_load) && load_last) begin
         active_q <= 1'b0;
       end
-      if (start || load) begin
+      if (start || load || tail_load) begin
         tvalid_q <= 1'b1;
       end else if (rel_tready) begin
         tvalid_q <= 1'b0;
@@ -96,19 +124,64 @@ module csd_depth_out_rel
       tdata_q <= src_rel_data;
       tuser_q <= {desc_rel.bad, desc_rel.sof};
       tlast_q <= 1'b0;
-    end else if (load) begin
+    end else if (load || tail_load) begin
       count_q <= count_q + 1'b1;
-      tdata_q <= src_rel_data;
+      tdata_q <= tail_zero ? '0 : src_rel_data;
       tuser_q <= {bad_q, 1'b0};
       tlast_q <= load_last;
     end
   end
 
+  // Drop: a line is being sent while its first beat has been presented and
+  // its last one not taken. Its beats in the source are counted once the
+  // source's pipeline has drained, and the source is emptied afterwards.
+  assign in_line = active_q || (tvalid_q && !line_end);
+  assign left_now = beats_q - count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q  <= 1'b0;
+      arm_q   <= 1'b0;
+      empty_q <= 1'b0;
+      lost_q  <= 1'b0;
+      keep_q  <= '0;
+    end else if (top_rel_abort) begin
+      tail_q  <= in_line;
+      arm_q   <= in_line;
+      empty_q <= 1'b0;
+      lost_q  <= 1'b0;
+    end else begin
+      if (arm_q && !top_rel_hold) begin
+        arm_q  <= 1'b0;
+        keep_q <= (src_rel_count < left_now) ? src_rel_count : left_now;
+      end else if (tail_load && !tail_zero) begin
+        keep_q <= keep_q - 1'b1;
+      end
+      if (tail_zero) begin
+        lost_q <= 1'b1;
+      end
+      if (tail_q && line_end && !active_q) begin
+        tail_q  <= 1'b0;
+        arm_q   <= 1'b0;
+        empty_q <= 1'b1;
+      end else if (!tail_q && top_rel_hold) begin
+        empty_q <= 1'b1;
+      end else if (empty_q && !top_rel_hold && !src_rel_valid) begin
+        empty_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rel_src_flush = empty_q;
+  assign rel_top_busy = tail_q || empty_q || top_rel_hold || top_rel_abort;
+  assign rel_top_tail = tail_q;
+  assign rel_top_lost = tail_zero && !lost_q;
+
   assign rel_tvalid = tvalid_q;
   assign rel_tdata = tdata_q;
   assign rel_tuser = tuser_q;
   assign rel_tlast = tlast_q;
-  assign rel_top_line_done = tvalid_q && rel_tready && tlast_q;
+  assign rel_top_line_done = line_end && !tail_q;
   assign rel_chk_beats = beats_q;
 
 endmodule

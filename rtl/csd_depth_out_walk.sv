@@ -4,6 +4,8 @@
 // and the last pixel W - 1 is emitted after the final command. Pixels are
 // range-checked, packed eight to a word, masked with the line's path flags and
 // sent both to the output FIFO and, when the map is enabled, to csd_tstore.
+// A drop stops the line at once, but a map burst already begun is completed
+// with zero words, because csd_tstore queues a burst's words ahead of its job.
 
 module csd_depth_out_walk
   import csd_pkg::*;
@@ -11,6 +13,9 @@ module csd_depth_out_walk
 (
     input logic clk,
     input logic rst_n,
+
+    // Drop of the disparity stream: stop the line and empty the pipeline
+    input logic top_walk_abort,
 
     // Line descriptors
     input  logic            desc_walk_valid,
@@ -139,15 +144,30 @@ module csd_depth_out_walk
   logic                              s4_map_valid;
   csd_map_word_t                     s4_map;
 
+  // Map burst completed after a drop
+  logic             [     YCW_W-1:0] s4_last_word;
+  logic                              map_open_q;
+  logic                              map_frame_q;
+  logic             [    LINE_W-1:0] map_line_q;
+  logic             [     YCW_W-1:0] map_index_q;
+  logic             [     YCW_W-1:0] map_last_word_q;
+  logic                              pad_q;
+  logic             [           1:0] pad_gap_q;
+  logic                              pad_fire;
+  logic                              pad_end;
+  csd_map_word_t                     pad_word;
+
   // Checker taps
   logic                              unused_ok;
 
   // Line start and end
-  assign start = !active_q && desc_walk_valid;
+  assign start = !active_q && desc_walk_valid && !top_walk_abort && !pad_q;
   assign walk_desc_pop = start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      active_q <= 1'b0;
+    end else if (top_walk_abort) begin
       active_q <= 1'b0;
     end else if (start) begin
       active_q <= 1'b1;
@@ -166,13 +186,13 @@ module csd_depth_out_walk
     end
   end
 
-  assign walk_top_done = line_end;
+  assign walk_top_done = line_end && !top_walk_abort;
   assign walk_top_done_desc = desc_q;
 
   // Path reads, commands and flags taken in turn
-  assign rd_cmd_ok = active_q && !desc_q.late && (cmd_rd_idx_q < words_q)
+  assign rd_cmd_ok = active_q && !desc_q.late && (cmd_rd_idx_q < words_q) && !top_walk_abort
                   && ((32'(cmdq_count) + 32'(pend_q && !pend_flag_q)) < PATHQ_DEPTH);
-  assign rd_flag_ok = active_q && !desc_q.late && (flag_rd_idx_q < fwords_q)
+  assign rd_flag_ok = active_q && !desc_q.late && (flag_rd_idx_q < fwords_q) && !top_walk_abort
                    && ((32'(flagq_count) + 32'(pend_q && pend_flag_q)) < PATHQ_DEPTH);
   assign rd_flag = rd_flag_ok && (!rd_cmd_ok || !last_flag_q);
   assign rd_issue = rd_cmd_ok || rd_flag_ok;
@@ -218,9 +238,9 @@ module csd_depth_out_walk
   ) u_cmdq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (pend_q && !pend_flag_q),
+      .fifo_push (pend_q && !pend_flag_q && !top_walk_abort),
       .fifo_wdata(path_walk_rd_data.cmds),
-      .fifo_pop  (cmdq_pop),
+      .fifo_pop  (cmdq_pop || (top_walk_abort && !cmdq_empty)),
       .fifo_rdata(cmdq_rdata),
       .fifo_empty(cmdq_empty),
       .fifo_full (cmdq_full),
@@ -233,9 +253,9 @@ module csd_depth_out_walk
   ) u_flagq (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (pend_q && pend_flag_q),
+      .fifo_push (pend_q && pend_flag_q && !top_walk_abort),
       .fifo_wdata(path_walk_rd_data.flags),
-      .fifo_pop  (flagq_pop),
+      .fifo_pop  (flagq_pop || (top_walk_abort && !flagq_empty)),
       .fifo_rdata(flagq_rdata),
       .fifo_empty(flagq_empty),
       .fifo_full (flagq_full),
@@ -246,9 +266,10 @@ module csd_depth_out_walk
   // the flag word of the highest pixel it can emit must already be here.
   assign room = 32'(disp_walk_held) <= (WORDQ_WORDS - WALK_SLACK);
   assign flag_ok = (flag_recv_q > flag_need_q) || (flag_recv_q == fwords_q);
-  assign pair_step = active_q && !desc_q.late && !final_q && !cmdq_empty && flag_ok && room;
-  assign final_step = active_q && !desc_q.late && final_q && flag_ok && room;
-  assign late_step = active_q && desc_q.late && room;
+  assign pair_step = active_q && !desc_q.late && !final_q && !cmdq_empty && flag_ok && room
+                  && !top_walk_abort;
+  assign final_step = active_q && !desc_q.late && final_q && flag_ok && room && !top_walk_abort;
+  assign late_step = active_q && desc_q.late && room && !top_walk_abort;
   assign step = pair_step || final_step || late_step;
   assign line_end = final_step || (late_step && (l_q == late_end_q));
 
@@ -329,7 +350,7 @@ module csd_depth_out_walk
     if (!rst_n) begin
       s1_valid <= 1'b0;
     end else begin
-      s1_valid <= step && (step_n != 2'd0);
+      s1_valid <= step && (step_n != 2'd0) && !top_walk_abort;
     end
   end
 
@@ -355,7 +376,7 @@ module csd_depth_out_walk
     if (!rst_n) begin
       s2_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_valid;
+      s2_valid <= s1_valid && !top_walk_abort;
     end
   end
 
@@ -401,7 +422,7 @@ module csd_depth_out_walk
     if (!rst_n) begin
       s3_valid <= 1'b0;
     end else begin
-      s3_valid <= word_done;
+      s3_valid <= word_done && !top_walk_abort;
     end
   end
 
@@ -415,7 +436,7 @@ module csd_depth_out_walk
 
   // Stage 4, path flags, eight per word
   assign flag_byte = flagq_rdata[{s3_index[1:0], 3'b000}+:MAP_PIX];
-  assign flagq_pop = s3_valid && !s3_line.late && (s3_index[1:0] == 2'b11);
+  assign flagq_pop = s3_valid && !s3_line.late && (s3_index[1:0] == 2'b11) && !top_walk_abort;
 
   always_comb begin
     for (int i = 0; i < MAP_PIX; i++) begin
@@ -433,14 +454,15 @@ module csd_depth_out_walk
       s4_valid <= 1'b0;
       s4_map_valid <= 1'b0;
     end else begin
-      s4_valid <= s3_valid;
-      s4_map_valid <= s3_valid && s3_line.map_en;
+      s4_valid <= s3_valid && !top_walk_abort;
+      s4_map_valid <= s3_valid && s3_line.map_en && !top_walk_abort;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s3_valid) begin
       s4_word <= flagged;
+      s4_last_word <= s3_line.last_word;
       s4_map <= '{
           frame: s3_line.frame,
           line: s3_line.line,
@@ -451,10 +473,57 @@ module csd_depth_out_walk
     end
   end
 
+  // Open map burst: the last word sent did not end a 16-word burst or the line
+  localparam int unsigned BURST_W = 4;
+
+  assign pad_word = '{
+          frame: map_frame_q,
+          line: map_line_q,
+          index: map_index_q + 1'b1,
+          last: (map_index_q + 1'b1) == map_last_word_q,
+          data: '0
+      };
+  assign pad_fire = pad_q && (pad_gap_q == '0);
+  assign pad_end = pad_word.last || (pad_word.index[BURST_W-1:0] == '1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_open_q <= 1'b0;
+      pad_q <= 1'b0;
+      pad_gap_q <= '0;
+    end else begin
+      if (s4_map_valid) begin
+        map_open_q <= !s4_map.last && (s4_map.index[BURST_W-1:0] != '1);
+      end else if (pad_fire && pad_end) begin
+        map_open_q <= 1'b0;
+      end
+      if (top_walk_abort && map_open_q && !pad_q && !s4_map_valid) begin
+        pad_q <= 1'b1;
+        pad_gap_q <= 2'd3;
+      end else if (pad_fire) begin
+        pad_q <= !pad_end;
+        pad_gap_q <= 2'd3;
+      end else if (pad_q) begin
+        pad_gap_q <= pad_gap_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s4_map_valid) begin
+      map_frame_q <= s4_map.frame;
+      map_line_q <= s4_map.line;
+      map_index_q <= s4_map.index;
+      map_last_word_q <= s4_last_word;
+    end else if (pad_fire) begin
+      map_index_q <= pad_word.index;
+    end
+  end
+
   assign walk_disp_push = s4_valid;
   assign walk_disp_word = s4_word;
-  assign depth_tstore_map_valid = s4_map_valid;
-  assign depth_tstore_map = s4_map;
+  assign depth_tstore_map_valid = s4_map_valid || pad_fire;
+  assign depth_tstore_map = pad_fire ? pad_word : s4_map;
 
   assign unused_ok = ^{cmdq_full, flagq_empty, flagq_full};
 

@@ -69,6 +69,8 @@ module tb_csd_depth_out;
     // before its own deadline
     bit    min_period;
     bit    tight_paths;
+    // Cycles added to every line period
+    int    period_extra;
   } phase_t;
 
   // ---------------------------------------------------------------- DUT
@@ -306,7 +308,7 @@ module tb_csd_depth_out;
     // the line buffer's write lag, so a line that leaves late is decided
     // after the next line has been queued.
     if (p.fixed_timing) begin
-      period = p.width + 64 + (p.min_period ? 0 : $urandom_range(0, 40));
+      period = p.width + 64 + p.period_extra + (p.min_period ? 0 : $urandom_range(0, 40));
       delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(60, 200);
     end
     for (int f = 0; f < p.frames; f++) begin
@@ -316,7 +318,7 @@ module tb_csd_depth_out;
       longint t0;
       if (cut) nl = p.cut_lines[f];
       if (!p.fixed_timing) begin
-        period = p.width + 64 + (p.min_period ? 0 : $urandom_range(0, 40));
+        period = p.width + 64 + p.period_extra + (p.min_period ? 0 : $urandom_range(0, 40));
         delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
       end
       // Parameter set of this parity is free once frame fnum - 2 has left
@@ -878,9 +880,13 @@ module tb_csd_depth_out;
     run_phase(p);
     drain();
 
-    // Heavy backpressure on narrow lines, map back on, large offset
+    // Heavy backpressure on narrow lines, map back on, large offset. A
+    // disparity sink ready 15% of the time takes about 430 cycles a line, so
+    // the line period is stretched to keep both streams within their windows
+    // of interface.rst, where every line still leaves, each one late.
     p = mk("heavy", 2, 6, 64, -120, 1'b1, 15, 25, -1);
     p.serial = 1'b1;
+    p.period_extra = 480;
     run_phase(p);
     drain();
 
