@@ -18,16 +18,6 @@ Failing tests
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
    * - ``top-stress_dram``, ``top-depth_stress_dram``
      - prior reads of 1 to 1,700 cycles with the AXI channels ready half the time, at the minimum line period. In the second and third frames the prior rows from row 8 and from row 2 on are answered 40 line periods late, so each of them is late under the schedule and up to ten are outstanding at once, more than the eight row slots of ``csd_tstore``. From then on every row is read only when the late data of the row eight before it has arrived and freed its slot. The model expects 54 late rows, but ``CNT_LATE_PRIOR`` reads 37, and some of the 17 rows not counted are used: in frame 1 sparse row 17 is the first to differ (column 29 keeps ``rl_d`` 3 where the model has 2), followed by the dense, fused, path and output stages and the prior written back. With only rows 24 to 31 of frame 1 late (``+late_from=24``) the test passes, and with rows 23 to 31 late (``+late_from=23``) it counts 8 of the 9, so the fault needs more late rows outstanding than there are slots. Which data such a row is served with has not been found. Until it is, a DRAM stall of more than about eight prior rows can make a frame use prior data that should have been dropped, without a count. ``+stress_trace`` prints every prior read and response and the count as it rises.
-   * - ``top-depth_stream_stall``, ``top-eye_stall``
-     - one output stream's sink is held off for six line periods while the other's stays ready, first on one stream and then on the other (disparity and command streams of ``csd_depth_top``, the two eyes of ``csd_top``). The held stream leaves its window at the deadline of line 17 and, under the output backpressure rules of ``interface.rst``, must finish line 12 and drop the rest of its frame. Neither ``csd_depth_out`` nor ``csd_synth`` implements the window yet, so the held stream sends every line. In the depth build its hold also keeps csd_path from building the lines the ready stream needs, which then leave up to 645 cycles after ``OUT_DELAY`` (command line 17 of frame 0.0, disparity line 17 of frame 0.1), one of them late on both streams. In ``csd_top`` the ready eye keeps its exact delay in this test, because each eye's walker runs about two lines ahead of its output, but the held eye's line 12 differs from the model from beat 33 on while ``CNT_OVERRUN`` stays 0 (see the weaknesses).
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - target
      - state
    * - accuracy on every generated scene
@@ -99,12 +89,12 @@ Weaknesses
      - the ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench, since both matchers take the answer to their one outstanding request. They are kept because the same fields carry the rows from csd_dense into csd_tstore, the answer drives them from the request register that the slot lookup reads anyway, and no synthesized module reads them.
    * - ``csd_synth``
      - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 8 lines apart.
-   * - ``csd_synth``
-     - in ``top-eye_stall`` the line that the held eye was sending when its sink stopped (line 12) differs from the model from beat 33 on, and no overrun is counted. The camera line lies a whole ring behind the line being written by the time the sink takes beats again, so the Y/C ring is the likely cause, but the cause has not been found.
+   * - ``csd_synth``, ``csd_lbuf``
+     - within its window an eye can still be rendering camera line *z* at the deadline of line *z* + 7, which at every legal ``OUT_DELAY`` is after the Y/C ring has overwritten that line (``interface.rst``). In ``top-eye_stall`` the drop at the deadline of line 17 comes before the held sink takes beats again, so line 12 is finished black from beat 33 on and counted. A sink that takes beats again between the overwrite and that deadline would get pixels rendered from the new camera line. ``csd_lbuf`` counted no overrun when camera line 64 overwrote line 12 while the held eye's hold was still on it (``CNT_OVERRUN`` reads exactly the 104 output overruns in ``top-eye_stall``). Why the ring does not count it has not been looked into.
    * - output backpressure
-     - the window of ``interface.rst`` keeps an eye's camera lines in the Y/C ring only while ``OUT_DELAY`` is below 48 *P* plus the eye's lead. This bound was worked out from the ring size and the window rule and has not been measured.
-   * - ``csd_depth_out``
-     - one line control hands every line to both streams together and waits while any of the four descriptor FIFOs is full, so a held stream with four lines queued also stops lines for the ready stream. Dropping a held stream's lines, as the window rule asks, must also take its descriptors out of that wait.
+     - no test stops both sinks for a frame or more, so the hold stepping through a frame dropped on both streams (review finding 2 of the fourth table in ``design_review.rst``) is not covered, and neither is a stream leaving its window at a frame boundary. The unit tests of ``csd_synth`` and ``csd_depth_out`` have no drop case. The ``heavy`` phase of ``make test-depth_out`` keeps both streams within their windows by a longer line period, because every line it checks must leave.
+   * - output backpressure
+     - a stream that leaves its window after it has already taken line 0 of the next frame gives that line up too, and then skips up to the following line 0, so it drops the next frame as well. This needs a frame of very few lines after the stream's oldest unfinished line (found by reading the RTL, not tested). While a stream's stages are emptied, the line control of ``csd_depth_out`` hands no line to either stream, for at most 13 cycles.
    * - ``csd_depth_out``
      - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
    * - depth build map overruns
