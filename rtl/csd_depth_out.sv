@@ -4,9 +4,10 @@
 // late to the walker and the command reader, which read its path ahead of the
 // release. An entry retires once its line has left both streams, which is when
 // late lines and frame ends are counted. A frame closed early is ended by the
-// next frame's first line, as in csd_synth. A check pointer walks the queue
-// by deadline, and a stream found outside its window drops the rest of the
-// frame: the line control stops handing it lines and no longer waits for it.
+// next frame's first line, as in csd_synth. csd_depth_out_window checks each
+// queued line at its deadline, and a stream found outside its window drops
+// the rest of the frame: the line control stops handing it lines and no
+// longer waits for it.
 
 module csd_depth_out
   import csd_pkg::*;
@@ -67,174 +68,150 @@ module csd_depth_out
   localparam int unsigned PIX_W_OUT = $bits(csd_depth_pix_t);
 
   // Line queue
-  csd_line_meta_t                                queue_meta_q       [LINEQ_DEPTH];
-  logic            [            LINEQ_DEPTH-1:0] queue_late_q;
-  logic            [                   QP_W-1:0] wr_ptr_q;
-  logic            [                   QP_W-1:0] rt_ptr_q;
-  logic            [                   QP_W-1:0] ctl_ptr_q;
-  logic            [                   QP_W-1:0] done_ptr_q         [    STREAMS];
-  logic                                          push;
-  logic                                          retire;
-  logic                                          seen_q;
-  logic                                          rt_frame;
-  logic                                          rt_last;
-  logic            [                 LSEQ_W-1:0] rt_seq;
-  logic            [                STREAMS-1:0] line_done;
+  csd_line_meta_t                                            queue_meta_q       [LINEQ_DEPTH];
+  logic            [            LINEQ_DEPTH-1:0]             queue_late_q;
+  logic            [                   QP_W-1:0]             wr_ptr_q;
+  logic            [                   QP_W-1:0]             rt_ptr_q;
+  logic            [                   QP_W-1:0]             ctl_ptr_q;
+  logic            [                   QP_W-1:0]             done_ptr_q         [    STREAMS];
+  logic                                                      push;
+  logic                                                      retire;
+  logic                                                      seen_q;
+  logic                                                      rt_frame;
+  logic                                                      rt_last;
+  logic            [                 LSEQ_W-1:0]             rt_seq;
+  logic            [                STREAMS-1:0]             line_done;
 
   // Frames closed early
-  logic            [            LINEQ_DEPTH-1:0] queue_cut_q;
-  logic            [                   QA_W-1:0] prev_slot;
-  logic                                          prev_live;
-  logic                                          cut;
-  logic                                          cut_mark;
-  logic                                          cut_done_now;
-  logic                                          rt_cut;
+  logic            [            LINEQ_DEPTH-1:0]             queue_cut_q;
+  logic            [                   QA_W-1:0]             prev_slot;
+  logic                                                      prev_live;
+  logic                                                      cut;
+  logic                                                      cut_mark;
+  logic                                                      cut_done_now;
+  logic                                                      rt_cut;
 
   // Line control
-  ctl_state_e                                    state_q;
-  ctl_state_e                                    state_d;
-  logic            [                     XW-1:0] ctl_width;
-  logic signed     [               OFFSET_W-1:0] ctl_offset;
-  logic                                          ctl_map_en;
-  logic            [                  DLY_W-1:0] ctl_delay;
-  csd_line_meta_t                                line_q;
-  logic                                          ctl_frame;
-  logic            [                     XW-1:0] width_q;
-  logic signed     [               OFFSET_W-1:0] offset_q;
-  logic                                          map_en_q;
-  logic            [                  DLY_W-1:0] delay_q;
-  logic            [                   TS_W-1:0] release_q;
-  logic            [                   TS_W-1:0] lead_q;
-  logic            [                   TS_W-1:0] deadline_q;
-  logic            [                   TS_W-1:0] dead_diff;
-  logic                                          avail_q;
-  logic                                          dead_q;
-  logic                                          issue;
-  logic                                          late;
-  logic                                          new_frame;
-  logic                                          bad_line;
-  logic                                          bad_q;
-  logic                                          first_q;
-  logic                                          prev_frame_q;
+  ctl_state_e                                                state_q;
+  ctl_state_e                                                state_d;
+  logic            [                     XW-1:0]             ctl_width;
+  logic signed     [               OFFSET_W-1:0]             ctl_offset;
+  logic                                                      ctl_map_en;
+  logic            [                  DLY_W-1:0]             ctl_delay;
+  csd_line_meta_t                                            line_q;
+  logic                                                      ctl_frame;
+  logic            [                     XW-1:0]             width_q;
+  logic signed     [               OFFSET_W-1:0]             offset_q;
+  logic                                                      map_en_q;
+  logic            [                  DLY_W-1:0]             delay_q;
+  logic            [                   TS_W-1:0]             release_q;
+  logic            [                   TS_W-1:0]             lead_q;
+  logic            [                   TS_W-1:0]             deadline_q;
+  logic            [                   TS_W-1:0]             dead_diff;
+  logic                                                      avail_q;
+  logic                                                      dead_q;
+  logic                                                      issue;
+  logic                                                      late;
+  logic                                                      new_frame;
+  logic                                                      bad_line;
+  logic                                                      bad_q;
+  logic                                                      first_q;
+  logic                                                      prev_frame_q;
 
   // Descriptors
-  csd_depth_walk_t                               walk_d;
-  csd_depth_read_t                               read_d;
-  csd_depth_rel_t                                disp_rel_d;
-  csd_depth_rel_t                                cmd_rel_d;
-  logic            [$bits(csd_depth_walk_t)-1:0] walk_q_rdata;
-  logic            [$bits(csd_depth_read_t)-1:0] read_q_rdata;
-  logic            [ $bits(csd_depth_rel_t)-1:0] disp_q_rdata;
-  logic            [ $bits(csd_depth_rel_t)-1:0] cmd_q_rdata;
-  logic                                          walk_q_empty;
-  logic                                          read_q_empty;
-  logic                                          disp_q_empty;
-  logic                                          cmd_q_empty;
-  logic                                          walk_q_full;
-  logic                                          read_q_full;
-  logic                                          disp_q_full;
-  logic                                          cmd_q_full;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] walk_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] read_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] disp_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] cmd_q_count;
-  logic                                          walk_pop;
-  logic                                          read_pop;
-  logic                                          disp_pop;
-  logic                                          cmd_pop;
+  csd_depth_walk_t                                           walk_d;
+  csd_depth_read_t                                           read_d;
+  csd_depth_rel_t                                            disp_rel_d;
+  csd_depth_rel_t                                            cmd_rel_d;
+  logic            [$bits(csd_depth_walk_t)-1:0]             walk_q_rdata;
+  logic            [$bits(csd_depth_read_t)-1:0]             read_q_rdata;
+  logic            [ $bits(csd_depth_rel_t)-1:0]             disp_q_rdata;
+  logic            [ $bits(csd_depth_rel_t)-1:0]             cmd_q_rdata;
+  logic                                                      walk_q_empty;
+  logic                                                      read_q_empty;
+  logic                                                      disp_q_empty;
+  logic                                                      cmd_q_empty;
+  logic                                                      walk_q_full;
+  logic                                                      read_q_full;
+  logic                                                      disp_q_full;
+  logic                                                      cmd_q_full;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             walk_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             read_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             disp_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             cmd_q_count;
+  logic                                                      walk_pop;
+  logic                                                      read_pop;
+  logic                                                      disp_pop;
+  logic                                                      cmd_pop;
 
   // Stage links
-  logic            [                 WQ_C_W-1:0] disp_walk_held;
-  logic                                          walk_disp_push;
-  csd_depth_word_t                               walk_disp_word;
-  logic                                          disp_rel_valid;
-  csd_depth_pix_t                                disp_rel_pix;
-  logic                                          rel_disp_pop;
-  logic                                          cmd_rel_valid;
-  logic            [               CMD_WORD-1:0] cmd_rel_word;
-  logic                                          rel_cmd_pop;
-  logic                                          walk_top_done;
-  csd_depth_walk_t                               walk_top_done_desc;
-  logic                                          cmd_top_done;
-  csd_depth_read_t                               cmd_top_done_desc;
-  logic            [              PIX_W_OUT-1:0] disp_tdata_pix;
-  logic            [                     XW-1:0] disp_beats;
-  logic            [                     XW-1:0] cmd_beats;
+  logic            [                 WQ_C_W-1:0]             disp_walk_held;
+  logic                                                      walk_disp_push;
+  csd_depth_word_t                                           walk_disp_word;
+  logic                                                      disp_rel_valid;
+  csd_depth_pix_t                                            disp_rel_pix;
+  logic                                                      rel_disp_pop;
+  logic                                                      cmd_rel_valid;
+  logic            [               CMD_WORD-1:0]             cmd_rel_word;
+  logic                                                      rel_cmd_pop;
+  logic                                                      walk_top_done;
+  csd_depth_walk_t                                           walk_top_done_desc;
+  logic                                                      cmd_top_done;
+  csd_depth_read_t                                           cmd_top_done_desc;
+  logic            [              PIX_W_OUT-1:0]             disp_tdata_pix;
+  logic            [                     XW-1:0]             disp_beats;
+  logic            [                     XW-1:0]             cmd_beats;
 
   // Holds
-  csd_depth_need_t                               walk_need_q;
-  csd_depth_need_t                               cmd_need_q;
-  logic            [                 LSEQ_W-1:0] need_diff;
-  csd_depth_need_t                               need_old;
-  logic            [                 LSEQ_W-1:0] lbuf_seq_q;
-  csd_path_mark_t                                path_hold_q;
-  csd_hold_t                                     lbuf_hold_q;
-  csd_evt_t                                      evt_q;
+  csd_depth_need_t                                           walk_need_q;
+  csd_depth_need_t                                           cmd_need_q;
+  logic            [                 LSEQ_W-1:0]             need_diff;
+  csd_depth_need_t                                           need_old;
+  logic            [                 LSEQ_W-1:0]             lbuf_seq_q;
+  csd_path_mark_t                                            path_hold_q;
+  csd_hold_t                                                 lbuf_hold_q;
+  csd_evt_t                                                  evt_q;
 
   // Window of each queued line
-  logic            [                 BACK_W-1:0] queue_back_q       [LINEQ_DEPTH];
-  logic            [                 BACK_W-1:0] push_back;
-  logic            [                 LINE_W-1:0] push_line_q;
-  logic            [                 LINE_W-1:0] line_count;
-  logic            [                 BACK_W-1:0] line_count_tail;
+  logic            [                 BACK_W-1:0]             queue_back_q       [LINEQ_DEPTH];
+  logic            [                 BACK_W-1:0]             push_back;
+  logic            [                 LINE_W-1:0]             push_line_q;
+  logic            [                 LINE_W-1:0]             line_count;
+  logic            [                 BACK_W-1:0]             line_count_tail;
 
   // Window check
-  typedef enum logic [2:0] {
-    CHK_IDLE,
-    CHK_RELEASE,
-    CHK_DEADLINE,
-    CHK_SETTLE,
-    CHK_WAIT
-  } chk_state_e;
-
-  chk_state_e                                    chk_state_q;
-  chk_state_e                                    chk_state_d;
-  logic            [                   QP_W-1:0] chk_ptr_q;
-  logic            [                 LSEQ_W-1:0] chk_seq_q;
-  logic            [                   TS_W-1:0] chk_ts_q;
-  logic            [                 BACK_W-1:0] chk_back_q;
-  logic            [                  DLY_W-1:0] chk_delay_q;
-  logic            [                   TS_W-1:0] chk_lead_q;
-  logic            [                   TS_W-1:0] chk_release_q;
-  logic            [                   TS_W-1:0] chk_deadline_q;
-  logic            [                   TS_W-1:0] chk_diff;
-  logic                                          chk_dead_q;
-  logic                                          chk_fire;
-  logic                                          chk_skip;
-  logic            [                 LSEQ_W-1:0] chk_need_seq;
-  logic                                          chk_frame;
-  logic            [                     XW-1:0] chk_width;
-  logic            [                STREAMS-1:0] chk_out;
+  logic            [                   QP_W-1:0]             chk_ptr;
+  logic            [                   QA_W-1:0]             chk_slot;
 
   // Drops
-  logic            [                STREAMS-1:0] drop_q;
-  logic            [                STREAMS-1:0] drop_start;
-  logic            [                STREAMS-1:0] abort_q;
-  logic            [                STREAMS-1:0] passed_q;
-  logic            [                   QP_W-1:0] drop_ptr_q         [    STREAMS];
-  logic            [                STREAMS-1:0] skip;
-  logic            [                STREAMS-1:0] take;
-  logic            [                STREAMS-1:0] stream_ready;
-  logic            [                STREAMS-1:0] drop_end;
-  logic            [                   QP_W-1:0] ctl_next;
-  logic            [                   QP_W-1:0] done_now           [    STREAMS];
-  logic            [                LSEQ_W-1:0]  tail_seq_q         [    STREAMS];
-  logic            [                 OWED_W-1:0] owed_q             [    STREAMS];
-  logic            [                STREAMS-1:0] owed_pay;
-  logic            [  $clog2(ABORT_CYCLES+1)-1:0] abort_cnt_q        [    STREAMS];
-  logic            [                STREAMS-1:0] flush;
-  logic            [                STREAMS-1:0] rel_busy;
-  logic            [                STREAMS-1:0] rel_tail;
-  logic            [                STREAMS-1:0] rel_lost;
-  logic            [                STREAMS-1:0] src_flush;
-  logic            [                STREAMS-1:0] held_off;
-  logic            [                STREAMS-1:0][3:0] lost;
-  logic            [                     XW-1:0] disp_count;
-  logic            [                     XW-1:0] cmd_count;
-  csd_depth_need_t                               ctl_need_q;
+  logic            [                STREAMS-1:0]             drop_q;
+  logic            [                STREAMS-1:0]             drop_start;
+  logic            [                STREAMS-1:0]             abort_q;
+  logic            [                STREAMS-1:0]             passed_q;
+  logic            [                   QP_W-1:0]             drop_ptr_q         [    STREAMS];
+  logic            [                STREAMS-1:0]             skip;
+  logic            [                STREAMS-1:0]             take;
+  logic            [                STREAMS-1:0]             stream_ready;
+  logic            [                STREAMS-1:0]             drop_end;
+  logic            [                   QP_W-1:0]             ctl_next;
+  logic            [                   QP_W-1:0]             done_now           [    STREAMS];
+  logic            [                STREAMS-1:0][LSEQ_W-1:0] tail_seq_q;
+  logic            [                 OWED_W-1:0]             owed_q             [    STREAMS];
+  logic            [                STREAMS-1:0]             owed_pay;
+  logic            [ $clog2(ABORT_CYCLES+1)-1:0]             abort_cnt_q        [    STREAMS];
+  logic            [                STREAMS-1:0]             flush;
+  logic            [                STREAMS-1:0]             rel_busy;
+  logic            [                STREAMS-1:0]             rel_tail;
+  logic            [                STREAMS-1:0]             rel_lost;
+  logic            [                STREAMS-1:0]             src_flush;
+  logic            [                STREAMS-1:0]             held_off;
+  logic            [                STREAMS-1:0][       3:0] lost;
+  logic            [                     XW-1:0]             disp_count;
+  logic            [                     XW-1:0]             cmd_count;
+  csd_depth_need_t                                           ctl_need_q;
 
   // Checker taps and spare descriptor fields
-  logic                                          unused_ok;
+  logic                                                      unused_ok;
 
   // Queue fill and retire
   assign push = lbuf_synth_meta_valid && ((wr_ptr_q - rt_ptr_q) != QP_W'(LINEQ_DEPTH));
@@ -649,84 +626,38 @@ module csd_depth_out
       .rel_chk_beats    (cmd_beats)
   );
 
-  // Window check, one queued line at a time at its deadline. A line that
-  // retires before its deadline has been dropped on both streams and is passed.
-  assign chk_skip = retire && (rt_ptr_q == chk_ptr_q);
-  assign chk_fire = (chk_state_q == CHK_WAIT) && chk_dead_q && !chk_skip;
-  assign chk_diff = in_all_now - chk_deadline_q;
-  assign chk_need_seq = chk_seq_q - LSEQ_W'(chk_back_q);
-  assign chk_frame = queue_meta_q[chk_ptr_q[QA_W-1:0]].frame;
-  assign chk_width = chk_frame ? csr_all_params[1].width : csr_all_params[0].width;
+  // Window check, one queued line at a time at its deadline
+  assign chk_slot = chk_ptr[QA_W-1:0];
 
-  always_comb begin
-    chk_state_d = chk_state_q;
-    case (chk_state_q)
-      CHK_IDLE: chk_state_d = (chk_ptr_q != wr_ptr_q) ? CHK_RELEASE : CHK_IDLE;
-      CHK_RELEASE: chk_state_d = CHK_DEADLINE;
-      CHK_DEADLINE: chk_state_d = CHK_SETTLE;
-      CHK_SETTLE: chk_state_d = CHK_WAIT;
-      CHK_WAIT: chk_state_d = chk_fire ? CHK_IDLE : CHK_WAIT;
-      default: chk_state_d = CHK_IDLE;
-    endcase
-    if (chk_skip) begin
-      chk_state_d = CHK_IDLE;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chk_state_q <= CHK_IDLE;
-      chk_ptr_q   <= '0;
-      chk_dead_q  <= 1'b0;
-    end else begin
-      chk_state_q <= chk_state_d;
-      chk_dead_q  <= !chk_diff[TS_W-1];
-      if (chk_fire || chk_skip) begin
-        chk_ptr_q <= chk_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    case (chk_state_q)
-      CHK_IDLE: begin
-        chk_seq_q   <= queue_meta_q[chk_ptr_q[QA_W-1:0]].seq;
-        chk_ts_q    <= queue_meta_q[chk_ptr_q[QA_W-1:0]].ts;
-        chk_back_q  <= queue_back_q[chk_ptr_q[QA_W-1:0]];
-        chk_delay_q <= chk_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
-        chk_lead_q  <= TS_W'(chk_width >> 1) + TS_W'(LEAD_BASE);
-      end
-      CHK_RELEASE: begin
-        chk_release_q <= chk_ts_q + TS_W'(chk_delay_q);
-      end
-      CHK_DEADLINE: begin
-        chk_deadline_q <= chk_release_q - chk_lead_q;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // A stream is outside its window when chk_back_q or more lines before the
-  // checked one are unfinished, or when the line it is still finishing after
-  // a drop lies at or before the last line that must be finished.
-  for (genvar s = 0; s < STREAMS; s++) begin : g_window
-    logic [  QP_W-1:0] unfinished;
-    logic [LSEQ_W-1:0] tail_diff;
-
-    assign unfinished = chk_ptr_q - done_ptr_q[s];
-    assign tail_diff = chk_need_seq - tail_seq_q[s];
-    assign chk_out[s] = (!unfinished[QP_W-1] && (unfinished >= QP_W'(chk_back_q)))
-                     || (rel_tail[s] && !tail_diff[LSEQ_W-1]);
-    assign drop_start[s] = chk_fire && chk_out[s] && !drop_q[s];
-  end
+  csd_depth_out_window #(
+      .QP_W   (QP_W),
+      .STREAMS(STREAMS)
+  ) u_window (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_all_params    (csr_all_params),
+      .in_all_now        (in_all_now),
+      .queue_win_wr_ptr  (wr_ptr_q),
+      .queue_win_rt_ptr  (rt_ptr_q),
+      .queue_win_retire  (retire),
+      .win_queue_ptr     (chk_ptr),
+      .queue_win_frame   (queue_meta_q[chk_slot].frame),
+      .queue_win_seq     (queue_meta_q[chk_slot].seq),
+      .queue_win_ts      (queue_meta_q[chk_slot].ts),
+      .queue_win_back    (queue_back_q[chk_slot]),
+      .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
+      .top_win_tail      (rel_tail),
+      .top_win_tail_seq  (tail_seq_q),
+      .top_win_drop      (drop_q),
+      .win_top_drop_start(drop_start)
+  );
 
   // Drops. A dropping stream gives up every line it has been handed, finishing
   // only the one it is sending, and its stages are emptied for ABORT_CYCLES.
   for (genvar s = 0; s < STREAMS; s++) begin : g_drop
     logic [QP_W-1:0] ahead;
 
-    assign ahead = ctl_next - chk_ptr_q;
+    assign ahead = ctl_next - chk_ptr;
     assign flush[s] = abort_q[s] || (abort_cnt_q[s] != '0);
     assign held_off[s] = drop_q[s] || flush[s] || rel_busy[s];
 
@@ -756,9 +687,9 @@ module csd_depth_out
         end
         if (drop_start[s]) begin
           drop_q[s] <= 1'b1;
-          drop_ptr_q[s] <= chk_ptr_q;
+          drop_ptr_q[s] <= chk_ptr;
           passed_q[s] <= (ahead != '0) && !ahead[QP_W-1];
-          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0] + QA_W'(line_done[s])].seq;
+          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
         end else if (issue && drop_end[s]) begin
           drop_q[s] <= 1'b0;
         end else if (skip[s] && (ctl_ptr_q == drop_ptr_q[s])) begin
@@ -769,7 +700,7 @@ module csd_depth_out
   end
 
   assign lost[S_DISP] = (abort_q[S_DISP] ? 4'(disp_q_count) : 4'd0) + 4'(rel_lost[S_DISP]);
-  assign lost[S_CMD] = (abort_q[S_CMD] ? 4'(cmd_q_count) : 4'd0) + 4'(rel_lost[S_CMD]);
+  assign lost[S_CMD]  = (abort_q[S_CMD] ? 4'(cmd_q_count) : 4'd0) + 4'(rel_lost[S_CMD]);
 
   // Next line each reader still needs; while a stream is held off, the line
   // after the last one the line control has handed on or dropped
@@ -849,8 +780,8 @@ module csd_depth_out
     end
   end
 
-  assign synth_path_hold = path_hold_q;
-  assign synth_lbuf_hold = lbuf_hold_q;
+  assign synth_path_hold  = path_hold_q;
+  assign synth_lbuf_hold  = lbuf_hold_q;
 
   // Overruns of dropped and cut lines, owed per stream and paid one a cycle
   assign owed_pay[S_DISP] = (owed_q[S_DISP] != '0);

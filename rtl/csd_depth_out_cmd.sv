@@ -65,7 +65,7 @@ module csd_depth_out_cmd
       pend_q <= 1'b0;
     end else if (top_cmd_abort) begin
       active_q <= 1'b0;
-      pend_q <= issue;
+      pend_q   <= issue;
     end else begin
       pend_q <= issue;
       if (start) begin

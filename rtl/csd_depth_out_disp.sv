@@ -16,11 +16,11 @@ module csd_depth_out_disp
     output logic            [WQ_C_W-1:0] disp_walk_held,
 
     // To the disparity stream
-    input  logic           rel_disp_flush,
-    output logic [ XW-1:0] disp_rel_count,
-    output logic           disp_rel_valid,
-    output csd_depth_pix_t disp_rel_pix,
-    input  logic           rel_disp_pop
+    input  logic                    rel_disp_flush,
+    output logic           [XW-1:0] disp_rel_count,
+    output logic                    disp_rel_valid,
+    output csd_depth_pix_t          disp_rel_pix,
+    input  logic                    rel_disp_pop
 );
 
   localparam int unsigned RAM_A_W = $clog2(WORDQ_WORDS);

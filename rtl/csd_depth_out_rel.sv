@@ -135,7 +135,7 @@ module csd_depth_out_rel
   // Drop: a line is being sent while its first beat has been presented and
   // its last one not taken. Its beats in the source are counted once the
   // source's pipeline has drained, and the source is emptied afterwards.
-  assign in_line = active_q || (tvalid_q && !line_end);
+  assign in_line  = active_q || (tvalid_q && !line_end);
   assign left_now = beats_q - count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

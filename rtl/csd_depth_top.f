@@ -35,6 +35,7 @@ rtl/csd_depth_out_pkg.sv
 rtl/csd_depth_out_walk.sv
 rtl/csd_depth_out_disp.sv
 rtl/csd_depth_out_rel.sv
+rtl/csd_depth_out_window.sv
 rtl/csd_depth_out_cmd.sv
 rtl/csd_depth_out.sv
 rtl/csd_tstore_axi.sv

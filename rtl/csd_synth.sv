@@ -57,19 +57,19 @@ module csd_synth
   localparam int unsigned QP_W = QA_W + 1;
 
   // Line queue
-  csd_line_meta_t                            queue_meta_q   [LINEQ_DEPTH];
+  csd_line_meta_t                            queue_meta_q    [LINEQ_DEPTH];
   logic            [LINEQ_DEPTH-1:0]         queue_late_q;
   logic            [       QP_W-1:0]         wr_ptr_q;
   logic            [       QP_W-1:0]         rt_ptr_q;
-  logic            [       QP_W-1:0]         ctl_ptr_q      [       EYES];
-  logic            [       QP_W-1:0]         done_ptr_q     [       EYES];
+  logic            [       QP_W-1:0]         ctl_ptr_q       [       EYES];
+  logic            [       QP_W-1:0]         done_ptr_q      [       EYES];
   logic                                      push;
   logic                                      retire;
   logic                                      seen_q;
   logic                                      rt_frame;
   logic                                      rt_last;
   csd_synth_need_t                           init_need;
-  logic            [     BACK_W-1:0]         queue_back_q   [LINEQ_DEPTH];
+  logic            [     BACK_W-1:0]         queue_back_q    [LINEQ_DEPTH];
   logic            [     BACK_W-1:0]         push_back;
   logic            [     LINE_W-1:0]         push_line_q;
   logic            [     LINE_W-1:0]         line_count;
@@ -104,47 +104,47 @@ module csd_synth
     CHK_WAIT
   } chk_state_e;
 
-  chk_state_e                                chk_state_q;
-  chk_state_e                                chk_state_d;
-  logic            [       QP_W-1:0]         chk_ptr_q;
-  logic            [     LSEQ_W-1:0]         chk_seq_q;
-  logic            [       TS_W-1:0]         chk_ts_q;
-  logic            [     BACK_W-1:0]         chk_back_q;
-  logic            [      DLY_W-1:0]         chk_delay_q;
-  logic            [       TS_W-1:0]         chk_release_q;
-  logic            [       TS_W-1:0]         chk_deadline_q;
-  logic            [       TS_W-1:0]         chk_diff;
-  logic                                      chk_dead_q;
-  logic                                      chk_fire;
-  logic                                      chk_skip;
-  logic            [     LSEQ_W-1:0]         chk_need_seq;
-  logic            [       EYES-1:0]         chk_out;
+  chk_state_e                   chk_state_q;
+  chk_state_e                   chk_state_d;
+  logic            [  QP_W-1:0] chk_ptr_q;
+  logic            [LSEQ_W-1:0] chk_seq_q;
+  logic            [  TS_W-1:0] chk_ts_q;
+  logic            [BACK_W-1:0] chk_back_q;
+  logic            [ DLY_W-1:0] chk_delay_q;
+  logic            [  TS_W-1:0] chk_release_q;
+  logic            [  TS_W-1:0] chk_deadline_q;
+  logic            [  TS_W-1:0] chk_diff;
+  logic                         chk_dead_q;
+  logic                         chk_fire;
+  logic                         chk_skip;
+  logic            [LSEQ_W-1:0] chk_need_seq;
+  logic            [  EYES-1:0] chk_out;
 
   // Drops
-  logic            [       EYES-1:0]         drop_q;
-  logic            [       EYES-1:0]         drop_start;
-  logic            [       EYES-1:0]         abort_q;
-  logic            [       EYES-1:0]         passed_q;
-  logic            [       QP_W-1:0]         drop_ptr_q     [       EYES];
-  logic            [       EYES-1:0]         skip;
-  logic            [       EYES-1:0]         skip_end;
-  logic            [       QP_W-1:0]         ctl_next       [       EYES];
-  logic            [       QP_W-1:0]         done_now       [       EYES];
-  csd_line_meta_t  [       EYES-1:0]         ctl_meta;
-  csd_synth_need_t [       EYES-1:0]         take_need_q;
-  logic            [     LSEQ_W-1:0]         tail_seq_q     [       EYES];
-  logic            [     OWED_W-1:0]         owed_q         [       EYES];
-  logic            [       EYES-1:0]         owed_pay;
+  logic            [  EYES-1:0] drop_q;
+  logic            [  EYES-1:0] drop_start;
+  logic            [  EYES-1:0] abort_q;
+  logic            [  EYES-1:0] passed_q;
+  logic            [  QP_W-1:0] drop_ptr_q     [EYES];
+  logic            [  EYES-1:0] skip;
+  logic            [  EYES-1:0] skip_end;
+  logic            [  QP_W-1:0] ctl_next       [EYES];
+  logic            [  QP_W-1:0] done_now       [EYES];
+  csd_line_meta_t  [  EYES-1:0] ctl_meta;
+  csd_synth_need_t [  EYES-1:0] take_need_q;
+  logic            [LSEQ_W-1:0] tail_seq_q     [EYES];
+  logic            [OWED_W-1:0] owed_q         [EYES];
+  logic            [  EYES-1:0] owed_pay;
 
   // Holds
-  logic            [     LSEQ_W-1:0]         path_diff;
-  logic            [     LSEQ_W-1:0]         lbuf_diff;
-  logic                                      path_old_frame;
-  logic            [     LINE_W-1:0]         path_old_line;
-  logic            [     LSEQ_W-1:0]         lbuf_old_seq;
-  csd_path_mark_t                            path_hold_q;
-  csd_hold_t                                 lbuf_hold_q;
-  csd_evt_t                                  evt_q;
+  logic            [LSEQ_W-1:0] path_diff;
+  logic            [LSEQ_W-1:0] lbuf_diff;
+  logic                         path_old_frame;
+  logic            [LINE_W-1:0] path_old_line;
+  logic            [LSEQ_W-1:0] lbuf_old_seq;
+  csd_path_mark_t               path_hold_q;
+  csd_hold_t                    lbuf_hold_q;
+  csd_evt_t                     evt_q;
 
   // Queue fill and retire
   assign push = lbuf_synth_meta_valid && ((wr_ptr_q - rt_ptr_q) != QP_W'(LINEQ_DEPTH));
@@ -248,9 +248,9 @@ module csd_synth
 
   // Eyes
   for (genvar e = 0; e < EYES; e++) begin : g_eye
-    assign ctl_meta[e] = queue_meta_q[ctl_ptr_q[e][QA_W-1:0]];
+    assign ctl_meta[e]  = queue_meta_q[ctl_ptr_q[e][QA_W-1:0]];
     assign eye_valid[e] = (ctl_ptr_q[e] != wr_ptr_q) && !drop_q[e];
-    assign eye_meta[e] = ctl_meta[e];
+    assign eye_meta[e]  = ctl_meta[e];
 
     csd_synth_eye #(
         .EYE(e)
@@ -358,7 +358,7 @@ module csd_synth
   // checked one are unfinished, or when the line it is still finishing after
   // a drop lies at or before the last line that must be finished.
   for (genvar e = 0; e < EYES; e++) begin : g_window
-    logic [QP_W-1:0] unfinished;
+    logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
 
     assign unfinished = chk_ptr_q - done_ptr_q[e];
@@ -402,7 +402,7 @@ module csd_synth
           drop_q[e] <= 1'b1;
           drop_ptr_q[e] <= chk_ptr_q;
           passed_q[e] <= (ahead != '0) && !ahead[QP_W-1];
-          tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0] + QA_W'(eye_line_done[e])].seq;
+          tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0]+QA_W'(eye_line_done[e])].seq;
         end else if (drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && skip_end[e]) begin
           drop_q[e] <= 1'b0;
         end else if (skip[e] && (ctl_ptr_q[e] == drop_ptr_q[e])) begin

@@ -27,11 +27,11 @@ module csd_synth_eye
     output logic           eye_queue_late,
 
     // Drops
-    input  logic            queue_eye_drop,
-    input  logic            queue_eye_abort,
-    input  csd_synth_need_t queue_eye_need,
-    output logic [     2:0] eye_queue_lost,
-    output logic            eye_queue_tail,
+    input  logic                  queue_eye_drop,
+    input  logic                  queue_eye_abort,
+    input  csd_synth_need_t       queue_eye_need,
+    output logic            [2:0] eye_queue_lost,
+    output logic                  eye_queue_tail,
 
     // Camera words
     output logic           [CAMS-1:0] eye_lbuf_rd_req,

@@ -270,7 +270,7 @@ module csd_synth_out
   // Drop: a line is being sent while its first pixel has been presented and
   // its last one not taken. Its pixels in the queue are counted once the
   // blend pipeline has drained into it, and the queue is emptied afterwards.
-  assign in_line = active_q || (tvalid_q && !line_end);
+  assign in_line  = active_q || (tvalid_q && !line_end);
   assign left_now = line_q.width - count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -119,7 +119,7 @@ module csd_synth_walk
     end else if (eye_walk_abort) begin
       cur_valid_q <= 1'b0;
       nxt_valid_q <= 1'b0;
-      rd_pend_q <= 1'b0;
+      rd_pend_q   <= 1'b0;
     end else begin
       rd_pend_q <= rd_issue;
       if (start) begin

@@ -7,7 +7,8 @@ DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
 DEPTH_OUT_RTL := rtl/csd_pkg.sv rtl/csd_depth_out_pkg.sv rtl/csd_fifo.sv rtl/csd_fifo_chk.sv \
   rtl/csd_ram_sp.sv rtl/csd_depth_out_walk.sv rtl/csd_depth_out_disp.sv \
-  rtl/csd_depth_out_rel.sv rtl/csd_depth_out_cmd.sv rtl/csd_depth_out.sv rtl/csd_depth_out_chk.sv
+  rtl/csd_depth_out_rel.sv rtl/csd_depth_out_window.sv rtl/csd_depth_out_cmd.sv \
+  rtl/csd_depth_out.sv rtl/csd_depth_out_chk.sv
 DEPTH_OUT_TB := dv/unit/csd_depth_out/tb_csd_depth_out.sv
 DEPTH_OUT_SEEDS ?= 1 12 29
 

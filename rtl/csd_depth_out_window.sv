@@ -1,0 +1,137 @@
+// Output window check of csd_depth_out.
+// A pointer walks the line queue in order. For each line it forms the deadline
+// from the timestamp, the frame's OUT_DELAY and the lead W / 2 + LEAD_BASE,
+// waits for it and then finds every stream that is outside its window there:
+// too many unfinished lines before the line, or a line still being finished
+// from an earlier drop that lies at or before the last line that must be done.
+
+module csd_depth_out_window
+  import csd_pkg::*;
+  import csd_depth_out_pkg::*;
+#(
+    parameter int unsigned QP_W = 4,
+    parameter int unsigned STREAMS = 2
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input csd_params_t            csr_all_params[2],
+    input logic        [TS_W-1:0] in_all_now,
+
+    // Line queue
+    input  logic [  QP_W-1:0] queue_win_wr_ptr,
+    input  logic [  QP_W-1:0] queue_win_rt_ptr,
+    input  logic              queue_win_retire,
+    output logic [  QP_W-1:0] win_queue_ptr,
+    input  logic              queue_win_frame,
+    input  logic [LSEQ_W-1:0] queue_win_seq,
+    input  logic [  TS_W-1:0] queue_win_ts,
+    input  logic [BACK_W-1:0] queue_win_back,
+
+    // Streams
+    input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
+    input  logic [STREAMS-1:0]             top_win_tail,
+    input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_tail_seq,
+    input  logic [STREAMS-1:0]             top_win_drop,
+    output logic [STREAMS-1:0]             win_top_drop_start
+);
+
+  typedef enum logic [2:0] {
+    CHK_IDLE,
+    CHK_RELEASE,
+    CHK_DEADLINE,
+    CHK_SETTLE,
+    CHK_WAIT
+  } chk_state_e;
+
+  chk_state_e              state_q;
+  chk_state_e              state_d;
+  logic       [  QP_W-1:0] ptr_q;
+  logic       [LSEQ_W-1:0] seq_q;
+  logic       [  TS_W-1:0] ts_q;
+  logic       [BACK_W-1:0] back_q;
+  logic       [ DLY_W-1:0] delay_q;
+  logic       [  TS_W-1:0] lead_q;
+  logic       [  TS_W-1:0] release_q;
+  logic       [  TS_W-1:0] deadline_q;
+  logic       [  TS_W-1:0] diff;
+  logic                    dead_q;
+  logic                    fire;
+  logic                    skip;
+  logic       [LSEQ_W-1:0] need_seq;
+  logic       [    XW-1:0] width;
+  logic       [ DLY_W-1:0] delay;
+
+  // A line that retires before its deadline was dropped on both streams
+  assign skip = queue_win_retire && (queue_win_rt_ptr == ptr_q);
+  assign fire = (state_q == CHK_WAIT) && dead_q && !skip;
+  assign diff = in_all_now - deadline_q;
+  assign need_seq = seq_q - LSEQ_W'(back_q);
+  assign width = queue_win_frame ? csr_all_params[1].width : csr_all_params[0].width;
+  assign delay = queue_win_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      CHK_IDLE: state_d = (ptr_q != queue_win_wr_ptr) ? CHK_RELEASE : CHK_IDLE;
+      CHK_RELEASE: state_d = CHK_DEADLINE;
+      CHK_DEADLINE: state_d = CHK_SETTLE;
+      CHK_SETTLE: state_d = CHK_WAIT;
+      CHK_WAIT: state_d = fire ? CHK_IDLE : CHK_WAIT;
+      default: state_d = CHK_IDLE;
+    endcase
+    if (skip) begin
+      state_d = CHK_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CHK_IDLE;
+      ptr_q   <= '0;
+      dead_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      dead_q  <= !diff[TS_W-1];
+      if (fire || skip) begin
+        ptr_q <= ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Deadline of the line at the pointer
+  always_ff @(posedge clk) begin
+    case (state_q)
+      CHK_IDLE: begin
+        seq_q   <= queue_win_seq;
+        ts_q    <= queue_win_ts;
+        back_q  <= queue_win_back;
+        delay_q <= delay;
+        lead_q  <= TS_W'(width >> 1) + TS_W'(LEAD_BASE);
+      end
+      CHK_RELEASE: begin
+        release_q <= ts_q + TS_W'(delay_q);
+      end
+      CHK_DEADLINE: begin
+        deadline_q <= release_q - lead_q;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign win_queue_ptr = ptr_q;
+
+  // Streams outside their window
+  for (genvar s = 0; s < STREAMS; s++) begin : g_stream
+    logic [  QP_W-1:0] unfinished;
+    logic [LSEQ_W-1:0] tail_diff;
+    logic              outside;
+
+    assign unfinished = ptr_q - top_win_done_ptr[s];
+    assign tail_diff = need_seq - top_win_tail_seq[s];
+    assign outside = (!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
+                  || (top_win_tail[s] && !tail_diff[LSEQ_W-1]);
+    assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
+  end
+
+endmodule
