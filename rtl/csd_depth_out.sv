@@ -291,12 +291,12 @@ module csd_depth_out
   // min(n, ((n + 1) & 3) + 1) lines. Before the first frame there are fewer
   // lines than that, so the count never finds a stream outside.
   assign line_count = push_line_q + 1'b1;
-  assign line_count_tail = (line_count < LINE_W'(4)) ? BACK_W'(line_count)
+  assign line_count_tail = (line_count < LINE_W'(3)) ? BACK_W'(line_count)
                                                      : BACK_W'(line_count[1:0] + 2'd1) + 1'b1;
 
   always_comb begin
     if (lbuf_synth_meta.last) begin
-      push_back = (lbuf_synth_meta.line < LINE_W'(3))
+      push_back = (lbuf_synth_meta.line < LINE_W'(2))
                 ? BACK_W'(lbuf_synth_meta.line + 1'b1)
                 : BACK_W'(lbuf_synth_meta.line[1:0] + 2'd2) + 1'b1;
     end else if (lbuf_synth_meta.line == '0) begin
