@@ -62,10 +62,9 @@ module csd_depth_out_window
   logic       [ DLY_W-1:0] delay;
 
   // A line that retires before its deadline was dropped on both streams
-  assign skip = queue_win_retire && (queue_win_rt_ptr == ptr_q);
-  assign fire = (state_q == CHK_WAIT) && dead_q && !skip;
-  assign diff = in_all_now - deadline_q;
-  assign need_seq = seq_q - LSEQ_W'(back_q);
+  assign skip  = queue_win_retire && (queue_win_rt_ptr == ptr_q);
+  assign fire  = (state_q == CHK_WAIT) && dead_q && !skip;
+  assign diff  = in_all_now - deadline_q;
   assign width = queue_win_frame ? csr_all_params[1].width : csr_all_params[0].width;
   assign delay = queue_win_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
 
@@ -110,6 +109,7 @@ module csd_depth_out_window
       end
       CHK_RELEASE: begin
         release_q <= ts_q + TS_W'(delay_q);
+        need_seq  <= seq_q - LSEQ_W'(back_q);
       end
       CHK_DEADLINE: begin
         deadline_q <= release_q - lead_q;

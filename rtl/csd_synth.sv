@@ -296,7 +296,6 @@ module csd_synth
   assign chk_skip = retire && (rt_ptr_q == chk_ptr_q);
   assign chk_fire = (chk_state_q == CHK_WAIT) && chk_dead_q && !chk_skip;
   assign chk_diff = in_all_now - chk_deadline_q;
-  assign chk_need_seq = chk_seq_q - LSEQ_W'(chk_back_q);
 
   always_comb begin
     chk_state_d = chk_state_q;
@@ -345,6 +344,7 @@ module csd_synth
       end
       CHK_RELEASE: begin
         chk_release_q <= chk_ts_q + TS_W'(chk_delay_q);
+        chk_need_seq  <= chk_seq_q - LSEQ_W'(chk_back_q);
       end
       CHK_DEADLINE: begin
         chk_deadline_q <= chk_release_q - TS_W'(LEAD_CYCLES);

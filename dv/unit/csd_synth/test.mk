@@ -8,7 +8,7 @@ SYNTH_RTL := rtl/csd_pkg.sv rtl/csd_synth_pkg.sv rtl/csd_fifo.sv rtl/csd_fifo_ch
 SYNTH_TB := dv/unit/csd_synth/tb_csd_synth.sv
 SYNTH_SEED ?= 1
 SYNTH_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Irtl \
-  --top-module tb_csd_synth --build-jobs 8
+  --top-module tb_csd_synth --build-jobs $(JOBS)
 
 UNIT_TESTS += test-synth
 
