@@ -253,7 +253,7 @@ module csd_depth_out
     end else begin
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
-        seen_q   <= 1'b1;
+        seen_q <= 1'b1;
         queue_cut_q[wr_ptr_q[QA_W-1:0]] <= 1'b0;
       end
       if (cut && prev_live) begin
@@ -292,13 +292,13 @@ module csd_depth_out
   // lines than that, so the count never finds a stream outside.
   assign line_count = push_line_q + 1'b1;
   assign line_count_tail = (line_count < LINE_W'(3)) ? BACK_W'(line_count)
-                                                     : BACK_W'(line_count[1:0] + 2'd1) + 1'b1;
+                                                     : BACK_W'(2'(line_count[1:0] + 2'd1)) + 1'b1;
 
   always_comb begin
     if (lbuf_synth_meta.last) begin
       push_back = (lbuf_synth_meta.line < LINE_W'(2))
                 ? BACK_W'(lbuf_synth_meta.line + 1'b1)
-                : BACK_W'(lbuf_synth_meta.line[1:0] + 2'd2) + 1'b1;
+                : BACK_W'(2'(lbuf_synth_meta.line[1:0] + 2'd2)) + 1'b1;
     end else if (lbuf_synth_meta.line == '0) begin
       push_back = line_count_tail + 1'b1;
     end else if (lbuf_synth_meta.line <= LINE_W'(4)) begin

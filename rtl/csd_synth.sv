@@ -214,13 +214,13 @@ module csd_synth
   // lines than that, so the count never finds the eye outside.
   assign line_count = push_line_q + 1'b1;
   assign line_count_tail = (line_count < LINE_W'(3)) ? BACK_W'(line_count)
-                                                     : BACK_W'(line_count[1:0] + 2'd1) + 1'b1;
+                                                     : BACK_W'(2'(line_count[1:0] + 2'd1)) + 1'b1;
 
   always_comb begin
     if (lbuf_synth_meta.last) begin
       push_back = (lbuf_synth_meta.line < LINE_W'(2))
                 ? BACK_W'(lbuf_synth_meta.line + 1'b1)
-                : BACK_W'(lbuf_synth_meta.line[1:0] + 2'd2) + 1'b1;
+                : BACK_W'(2'(lbuf_synth_meta.line[1:0] + 2'd2)) + 1'b1;
     end else if (lbuf_synth_meta.line == '0) begin
       push_back = line_count_tail + 1'b1;
     end else if (lbuf_synth_meta.line <= LINE_W'(4)) begin
