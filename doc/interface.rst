@@ -116,7 +116,7 @@ A stream that is outside its window at the deadline of line *y* drops the rest o
 
 A stream that drops lines lets go of the paths and camera lines of every line it gives up, and its path hold steps through every line it drops, so csd_path still sees every frame that has lines when both streams drop a frame whole. The stream that stays ready is not affected, and ``FRAME_DONE`` is set when the frame's last line has left or been dropped on both streams.
 
-For example, in the test build with *W* = 128, *H* = 64, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the deadline of line 17, which needs every line up to 13. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing. A sink that stops at the first beat of line 61 and takes beats again just after the deadline of line 0 of the next frame leaves its window at the deadline of line 63. The stream finishes line 61, drops lines 62 and 63, and since line 61 has not been sent by the deadline of line 0 either, it drops the next frame whole.
+For example, in the test build with *W* = 128, *H* = 64, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the deadline of line 17, which needs every line up to 13. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing, except at the end of a frame. There line 61 must be finished by the deadline of line 63, so a sink that stops at the first beat of line 61 for three line periods makes its stream drop lines 62 and 63 (two overruns, one more if line 61 lost beats), and the next frame is whole. If that sink takes beats again only after the deadline of line 0 of the next frame, line 61 has not been sent by then either, and the stream drops the next frame whole.
 
 In the depth build, the DRAM map is written from the disparity stream's lines. A frame whose disparity stream drops lines writes the lines sent with the beats sent, leaves the dropped lines of its buffer undefined and raises no ``MAP_DONE``.
 

@@ -188,10 +188,11 @@ int test_stream_stall(Env& env, Depth& depth) {
   if (!scene) {
     return finish(env, depth, "depth_stream_stall");
   }
-  // A third frame shows where the second one ends on the command stream
+  // The frame after each stalled one shows where that one ends
   const int first = env.plan_frame(frame_of(cfg, scene, 0));
   const int second = env.plan_frame(frame_of(cfg, scene, 1));
-  env.plan_frame(frame_of(cfg, scene, 2));
+  const int third = env.plan_frame(frame_of(cfg, scene, 2));
+  env.plan_frame(frame_of(cfg, scene, 3));
   depth.snapshot_after_drop = true;
   env.frames_may_end_early = true;
   env.watchdog_extra_periods = cfg.height + cfg.gap_lines;
@@ -216,6 +217,16 @@ int test_stream_stall(Env& env, Depth& depth) {
   }
   env.sinks[DS_CMD].ready_percent = 0;
   env.run(kStallPeriods * cfg.period);
+  env.sinks[DS_CMD].ready_percent = 100;
+
+  // The command stream again at the end of the third frame, for three line
+  // periods from the release time of line 61. The deadline of line 63 needs
+  // line 61, so the stream leaves its window there and drops lines 62 and 63.
+  if (!run_to(env, depth, third, 61 + 48, 0)) {
+    return finish(env, depth, "depth_stream_stall");
+  }
+  env.sinks[DS_CMD].ready_percent = 0;
+  env.run(3 * cfg.period);
   env.sinks[DS_CMD].ready_percent = 100;
 
   depth.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);

@@ -17,6 +17,7 @@ namespace {
 
 constexpr int kResetCycles = 16;
 constexpr int kStallPeriods = 6;
+constexpr int kEndStallPeriods = 3;
 
 bool run_to_line(Env& env, int plan, int line) {
   const uint64_t when = env.plans[plan].start + static_cast<uint64_t>(line) * env.cfg.period;
@@ -48,14 +49,14 @@ int test_eye_stall(Env& env) {
   cfg.regs = scene->regs;
   cfg.prior_en = cfg.prior_en || scene->regs.prior_en;
   env.program(cfg);
-  // A third frame shows where the second one ends on eye1. check_stall, not
+  // The frame after each stalled one shows where that one ends. check_stall, not
   // compare_frames, judges the eye lines.
   env.frames_may_end_early = true;
   env.stall_checked[0] = true;
   env.stall_checked[1] = true;
   env.watchdog_extra_periods = cfg.height + cfg.gap_lines;
-  int plan_index[3] = {0, 0, 0};
-  for (int f = 0; f < 3; ++f) {
+  int plan_index[4] = {0, 0, 0, 0};
+  for (int f = 0; f < 4; ++f) {
     FramePlan plan;
     const size_t n = scene->frames.size();
     plan.image = &scene->frames[f % n];
@@ -76,6 +77,17 @@ int test_eye_stall(Env& env) {
     env.run(kStallPeriods * cfg.period);
     env.sinks[eye].ready_percent = 100;
   }
+
+  // Eye 0 again at the end of the third frame, for three line periods from
+  // the release time of line 61. The deadline of line 63 needs line 61, so
+  // the eye leaves its window there and drops lines 62 and 63.
+  if (!run_to_line(env, plan_index[2], 61 + 48)) {
+    env.compare_frames();
+    return env.finish("eye_stall");
+  }
+  env.sinks[0].ready_percent = 0;
+  env.run(kEndStallPeriods * cfg.period);
+  env.sinks[0].ready_percent = 100;
 
   env.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
   env.run(64);
