@@ -253,7 +253,7 @@ module csd_depth_out
     end else begin
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
-        seen_q <= 1'b1;
+        seen_q   <= 1'b1;
         queue_cut_q[wr_ptr_q[QA_W-1:0]] <= 1'b0;
       end
       if (cut && prev_live) begin
@@ -280,31 +280,27 @@ module csd_depth_out
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
     end
-    if (cut && prev_live) begin
-      queue_back_q[prev_slot] <= line_count_tail;
-    end
   end
 
   // Window of each line, as the number of lines back to the last one that
-  // must be finished at its deadline: the end of interval i - 2, with i the
-  // interval of the line after. The last interval of a frame of n lines has
-  // min(n, ((n + 1) & 3) + 1) lines. Before the first frame there are fewer
-  // lines than that, so the count never finds a stream outside.
+  // must be finished when it is checked. Only the first line of an interval
+  // is checked (line 0 and lines 4i - 2), against the end of interval i - 2.
+  // The last interval of a frame of n lines has min(n, ((n + 1) & 3) + 1)
+  // lines. 0 means no check. Before the first frame there are fewer lines
+  // than the count, so it never finds a stream outside.
   assign line_count = push_line_q + 1'b1;
   assign line_count_tail = (line_count < LINE_W'(3)) ? BACK_W'(line_count)
                                                      : BACK_W'(2'(line_count[1:0] + 2'd1)) + 1'b1;
 
   always_comb begin
-    if (lbuf_synth_meta.last) begin
-      push_back = (lbuf_synth_meta.line < LINE_W'(2))
-                ? BACK_W'(lbuf_synth_meta.line + 1'b1)
-                : BACK_W'(2'(lbuf_synth_meta.line[1:0] + 2'd2)) + 1'b1;
-    end else if (lbuf_synth_meta.line == '0) begin
+    if (lbuf_synth_meta.line == '0) begin
       push_back = line_count_tail + 1'b1;
-    end else if (lbuf_synth_meta.line <= LINE_W'(4)) begin
-      push_back = BACK_W'(lbuf_synth_meta.line + 1'b1);
+    end else if (lbuf_synth_meta.line == LINE_W'(2)) begin
+      push_back = BACK_W'(3);
+    end else if (lbuf_synth_meta.line[1:0] == 2'b10) begin
+      push_back = BACK_W'(5);
     end else begin
-      push_back = BACK_W'(3'd4 + BACK_W'(2'(lbuf_synth_meta.line[1:0] - 2'd1)));
+      push_back = '0;
     end
   end
 
@@ -626,7 +622,7 @@ module csd_depth_out
       .rel_chk_beats    (cmd_beats)
   );
 
-  // Window check, one queued line at a time at its deadline
+  // Window check, one queued line at a time
   assign chk_slot = chk_ptr[QA_W-1:0];
 
   csd_depth_out_window #(

@@ -14,10 +14,10 @@ package csd_depth_out_pkg;
   localparam int unsigned LEAD_BASE = 64;
   localparam int unsigned WORDQ_WORDS = W_MAX / MAP_PIX + 2 + WALK_SLACK;
 
-  // Queues. A stream held off within its window can still have six lines
-  // to send when the other stream is handed the next one, so each descriptor
-  // FIFO holds eight.
-  localparam int unsigned LINEQ_DEPTH = 8;
+  // Queues. A stream held off within its window can still have seven lines
+  // queued behind the one it sends when the other stream is handed the next
+  // one, so each descriptor FIFO holds eight.
+  localparam int unsigned LINEQ_DEPTH = 16;
   localparam int unsigned DESC_DEPTH = 8;
   localparam int unsigned CMDQ_DEPTH = 4;
   localparam int unsigned PATHQ_DEPTH = 2;

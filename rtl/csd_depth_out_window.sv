@@ -1,9 +1,11 @@
 // Output window check of csd_depth_out.
-// A pointer walks the line queue in order. For each line it forms the deadline
-// from the timestamp, the frame's OUT_DELAY and the lead W / 2 + LEAD_BASE,
-// waits for it and then finds every stream that is outside its window there:
-// too many unfinished lines before the line, or a line still being finished
-// from an earlier drop that lies at or before the last line that must be done.
+// A pointer walks the line queue in order. For the first line of each path
+// interval it forms the check time from the timestamp and the frame's
+// OUT_DELAY, less the lead W / 2 + LEAD_BASE and one minimum line period
+// W + 64, waits for it and then finds every stream that is outside its window
+// there: too many unfinished lines before the line, or a line still being
+// finished from an earlier drop that lies at or before the last line that
+// must be done. Other lines are passed at once.
 
 module csd_depth_out_window
   import csd_pkg::*;
@@ -61,9 +63,9 @@ module csd_depth_out_window
   logic       [    XW-1:0] width;
   logic       [ DLY_W-1:0] delay;
 
-  // A line that retires before its deadline was dropped on both streams
+  // A line that retires before its check was dropped on both streams
   assign skip  = queue_win_retire && (queue_win_rt_ptr == ptr_q);
-  assign fire  = (state_q == CHK_WAIT) && dead_q && !skip;
+  assign fire  = (state_q == CHK_WAIT) && (dead_q || (back_q == '0)) && !skip;
   assign diff  = in_all_now - deadline_q;
   assign width = queue_win_frame ? csr_all_params[1].width : csr_all_params[0].width;
   assign delay = queue_win_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
@@ -97,7 +99,7 @@ module csd_depth_out_window
     end
   end
 
-  // Deadline of the line at the pointer
+  // Check time of the line at the pointer
   always_ff @(posedge clk) begin
     case (state_q)
       CHK_IDLE: begin
@@ -105,7 +107,7 @@ module csd_depth_out_window
         ts_q    <= queue_win_ts;
         back_q  <= queue_win_back;
         delay_q <= delay;
-        lead_q  <= TS_W'(width >> 1) + TS_W'(LEAD_BASE);
+        lead_q  <= TS_W'(width >> 1) + TS_W'(width) + TS_W'(LEAD_BASE + 64);
       end
       CHK_RELEASE: begin
         release_q <= ts_q + TS_W'(delay_q);
@@ -129,8 +131,8 @@ module csd_depth_out_window
 
     assign unfinished = ptr_q - top_win_done_ptr[s];
     assign tail_diff = need_seq - top_win_tail_seq[s];
-    assign outside = (!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
-                  || (top_win_tail[s] && !tail_diff[LSEQ_W-1]);
+    assign outside = (back_q != '0) && ((!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
+                  || (top_win_tail[s] && !tail_diff[LSEQ_W-1]));
     assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
   end
 

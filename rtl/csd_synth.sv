@@ -111,6 +111,7 @@ module csd_synth
   logic            [  TS_W-1:0] chk_ts_q;
   logic            [BACK_W-1:0] chk_back_q;
   logic            [ DLY_W-1:0] chk_delay_q;
+  logic            [  TS_W-1:0] chk_ahead_q;
   logic            [  TS_W-1:0] chk_release_q;
   logic            [  TS_W-1:0] chk_deadline_q;
   logic            [  TS_W-1:0] chk_diff;
@@ -202,31 +203,29 @@ module csd_synth
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
       if (prev_queued && (queue_meta_q[prev_slot].frame != lbuf_synth_meta.frame)) begin
         queue_meta_q[prev_slot].last <= 1'b1;
-        queue_back_q[prev_slot] <= line_count_tail;
       end
     end
   end
 
   // Window of each line, as the number of lines back to the last one that
-  // must be finished at its deadline: the end of interval i - 2, with i the
-  // interval of the line after. The last interval of a frame of n lines has
-  // min(n, ((n + 1) & 3) + 1) lines. Before the first frame there are fewer
-  // lines than that, so the count never finds the eye outside.
+  // must be finished when it is checked. Only the first line of an interval
+  // is checked (line 0 and lines 4i - 2), against the end of interval i - 2.
+  // The last interval of a frame of n lines has min(n, ((n + 1) & 3) + 1)
+  // lines. 0 means no check. Before the first frame there are fewer lines
+  // than the count, so it never finds a stream outside.
   assign line_count = push_line_q + 1'b1;
   assign line_count_tail = (line_count < LINE_W'(3)) ? BACK_W'(line_count)
                                                      : BACK_W'(2'(line_count[1:0] + 2'd1)) + 1'b1;
 
   always_comb begin
-    if (lbuf_synth_meta.last) begin
-      push_back = (lbuf_synth_meta.line < LINE_W'(2))
-                ? BACK_W'(lbuf_synth_meta.line + 1'b1)
-                : BACK_W'(2'(lbuf_synth_meta.line[1:0] + 2'd2)) + 1'b1;
-    end else if (lbuf_synth_meta.line == '0) begin
+    if (lbuf_synth_meta.line == '0) begin
       push_back = line_count_tail + 1'b1;
-    end else if (lbuf_synth_meta.line <= LINE_W'(4)) begin
-      push_back = BACK_W'(lbuf_synth_meta.line + 1'b1);
+    end else if (lbuf_synth_meta.line == LINE_W'(2)) begin
+      push_back = BACK_W'(3);
+    end else if (lbuf_synth_meta.line[1:0] == 2'b10) begin
+      push_back = BACK_W'(5);
     end else begin
-      push_back = BACK_W'(3'd4 + BACK_W'(2'(lbuf_synth_meta.line[1:0] - 2'd1)));
+      push_back = '0;
     end
   end
 
@@ -291,10 +290,11 @@ module csd_synth
     );
   end
 
-  // Window check, one queued line at a time at its deadline. A line that
-  // retires before its deadline has been dropped on both eyes and is passed.
+  // Window check, one queued line at a time, one minimum line period W + 64
+  // before its deadline. A line that retires before then has been dropped on
+  // both eyes and is passed.
   assign chk_skip = retire && (rt_ptr_q == chk_ptr_q);
-  assign chk_fire = (chk_state_q == CHK_WAIT) && chk_dead_q && !chk_skip;
+  assign chk_fire = (chk_state_q == CHK_WAIT) && (chk_dead_q || (chk_back_q == '0)) && !chk_skip;
   assign chk_diff = in_all_now - chk_deadline_q;
 
   always_comb begin
@@ -337,17 +337,19 @@ module csd_synth
   always_ff @(posedge clk) begin
     unique case (chk_state_q)
       CHK_IDLE: begin
-        chk_seq_q   <= queue_meta_q[chk_ptr_q[QA_W-1:0]].seq;
-        chk_ts_q    <= queue_meta_q[chk_ptr_q[QA_W-1:0]].ts;
-        chk_back_q  <= queue_back_q[chk_ptr_q[QA_W-1:0]];
+        chk_seq_q <= queue_meta_q[chk_ptr_q[QA_W-1:0]].seq;
+        chk_ts_q <= queue_meta_q[chk_ptr_q[QA_W-1:0]].ts;
+        chk_back_q <= queue_back_q[chk_ptr_q[QA_W-1:0]];
         chk_delay_q <= csr_all_params[queue_meta_q[chk_ptr_q[QA_W-1:0]].frame].out_delay;
+        chk_ahead_q <= TS_W'(LEAD_CYCLES + 64)
+                     + TS_W'(csr_all_params[queue_meta_q[chk_ptr_q[QA_W-1:0]].frame].width);
       end
       CHK_RELEASE: begin
         chk_release_q <= chk_ts_q + TS_W'(chk_delay_q);
         chk_need_seq  <= chk_seq_q - LSEQ_W'(chk_back_q);
       end
       CHK_DEADLINE: begin
-        chk_deadline_q <= chk_release_q - TS_W'(LEAD_CYCLES);
+        chk_deadline_q <= chk_release_q - chk_ahead_q;
       end
       default: begin
       end
@@ -363,8 +365,8 @@ module csd_synth
 
     assign unfinished = chk_ptr_q - done_ptr_q[e];
     assign tail_diff = chk_need_seq - tail_seq_q[e];
-    assign chk_out[e] = (!unfinished[QP_W-1] && (unfinished >= QP_W'(chk_back_q)))
-                     || (eye_tail[e] && !tail_diff[LSEQ_W-1]);
+    assign chk_out[e] = (chk_back_q != '0) && ((!unfinished[QP_W-1]
+                     && (unfinished >= QP_W'(chk_back_q))) || (eye_tail[e] && !tail_diff[LSEQ_W-1]));
     assign drop_start[e] = chk_fire && chk_out[e] && !drop_q[e];
   end
 

@@ -16,7 +16,7 @@ package csd_synth_pkg;
   localparam int unsigned WORDQ_DEPTH = 4;
   localparam int unsigned PIXQ_DEPTH = 16;
   localparam int unsigned DESC_DEPTH = 4;
-  localparam int unsigned LINEQ_DEPTH = 8;
+  localparam int unsigned LINEQ_DEPTH = 16;
 
   // Stream drops: cycles to empty an eye's stages, enough for the pending
   // column FIFO, and the lines back to the last one that must be finished

@@ -698,7 +698,7 @@ module tb_csd_depth_out;
       if (u_dut.cut) begin
         if (!u_dut.prev_live) cov_cut[3]++;
         else if (u_dut.ctl_ptr_q == u_dut.wr_ptr_q) cov_cut[2]++;
-        else if (u_dut.ctl_ptr_q[2:0] == u_dut.prev_slot) cov_cut[1]++;
+        else if (u_dut.ctl_ptr_q[$clog2(csd_depth_out_pkg::LINEQ_DEPTH)-1:0] == u_dut.prev_slot) cov_cut[1]++;
         else cov_cut[0]++;
       end
 
