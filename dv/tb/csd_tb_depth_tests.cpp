@@ -220,8 +220,9 @@ int test_stream_stall(Env& env, Depth& depth) {
   env.sinks[DS_CMD].ready_percent = 100;
 
   // The command stream again at the end of the third frame, for three line
-  // periods from the release time of line 61. The deadline of line 63 needs
-  // line 61, so the stream leaves its window there and drops lines 62 and 63.
+  // periods from the release time of line 61. Line 61 is next needed at the
+  // check of line 0 of the fourth frame, so lines 61 to 63 leave late but
+  // whole.
   if (!run_to(env, depth, third, 61 + 48, 0)) {
     return finish(env, depth, "depth_stream_stall");
   }
@@ -268,6 +269,7 @@ int test_stream_stall(Env& env, Depth& depth) {
     stream.name = depth.name(s);
     stream.lines = &depth.sinks[s].lines;
     stream.lead = cfg.width / 2 + 64;
+    stream.check_ahead = cfg.width + 64;
     stream.lost_beat = 0;
     overruns += check_stall(env, stream, [&, s](int f, int y, std::vector<uint32_t>* beats,
                                                 bool* err) { return line_of(s, f, y, beats, err); });

@@ -79,8 +79,8 @@ int test_eye_stall(Env& env) {
   }
 
   // Eye 0 again at the end of the third frame, for three line periods from
-  // the release time of line 61. The deadline of line 63 needs line 61, so
-  // the eye leaves its window there and drops lines 62 and 63.
+  // the release time of line 61. Line 61 is next needed at the check of line
+  // 0 of the fourth frame, so lines 61 to 63 leave late but whole.
   if (!run_to_line(env, plan_index[2], 61 + 48)) {
     env.compare_frames();
     return env.finish("eye_stall");
@@ -102,6 +102,7 @@ int test_eye_stall(Env& env) {
     stream.name = eye == 0 ? "eye0" : "eye1";
     stream.lines = &env.sinks[eye].lines;
     stream.lead = kLead;
+    stream.check_ahead = cfg.width + 64;
     stream.lost_beat = kBlack;
     auto line_of = [&, eye](int f, int y, std::vector<uint32_t>* beats, bool* err) {
       if (f >= static_cast<int>(env.expected.size()) || !env.frames[f].compare ||

@@ -26,22 +26,19 @@ struct Slot {
   Window window = Window::in;
 };
 
-// Lines from the last one that must be finished back to line y: the end of
-// interval i - 2, with i the interval of the line after y and the intervals
-// of a frame holding lines 4i - 2 to 4i + 1. 0 when there is no frame before
-// to count back into.
-int window_back(int y, int lines_in, int prev_lines) {
+// Lines from the last one that must be finished back to line y when line y
+// is checked, 0 when it is not. Only the first line of a path interval is
+// checked (line 0 and lines 4i - 2), against the end of interval i - 2, and
+// the intervals of a frame hold lines 4i - 2 to 4i + 1.
+int window_back(int y, int prev_lines) {
   auto last_interval = [](int lines) { return std::min(lines, ((lines + 1) & 3) + 1); };
-  if (y + 1 == lines_in) {
-    return last_interval(lines_in);
-  }
   if (y == 0) {
     return prev_lines > 0 ? 1 + last_interval(prev_lines) : 0;
   }
-  if (y <= 4) {
-    return prev_lines > 0 ? y + 1 : 0;
+  if (y == 2) {
+    return prev_lines > 0 ? 3 : 0;
   }
-  return 4 + ((y - 1) & 3);
+  return (y % 4 == 2) ? 5 : 0;
 }
 
 }  // namespace
@@ -69,9 +66,9 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
     env.fail("%s: %zu lines belong to no input frame in order", stream.name, lines.size() - k);
   }
 
-  // Every line that entered, and the window at its deadline: every line up
-  // to the end of interval i - 2 sent or dropped by then, with i the interval
-  // of the line after
+  // Every line that entered, and the window at its check, W + 64 cycles before
+  // the deadline of the first line of interval i: every line up to the end of
+  // interval i - 2 sent or dropped by then
   std::vector<Slot> slots;
   std::vector<int> back;
   for (size_t f = 0; f < env.frames.size(); ++f) {
@@ -84,9 +81,10 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
       slot.frame = static_cast<int>(f);
       slot.line = y;
       slot.sent = y < sent[f] ? first[f] + y : -1;
-      slot.deadline = static_cast<int64_t>(frame.line_ts[y]) + frame.out_delay - stream.lead;
+      slot.deadline = static_cast<int64_t>(frame.line_ts[y]) + frame.out_delay - stream.lead -
+                      stream.check_ahead;
       slots.push_back(slot);
-      back.push_back(window_back(y, lines_in, has_prev ? prev_lines : -1));
+      back.push_back(window_back(y, has_prev ? prev_lines : -1));
     }
   }
   int64_t last_done = -1;  // last sent line up to the end of interval i - 2
@@ -143,12 +141,12 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
       env.lost_lines[stream.stream].insert(std::make_tuple(frame.epoch, frame.ordinal, slot.line));
       if (slot.line == sent[slot.frame]) {
         bool left = false;
-        for (size_t j = i; j < slots.size() && j <= i + 6; ++j) {
+        for (size_t j = i; j < slots.size() && j <= i + 8; ++j) {
           left = left || slots[j].window != Window::in;
         }
         if (!left) {
           env.fail("%s frame %d.%d ends after %d lines, but the stream was within its window at "
-                   "the deadlines of the seven lines from there",
+                   "the checks of the eight lines from there",
                    stream.name, frame.epoch, frame.ordinal, slot.line);
         }
         ends += " " + std::to_string(frame.epoch) + "." + std::to_string(frame.ordinal) +
@@ -160,7 +158,7 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
     const EyeLineRec& got = lines[slot.sent];
     if (slot.window == Window::out) {
       env.fail("%s frame %d.%d line %d was sent, but the stream was outside its window at its "
-               "deadline",
+               "check",
                stream.name, got.epoch, got.frame, got.line);
     }
     std::vector<uint32_t> want;
@@ -200,7 +198,7 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
     }
   }
 
-  // Deadlines outside the window, for the log
+  // Checks outside the window, for the log
   std::string outside;
   for (const Slot& slot : slots) {
     if (slot.window != Window::in && outside.size() < 160) {
@@ -210,7 +208,7 @@ int check_stall(Env& env, const StallStream& stream, const ExpectedLine& expecte
     }
   }
   std::printf("%s: %d lines whole, %d with lost beats, %d dropped; frames ended early:%s; "
-              "deadlines outside the window (? within %lld cycles):%s\n",
+              "checks outside the window (? within %lld cycles):%s\n",
               stream.name, whole, partial, dropped, ends.empty() ? " none" : ends.c_str(),
               static_cast<long long>(kWindowSlack), outside.empty() ? " none" : outside.c_str());
   return overruns;

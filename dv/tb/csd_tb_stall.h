@@ -18,6 +18,7 @@ struct StallStream {
   const char* name = "";
   const std::vector<EyeLineRec>* lines = nullptr;
   int lead = 0;            // cycles from a line's deadline to its release time
+  int check_ahead = 0;     // cycles from the window check to the deadline, W + 64
   uint32_t lost_beat = 0;  // black on an eye, zero on a depth stream
 };
 
