@@ -343,7 +343,7 @@ The last three columns are measured by the ``seams`` phase of ``make test-depth_
 Output backpressure
 -------------------
 
-Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 8 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For each line it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead, waits for that deadline and then compares every stream's finished pointer with the line. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the deadline cycle counts as finished.
+Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64, waits for that check time and then compares every stream's finished pointer with the line. Other lines are passed at once. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
 
@@ -352,22 +352,22 @@ Each line carries its window as the number of lines back to the last line that m
 
    * - line *y*
      - lines back
-   * - last line of its frame, of *n* lines
-     - ``min(n, ((n + 1) & 3) + 1)``, the lines of the frame's last interval
    * - 0
-     - 1 plus the lines of the last interval of the frame before
-   * - 1 to 4
-     - *y* + 1
-   * - 5 and later
-     - ``4 + ((y - 1) & 3)``
+     - 1 plus the lines of the last interval of the frame before, ``min(n, ((n + 1) & 3) + 1)`` for a frame of *n* lines
+   * - 2
+     - 3
+   * - 6, 10, 14, ...
+     - 5
+   * - any other
+     - none, not checked
 
-A frame closed early gets its last line's count when the next frame's line 0 is queued, together with the ``last`` flag. A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream within its window has at most six unfinished lines before the one being checked, so the queue of eight holds every line the check needs.
+A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already granted are taken and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and no longer waits for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have six lines to send when the other stream is handed the next one. The line control also waits while a stream's stages are emptied, which delays a line by at most 13 cycles against the 51 cycles by which the first disparity word is ahead of the release time.
+From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and no longer waits for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. The line control also waits while a stream's stages are emptied, which delays a line by at most 13 cycles against the 51 cycles by which the first disparity word is ahead of the release time.
 
-While a stream drops lines, empties its stages or finishes a line, its path hold and its camera hold are the line after the last one it took or skipped. The hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame.
+While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. csd_depth_out's camera hold follows the retired lines as before. The hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame.
 
 Frame parameter sets
 --------------------

@@ -83,44 +83,40 @@ Output backpressure
 
 Every output stream runs under its own ``tready``: the two eyes of ``csd_top``, and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, each as soon as the line before it has left, and the stream catches up by sending its lines back to back. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
 
-The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. An interval is built into the slot of the interval two before it, once both streams have finished reading that one, and a build takes less than a line period.
+The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. Interval *i* is built into the slot of interval *i* - 2 once both streams have finished reading that one, and the build fetches the words of its two base paths in about *W*/2 cycles.
 
-The *deadline* of line *y* is its release time less the stream's lead (191 cycles for an eye in the test build and 287 at full size, ``W/2 + 64`` for the disparity and command streams). Let *i* be the interval of the line after *y*, which for the last line of a frame is interval 0 of the next frame. A stream is within its window at the deadline of line *y* when it has finished every line up to the end of interval *i* - 2 by then. A line is finished once its last beat has been transferred or the line has been dropped, and a transfer in the deadline cycle itself counts. Intervals are counted across frame boundaries, so intervals -1 and -2 of a frame are the last two intervals of the frame before. The check comes one line period before the other stream needs interval *i*, which leaves time for the build whether the stream is found within its window or not.
+The *deadline* of line *y* is its release time less the stream's lead (191 cycles for an eye in the test build and 287 at full size, ``W/2 + 64`` for the disparity and command streams). The window is checked once per interval, one minimum line period (*W* + 64 cycles) before the deadline of the interval's first line, which is line 0 or line 4i - 2. At that check the stream must have finished every line up to the end of interval *i* - 2. A line is finished once its last beat has been transferred or the line has been dropped, and a transfer in the cycle of the check itself counts. Intervals are counted across frame boundaries, so intervals -1 and -2 of a frame are the last two intervals of the frame before. The other stream needs interval *i* at the deadline of its first line, so the build fits after the check whether the stream is found within its window or not.
 
-The table gives the last line that must be finished at the deadline of line *y* in frames of 64 lines.
+The table gives the last line that must be finished at each check in frames of 64 lines.
 
 .. list-table::
    :header-rows: 1
 
-   * - line *y*
+   * - line checked
      - finished up to
    * - 0
      - line 61 of the frame before
-   * - 1 to 4
+   * - 2
      - line 63 of the frame before
-   * - 5 to 8, 9 to 12, ..., 57 to 60
-     - line 1, 5, ..., 53
-   * - 61, 62
-     - line 57
-   * - 63
-     - line 61
+   * - 6, 10, ..., 62
+     - line 1, 5, ..., 57
 
-In a frame closed early after *L* lines, the last interval starts at line ``max(0, 4 floor((L + 1) / 4) - 2)``, so the last line of such a frame and line 0 of the next look back to the line before that one.
+In a frame closed early after *L* lines, the last interval starts at line ``max(0, 4 floor((L + 1) / 4) - 2)``, and the check of line 0 of the next frame looks back to the line before that one.
 
-A stream that is outside its window at the deadline of line *y* drops the rest of the frame of line *y*, and the user sees the following:
+A stream that is outside its window at the check of line *y* drops the rest of the frame of line *y*, and the user sees the following:
 
 - the stream finishes the line it is sending, that is, the line whose first beat has been presented and whose last beat has not been transferred. Beats of that line that had not reached the stream's output buffer when the stream left its window are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
 - no later line of that frame is sent, so on this stream the frame ends early, as a frame closed by missing lines does. When line *y* belongs to the frame after the one being sent, the rest of both frames is dropped.
 - each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines. The overruns of the lines in flight are counted when the stream leaves its window, the overrun of a line that loses beats when its first black or zero beat is loaded, and the overrun of every later line of the frame no later than that line's deadline.
-- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the deadline of line 0.
+- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the check of line 0.
 
 A stream that drops lines lets go of the paths and camera lines of every line it gives up, and its path hold steps through every line it drops, so csd_path still sees every frame that has lines when both streams drop a frame whole. The stream that stays ready is not affected, and ``FRAME_DONE`` is set when the frame's last line has left or been dropped on both streams.
 
-For example, in the test build with *W* = 128, *H* = 64, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the deadline of line 17, which needs every line up to 13. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing, except at the end of a frame. There line 61 must be finished by the deadline of line 63, so a sink that stops at the first beat of line 61 for three line periods makes its stream drop lines 62 and 63 (two overruns, one more if line 61 lost beats), and the next frame is whole. If that sink takes beats again only after the deadline of line 0 of the next frame, line 61 has not been sent by then either, and the stream drops the next frame whole.
+For example, in the test build with *W* = 128, *H* = 64, *P* = 512 and ``OUT_DELAY`` = 48 *P*, a disparity sink that stops at the first beat of line 12 and takes beats again six line periods later has not received line 12 by the check of line 18, 320 cycles before its release time, which needs every line up to 13. The stream then finishes line 12, drops lines 13 to 63 (51 overruns, one more if line 12 lost beats) and is whole again from line 0 of the next frame. In the same configuration, a sink that stops once for at most three line periods keeps its stream within its window and loses nothing. At the end of a frame the next check is that of line 0 of the next frame, so a sink that stops at the first beat of line 61 for three line periods only delays lines 61 to 63. If it takes beats again only after the check of line 0 of the next frame, line 61 has not been sent by then, and the stream drops lines 62 and 63 and the whole next frame.
 
 In the depth build, the DRAM map is written from the disparity stream's lines. A frame whose disparity stream drops lines writes the lines sent with the beats sent, leaves the dropped lines of its buffer undefined and raises no ``MAP_DONE``.
 
-An eye renders from the Y/C ring too. Within its window an eye can still be rendering camera line *z* at the deadline of line *z* + 7, about ``7 P + OUT_DELAY`` after the line entered, while the ring of 52 lines keeps it for 52 *P*. At every ``OUT_DELAY`` above ``45 P`` plus the eye's lead, which includes the whole legal range, an eye held off for more than about three line periods can therefore find the camera line it renders overwritten, and the ring counts that as an overrun of its own.
+An eye renders from the Y/C ring too. Within its window an eye can still be rendering camera line *z* at the check of line *z* + 8, about ``8 P + OUT_DELAY`` after the line entered, less the lead and *W* + 64, while the ring of 52 lines keeps it for 52 *P*. At the reset value of 48 *P* and above, an eye held off for more than about three line periods can therefore find the camera line it renders overwritten, and the ring counts that as an overrun of its own.
 
 Input errors
 ------------

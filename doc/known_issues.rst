@@ -88,9 +88,9 @@ Weaknesses
    * - ``csd_tstore``
      - the ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench, since both matchers take the answer to their one outstanding request. They are kept because the same fields carry the rows from csd_dense into csd_tstore, the answer drives them from the request register that the slot lookup reads anyway, and no synthesized module reads them.
    * - ``csd_synth``
-     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 8 lines apart.
+     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 16 lines apart.
    * - ``csd_synth``, ``csd_lbuf``
-     - within its window an eye can still be rendering camera line *z* at the deadline of line *z* + 7, which at every legal ``OUT_DELAY`` is after the Y/C ring has overwritten that line (``interface.rst``). In ``top-eye_stall`` the drop at the deadline of line 17 comes before the held sink takes beats again, so line 12 keeps the pixels blended before the stall, is finished black and counts one overrun. A sink that takes beats again between the overwrite and that deadline would get pixels rendered from the new camera line. ``csd_lbuf`` counted no overrun when camera line 64 overwrote line 12 while the held eye's hold was still on it (``CNT_OVERRUN`` reads exactly the overruns of the two eye streams in ``top-eye_stall``). Why the ring does not count it has not been looked into.
+     - within its window an eye can still be rendering camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more is after the Y/C ring has overwritten that line (``interface.rst``). In ``top-eye_stall`` the drop at the check of line 18 comes before the held sink takes beats again, so line 12 keeps the pixels blended before the stall, is finished black and counts one overrun. A sink that takes beats again between the overwrite and that check would get pixels rendered from the new camera line. ``csd_lbuf`` counted no overrun when camera line 64 overwrote line 12 while the held eye's hold was still on it (``CNT_OVERRUN`` reads exactly the overruns of the two eye streams in ``top-eye_stall``). Why the ring does not count it has not been looked into.
    * - output backpressure
      - no test stops both sinks for a frame or more, so the hold stepping through a frame dropped on both streams (review finding 2 of the fourth table in ``design_review.rst``) is not covered, and neither is a frame dropped whole because a stream still finishes a line at the deadline of line 0, since the stall checker does not follow a frame with no line sent. The unit tests of ``csd_synth`` and ``csd_depth_out`` have no drop case. The ``heavy`` phase of ``make test-depth_out`` keeps both streams within their windows by a longer line period, because every line it checks must leave.
    * - output backpressure
