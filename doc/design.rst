@@ -369,6 +369,8 @@ From then on the stream skips queued lines up to the first line 0 after the chec
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. csd_depth_out's camera hold follows the retired lines as before. The hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame.
 
+The window check, the drops and the longer queues cost area. At the layout size csd_synth synthesizes to 70,413 cells and 11,434 flop bits (61,486 and 10,555 before) with a worst setup slack of +625.7 ps at the slow corner, and csd_depth_out to 25,521 cells and 4,124 flop bits with +595.3 ps (``make synth-csd_synth SYN_SIZE=layout``, ``make synth-csd_depth_out SYN_SIZE=layout``). The full size has not been run since.
+
 Frame parameter sets
 --------------------
 
