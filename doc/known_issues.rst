@@ -16,8 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``, ``top-scene_offset_pos``
      - these hold the RTL to the accuracy targets on scenes where the algorithm itself misses them at 128x64 (see the accuracy row below). The RTL equals the model on every stage in both tests.
-   * - ``top-depth_stream_stall``, ``top-eye_stall``
-     - one output stream's sink is held off for six line periods while the other's stays ready, first on one stream and then on the other (disparity and command streams of ``csd_depth_top``, the two eyes of ``csd_top``). The held stream leaves its window at the deadline of line 16 and, under the output backpressure rules of ``interface.rst``, must finish line 12 and drop the rest of its frame. Neither ``csd_depth_out`` nor ``csd_synth`` implements the window yet, so the held stream sends every line. In the depth build its hold also keeps csd_path from building the lines the ready stream needs, which then leave up to 645 cycles after ``OUT_DELAY`` (command line 17 of frame 0.0, disparity line 17 of frame 0.1), one of them late on both streams. In ``csd_top`` the ready eye keeps its exact delay in this test, because each eye's walker runs about two lines ahead of its output, but the held eye's line 12 differs from the model from beat 33 on while ``CNT_OVERRUN`` stays 0 (see the weaknesses).
 
 Targets
 -------
@@ -213,13 +211,13 @@ Weaknesses
    * - ``csd_tstore``
      - the ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench, since both matchers take the answer to their one outstanding request. They are kept because the same fields carry the rows from csd_dense into csd_tstore, the answer drives them from the request register that the slot lookup reads anyway, and no synthesized module reads them.
    * - ``csd_synth``
-     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 8 lines apart.
-   * - ``csd_synth``
-     - in ``top-eye_stall`` the line that the held eye was sending when its sink stopped (line 12) differs from the model from beat 33 on, and no overrun is counted. The camera line lies a whole ring behind the line being written by the time the sink takes beats again, so the Y/C ring is the likely cause, but the cause has not been found.
+     - a camera line overwritten by an overrun is rendered from whatever the ring holds, because nothing tells the renderer which line was lost. The two eyes can drift at most 16 lines apart.
+   * - ``csd_synth``, ``csd_lbuf``
+     - within its window an eye can still be rendering camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more is after the Y/C ring has overwritten that line (``interface.rst``). In ``top-eye_stall`` the drop at the check of line 18 comes before the held sink takes beats again, so line 12 keeps the pixels blended before the stall, is finished black and counts one overrun. A sink that takes beats again between the overwrite and that check would get pixels rendered from the new camera line. ``csd_lbuf`` counted no overrun when camera line 64 overwrote line 12 while the held eye's hold was still on it (``CNT_OVERRUN`` reads exactly the overruns of the two eye streams in ``top-eye_stall``). Why the ring does not count it has not been looked into.
    * - output backpressure
-     - the window of ``interface.rst`` keeps an eye's camera lines in the Y/C ring only while ``OUT_DELAY`` is below 48 *P* plus the eye's lead. This bound was worked out from the ring size and the window rule and has not been measured.
-   * - ``csd_depth_out``
-     - one line control hands every line to both streams together and waits while any of the four descriptor FIFOs is full, so a held stream with four lines queued also stops lines for the ready stream. Dropping a held stream's lines, as the window rule asks, must also take its descriptors out of that wait.
+     - no test stops both sinks for a frame or more, so the hold stepping through a frame dropped on both streams (review finding 2 of the fourth table in ``design_review.rst``) is not covered, and neither is a frame dropped whole because a stream still finishes a line at the deadline of line 0, since the stall checker does not follow a frame with no line sent. The unit tests of ``csd_synth`` and ``csd_depth_out`` have no drop case. The ``heavy`` phase of ``make test-depth_out`` keeps both streams within their windows by a longer line period, because every line it checks must leave.
+   * - output backpressure
+     - a stream that leaves its window after it has already taken line 0 of the next frame gives that line up too, and then skips up to the following line 0, so it drops the next frame as well. This needs a frame of very few lines after the stream's oldest unfinished line (found by reading the RTL, not tested). While a stream's stages are emptied, the line control of ``csd_depth_out`` hands no line to either stream, for at most 13 cycles.
    * - ``csd_depth_out``
      - no test delivers a path in the last cycles before its deadline, so the on-time boundary of the disparity walker is not exercised.
    * - depth build map overruns

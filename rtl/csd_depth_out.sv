@@ -4,7 +4,10 @@
 // late to the walker and the command reader, which read its path ahead of the
 // release. An entry retires once its line has left both streams, which is when
 // late lines and frame ends are counted. A frame closed early is ended by the
-// next frame's first line, as in csd_synth.
+// next frame's first line, as in csd_synth. csd_depth_out_window checks each
+// queued line at its deadline, and a stream found outside its window drops
+// the rest of the frame: the line control stops handing it lines and no
+// longer waits for it.
 
 module csd_depth_out
   import csd_pkg::*;
@@ -65,112 +68,150 @@ module csd_depth_out
   localparam int unsigned PIX_W_OUT = $bits(csd_depth_pix_t);
 
   // Line queue
-  csd_line_meta_t                                queue_meta_q       [LINEQ_DEPTH];
-  logic            [            LINEQ_DEPTH-1:0] queue_late_q;
-  logic            [                   QP_W-1:0] wr_ptr_q;
-  logic            [                   QP_W-1:0] rt_ptr_q;
-  logic            [                   QP_W-1:0] ctl_ptr_q;
-  logic            [                   QP_W-1:0] done_ptr_q         [    STREAMS];
-  logic                                          push;
-  logic                                          retire;
-  logic                                          seen_q;
-  logic                                          rt_frame;
-  logic                                          rt_last;
-  logic            [                 LSEQ_W-1:0] rt_seq;
-  logic            [                STREAMS-1:0] line_done;
+  csd_line_meta_t                                            queue_meta_q       [LINEQ_DEPTH];
+  logic            [            LINEQ_DEPTH-1:0]             queue_late_q;
+  logic            [                   QP_W-1:0]             wr_ptr_q;
+  logic            [                   QP_W-1:0]             rt_ptr_q;
+  logic            [                   QP_W-1:0]             ctl_ptr_q;
+  logic            [                   QP_W-1:0]             done_ptr_q         [    STREAMS];
+  logic                                                      push;
+  logic                                                      retire;
+  logic                                                      seen_q;
+  logic                                                      rt_frame;
+  logic                                                      rt_last;
+  logic            [                 LSEQ_W-1:0]             rt_seq;
+  logic            [                STREAMS-1:0]             line_done;
 
   // Frames closed early
-  logic            [            LINEQ_DEPTH-1:0] queue_cut_q;
-  logic            [                   QA_W-1:0] prev_slot;
-  logic                                          prev_live;
-  logic                                          cut;
-  logic                                          cut_mark;
-  logic                                          cut_done_now;
-  logic                                          rt_cut;
+  logic            [            LINEQ_DEPTH-1:0]             queue_cut_q;
+  logic            [                   QA_W-1:0]             prev_slot;
+  logic                                                      prev_live;
+  logic                                                      cut;
+  logic                                                      cut_mark;
+  logic                                                      cut_done_now;
+  logic                                                      rt_cut;
 
   // Line control
-  ctl_state_e                                    state_q;
-  ctl_state_e                                    state_d;
-  logic            [                     XW-1:0] ctl_width;
-  logic signed     [               OFFSET_W-1:0] ctl_offset;
-  logic                                          ctl_map_en;
-  logic            [                  DLY_W-1:0] ctl_delay;
-  csd_line_meta_t                                line_q;
-  logic                                          ctl_frame;
-  logic            [                     XW-1:0] width_q;
-  logic signed     [               OFFSET_W-1:0] offset_q;
-  logic                                          map_en_q;
-  logic            [                  DLY_W-1:0] delay_q;
-  logic            [                   TS_W-1:0] release_q;
-  logic            [                   TS_W-1:0] lead_q;
-  logic            [                   TS_W-1:0] deadline_q;
-  logic            [                   TS_W-1:0] dead_diff;
-  logic                                          avail_q;
-  logic                                          dead_q;
-  logic                                          issue;
-  logic                                          late;
-  logic                                          new_frame;
-  logic                                          bad_line;
-  logic                                          bad_q;
-  logic                                          first_q;
-  logic                                          prev_frame_q;
+  ctl_state_e                                                state_q;
+  ctl_state_e                                                state_d;
+  logic            [                     XW-1:0]             ctl_width;
+  logic signed     [               OFFSET_W-1:0]             ctl_offset;
+  logic                                                      ctl_map_en;
+  logic            [                  DLY_W-1:0]             ctl_delay;
+  csd_line_meta_t                                            line_q;
+  logic                                                      ctl_frame;
+  logic            [                     XW-1:0]             width_q;
+  logic signed     [               OFFSET_W-1:0]             offset_q;
+  logic                                                      map_en_q;
+  logic            [                  DLY_W-1:0]             delay_q;
+  logic            [                   TS_W-1:0]             release_q;
+  logic            [                   TS_W-1:0]             lead_q;
+  logic            [                   TS_W-1:0]             deadline_q;
+  logic            [                   TS_W-1:0]             dead_diff;
+  logic                                                      avail_q;
+  logic                                                      dead_q;
+  logic                                                      issue;
+  logic                                                      late;
+  logic                                                      new_frame;
+  logic                                                      bad_line;
+  logic                                                      bad_q;
+  logic                                                      first_q;
+  logic                                                      prev_frame_q;
 
   // Descriptors
-  csd_depth_walk_t                               walk_d;
-  csd_depth_read_t                               read_d;
-  csd_depth_rel_t                                disp_rel_d;
-  csd_depth_rel_t                                cmd_rel_d;
-  logic            [$bits(csd_depth_walk_t)-1:0] walk_q_rdata;
-  logic            [$bits(csd_depth_read_t)-1:0] read_q_rdata;
-  logic            [ $bits(csd_depth_rel_t)-1:0] disp_q_rdata;
-  logic            [ $bits(csd_depth_rel_t)-1:0] cmd_q_rdata;
-  logic                                          walk_q_empty;
-  logic                                          read_q_empty;
-  logic                                          disp_q_empty;
-  logic                                          cmd_q_empty;
-  logic                                          walk_q_full;
-  logic                                          read_q_full;
-  logic                                          disp_q_full;
-  logic                                          cmd_q_full;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] walk_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] read_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] disp_q_count;
-  logic            [   $clog2(DESC_DEPTH+1)-1:0] cmd_q_count;
-  logic                                          walk_pop;
-  logic                                          read_pop;
-  logic                                          disp_pop;
-  logic                                          cmd_pop;
+  csd_depth_walk_t                                           walk_d;
+  csd_depth_read_t                                           read_d;
+  csd_depth_rel_t                                            disp_rel_d;
+  csd_depth_rel_t                                            cmd_rel_d;
+  logic            [$bits(csd_depth_walk_t)-1:0]             walk_q_rdata;
+  logic            [$bits(csd_depth_read_t)-1:0]             read_q_rdata;
+  logic            [ $bits(csd_depth_rel_t)-1:0]             disp_q_rdata;
+  logic            [ $bits(csd_depth_rel_t)-1:0]             cmd_q_rdata;
+  logic                                                      walk_q_empty;
+  logic                                                      read_q_empty;
+  logic                                                      disp_q_empty;
+  logic                                                      cmd_q_empty;
+  logic                                                      walk_q_full;
+  logic                                                      read_q_full;
+  logic                                                      disp_q_full;
+  logic                                                      cmd_q_full;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             walk_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             read_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             disp_q_count;
+  logic            [   $clog2(DESC_DEPTH+1)-1:0]             cmd_q_count;
+  logic                                                      walk_pop;
+  logic                                                      read_pop;
+  logic                                                      disp_pop;
+  logic                                                      cmd_pop;
 
   // Stage links
-  logic            [                 WQ_C_W-1:0] disp_walk_held;
-  logic                                          walk_disp_push;
-  csd_depth_word_t                               walk_disp_word;
-  logic                                          disp_rel_valid;
-  csd_depth_pix_t                                disp_rel_pix;
-  logic                                          rel_disp_pop;
-  logic                                          cmd_rel_valid;
-  logic            [               CMD_WORD-1:0] cmd_rel_word;
-  logic                                          rel_cmd_pop;
-  logic                                          walk_top_done;
-  csd_depth_walk_t                               walk_top_done_desc;
-  logic                                          cmd_top_done;
-  csd_depth_read_t                               cmd_top_done_desc;
-  logic            [              PIX_W_OUT-1:0] disp_tdata_pix;
-  logic            [                     XW-1:0] disp_beats;
-  logic            [                     XW-1:0] cmd_beats;
+  logic            [                 WQ_C_W-1:0]             disp_walk_held;
+  logic                                                      walk_disp_push;
+  csd_depth_word_t                                           walk_disp_word;
+  logic                                                      disp_rel_valid;
+  csd_depth_pix_t                                            disp_rel_pix;
+  logic                                                      rel_disp_pop;
+  logic                                                      cmd_rel_valid;
+  logic            [               CMD_WORD-1:0]             cmd_rel_word;
+  logic                                                      rel_cmd_pop;
+  logic                                                      walk_top_done;
+  csd_depth_walk_t                                           walk_top_done_desc;
+  logic                                                      cmd_top_done;
+  csd_depth_read_t                                           cmd_top_done_desc;
+  logic            [              PIX_W_OUT-1:0]             disp_tdata_pix;
+  logic            [                     XW-1:0]             disp_beats;
+  logic            [                     XW-1:0]             cmd_beats;
 
   // Holds
-  csd_depth_need_t                               walk_need_q;
-  csd_depth_need_t                               cmd_need_q;
-  logic            [                 LSEQ_W-1:0] need_diff;
-  csd_depth_need_t                               need_old;
-  logic            [                 LSEQ_W-1:0] lbuf_seq_q;
-  csd_path_mark_t                                path_hold_q;
-  csd_hold_t                                     lbuf_hold_q;
-  csd_evt_t                                      evt_q;
+  csd_depth_need_t                                           walk_need_q;
+  csd_depth_need_t                                           cmd_need_q;
+  logic            [                 LSEQ_W-1:0]             need_diff;
+  csd_depth_need_t                                           need_old;
+  logic            [                 LSEQ_W-1:0]             lbuf_seq_q;
+  csd_path_mark_t                                            path_hold_q;
+  csd_hold_t                                                 lbuf_hold_q;
+  csd_evt_t                                                  evt_q;
+
+  // Window of each queued line
+  logic            [                 BACK_W-1:0]             queue_back_q       [LINEQ_DEPTH];
+  logic            [                 BACK_W-1:0]             push_back;
+  logic            [                 LINE_W-1:0]             push_line_q;
+  logic            [                 LINE_W-1:0]             line_count;
+  logic            [                 BACK_W-1:0]             line_count_tail;
+
+  // Window check
+  logic            [                   QP_W-1:0]             chk_ptr;
+  logic            [                   QA_W-1:0]             chk_slot;
+
+  // Drops
+  logic            [                STREAMS-1:0]             drop_q;
+  logic            [                STREAMS-1:0]             drop_start;
+  logic            [                STREAMS-1:0]             abort_q;
+  logic            [                STREAMS-1:0]             passed_q;
+  logic            [                   QP_W-1:0]             drop_ptr_q         [    STREAMS];
+  logic            [                STREAMS-1:0]             skip;
+  logic            [                STREAMS-1:0]             take;
+  logic            [                STREAMS-1:0]             stream_ready;
+  logic            [                STREAMS-1:0]             drop_end;
+  logic            [                   QP_W-1:0]             ctl_next;
+  logic            [                   QP_W-1:0]             done_now           [    STREAMS];
+  logic            [                STREAMS-1:0][LSEQ_W-1:0] tail_seq_q;
+  logic            [                 OWED_W-1:0]             owed_q             [    STREAMS];
+  logic            [                STREAMS-1:0]             owed_pay;
+  logic            [ $clog2(ABORT_CYCLES+1)-1:0]             abort_cnt_q        [    STREAMS];
+  logic            [                STREAMS-1:0]             flush;
+  logic            [                STREAMS-1:0]             rel_busy;
+  logic            [                STREAMS-1:0]             rel_tail;
+  logic            [                STREAMS-1:0]             rel_lost;
+  logic            [                STREAMS-1:0]             src_flush;
+  logic            [                STREAMS-1:0]             held_off;
+  logic            [                STREAMS-1:0][       3:0] lost;
+  logic            [                     XW-1:0]             disp_count;
+  logic            [                     XW-1:0]             cmd_count;
+  csd_depth_need_t                                           ctl_need_q;
 
   // Checker taps and spare descriptor fields
-  logic                                          unused_ok;
+  logic                                                      unused_ok;
 
   // Queue fill and retire
   assign push = lbuf_synth_meta_valid && ((wr_ptr_q - rt_ptr_q) != QP_W'(LINEQ_DEPTH));
@@ -221,14 +262,12 @@ module csd_depth_out
       if (retire) begin
         rt_ptr_q <= rt_ptr_q + 1'b1;
       end
+      ctl_ptr_q <= ctl_next;
       if (issue) begin
-        ctl_ptr_q <= ctl_ptr_q + 1'b1;
-        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late;
+        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late && (|take);
       end
       for (int s = 0; s < STREAMS; s++) begin
-        if (line_done[s]) begin
-          done_ptr_q[s] <= done_ptr_q[s] + 1'b1;
-        end
+        done_ptr_q[s] <= done_now[s];
       end
     end
   end
@@ -236,9 +275,40 @@ module csd_depth_out
   always_ff @(posedge clk) begin
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
+      queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
+    end
+  end
+
+  // Window of each line, as the number of lines back to the last one that
+  // must be finished when it is checked. Only the first line of an interval
+  // is checked (line 0 and lines 4i - 2), against the end of interval i - 2.
+  // The last interval of a frame of n lines has min(n, ((n + 1) & 3) + 1)
+  // lines. 0 means no check. Before the first frame there are fewer lines
+  // than the count, so it never finds a stream outside.
+  assign line_count = push_line_q + 1'b1;
+  assign line_count_tail = (line_count < LINE_W'(3)) ? BACK_W'(line_count)
+                                                     : BACK_W'(2'(line_count[1:0] + 2'd1)) + 1'b1;
+
+  always_comb begin
+    if (lbuf_synth_meta.line == '0) begin
+      push_back = line_count_tail + 1'b1;
+    end else if (lbuf_synth_meta.line == LINE_W'(2)) begin
+      push_back = BACK_W'(3);
+    end else if (lbuf_synth_meta.line[1:0] == 2'b10) begin
+      push_back = BACK_W'(5);
+    end else begin
+      push_back = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_line_q <= '0;
+    end else if (push) begin
+      push_line_q <= lbuf_synth_meta.line;
     end
   end
 
@@ -308,8 +378,26 @@ module csd_depth_out
     end
   end
 
-  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q)
-              && !walk_q_full && !read_q_full && !disp_q_full && !cmd_q_full;
+  // A dropping stream is handed no line and not waited for, up to the first
+  // line 0 after the line whose deadline found it outside its window
+  for (genvar s = 0; s < STREAMS; s++) begin : g_take
+    logic keep_line;
+    logic room;
+
+    assign keep_line = !drop_q[s] || (passed_q[s] && (line_q.line == '0));
+    if (s == S_DISP) begin : g_disp
+      assign room = !walk_q_full && !disp_q_full;
+    end else begin : g_cmd
+      assign room = !read_q_full && !cmd_q_full;
+    end
+    assign take[s] = issue && keep_line;
+    assign skip[s] = issue && !keep_line;
+    assign stream_ready[s] = !keep_line || room;
+    assign drop_end[s] = drop_q[s] && keep_line;
+  end
+
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready) && !(|flush);
+  assign ctl_next = ctl_ptr_q + QP_W'(issue);
   assign late = !avail_q;
 
   // Error flag for the rest of the frame
@@ -369,9 +457,9 @@ module csd_depth_out
   ) u_walk_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_DISP]),
       .fifo_wdata(walk_d),
-      .fifo_pop  (walk_pop),
+      .fifo_pop  (walk_pop || (flush[S_DISP] && !walk_q_empty)),
       .fifo_rdata(walk_q_rdata),
       .fifo_empty(walk_q_empty),
       .fifo_full (walk_q_full),
@@ -384,9 +472,9 @@ module csd_depth_out
   ) u_read_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_CMD]),
       .fifo_wdata(read_d),
-      .fifo_pop  (read_pop),
+      .fifo_pop  (read_pop || (flush[S_CMD] && !read_q_empty)),
       .fifo_rdata(read_q_rdata),
       .fifo_empty(read_q_empty),
       .fifo_full (read_q_full),
@@ -399,9 +487,9 @@ module csd_depth_out
   ) u_disp_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_DISP]),
       .fifo_wdata(disp_rel_d),
-      .fifo_pop  (disp_pop),
+      .fifo_pop  (disp_pop || (flush[S_DISP] && !disp_q_empty)),
       .fifo_rdata(disp_q_rdata),
       .fifo_empty(disp_q_empty),
       .fifo_full (disp_q_full),
@@ -414,9 +502,9 @@ module csd_depth_out
   ) u_cmd_desc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .fifo_push (issue),
+      .fifo_push (take[S_CMD]),
       .fifo_wdata(cmd_rel_d),
-      .fifo_pop  (cmd_pop),
+      .fifo_pop  (cmd_pop || (flush[S_CMD] && !cmd_q_empty)),
       .fifo_rdata(cmd_q_rdata),
       .fifo_empty(cmd_q_empty),
       .fifo_full (cmd_q_full),
@@ -427,7 +515,8 @@ module csd_depth_out
   csd_depth_out_walk u_walk (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .desc_walk_valid       (!walk_q_empty),
+      .top_walk_abort        (flush[S_DISP]),
+      .desc_walk_valid       (!walk_q_empty && !rel_busy[S_DISP]),
       .desc_walk             (walk_q_rdata),
       .walk_desc_pop         (walk_pop),
       .walk_path_rd_en       (synth_path_rd_en[S_DISP]),
@@ -445,6 +534,8 @@ module csd_depth_out
   csd_depth_out_disp u_disp (
       .clk           (clk),
       .rst_n         (rst_n),
+      .rel_disp_flush(src_flush[S_DISP]),
+      .disp_rel_count(disp_count),
       .walk_disp_push(walk_disp_push),
       .walk_disp_word(walk_disp_word),
       .disp_walk_held(disp_walk_held),
@@ -459,6 +550,13 @@ module csd_depth_out
       .clk              (clk),
       .rst_n            (rst_n),
       .in_all_now       (in_all_now),
+      .top_rel_abort    (abort_q[S_DISP]),
+      .top_rel_hold     (flush[S_DISP]),
+      .src_rel_count    (disp_count),
+      .rel_src_flush    (src_flush[S_DISP]),
+      .rel_top_busy     (rel_busy[S_DISP]),
+      .rel_top_tail     (rel_tail[S_DISP]),
+      .rel_top_lost     (rel_lost[S_DISP]),
       .desc_rel_valid   (!disp_q_empty),
       .desc_rel         (disp_q_rdata),
       .rel_desc_pop     (disp_pop),
@@ -480,7 +578,10 @@ module csd_depth_out
   csd_depth_out_cmd u_cmd (
       .clk              (clk),
       .rst_n            (rst_n),
-      .desc_cmd_valid   (!read_q_empty),
+      .top_cmd_abort    (flush[S_CMD]),
+      .rel_cmd_flush    (src_flush[S_CMD]),
+      .cmd_rel_count    (cmd_count),
+      .desc_cmd_valid   (!read_q_empty && !rel_busy[S_CMD]),
       .desc_cmd         (read_q_rdata),
       .cmd_desc_pop     (read_pop),
       .cmd_path_rd_en   (synth_path_rd_en[S_CMD]),
@@ -499,6 +600,13 @@ module csd_depth_out
       .clk              (clk),
       .rst_n            (rst_n),
       .in_all_now       (in_all_now),
+      .top_rel_abort    (abort_q[S_CMD]),
+      .top_rel_hold     (flush[S_CMD]),
+      .src_rel_count    (cmd_count),
+      .rel_src_flush    (src_flush[S_CMD]),
+      .rel_top_busy     (rel_busy[S_CMD]),
+      .rel_top_tail     (rel_tail[S_CMD]),
+      .rel_top_lost     (rel_lost[S_CMD]),
       .desc_rel_valid   (!cmd_q_empty),
       .desc_rel         (cmd_q_rdata),
       .rel_desc_pop     (cmd_pop),
@@ -514,11 +622,89 @@ module csd_depth_out
       .rel_chk_beats    (cmd_beats)
   );
 
-  // Next line each reader still needs
+  // Window check, one queued line at a time
+  assign chk_slot = chk_ptr[QA_W-1:0];
+
+  csd_depth_out_window #(
+      .QP_W   (QP_W),
+      .STREAMS(STREAMS)
+  ) u_window (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_all_params    (csr_all_params),
+      .in_all_now        (in_all_now),
+      .queue_win_wr_ptr  (wr_ptr_q),
+      .queue_win_rt_ptr  (rt_ptr_q),
+      .queue_win_retire  (retire),
+      .win_queue_ptr     (chk_ptr),
+      .queue_win_frame   (queue_meta_q[chk_slot].frame),
+      .queue_win_seq     (queue_meta_q[chk_slot].seq),
+      .queue_win_ts      (queue_meta_q[chk_slot].ts),
+      .queue_win_back    (queue_back_q[chk_slot]),
+      .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
+      .top_win_tail      (rel_tail),
+      .top_win_tail_seq  (tail_seq_q),
+      .top_win_drop      (drop_q),
+      .win_top_drop_start(drop_start)
+  );
+
+  // Drops. A dropping stream gives up every line it has been handed, finishing
+  // only the one it is sending, and its stages are emptied for ABORT_CYCLES.
+  for (genvar s = 0; s < STREAMS; s++) begin : g_drop
+    logic [QP_W-1:0] ahead;
+
+    assign ahead = ctl_next - chk_ptr;
+    assign flush[s] = abort_q[s] || (abort_cnt_q[s] != '0);
+    assign held_off[s] = drop_q[s] || flush[s] || rel_busy[s];
+
+    always_comb begin
+      done_now[s] = done_ptr_q[s];
+      if (drop_start[s]) begin
+        done_now[s] = ctl_next;
+      end else if (skip[s] || (line_done[s] && !drop_q[s])) begin
+        done_now[s] = done_ptr_q[s] + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drop_q[s] <= 1'b0;
+        abort_q[s] <= 1'b0;
+        abort_cnt_q[s] <= '0;
+        passed_q[s] <= 1'b0;
+        drop_ptr_q[s] <= '0;
+        tail_seq_q[s] <= '0;
+      end else begin
+        abort_q[s] <= drop_start[s];
+        if (abort_q[s]) begin
+          abort_cnt_q[s] <= ($clog2(ABORT_CYCLES + 1))'(ABORT_CYCLES);
+        end else if (abort_cnt_q[s] != '0) begin
+          abort_cnt_q[s] <= abort_cnt_q[s] - 1'b1;
+        end
+        if (drop_start[s]) begin
+          drop_q[s] <= 1'b1;
+          drop_ptr_q[s] <= chk_ptr;
+          passed_q[s] <= (ahead != '0) && !ahead[QP_W-1];
+          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
+        end else if (issue && drop_end[s]) begin
+          drop_q[s] <= 1'b0;
+        end else if (skip[s] && (ctl_ptr_q == drop_ptr_q[s])) begin
+          passed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lost[S_DISP] = (abort_q[S_DISP] ? 4'(disp_q_count) : 4'd0) + 4'(rel_lost[S_DISP]);
+  assign lost[S_CMD]  = (abort_q[S_CMD] ? 4'(cmd_q_count) : 4'd0) + 4'(rel_lost[S_CMD]);
+
+  // Next line each reader still needs; while a stream is held off, the line
+  // after the last one the line control has handed on or dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_need_q <= '0;
       cmd_need_q  <= '0;
+      ctl_need_q  <= '0;
       lbuf_seq_q  <= '0;
     end else if (push && !seen_q) begin
       walk_need_q <= '{
@@ -533,14 +719,32 @@ module csd_depth_out
           frame: lbuf_synth_meta.frame,
           line: lbuf_synth_meta.line
       };
+      ctl_need_q <= '{
+          valid: 1'b1,
+          seq: lbuf_synth_meta.seq,
+          frame: lbuf_synth_meta.frame,
+          line: lbuf_synth_meta.line
+      };
       lbuf_seq_q <= lbuf_synth_meta.seq;
     end else begin
-      if (walk_top_done) begin
+      if (issue) begin
+        ctl_need_q <= '{
+            valid: 1'b1,
+            seq: line_q.seq + 1'b1,
+            frame: line_q.frame ^ line_q.last,
+            line: line_q.last ? '0 : line_q.line + 1'b1
+        };
+      end
+      if (held_off[S_DISP]) begin
+        walk_need_q <= ctl_need_q;
+      end else if (walk_top_done) begin
         walk_need_q.seq   <= walk_top_done_desc.seq + 1'b1;
         walk_need_q.frame <= walk_top_done_desc.frame ^ walk_top_done_desc.last;
         walk_need_q.line  <= walk_top_done_desc.last ? '0 : walk_top_done_desc.line + 1'b1;
       end
-      if (cmd_top_done) begin
+      if (held_off[S_CMD]) begin
+        cmd_need_q <= ctl_need_q;
+      end else if (cmd_top_done) begin
         cmd_need_q.seq   <= cmd_top_done_desc.seq + 1'b1;
         cmd_need_q.frame <= cmd_top_done_desc.frame ^ cmd_top_done_desc.last;
         cmd_need_q.line  <= cmd_top_done_desc.last ? '0 : cmd_top_done_desc.line + 1'b1;
@@ -572,15 +776,33 @@ module csd_depth_out
     end
   end
 
-  assign synth_path_hold = path_hold_q;
-  assign synth_lbuf_hold = lbuf_hold_q;
+  assign synth_path_hold  = path_hold_q;
+  assign synth_lbuf_hold  = lbuf_hold_q;
 
-  // Events, counted when a line has left both streams
+  // Overruns of dropped and cut lines, owed per stream and paid one a cycle
+  assign owed_pay[S_DISP] = (owed_q[S_DISP] != '0);
+  assign owed_pay[S_CMD]  = (owed_q[S_CMD] != '0) && !owed_pay[S_DISP];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < STREAMS; s++) begin
+        owed_q[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < STREAMS; s++) begin
+        owed_q[s] <= owed_q[s] + OWED_W'(lost[s]) + OWED_W'(skip[s]) - OWED_W'(owed_pay[s]);
+      end
+    end
+  end
+
+  // Events; late lines and frame ends are counted when a line has left or
+  // been dropped on both streams
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_q <= '0;
     end else begin
       evt_q <= '0;
+      evt_q.overrun <= |owed_pay;
       if (cut_done_now) begin
         evt_q.frame <= queue_meta_q[prev_slot].frame;
         evt_q.frame_done <= 1'b1;
@@ -595,8 +817,7 @@ module csd_depth_out
 
   assign depth_csr_evt = evt_q;
 
-  assign unused_ok = ^{walk_q_count, read_q_count, disp_q_count, cmd_q_count, disp_beats,
-                       cmd_beats, walk_top_done_desc, cmd_top_done_desc, need_old.seq,
-                       need_old.valid};
+  assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
+                       cmd_top_done_desc, need_old.seq, need_old.valid};
 
 endmodule

@@ -16,7 +16,13 @@ package csd_synth_pkg;
   localparam int unsigned WORDQ_DEPTH = 4;
   localparam int unsigned PIXQ_DEPTH = 16;
   localparam int unsigned DESC_DEPTH = 4;
-  localparam int unsigned LINEQ_DEPTH = 8;
+  localparam int unsigned LINEQ_DEPTH = 16;
+
+  // Stream drops: cycles to empty an eye's stages, enough for the pending
+  // column FIFO, and the lines back to the last one that must be finished
+  localparam int unsigned ABORT_CYCLES = PEND_DEPTH + 4;
+  localparam int unsigned BACK_W = 3;
+  localparam int unsigned OWED_W = 6;
 
   // Widths
   localparam int unsigned SX_W = XW + 2;
