@@ -29,9 +29,11 @@ Targets
    * - accuracy on every generated scene
      - ``repeated_texture`` misses both targets at every size (``make accuracy``: 47.6% of kept disparities within one pixel and 43.4% of textured pixels valid at 128x64, 46.1% and 33.9% at 256x128, 69.7% and 22.8% at 640x128, 74.5% and 20.8% at 1920x128). The stripes are correctly found ambiguous and stay invalid, which costs the valid figure, but a global block that peaks on the noise box keeps d = 20, and its local blocks on the stripes search 18 to 22 and keep the alias at d = 18, which the veto cannot see. ``offset_pos`` keeps 94.4% within one pixel at 128x64, from the occlusion band and the top edge of the box, and meets both targets at the larger sizes. Every other scene meets both targets at every size.
    * - 425 MHz on ASAP7
-     - met in synthesis at the slow corner by every unit at full size and at the layout size, and by both tops synthesized whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``). These figures have no wire parasitics, and the tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers before placement, as the unit runs cut the reset ports (``syn/synth/tops.sdc``). Only ``csd_interest`` and ``csd_csr`` have met it in layout so far.
+     - met in synthesis at the slow corner by every unit at full size and at the layout size, and by both tops synthesized whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``). These figures have no wire parasitics, and the tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers before placement, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - layout (``make pnr``)
-     - see the layout table in the README. Units without a finished layout are listed there with the reason.
+     - ``csd_interest``, ``csd_csr``, ``csd_depth_out`` and ``csd_in`` pass at both corners. ``csd_dense`` missed on both attempts, because detailed routing ran out of the machine's memory (the second time at 14 GB, 20% into the first pass, with three threads). ``csd_tstore`` and ``csd_synth`` were placed and their clock trees built, but the runs were stopped in global routing, and ``csd_tstore`` still had -112.8 ps of hold on its macro inputs after clock tree synthesis. ``csd_lbuf``, ``csd_gmatch`` and ``csd_lmatch`` (100,139, 113,430 and 203,000 cells) have not been run. The README's layout table gives the figures of every run.
+   * - RAM macro clocks in layout
+     - clock tree synthesis with the flow's settings brings the clock to the RAM macros 150 to 250 ps after the flops of the same unit (ASAP7, long unbuffered wires to the macro clock pins), so every macro input needs hold buffers: 5,393 in ``csd_path``, 13,279 in ``csd_synth`` and 12,037 in ``csd_tstore``, where they were not enough. Balancing the macro clock pins against the flops in clock tree synthesis has not been tried.
 
 Netlist reset check
 -------------------
@@ -158,7 +160,7 @@ Not built
    * - unbounded proof for ``csd_tstore``
      - ``make formal`` proves that the AXI channel logic loses, duplicates and reorders no write beat and passes on every read beat and response, with four-word data queues, bursts of up to four beats and no pipeline reset, bounded at 14 cycles only, because the 128-bit data queues make each further step slower. The interpolator lane of ``csd_path`` is proved without a bound. The frame-end logic of ``csd_path`` has no proof.
    * - a top-level test on the netlist
-     - no top-level test has run on a synthesized netlist, only the unit reset check above. The netlist for it is ``csd_top`` synthesized whole at the layout size (``make synth-tops SYN_SIZE=layout``, 1,481,176 cells). Icarus took 8 GB to compile ``csd_lbuf`` (822,946 cells), so the top, 1.8 times larger, would take about 14 GB of this shared machine, and ``make top-layout`` runs ten frames of 80 lines at 4,115 cycles each, over 3.3 million cycles. The harness would need these changes: build ``make top-layout`` on the netlist in place of the RTL, leave out the monitor bound into ``csd_top`` (its block peaks, rows and ``u_path.line_obs_*`` have no names in a flattened netlist) and the bound checkers, which are not synthesized, and compare at the ports only. Verilator reads neither the platform's flop primitives (the netlists use ``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) nor X, so it needs behavioural flop models and RAM macro models that write and hold like ``csd_ram_sp``. The X part of the sign-off stays with Icarus, whose speed on a netlist of that size was not measured.
+     - no top-level test has run on a synthesized netlist, only the unit reset check above. The netlist for it is ``csd_top`` synthesized whole at the layout size (``make synth-tops SYN_SIZE=layout``, 580,475 cells since the storage changes). Icarus took 8 GB to compile the earlier ``csd_lbuf`` of 822,946 cells, so the top would take some 6 GB, and ``make top-layout`` runs ten frames of 80 lines at 4,115 cycles each, over 3.3 million cycles. The harness would need these changes: build ``make top-layout`` on the netlist in place of the RTL, leave out the monitor bound into ``csd_top`` (its block peaks, rows and ``u_path.line_obs_*`` have no names in a flattened netlist) and the bound checkers, which are not synthesized, and compare at the ports only. Verilator reads neither the platform's flop primitives (the netlists use ``DFFHQx4_ASAP7_75t_R`` and ``DFFASRHQNx1_ASAP7_75t_R``) nor X, so it needs behavioural flop models and RAM macro models that write and hold like ``csd_ram_sp``. The X part of the sign-off stays with Icarus, whose speed on a netlist of that size was not measured.
 
 Mutation testing
 ----------------

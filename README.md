@@ -31,6 +31,8 @@ Clarkston-SDE is a stereo depth and view-synthesis engine in synthesizable Syste
 - Dense fields with horizontal fill, a seven-tap vertical median and fusion of the two fields.
 - Disparity paths of 2W - 2 commands, interpolated between estimated rows with exact and rounded paths, stored in banked RAM macros.
 - Two eye generators with blending, occlusion handling, shift and black borders (passthrough build), or disparity, path and DRAM map outputs (depth build).
+- Independent output streams: a sink held off past its backpressure window drops the rest of its frame, each lost line counted, and the other stream keeps its exact delay.
+- Line, slot and row stores in one-port RAM macros at both build sizes, banked where two clients meet. The few arrays that need more than one access in a cycle, or are too small for a macro, stay in flops.
 - APB4 registers with frame parameter sets, error counters, statistics and an interrupt. The C header is `sw/csd_regs.h`.
 
 Build sizes are set by a define: none for full size (1920 x 1440, D_MAX 255, 8 lanes), `CSD_CFG_LAYOUT` for the layout build (640 x 480, D_MAX 63, 2 lanes) and `CSD_CFG_TEST` for simulation (256 x 128, D_MAX 63, 4 lanes).
@@ -77,7 +79,7 @@ Simulation runs use the test build (W = 128 or 256, line period 512 to 832 cycle
 | at least 95% of kept disparities within one pixel, at least 80% of textured unoccluded pixels valid | met on every generated scene at every size but ``repeated_texture`` (all sizes) and ``offset_pos`` (128x64 only); see the table below. The RTL equals the model on every stage in the ``top-scene_*`` tests, and reaches 97.1% and 99.4% on the full-size bars | `make accuracy`, `make test`, `make top-full` |
 | global matcher budget, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036, full-size build | `make test-gmatch-full` |
 | local matcher budget, 180 cycles per block | 143.4 cycles per block per lane in the worst row at full size | `make test-lmatch` |
-| 425 MHz on ASAP7 | every unit meets setup at the slow corner at full size (worst +145.7 ps, ``csd_path``) and at the layout size (worst +173.6 ps), and so do ``csd_top`` (+882.9 ps) and ``csd_depth_top`` (+891.4 ps) synthesized whole at the layout size; see the synthesis table below | `make synth`, `make synth SYN_SIZE=layout`, `make synth-tops SYN_SIZE=layout` |
+| 425 MHz on ASAP7 | every unit meets setup at the slow corner at full size (worst +145.7 ps, ``csd_path``) and at the layout size (worst +199.9 ps, ``csd_path``), and so do ``csd_top`` (+904.4 ps) and ``csd_depth_top`` (+889.1 ps) synthesized whole at the layout size; see the synthesis table below | `make synth`, `make synth SYN_SIZE=layout`, `make synth-tops SYN_SIZE=layout` |
 | layout at 425 MHz, both corners | see the layout table below | `make pnr` |
 | interpolator invariants | proved at W = 4 (bounded to 24 cycles and unbounded by PDR) | `make formal` |
 | no AXI write beat lost, duplicated or reordered in csd_tstore | proved for four-word queues and four-beat bursts, bounded at 14 cycles | `make formal` |
@@ -100,34 +102,39 @@ Accuracy of the reference model per scene, kept disparities within one pixel / t
 | repeated_texture | **47.6 / 43.4** | **46.1 / 33.9** | **69.7 / 22.8** | **74.5 / 20.8** |
 | flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept |
 
-Synthesis of each unit on ASAP7 RVT, setup at the slow corner, no wire parasitics, at full size (W_MAX 1920, D_MAX 255, eight lanes, `make synth`) and at the layout size (W_MAX 640, D_MAX 63, two lanes, `make synth SYN_SIZE=layout`), and of the tops whole at the layout size (`make synth-tops SYN_SIZE=layout`, with the reset synchronizers' fan-out cut as `syn/synth/tops.sdc` explains). Flop bits count every flop and macro bits the bits of the RAM macros. The unit runs were made on the tree before the last two ``csd_path`` changes, which touched its frame-end logic and not its storage. The csd_lbuf row was measured later, with its decimated ring in banked macros (`make synth-csd_lbuf`, with and without `SYN_SIZE=layout`), and replaces 116,458 cells, 7,957 flop bits, 5,468,160 macro bits and +348.4 ps at full size and 822,946 cells, 175,753 flop bits, 4,276,224 macro bits and +300.8 ps at the layout size. The totals and the rows of the whole tops still contain the earlier csd_lbuf.
+Synthesis of each unit on ASAP7 RVT, setup at the slow corner, no wire parasitics, at full size (W_MAX 1920, D_MAX 255, eight lanes, `make synth`) and at the layout size (W_MAX 640, D_MAX 63, two lanes, `make synth SYN_SIZE=layout`), and of the tops whole at the layout size (`make synth-tops SYN_SIZE=layout`, with the reset synchronizers' fan-out cut as `syn/synth/tops.sdc` explains). Flop bits count every flop and macro bits the bits of the RAM macros. Each unit was synthesized on its final RTL by `make synth-<unit>`, except the full-size rows of ``csd_dense``, ``csd_path`` and ``csd_csr``, whose storage has not changed since the earlier full run, and the full-size rows of ``csd_gmatch`` and ``csd_lmatch``, measured after their storage changes but before the renamed line announcement type reached their ports. Both tops were synthesized whole before the last changes to ``csd_synth``, ``csd_depth_out`` and ``csd_tstore`` (the window checks and the prior store's reset and late-row fixes), which add about 10,000 cells to ``csd_top`` and 22,000 to ``csd_depth_top`` in unit synthesis.
 
 | unit | full: cells | flop bits | macro bits | setup WS (ps) | layout: cells | flop bits | macro bits | setup WS (ps) |
 |---|---|---|---|---|---|---|---|---|
-| csd_in | 20,518 | 4,224 | 0 | +1136.9 | 20,393 | 4,198 | 0 | +1199.8 |
-| csd_lbuf | 107,866 | 8,067 | 4,943,872 | +347.3 | 99,432 | 7,925 | 4,538,368 | +317.2 |
-| csd_interest | 17,490 | 3,068 | 0 | +1036.8 | 8,791 | 1,447 | 0 | +1074.5 |
-| csd_gmatch | 367,884 | 49,921 | 159,744 | +979.6 | 143,430 | 22,136 | 0 | +907.5 |
-| csd_lmatch | 754,324 | 107,203 | 798,720 | +497.0 | 273,706 | 42,806 | 0 | +559.0 |
+| csd_in | 20,364 | 4,222 | 0 | +1136.9 | 20,489 | 4,196 | 0 | +1199.8 |
+| csd_lbuf | 108,053 | 8,101 | 4,943,872 | +331.3 | 100,139 | 7,959 | 4,538,368 | +357.3 |
+| csd_interest | 17,345 | 3,066 | 0 | +1011.6 | 8,794 | 1,445 | 0 | +1102.6 |
+| csd_gmatch | 356,632 | 48,341 | 159,744 | +964.5 | 113,430 | 15,844 | 16,384 | +999.8 |
+| csd_lmatch | 753,313 | 107,292 | 159,744 | +498.3 | 203,000 | 28,404 | 96,256 | +557.8 |
 | csd_dense | 51,554 | 5,968 | 1,916,928 | +413.4 | 31,023 | 3,344 | 548,864 | +469.8 |
-| csd_tstore | 63,068 | 11,271 | 131,072 | +489.2 | 165,124 | 32,171 | 0 | +480.3 |
-| csd_path | 22,827 | 3,503 | 294,912 | +145.7 | 11,647 | 1,737 | 114,688 | +173.6 |
-| csd_synth | 62,781 | 10,793 | 65,536 | +768.7 | 61,486 | 10,555 | 32,768 | +708.0 |
+| csd_tstore | 64,029 | 11,543 | 65,536 | +335.2 | 60,914 | 10,939 | 65,536 | +425.6 |
+| csd_path | 22,827 | 3,503 | 294,912 | +145.7 | 11,702 | 1,737 | 114,688 | +199.9 |
+| csd_synth | 71,829 | 11,697 | 65,536 | +663.3 | 70,413 | 11,434 | 32,768 | +625.7 |
 | csd_csr | 10,987 | 1,933 | 0 | +585.4 | 10,809 | 1,923 | 0 | +575.1 |
-| all units | 1,487,891 | 205,841 | 8,835,072 | | 1,549,355 | 296,070 | 4,972,544 | |
-| csd_depth_top whole | not run | | | | 1,417,073 | 282,892 | 1,597,440 | +891.4 |
-| csd_top whole | not run | | | | 1,481,176 | 286,989 | 4,972,544 | +882.9 |
+| csd_depth_out | 26,454 | 4,283 | 24,576 | +632.3 | 25,521 | 4,124 | 24,576 | +595.3 |
+| all units | 1,503,387 | 209,949 | 7,630,848 | | 656,234 | 91,349 | 5,437,440 | |
+| csd_top whole | not run | | | | 580,475 | 81,061 | 5,412,864 | +904.4 |
+| csd_depth_top whole | not run | | | | 496,048 | 73,145 | 2,062,336 | +889.1 |
 
-Layout of the layout build, unit by unit, at 425 MHz with a slow (WC) and a fast (BC) corner (`make pnr`, whose report prints this table).
+At the layout size the units went from 1,549,355 cells and 296,070 flop bits to 656,234 cells and 91,349 flop bits, because the arrays of ``csd_lbuf``, ``csd_tstore``, ``csd_gmatch`` and ``csd_lmatch`` that fell below the 4,096-bit macro threshold are now banked into RAMs that map to macros. The arrays of 1 kbit or more that stay in flops are listed in `doc/known_issues.rst` with the reason for each.
+
+Layout of the layout build, unit by unit, at 425 MHz with a slow (WC) and a fast (BC) corner (`make pnr`, whose report prints the table of the units that finished). Every unit is one run of the stock flow from `syn/pnr/config.mk` and `syn/pnr/constraint.sdc`, with 50 ps of setup and 20 ps of hold uncertainty and hold repaired with a 40 ps margin. The port delays are taken from the clock pin of one of the unit's own flops, hold is repaired after clock tree synthesis with room for up to 60% added buffers (`syn/pnr/cts_repair.tcl`), and legalization after global routing reaches further (`syn/pnr/grt_place.tcl`). The csd_interest, csd_csr and csd_depth_out runs predate these three settings and used a port clock with a fixed 150 ps latency.
 
 | unit | cells | macros | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | route DRC | verdict |
 |---|---|---|---|---|---|---|---|---|
 | csd_interest | 9576 | 0 | 1299 | 41.8% | 817.5 / 1155.4 | 47.0 / 7.2 | 0 | pass (second attempt; the first ended with hold -24.9 ps at BC) |
 | csd_csr | 18437 | 0 | 2141 | 53.4% | 679.2 / 1090.0 | 70.2 / 15.0 | 0 | pass (second attempt; the first, with a 25 ps hold repair margin, ended with hold -1.8 ps at BC) |
-| csd_tstore | | | | | | | | not finished: the run was still in clock tree synthesis when the session's time ran out |
-| csd_lbuf | | | | | | | | not run to the end with the decimated ring in flops (822,946 cells at this size), too large for the machine, and not run since the ring went into macros (99,432 cells) |
-| csd_in, csd_gmatch, csd_lmatch, csd_dense, csd_path, csd_synth, csd_depth_out | | | | | | | | not run this time |
-
-`syn/pnr/config.mk` now repairs hold with a 40 ps margin, the setting of the second csd_csr run. The csd_interest run used 25 ps. Both layouts use the SDC of `syn/pnr/constraint.sdc`, with 50 ps of setup and 20 ps of hold uncertainty.
+| csd_depth_out | 18528 | 3 | 3366 | 45.1% | 579.5 / 746.8 | 82.1 / 9.3 | 0 | pass (first attempt, on the RTL before the window checks, which took the unit from 13,497 to 25,521 cells in synthesis) |
+PATHROW
+| csd_in | 26043 | 0 | 3420 | 44.1% | 549.2 / 814.9 | 86.3 / 34.1 | 0 | pass (first attempt, on the RTL before the ``sof`` bit left the pixel pair) |
+| csd_dense | | | | | | | | miss: both attempts ran out of the machine's 24 GB in detailed routing, the second at 14 GB and 20% of the first pass with three threads |
+| csd_tstore | | | | | | | | not finished: placed and clock tree built, but hold repair after clock tree synthesis stopped at -112.8 ps on the macro inputs after 12,037 buffers, and the run was stopped in global routing to leave memory for the other runs |
+| csd_synth | | | | | | | | not finished: placed and clock tree built (hold repaired with 13,279 buffers), stopped in global routing to leave memory for the other runs |
+| csd_lbuf, csd_gmatch, csd_lmatch | | | | | | | | not run: 100,139, 113,430 and 203,000 cells at this size, more than a layout run finishes in a session on this machine |
 
 The tests that still fail are listed in `dv/known_failures.txt` and in `doc/known_issues.rst`, with every other open item.
