@@ -31,7 +31,7 @@ Targets
    * - 425 MHz on ASAP7
      - met in synthesis at the slow corner by every unit at full size and at the layout size, and by both tops synthesized whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``). These figures have no wire parasitics, and the tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers before placement, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - layout (``make pnr``)
-     - ``csd_interest``, ``csd_csr``, ``csd_depth_out`` and ``csd_in`` pass at both corners. ``csd_dense`` missed on both attempts, because detailed routing ran out of the machine's memory (the second time at 14 GB, 20% into the first pass, with three threads). ``csd_tstore`` and ``csd_synth`` were placed and their clock trees built, but the runs were stopped in global routing, and ``csd_tstore`` still had -112.8 ps of hold on its macro inputs after clock tree synthesis. ``csd_lbuf``, ``csd_gmatch`` and ``csd_lmatch`` (100,139, 113,430 and 203,000 cells) have not been run. The README's layout table gives the figures of every run.
+     - ``csd_interest``, ``csd_csr``, ``csd_depth_out``, ``csd_in`` and ``csd_path`` pass at both corners. ``csd_dense`` missed on both attempts, because detailed routing ran out of the machine's memory (the second time at 14 GB, 20% into the first pass, with three threads). ``csd_tstore`` and ``csd_synth`` were placed and their clock trees built, but the runs were stopped in global routing, and ``csd_tstore`` still had -112.8 ps of hold on its macro inputs after clock tree synthesis. ``csd_lbuf``, ``csd_gmatch`` and ``csd_lmatch`` (100,139, 113,430 and 203,000 cells) have not been run. The README's layout table gives the figures of every run.
    * - RAM macro clocks in layout
      - clock tree synthesis with the flow's settings brings the clock to the RAM macros 150 to 250 ps after the flops of the same unit (ASAP7, long unbuffered wires to the macro clock pins), so every macro input needs hold buffers: 5,393 in ``csd_path``, 13,279 in ``csd_synth`` and 12,037 in ``csd_tstore``, where they were not enough. Balancing the macro clock pins against the flops in clock tree synthesis has not been tried.
 

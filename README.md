@@ -131,7 +131,7 @@ Layout of the layout build, unit by unit, at 425 MHz with a slow (WC) and a fast
 | csd_interest | 9576 | 0 | 1299 | 41.8% | 817.5 / 1155.4 | 47.0 / 7.2 | 0 | pass (second attempt; the first ended with hold -24.9 ps at BC) |
 | csd_csr | 18437 | 0 | 2141 | 53.4% | 679.2 / 1090.0 | 70.2 / 15.0 | 0 | pass (second attempt; the first, with a 25 ps hold repair margin, ended with hold -1.8 ps at BC) |
 | csd_depth_out | 18528 | 3 | 3366 | 45.1% | 579.5 / 746.8 | 82.1 / 9.3 | 0 | pass (first attempt, on the RTL before the window checks, which took the unit from 13,497 to 25,521 cells in synthesis) |
-| csd_path | | | | | | | | not finished: the first attempt stopped in clock tree synthesis, where hold repair on the inputs reached the flow's buffer limit under the earlier port clock, and the second was still in detailed routing when the session ended |
+| csd_path | 22237 | 10 | 10637 | 42.8% | 93.7 / 523.7 | 70.3 / 33.2 | 0 | pass (second attempt; the first stopped in clock tree synthesis, where hold repair on the inputs reached the flow's buffer limit under the earlier port clock) |
 | csd_in | 26043 | 0 | 3420 | 44.1% | 549.2 / 814.9 | 86.3 / 34.1 | 0 | pass (first attempt, on the RTL before the ``sof`` bit left the pixel pair) |
 | csd_dense | | | | | | | | miss: both attempts ran out of the machine's 24 GB in detailed routing, the second at 14 GB and 20% of the first pass with three threads |
 | csd_tstore | | | | | | | | not finished: placed and clock tree built, but hold repair after clock tree synthesis stopped at -112.8 ps on the macro inputs after 12,037 buffers, and the run was stopped in global routing to leave memory for the other runs |
