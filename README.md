@@ -70,6 +70,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make accuracy` | the reference model's accuracy on every scene at four sizes |
 | `make top-full`, `make top-layout`, `make top-depth-layout` | top-level runs at full and layout size, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
+| `make hold-<unit>` | fast-corner hold at the RAM macro pins of a unit's layout-size netlist |
 | `make synth-lbuf-blocks` | the layout blocks of `csd_lbuf`, each synthesized alone at the layout size, cell counts only |
 | `make ports`, `make ports-<block>`, `make ports-blocks-<unit>` | the logic between every port of a unit or leaf block and its nearest flops, and the parent's side of every block pin of `csd_gmatch`, `csd_lmatch` or `csd_synth` |
 | `make gls-reset` | the layout-size netlist of every unit in Icarus from X through reset |
@@ -79,29 +80,29 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 
 ## Results
 
-Simulation runs use the test build unless the row says otherwise. The targets are the customer's. The last column names the commit at which a figure was recorded when the RTL it depends on has changed since, and says "current" otherwise.
+Simulation runs use the test build unless the row says otherwise, and the targets are the customer's. The last column says "current" when the RTL behind a figure has not changed since it was measured, and names the commit of the measurement otherwise.
 
 | target | measured | make target | RTL |
 |---|---|---|---|
-| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, P = 3,148, four frames of depth bars up to d = 255: no overrun or late line, every stage equal to the model, worst global block-row at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.38 P ahead of the schedule, worst line path at y + 41.76 P against y + 43 P | `make top-full` | current |
+| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, P = 3,148, four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.38 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P | `make top-full` | current |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
 | the same at full size | 46.00 line periods, 0 cycles of spread | `make top-full` | current |
-| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | met on every scene at every size except `repeated_texture` (13.5% valid at 128x64), and by `tiled_wall` at 128x64 by only 0.4 points, table below | `make accuracy` | current |
+| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | met on every scene at every size except `repeated_texture` (13.5% valid at 128x64). `tiled_wall` at 128x64 meets it by 0.4 points (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036 | `make test-gmatch-full` | 2c1fc1e |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
 | 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +72.4 ps at full size and +199.9 ps at the layout size (`csd_path`) | `make synth`, `make synth SYN_SIZE=layout` | current |
 | the same for the tops whole | +465.2 ps (`csd_top`), +765.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | current |
-| 425 MHz on ASAP7 in layout, both corners | not met: `csd_top` is not laid out. The blocks in the layout table below pass with no violation or miss as listed | `make harden-<block>`, `make pnr` | per block, table below |
-| line and branch coverage at least 90% | 98.2% of line points (1,150 of 1,171) and 98.3% of branch points (1,949 of 1,982), every unit at 93.2% or more, over the tests of the last CI run but `top-delay_over`, which failed there | `make coverage` | current |
+| 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
+| line and branch coverage at least 90% | 98.2% of line points (1,150 of 1,171) and 98.3% of branch points (1,949 of 1,982), every unit at 93.2% or more, over the tests of the CI run except `top-delay_over` | `make coverage` | current |
 | every cover point of the test plan hit | 72 of 72 in `dv/tests/cover_plan.tsv` | `make coverage` | current |
 | netlist leaves reset with every control output known | all 11 units | `make gls-reset` | 9c0bc49 and earlier |
-| the synthesized netlist passes one top-level test | not met for the whole top: six of the ten units (`csd_in`, `csd_interest`, `csd_dense`, `csd_path`, `csd_tstore`, `csd_csr`) as netlists pass two layout-size frames and seven (with `csd_lbuf`) one frame, and a build with all ten did not finish | `make gls-top` | 10c158b |
+| the synthesized netlist passes one top-level test | not met for the whole top. Six of the ten units as netlists (`csd_in`, `csd_interest`, `csd_dense`, `csd_path`, `csd_tstore`, `csd_csr`) pass two layout-size frames and seven (with `csd_lbuf`) one frame, and a build with all ten did not finish | `make gls-top` | 10c158b |
 | proofs | interpolator, three of seven frame-end groups of `csd_path`, `csd_tstore` AXI channels and its register file queue, unbounded | `make formal` | current |
 | mutation testing | 29 of 30 faults killed, one waived with its reason | `make mutants` | current |
-| one CI run within half an hour | not met: 88.3 minutes on 8 cores beside layout runs, 75.3 of them in `make test`, and the run failed on `top-delay_over`, whose test was fixed after it | `bash .ci/run` | 9fcf4e1 |
+| one CI run within half an hour | not met, 88.3 minutes on 8 cores beside layout runs (75.3 of them in `make test`). The run failed on `top-delay_over`, whose test was corrected afterwards (`doc/implementation.rst`) | `bash .ci/run` | 9fcf4e1 |
 
-Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`), slack after detailed routing from the flow's final reports at the slow (WC) and fast (BC) corners (`syn/pnr_report.py`). A block that has not finished gives its figures after global routing and says where it stopped.
+Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached.
 
 | block | cells | macros | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | route DRC | state | RTL |
 |---|---|---|---|---|---|---|---|---|---|
@@ -113,7 +114,7 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`), slac
 | csd_csr | 16,595 | 0 | 2,007 | 50.1% | +580.8 / +1134.3 | +87.7 / +34.7 | 0 | pass | b9f4e9f |
 | csd_tstore | 29,505 | 14 | 6,875 | 44.3% | +250.8 / +599.7 | +79.6 / +36.5 | 0 | pass | 2b4fa57 |
 | csd_lbuf_decbank | 29,007 | 32 | 13,668 | 45.6% | +241.0 / +617.6 | +101.5 / +24.2 | 0 | pass | current |
-| csd_path | 21,958 | 10 | | 32.3% | +2.1 / | +40.1 (after repair) | | global routing passed in the third attempt, detailed routing not run | current |
+| csd_path | 21,958 | 10 | | 32.3% | +2.1 / | +40.1 (after repair) | | global routing passed, detailed routing not run | current |
 | csd_lmatch_lane | 46,693 | 12 | | 46.6% | +537.9 / | +40.0 (after repair) | | global routing passed, detailed routing not run | current |
 | csd_lbuf_ycbank | 34,716 | 25 | | | +145.0 / | -109.6 (after clock tree synthesis) | | global routing with overflow, not finished | current |
 | csd_dense | 47,475 | 32 | | 64.7% | +243.1 / | / +35.8 | | global routing passed, detailed routing stopped 20% into its first pass at 10.5 GB | current |
