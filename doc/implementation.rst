@@ -6,7 +6,7 @@ The block is closed at 425 MHz (a period of 2,353 ps) on the ASAP7 RVT library, 
 Continuous integration
 ----------------------
 
-``bash .ci/run`` runs ``make lint``, ``make test``, ``make coverage``, ``make elab``, ``make formal`` and ``make mutants`` and gives the time of each step. The top-level tests of ``make test`` run once, on harnesses built with line, branch and cover point coverage, and ``make coverage`` reports on the counts those runs left, so after ``make test`` it takes seconds. Each run keeps its counts and its verdict until its harness or ``TOP_SEED`` changes. The counts of the tests in ``dv/known_failures.txt`` stay out of the merge, and so do those of a test that failed, which also fails ``make coverage``. ``make coverage`` fails below 90% of the line or branch points of any unit or of the total, on a cover point that is never hit, and on a cover point and a row of ``dv/tests/cover_plan.tsv`` that do not match. Checkers, monitors and the testbench are not counted. ``make top-<name>`` still runs one test on the plain harness.
+``bash .ci/run`` runs ``make lint``, ``make test``, ``make coverage``, ``make elab``, ``make formal`` and ``make mutants`` and gives the time of each step. The top-level tests of ``make test`` run once, on harnesses built with line, branch and cover point coverage, and ``make coverage`` reports on the counts those runs left, so after ``make test`` it takes seconds. Each run keeps its counts and its verdict until its harness or ``TOP_SEED`` changes. The counts of the tests in ``dv/known_failures.txt`` stay out of the merge, and so do those of a test that failed, which also fails ``make coverage``. ``make coverage`` fails below 90% of the line or branch points of any unit or of the total, on a cover point that is never hit, and on a cover point and a row of ``dv/tests/cover_plan.tsv`` that do not match. Checkers, monitors and the testbench are not counted. ``make top-<name>`` runs one test on the plain harness.
 
 We run every test on the coverage builds because a test there takes two to three and a half times as long as on the plain harness, while a plain run followed by a coverage run would need both builds and would save time only for a coverage subset under about two thirds of the plain run.
 
@@ -23,7 +23,7 @@ One run at 9fcf4e1 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - pass
    * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, 95 top-level tests)
      - 75.3 min
-     - fail: 105 of 107 passed, ``top-scene_repeated_texture`` failed as listed, and ``top-delay_over`` failed
+     - fail, 105 of 107 passed. ``top-scene_repeated_texture`` failed as listed, and ``top-delay_over`` failed
    * - ``make coverage``
      - 9 s
      - fail, because ``top-delay_over`` failed. Over the other tests 98.2% of line points (1,150 of 1,171) and 98.3% of branch points (1,949 of 1,982), every unit at 93.2% or more, and 72 of 72 cover points hit
@@ -35,12 +35,12 @@ One run at 9fcf4e1 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - pass
    * - ``make mutants``
      - 9.0 min
-     - pass: 29 of 30 faults killed, one waived
+     - pass, 29 of 30 faults killed and one waived
    * - ``bash .ci/run``
      - 88.3 min
      - fail
 
-``top-delay_over`` runs above ``OUT_DELAY_MAX``, where an eye now raises ``tuser[1]`` inside a line that it read after the Y/C ring overwrote it (``interface.rst``, output backpressure), and the test still forbade that. After the run the test was given the rule, and ``make top-delay_over`` passes on the plain harness. CI has not been run again since.
+``top-delay_over`` runs above ``OUT_DELAY_MAX``, where an eye raises ``tuser[1]`` inside a line that it read after the Y/C ring overwrote it (``interface.rst``, output backpressure). In this run the test still forbade that rise. The test has allowed it since, and ``make top-delay_over`` passes on the plain harness, but CI has not been run again.
 
 Constraints
 -----------
@@ -217,7 +217,14 @@ The row of ``csd_lmatch`` at the layout size has the lanes' strip words in 64x28
 Layout
 ------
 
-``make pnr`` lays out ``csd_top`` in the layout build at a slow (WC) and a fast (BC) corner. Each block of ``syn/pnr/csd_top`` goes through the stock OpenROAD flow alone to its abstract (``make harden-<block>``), leaf blocks first, then the units, and ``csd_top`` is laid out last from the hardened units (``make pnr-csd_top``). ``make pnr-synth-<block>`` and ``make pnr-floorplan-<block>`` run only the flow's synthesis or floorplan of one block. The partition, the routing layers and the power grids are in "Layout partition" of ``design.rst``. Every parent reads its blocks from their abstracts only. ``syn/pnr/common.mk`` leaves the sources of the blocks in ``BLOCKS`` out of the parent's file list, because from their sources the flow's Verilog frontend would give each instance the blocks' localparams and genvars as parameters, which the flow's hierarchy check rejects. This rule was checked by expanding the make variables and by the flow's synthesis of ``csd_lbuf`` on stand-in abstracts.
+``make pnr`` lays out ``csd_top`` in the layout build at a slow (WC) and a fast (BC) corner. Each block of ``syn/pnr/csd_top`` goes through the stock OpenROAD flow alone to its abstract (``make harden-<block>``), leaf blocks first, then the units, and ``csd_top`` is laid out last from the hardened units (``make pnr-csd_top``). ``make pnr-synth-<block>`` and ``make pnr-floorplan-<block>`` run only the flow's synthesis or floorplan of one block. The partition, the routing layers and the power grids are in "Layout partition" of ``design.rst``. The figures of every hardened block, and of the blocks that stopped before the end, are in the layout table of the README, and ``python3 syn/pnr_report.py <work> <nickname>`` prints one block's row from the flow's reports.
+
+Every parent reads its blocks from their abstracts only. ``syn/pnr/common.mk`` leaves the sources of the blocks in ``BLOCKS`` out of the parent's file list, because from their sources the flow's Verilog frontend would give each instance the blocks' localparams and genvars as parameters, which the flow's hierarchy check rejects. This rule was checked by expanding the make variables and by the flow's synthesis of ``csd_lbuf`` on stand-in abstracts, not by a run of ``make pnr``.
+
+Detailed routing of a block needs a lot of memory. It peaked at 8.4 GB for ``csd_lmatch_half``, 8.3 GB for ``csd_in``, 10.3 GB for ``csd_tstore`` and 12.3 GB for ``csd_synth_eye``, and a route can have 16 GB on the machine. This is why every hardened block is kept under about 40,000 cells.
+
+Blocks of csd_lmatch and csd_lbuf
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``csd_lmatch`` and ``csd_lbuf`` are each laid out from leaf blocks and the logic around them. The cell counts below come from the flow's synthesis of each block alone (``make pnr-synth-<block>``).
 
@@ -226,23 +233,33 @@ Layout
 
 The granted reads of ``csd_lbuf`` go from its request ports to the RAM inputs inside its blocks in one cycle, so each of its blocks has a ``constraint.sdc`` of its own that sources the unit constraints and then lets these inputs arrive at 60% (Y/C) or 50% (decimated) of the period. The tile rows, renderer words and tiles that leave the blocks cross ``csd_lbuf`` to its ports without a register, so they leave at 40% of the period, which keeps 10% for the wiring inside ``csd_lbuf``.
 
-The flow's clock tree synthesis builds a separate tree for the RAM macro clock pins, in which one buffer drives up to four pins over some 300 um of unbuffered wire. On the placed ``csd_tstore`` that clocks the macros up to 125 ps after the latest flop at the fast corner. ``syn/pnr/cts_setup.tcl`` replaces that tree as soon as it is built. Every macro clock pin gets a buffer of its own next to the pin, fed from the nearby net of the register tree whose latency comes closest to the mean of the flops. On the placed ``csd_tstore`` this took the macros from 378 to 541 ps of latency to 446 to 471 ps, against a flop mean of 461 ps, and the worst hold before repair from -156.8 to -34.1 ps (placement parasitics, slow corner). Hold is then repaired after clock tree synthesis with room for up to 60% added buffers (``syn/pnr/cts_repair.tcl``), and legalization after global routing reaches further (``syn/pnr/grt_place.tcl``).
+Clock trees
+~~~~~~~~~~~
 
-A hardened block's timing model carries the block's internal clock latency inside every clock-to-output arc and every setup and hold arc, and OpenSTA adds nothing more at the block's clock pin. The 32 cells of ``csd_gmatch`` must therefore see their clock pins at the same time as each other, while their inner flops should meet the parent's flops, which puts the pins one internal latency ahead of the flop mean. The model gives that latency as the ``max_clock_tree_path`` of its clock pin (141 ps at WC for ``csd_gmatch_cell``). The per-pin taps above served the RAMs but not the array. In the clock tree stage of ``make harden-csd_gmatch`` with the cells 1.7 um apart, the taps reached register-tree nets up to 250 um from the pins and clocked the cells from 602 to 1032 ps against a flop mean of 616 ps (WC, placement parasitics). Neighbours in the token chain were up to 206 ps apart, and cells 15 and 13, which share ``best_skip``, 372 ps.
+The flow's clock tree synthesis builds a separate tree for the RAM macro clock pins, in which one buffer drives up to four pins over some 300 um of unbuffered wire. On the placed ``csd_tstore`` that tree clocks the macros at 378 to 541 ps, up to 125 ps after the latest flop at the fast corner. ``syn/pnr/cts_setup.tcl`` therefore replaces it as soon as it is built. Every macro clock pin gets a buffer of its own next to the pin, fed from the nearby net of the register tree whose latency comes closest to the mean of the flops. On the placed ``csd_tstore`` the macros then see 446 to 471 ps against a flop mean of 461 ps, and the worst hold before repair is -34.1 ps instead of -156.8 ps (placement parasitics, slow corner). Hold is repaired after clock tree synthesis with room for up to 60% added buffers (``syn/pnr/cts_repair.tcl``), and legalization after global routing reaches further (``syn/pnr/grt_place.tcl``).
 
-``csd_gmatch`` therefore sets ``CSD_ARRAY_CLOCK``, and ``cts_setup.tcl`` then builds an H-tree for the cells. The tree halves the array at every level, with a buffer in the channel at the centre of each group and one buffer beside each cell's clock pin, and its root is tapped from the register tree as close as it gets to the target. The cells are placed at a pitch of 44.352 um, which leaves 9.7 um channels for these buffers and for the hold buffers on the wires between neighbours, on a die of 372 by 240 um. In the clock tree stage of ``make harden-csd_gmatch`` the 32 clock pins then arrived between 674.2 and 688.2 ps (WC, placement parasitics), and hold repair reached the 40 ps margin at both corners with 12,280 buffers (worst +39.4 ps at BC). The pins still came about 100 ps after their target of 570 ps, because even the earliest net of the register tree was too late a tap, so the flops in the cells run that much behind those of the parent. Global routing of this floorplan converged with no overflow after five extra iterations. The narrow floorplan was not routed again for comparison. The worst hold endpoints before repair (-178.4 ps) were in the fetch word queues (``u_fetch.u_ref_words``), not at the cells.
+The 32 cells of ``csd_gmatch`` need a tree of their own. A hardened block's timing model carries the block's internal clock latency inside every clock-to-output, setup and hold arc, and OpenSTA adds nothing more at the block's clock pin. The cells must therefore see their clock pins at the same time as each other, one internal latency ahead of the parent's flop mean, so that their inner flops meet the parent's flops. The model gives that latency as the ``max_clock_tree_path`` of its clock pin (141 ps at WC for ``csd_gmatch_cell``). The per-pin taps of the RAMs do not give this, because they reach register-tree nets up to 250 um from the pins. In ``make harden-csd_gmatch`` they clocked the cells from 602 to 1032 ps against a flop mean of 616 ps (WC, placement parasitics), with neighbours in the token chain up to 206 ps apart and cells 15 and 13, which share ``best_skip``, 372 ps apart.
 
-``write_timing_model`` builds each clock-to-output arc from the latest arrival at the output over every corner that the run knows. With both corners loaded, the fast model of ``csd_gmatch_cell`` gave 335 ps from the clock to ``token_q[111]``, where OpenSTA on the routed cell gives 157 ps at BC (both from the run of ``make harden-csd_gmatch_cell``). Every hold check at BC on a path that leaves a cell was therefore optimistic by about 180 ps in the parent. ``make harden-<block>`` writes the fast model a second time from a run that knows the fast corner only. That step has not been run yet.
+``csd_gmatch`` therefore sets ``CSD_ARRAY_CLOCK``, and ``cts_setup.tcl`` then builds an H-tree for the cells. The tree halves the array at every level, with a buffer in the channel at the centre of each group and one buffer beside each cell's clock pin, and its root is tapped from the register tree as close as it gets to the target. The cells are placed at a pitch of 44.352 um, which leaves 9.7 um channels for these buffers and for the hold buffers on the wires between neighbours, on a die of 372 by 240 um. In the clock tree stage of ``make harden-csd_gmatch`` the 32 clock pins arrive between 674.2 and 688.2 ps (WC, placement parasitics), and hold repair reaches the 40 ps margin at both corners with 12,280 buffers (worst +39.4 ps at BC). The pins still come about 100 ps after their target of 570 ps, because even the earliest net of the register tree is too late a tap, so the flops in the cells run that much behind those of the parent. Global routing converged with no overflow after five extra iterations. The worst hold endpoints before repair (-178.4 ps) are in the fetch word queues (``u_fetch.u_ref_words``), not at the cells.
 
-The figures of every hardened block, and of the blocks that stopped before the end, are in the layout table of the README (``python3 syn/pnr_report.py <work> <nickname>`` prints one block's row from the flow's reports). Detailed routing peaked at 8.4 GB for ``csd_lmatch_half``, 8.3 GB for ``csd_in``, 10.3 GB for ``csd_tstore`` and 12.3 GB for ``csd_synth_eye``.
+Timing models
+~~~~~~~~~~~~~
 
-``csd_path`` sets its own floorplan (``syn/pnr/csd_top/csd_path/macro_place.tcl``). Each of its four image buffer RAMs has a 256-bit word with every pin on its left edge. The flow's macro placer put them side by side, and their read buses met in one channel where global routing was left with 384 overflows. The script puts eye 0's two RAMs on the left edge of a 184.32 um die, mirrored so that their pins face the core, eye 1's on the right edge, and the six base ring RAMs in a row along the top. The 914 pins of the unit go on the parts of the edges that no macro covers, since with all of them on the bottom edge global placement diverged.
+``write_timing_model`` builds each clock-to-output arc from the latest arrival at the output over every corner that the run knows. With both corners loaded, the fast model of ``csd_gmatch_cell`` gives 335 ps from the clock to ``token_q[111]``, where OpenSTA on the routed cell gives 157 ps at BC (both from ``make harden-csd_gmatch_cell``), so every hold check at BC on a path that leaves a block would be optimistic by about 180 ps in the parent. ``make harden-<block>`` therefore writes the fast model a second time from a run that knows the fast corner only. That step has not been run yet.
 
-``csd_dense`` is the unit whose size is set by its RAMs, which take 23,379 um2 against about 4,800 um2 of cells after global routing. With the flow's defaults its die was 265.6 um square (a core of 68,337 um2 at 40% utilization), and the flow's macro placer packed the RAMs side by side, most of them with their pins in the 4 um gap in front of the next macro's back. That layout passed global routing with +277.0 ps of setup (WC) and +40.1 ps of hold (BC), and its detailed routing with four threads was killed by the machine at 19.5 GB, 50 to 60% into the first pass, with 3,431 violations. Its logs were not kept. The same config, taken again through global routing, gave +277.0 ps and +37.5 ps after 5,130 hold buffers, with no overflow and at most 12.4% of any layer used, so congestion was not the cause. The difference from other blocks of its cell count is the area of empty rows. The rails of the power grid and their vias cover every row, and the detailed router holds each of them as a fixed shape. On the old die the router's pin access in global routing held 5.5 million fixed shapes, 3.7 million of them M1-M2 rail vias. On the die of ``macro_place.tcl`` (a core of 43,576 um2) it holds 2.7 million and 1.5 million, with about the same cells (5,206 hold buffers).
+Floorplans of csd_path and csd_dense
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The new floorplan passed global routing in ``make harden-csd_dense`` with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), no overflow and at most 25.7% of any layer used (M3). Its detailed routing with three threads started the first pass at 1.5 GB and reached 10.5 GB at 20% of it with no violation, where the flat run had been at 14 GB, and then stopped without an error in its log. Its memory still rose by about 3 GB for every 10% of the pass, so this floorplan alone may not bring it within the 16 GB that a route can have on the machine (``known_issues.rst``).
+``csd_path`` sets its own floorplan (``syn/pnr/csd_top/csd_path/macro_place.tcl``). Each of its four image buffer RAMs has a 256-bit word with every pin on its left edge. Side by side, as the flow's macro placer puts them, their read buses meet in one channel, where global routing was left with 384 overflows. The script puts eye 0's two RAMs on the left edge of a 184.32 um die, mirrored so that their pins face the core, eye 1's on the right edge, and the six base ring RAMs in a row along the top. The 914 pins of the unit go on the parts of the edges that no macro covers, because with all of them on the bottom edge global placement diverged.
 
-Before the hierarchical flow, each unit was laid out flat from ``syn/pnr/config.mk`` (``make pnr-units``, ``make pnr-<unit>`` for one). Five units passed at both corners with no route DRC, on older RTL:
+``csd_dense`` is the unit whose size is set by its RAMs, which take 23,379 um2 against about 4,800 um2 of cells after global routing. The flow's default die for it is 265.6 um square (a core of 68,337 um2 at 40% utilization) and mostly empty rows. The rails of the power grid and their vias cover every row, and the detailed router holds each of them as a fixed shape. On the default die the router's pin access held 5.5 million fixed shapes, 3.7 million of them M1-M2 rail vias, and detailed routing with four threads was killed by the machine at 19.5 GB, 50 to 60% into the first pass, with 3,431 violations. Congestion was not the cause, because global routing of that die had no overflow and used at most 12.4% of any layer. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` fits the die to the RAMs (a core of 43,576 um2, see "Layout partition" in ``design.rst``), where pin access holds 2.7 million shapes and 1.5 million rail vias with about the same cells (5,206 hold buffers).
+
+On this floorplan ``make harden-csd_dense`` passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), no overflow and at most 25.7% of any layer used (M3). Its detailed routing with three threads started the first pass at 1.5 GB and reached 10.5 GB at 20% of it with no violation, and then stopped without an error in its log. Its memory still rose by about 3 GB for every 10% of the pass, so the floorplan alone may not bring it within the 16 GB that a route can have (``known_issues.rst``).
+
+Flat unit layout
+~~~~~~~~~~~~~~~~
+
+``make pnr-units`` lays out every unit flat from ``syn/pnr/config.mk`` (``make pnr-<unit>`` for one), and ``make pnr`` replaces these runs. Detailed routing of a flat unit needs 8 to 10 GB at 25,000 cells (9.5 GB for csd_path, 7.9 GB for csd_in) and reached 22.8 GB for csd_synth with its first pass not yet clean, so a unit of more than about 60,000 cells is not routed flat on this machine. Five units passed at both corners with no route DRC, on older RTL. ``csd_depth_out``, which only ``csd_depth_top`` contains, has been laid out only in this way.
 
 .. list-table::
    :header-rows: 1
@@ -296,7 +313,7 @@ Before the hierarchical flow, each unit was laid out flat from ``syn/pnr/config.
      - +86.3 / +34.1
      - 8f2ee40
 
-The csd_interest, csd_csr and csd_depth_out runs used a port clock with a fixed 150 ps latency in place of the reference flop, and none of the five balanced the macro clocks. Detailed routing peaked at 9.5 GB for csd_path and 7.9 GB for csd_in, and at 22.8 GB for csd_synth with its first pass not yet clean, which is why a unit of more than about 60,000 cells is not routed flat on this machine.
+The csd_interest, csd_csr and csd_depth_out runs used a port clock with a fixed 150 ps latency in place of the reference flop, and none of the five balanced the macro clocks.
 
 Netlist reset check
 -------------------
