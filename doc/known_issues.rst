@@ -1,7 +1,7 @@
 Known issues
 ============
 
-Each entry is a failing test, a missed or unmeasured target, something not built, or a weakness found by a test, a review or by reading the design. Figures name the make target that measured them.
+These are the failing tests, the missed or unmeasured targets, the parts that are not built or not proved, and the weaknesses of the block that tests, reviews or reading the design have shown. Every figure names the make target that measured it.
 
 Failing tests
 -------------
@@ -15,7 +15,7 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - fails on the valid target alone. The RTL equals the model on every stage and reaches its figures at 128x64, 95.2% of kept disparities within one pixel and 13.5% of textured pixels valid, because the algorithm itself misses the valid target on this scene (see the accuracy entry below).
+     - The test fails on the valid target alone, with 95.2% of kept disparities within one pixel and 13.5% of textured pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entry below).
 
 Targets
 -------
@@ -27,41 +27,75 @@ Targets
    * - target
      - state
    * - accuracy on every generated scene
-     - ``repeated_texture`` meets the within-one-pixel target and misses the valid target at every size (``make accuracy``: 13.5% valid at 128x64, 12.1% at 256x128, 16.6% at 640x128 and 17.5% at 1920x128). The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too.
+     - ``repeated_texture`` meets the within-one-pixel target and misses the valid target at every size, with 13.5% valid at 128x64, 12.1% at 256x128, 16.6% at 640x128 and 17.5% at 1920x128 (``make accuracy``). The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too.
    * - accuracy of ``tiled_wall`` at 128x64
-     - met by 0.4 points, with 95.4% of kept disparities within one pixel (26 of 561 kept wrong) and 84.2% valid (``make accuracy``). Most wrong keeps lie on the wall's first fine row, whose window holds two background rows above flat tile faces and is matched at the background's disparity. The block-row below would give the wall's disparity, but it is matched too late for that row (``design.rst``, local matching). On nine other seeds of the scene (113 to 121, set in a local copy of ``dv/tests/cases/scenes.json``) the figure at 128x64 lies between 92.5% and 96.8%, and 5 of the 10 seeds miss the 95% target.
+     - The target is met by 0.4 points, with 95.4% of kept disparities within one pixel (26 of 561 kept wrong) and 84.2% valid (``make accuracy``). Most wrong keeps lie on the wall's first fine row, whose window holds two background rows above flat tile faces and is matched at the background's disparity, because the block-row below is matched too late for that row (``design.rst``, local matching). On nine other seeds of the scene (113 to 121, set in a local copy of ``dv/tests/cases/scenes.json``) the figure at 128x64 lies between 92.5% and 96.8%, and 5 of the 10 seeds miss the 95% target.
    * - CI time
-     - one run of ``bash .ci/run`` on a fresh clone at 9fcf4e1 took 88.3 minutes on the 8-core machine, beside layout runs and other builds, against the half hour that CI aims at. Most of it is ``make test`` (75.3 minutes for 95 top-level tests), because the top-level tests run on the coverage builds, which are two to three and a half times slower than the plain ones. The run failed on ``top-delay_over``, whose test was fixed after the run (``implementation.rst``), and CI has not been run again.
+     - One run of ``bash .ci/run`` on a fresh clone at 9fcf4e1 took 88.3 minutes on the 8-core machine beside layout runs and other builds, against the half hour that CI aims at. Most of it is ``make test`` (75.3 minutes for 95 top-level tests), because the top-level tests run on the coverage builds, which are two to three and a half times slower than the plain ones. The run failed on ``top-delay_over``, whose test was corrected after the run (``implementation.rst``), and CI has not been run again.
    * - 425 MHz on ASAP7 in synthesis
-     - met at the slow corner by every unit at both sizes and by both tops whole at the layout size (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size, and several rows were measured on older RTL (``implementation.rst``). Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
+     - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
-     - not met, because ``csd_top`` is not laid out. ``csd_in``, ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_synth_eye``, ``csd_interest``, ``csd_csr`` and ``csd_tstore`` pass at both corners with no route DRC, the last five on older RTL, and so does ``csd_lbuf_decbank``. ``csd_lmatch_lane``, ``csd_path``, ``csd_dense`` and ``csd_gmatch`` have passed global routing but not finished detailed routing (layout table of the README). ``csd_lbuf``, ``csd_lmatch``, ``csd_synth`` and ``csd_top`` have not run, because their blocks were never all hardened in one build folder, and the abstracts of earlier runs were lost with theirs, so ``make pnr`` must harden every block again. ``csd_lmatch_lane`` (46,693 cells after hold repair) and ``csd_gmatch`` (60,903 cells besides its 32 cells) are above the 40,000 cells we aim at for a block.
-   * - ``csd_path`` in layout
-     - three attempts in ``make harden-csd_path``. With the flow's macro placer, global routing was left with 384 overflows where the read buses of the four image buffer RAMs met. With those RAMs on opposite edges and all 914 pins on the bottom edge, global placement diverged (GPL-0305). With the pins on every free edge (``implementation.rst``) global routing passed with +2.1 ps of setup at WC and hold repaired to the margin, and detailed routing had not run when the time for layout ran out.
-   * - ``csd_gmatch`` in layout
-     - three attempts. The first stopped in global routing without pin access to the cell abstracts, and the second ended clock tree synthesis at -97.6 ps of hold on the cells' token inputs. A rerun traced this to ``cts_setup.tcl``, which fed each cell's clock pin like a RAM's from a far net of the register tree (602 to 1,032 ps against a flop mean of 616 ps). The third, with a tree of its own for the cells, passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells, and its detailed routing has not run.
-   * - ``csd_dense`` in layout
-     - three attempts. The flat run was killed at 14 GB and the first hierarchical one at 19.5 GB in detailed routing, because the default die was mostly empty rows whose rail vias the router holds as shapes (``implementation.rst``). On a die fitted to its RAMs it passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), and its detailed routing stopped 20% into the first pass at 10.5 GB with no violation and no error in its log, for a cause we have not found.
-   * - flat unit layout (``make pnr-units``)
-     - ``make pnr-units`` lays each unit out flat. Five units pass (``implementation.rst``, on older RTL), and the larger ones did not route in the machine's memory, which needs 8 to 10 GB at 25,000 cells and about 22 GB at 85,000. ``make pnr`` replaces these runs.
-   * - ``csd_lbuf`` in layout
-     - the flat run of ``csd_lbuf`` stopped after clock tree synthesis with hold missed by 38.1 ps (WC) and 120.5 ps (BC) on the pixel port's input register ``pix_s1``, because the constraints take the port delays from a flop whose clock arrives earlier than that of ``pix_s1``. The hierarchical blocks of csd_lbuf use the same constraints, and ``csd_lbuf`` itself has not run.
-   * - hold on the ``csd_gmatch`` bank RAMs
-     - the flat layout of ``csd_gmatch`` ended hold repair at -6.7 ps on a macro address input. The bank RAMs are written from registers of csd_gmatch (``design.rst``, global matcher storage), but a path of one gate from an input port to a macro pin has only the 20 ps minimum input delay against the macro's 50 ps hold time (``make hold-csd_gmatch SYN_SIZE=layout``). The hierarchical run repaired hold to +33.2 ps (BC) after global routing and has not been routed.
-   * - RAM macro clocks in layout
-     - ``syn/pnr/cts_setup.tcl`` replaces the flow's tree for the RAM macro clock pins, which clocked the macros of ``csd_tstore`` up to 125 ps after its latest flop (``implementation.rst``). With it the macros of ``csd_tstore`` and ``csd_synth`` come within 15 ps of the flop mean, but ``csd_lbuf``'s flat run spread from 62 ps before to 188 ps after, with placement parasitics, which overstate long clock wires.
+     - The target is not met, because ``csd_top`` is not laid out. ``csd_in``, ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_synth_eye``, ``csd_interest``, ``csd_csr``, ``csd_tstore`` and ``csd_lbuf_decbank`` pass at both corners with no route DRC, five of them on older RTL, and ``csd_lmatch_lane``, ``csd_path``, ``csd_dense`` and ``csd_gmatch`` have passed global routing but not detailed routing (layout table of the README). ``csd_lbuf``, ``csd_lmatch``, ``csd_synth`` and ``csd_top`` have not run, because their blocks were never all hardened in one build folder and the abstracts of the earlier runs are lost, so ``make pnr`` must harden every block again. ``csd_lmatch_lane`` (46,693 cells after hold repair) and ``csd_gmatch`` (60,903 cells besides its 32 cells) are above the 40,000 cells we aim at for a block.
+
+Layout
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - item
-     - reason
-   * - sizes of the ``csd_tstore`` proof
-     - ``make formal`` proves the AXI channel logic without a bound at reduced sizes: words of two bits, data queues of 4 words rather than 32, bursts of up to 4 beats rather than 16, 4 jobs and 4 bursts a queue rather than 8, and read jobs of one beat. With 8 jobs and bursts a queue (``AW_MAX`` 8 in the harness), PDR had proved 14 of the 18 assertions when it was stopped after 40 minutes. ``pipe_quiesce`` is held low, so the dropping of old jobs, words, bursts and responses after a pipeline reset is checked only by ``csd_tstore_axi_chk`` in simulation. ``csd_fifo_ram`` is proved at its real depth of 32 words by k-induction with invariants in its harness, because PDR at that depth had not finished after 20 minutes.
-   * - frame-end proof of ``csd_path``
-     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order``, ``lines`` and ``intervals``, 35 to 81 s). The other four (``bases``, ``finish``, ``no_bases`` and ``render``) were still open when PDR was stopped, after 20 minutes for ``bases`` and 40 minutes for the others, and ``make formal`` leaves them out (``PATH_FRAME_TASKS``). The 40-minute runs assumed the ``order`` and ``lines`` groups but not the ``bases`` lemmas, and ``no_bases`` had proved two of its three properties. ``csd_path_chk`` asserts the same rules in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three planted faults on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start. The other two were found by the ``order`` group (in 12 s) and by the checker's slot assertion in ``make test-csd_path``.
+     - state
+   * - ``csd_path`` in layout
+     - With the image buffer RAMs on opposite edges and the 914 pins on every free edge (``implementation.rst``), ``make harden-csd_path`` passed global routing with +2.1 ps of setup at WC and hold repaired to the margin. Detailed routing has not run. With the flow's macro placer global routing was left with 384 overflows where the read buses of the four RAMs met, and with all pins on the bottom edge global placement diverged (GPL-0305).
+   * - ``csd_gmatch`` in layout
+     - With a clock tree of its own for the cells, ``make harden-csd_gmatch`` passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells and its detailed routing has not run. Fed like RAMs from far nets of the register tree by ``cts_setup.tcl``, the cells' clock pins came at 602 to 1,032 ps against a flop mean of 616 ps, and clock tree synthesis ended at -97.6 ps of hold on their token inputs. A run without pin access to the cell abstracts stopped in global routing.
+   * - ``csd_dense`` in layout
+     - On a die fitted to its RAMs ``make harden-csd_dense`` passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), and its detailed routing stopped 20% into the first pass at 10.5 GB with no violation and no error in its log, for a cause we have not found. On the default die, which is mostly empty rows whose rail vias the router holds as shapes (``implementation.rst``), detailed routing was killed at 19.5 GB, and the flat run at 14 GB.
    * - layout blocks of ``csd_lbuf``
-     - ``csd_lbuf`` is laid out from ``csd_lbuf_ycbank``, placed once per camera, ``csd_lbuf_decbank`` and the logic around them (``design.rst``, line memory layout). ``csd_lbuf_decbank`` is hardened with no violation (layout table of the README). ``csd_lbuf_ycbank`` (34,716 cells after clock tree synthesis) left that step with +145.0 ps of setup and -109.6 ps of hold after 5,338 hold buffers in the flow's metrics, and its global routing was still removing overflow at the end (iteration 24 of 30), so it needs its own look at hold and at its macro channels. ``csd_lbuf`` itself has only been floorplanned on stand-in abstracts. The granted reads go from the request ports of csd_lbuf to the RAM inputs inside the blocks in one cycle, so the constraints of the blocks let these inputs arrive at 60% (Y/C) and 50% (decimated) of the period.
+     - ``csd_lbuf`` is laid out from ``csd_lbuf_ycbank``, placed once per camera, ``csd_lbuf_decbank`` and the logic around them (``design.rst``, line memory layout), and only ``csd_lbuf_decbank`` is hardened, with no violation. ``csd_lbuf_ycbank`` (34,716 cells after clock tree synthesis) left that step with +145.0 ps of setup and -109.6 ps of hold after 5,338 hold buffers in the flow's metrics, and its global routing was still removing overflow at the end (iteration 24 of 30), so it needs its own look at hold and at its macro channels. ``csd_lbuf`` itself has only been floorplanned on stand-in abstracts. The granted reads go from the request ports of csd_lbuf to the RAM inputs inside the blocks in one cycle, so the constraints of the blocks let these inputs arrive at 60% (Y/C) and 50% (decimated) of the period.
    * - layout blocks of ``csd_lmatch``
      - ``csd_lmatch`` is laid out from two copies of ``csd_lmatch_lane`` beside its four halves (``design.rst``, layout partition). The lane passed global routing with +537.9 ps of setup (WC) and hold repaired to the margin, but with 46,693 cells after hold repair it is above the 40,000 we aim at, and its detailed routing has not run. ``csd_lmatch`` has not been floorplanned, because its floorplan needs the abstracts of both blocks. The macro placer puts six of the lane's strip RAMs along the bottom edge and six along the top, although all twelve share one address.
+   * - flat unit layout (``make pnr-units``)
+     - ``make pnr-units`` lays each unit out flat, and five units pass (``implementation.rst``, on older RTL). The larger ones did not route in the machine's memory, which needs 8 to 10 GB at 25,000 cells and about 22 GB at 85,000. ``make pnr`` replaces these runs.
+   * - ``csd_lbuf`` in layout
+     - The flat run of ``csd_lbuf`` stopped after clock tree synthesis with hold missed by 38.1 ps (WC) and 120.5 ps (BC) on the pixel port's input register ``pix_s1``, because the constraints take the port delays from a flop whose clock arrives earlier than that of ``pix_s1``. The hierarchical blocks of csd_lbuf use the same constraints, and ``csd_lbuf`` itself has not run.
+   * - hold on the ``csd_gmatch`` bank RAMs
+     - The flat layout of ``csd_gmatch`` ended hold repair at -6.7 ps on a macro address input, because a path of one gate from an input port to a macro pin has only the 20 ps minimum input delay against the macro's 50 ps hold time (``make hold-csd_gmatch SYN_SIZE=layout``). The bank RAMs are written from registers of csd_gmatch (``design.rst``, global matcher storage), and the hierarchical run repaired hold to +33.2 ps (BC) after global routing but has not been routed.
+   * - RAM macro clocks in layout
+     - ``syn/pnr/cts_setup.tcl`` replaces the flow's tree for the RAM macro clock pins, which clocked the macros of ``csd_tstore`` up to 125 ps after its latest flop (``implementation.rst``). With it the macros of ``csd_tstore`` and ``csd_synth`` come within 15 ps of the flop mean, but in ``csd_lbuf``'s flat run they spread from 62 ps before to 188 ps after it, with placement parasitics, which overstate long clock wires.
+   * - fast models of hardened blocks
+     - ``write_timing_model`` builds each clock-to-output arc from the latest arrival over every corner that the run knows, so a fast model written with both corners loaded carries the slow corner's delays. For ``csd_gmatch_cell`` in ``make harden-csd_gmatch_cell`` that is 335 ps to ``token_q[111]`` in the fast model, where OpenSTA on the routed cell gives 157 ps at BC, and every BC hold check on a path out of a block is optimistic by that difference. ``make harden-<block>`` writes the fast model again from a fast-only run, which has not run yet, and the models of ``csd_lmatch_half`` and ``csd_tstore`` need ``make harden`` again before a parent's BC hold figures count.
+   * - parameters of blackboxed blocks
+     - The flow's netlist reader stops on the localparams and genvars that Yosys leaves on the instances of a blackboxed block (STA-0171), so ``syn/pnr/block_params.tcl`` removes them in the flow's canonicalize step. In the flow's synthesis of ``csd_lmatch`` with both of its blocks blackboxed no parameter was left on the six instances, and the run stopped at the missing LEF masters of the blocks (ORD-2013), as it must before they are hardened. ``csd_top`` depends on the step too.
+   * - block sources in a parent
+     - ``syn/pnr/common.mk`` leaves the sources of a parent's blocks out of its file list, so that every parent reads its blocks from their abstracts only. This was checked by expanding the make variables and by the flow's synthesis of ``csd_lbuf`` on stand-in abstracts, not by a run of ``make pnr``.
+   * - power grid of the leaf floorplans
+     - The floorplan of ``csd_lmatch_lane`` reports 24 missing M4-M5 vias on one VDD stripe at x = 18.56 um, beside macros at x = 4 um (PDN-0110), and those of ``csd_lbuf_ycbank`` and ``csd_lbuf_decbank`` remove M4-M5 vias of VSS 434 and 440 times (PDN-0195, ``make pnr-floorplan-<block>``). The cause of either warning was not looked into.
+   * - ``_typ.lib`` of a block
+     - The flow's block rule expects ``<block>_typ.lib``, while a block with two corners writes ``<block>_WC.lib`` and ``<block>_BC.lib``, so ``make harden-<block>`` copies the slow model to ``_typ.lib`` for the parent's synthesis. Running the flow on a parent config directly, without ``make pnr``, stops at the missing file.
+
+Proofs and netlist runs
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - item
+     - state
+   * - sizes of the ``csd_tstore`` proof
+     - ``make formal`` proves the AXI channel logic without a bound at reduced sizes: words of two bits, data queues of 4 words rather than 32, bursts of up to 4 beats rather than 16, 4 jobs and 4 bursts a queue rather than 8, and read jobs of one beat. With 8 jobs and bursts a queue (``AW_MAX`` 8 in the harness) PDR had proved 14 of the 18 assertions when it was stopped after 40 minutes. ``pipe_quiesce`` is held low, so the dropping of old jobs, words, bursts and responses after a pipeline reset is checked only by ``csd_tstore_axi_chk`` in simulation. ``csd_fifo_ram`` is proved at its real depth of 32 words by k-induction with invariants in its harness, because PDR at that depth had not finished after 20 minutes.
+   * - frame-end proof of ``csd_path``
+     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order``, ``lines`` and ``intervals``, 35 to 81 s). ``bases``, ``finish``, ``no_bases`` and ``render`` were still open when PDR was stopped after 20 minutes (``bases``) or 40 minutes (assuming ``order`` and ``lines`` but not the ``bases`` lemmas), with two of the three properties of ``no_bases`` proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
    * - the whole top on the netlist
-     - ``make gls-top`` has run the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames and with ``csd_lbuf`` added for one frame, and both pass (``implementation.rst``, netlist top-level test). ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. A Verilator build with all ten netlists was stopped after 35 minutes at 5.0 GB with its conversion unfinished, and one with eight (all but ``csd_gmatch`` and ``csd_lmatch``) after 10 minutes. Each of these netlists converts alone in under three minutes, so the time goes into the combined design, and we have not found which step of Verilator takes it. ``csd_top`` synthesized whole was not simulated.
+     - ``make gls-top`` passes the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame (``implementation.rst``, netlist top-level test). ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. A Verilator build with all ten netlists was stopped after 35 minutes at 5.0 GB with its conversion unfinished, and one with eight (all but ``csd_gmatch`` and ``csd_lmatch``) after 10 minutes, although each netlist converts alone in under three minutes, and we have not found which step of Verilator takes the time. ``csd_top`` synthesized whole was not simulated.
+   * - ``make gls-reset``
+     - It checks nearly idle units with the parameter sets at 0 and one reset of all three domains together, with the unit's reset ports driven directly, so the reset synchronizers, the glue of the tops, a reset in mid-operation and a reset of one domain alone are not in it. Only csd_csr, csd_in and csd_tstore get a transfer, so 72 of the 79 payload parts in the 11 units never have their qualifier asserted and are not checked, among them every eye, disparity, command and AXI payload. Only csd_csr sees X on payload inputs beside a low qualifier. The camera line of csd_in sets the frame size through fixed positions of ``width`` and ``height`` in ``csd_params_t``.
+   * - RAM macro models
+     - The platform's macro models OR a write into the addressed word and return X read data after every cycle without ``ce_in``, where ``csd_ram_sp`` replaces the word and holds its read data. ``make gls-top`` uses the models of ``dv/gls``, which replace the word and keep the unknown read data, and its runs found no unit that needs the held data in their scene. ``make gls-reset`` still compiles the platform's ``fakeram7_256x32`` and ``fakeram7_2048x39`` models, and no control output in the reset check depends on the write. No unit uses ``fakeram7_2048x39`` at the layout size in ``make gls-reset``, so that model is compiled there but not exercised.
+   * - ``make gls-top``
+     - Verilator has no X, so an unknown flop or read word is a random value drawn once per seed, and a netlist can pass on a value that Icarus would show as X. The run uses one scene and seed 1, with no backpressure, input faults, resets in traffic or DRAM faults, and its cells are zero-delay, so it says nothing about timing. Inside a netlist unit the checkers are left out, and so are the gres ``rl_kept`` and ``rl_k`` fields of ``csd_gmatch`` and the path stage of ``csd_path``, whose lines are checked only through the eyes. The flop models are written for this run (``dv/gls/asap7_seq.v``), because Verilator mis-schedules the platform's flop primitives.
 
 Weaknesses
 ----------
@@ -72,117 +106,101 @@ Weaknesses
 
    * - unit
      - weakness
-   * - fast models of hardened blocks
-     - ``write_timing_model`` builds each clock-to-output arc from the latest arrival over every corner that the run knows, so the fast model of a block hardened with both corners loaded carries the slow corner's clock-to-output delays. In ``csd_gmatch_cell`` from ``make harden-csd_gmatch_cell`` that is 335 ps to ``token_q[111]`` in the fast model, where OpenSTA on the routed cell gives 157 ps at BC, and every BC hold check on a path out of a block is optimistic by that difference. ``make harden-<block>`` now writes the fast model again from a fast-only run, which has not run yet. The models of ``csd_lmatch_half`` and ``csd_tstore`` predate the change and need ``make harden`` again before a parent's BC hold figures count.
    * - ``csd_csr`` under ``rst_n``
-     - ``LINE_PERIOD`` and ``OUT_DELAY_MAX`` read 0 after ``rst_n`` alone until camera lines come again (``top-reg_map``, ``top-depth_reg_map``). ``interface.rst`` has registers and counters keep their values under ``rst_n`` but does not say whether the measured values count as registers, so the tests check the software registers, error counters, ``IRQ_STATUS`` and ``FRAME_COUNT`` (0 after ``rst_n``) only. Nor does it say whether ``presetn`` clears ``FRAME_COUNT``, ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS``. They read 0 after ``presetn`` alone and are not checked.
+     - ``LINE_PERIOD`` and ``OUT_DELAY_MAX`` read 0 after ``rst_n`` alone until camera lines come again (``top-reg_map``, ``top-depth_reg_map``). ``interface.rst`` has registers and counters keep their values under ``rst_n`` but does not say whether the measured values count as registers, so the tests check only the software registers, error counters, ``IRQ_STATUS`` and ``FRAME_COUNT`` (0 after ``rst_n``). Nor does it say whether ``presetn`` clears ``FRAME_COUNT``, ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS``, which read 0 after ``presetn`` alone and are not checked.
    * - register access
-     - ``CTRL`` bit 1 of ``csd_top`` keeps a written 1, and ``interface.rst`` gives the bit for the depth build only, so the register tests leave it unchecked on ``csd_top``. Writes with ``pstrb`` other than all ones, addresses that are not word-aligned and ``pprot`` are not tested, because the harness drives ``pstrb`` 0xF and whole words and ``interface.rst`` gives no rule for them. An event in the same cycle as the write that clears its counter or status bit is not placed by any top-level test, because the ports do not show the cycle in which an event happens.
-   * - random configurations
-     - ``top-depth_random_a``, ``top-depth_random_b`` and ``top-depth_random_small`` run 8, 8 and 10 frames on one seed each at P = 832, frames of 64 x 32 and up (32 x 16 in the last), with no input error, reset or dropped line. A stream is stopped for at most two line periods, so every stream stays within its window. Register writes keep at least a line period away from each start of frame, because the cycle of the start-of-frame copy is not seen at the ports.
-   * - unit boundaries
-     - besides ``eye_tready``, only the path read data into the command stream of ``csd_depth_out`` meets logic on both sides of a unit boundary (one mask gate after the select of csd_path). The grants, line metadata, luma tile words and quiesce flags are registered on one side (``make ports``, 120 ports with logic). No timing run of the hardened units has measured these paths.
-   * - ``csd_synth_eye`` boundary
-     - ``eye_tready`` is the only port of the eye generator with logic on both sides. The sink's ``tready`` passes through ``csd_top`` and ``csd_synth`` to the eye's output stage. A register slice would count a line finished when its last beat enters the slice rather than when it is transferred, and could hold the first beat of the next line at a drop, which breaks the output backpressure rules at the edge of a window check (``design.rst``, registered boundaries). ``lbuf_eye_rd_gnt`` leaves csd_lbuf from a register (``make ports-csd_synth_eye``). The eye's boundary has not been through placement or timing.
-   * - late reports of an eye
-     - an eye reports a take, a finished line and its lost lines one cycle late, from registers, and ``csd_synth`` corrects for the delay in three cases: a take together with ``abort_q``, a finished line reported in the cycle after the window check, and a line finished in the cycle in which a drop starts. None of the three occurred in ``make test-synth``, ``top-stress_catchup``, ``top-eye_stall_frame``, ``top-eye_stall_line0`` or ``top-eye_stall_short`` (the last three on seeds 1, 2 and 3), as a print added to a copy of the tree showed, so the corrections have not been exercised.
-   * - parameters of blackboxed blocks
-     - the flow's netlist reader stops on the localparams and genvars that Yosys leaves on the instances of a blackboxed block (STA-0171). ``syn/pnr/block_params.tcl`` removes them in the flow's canonicalize step. In the flow's synthesis of ``csd_lmatch`` with both of its blocks blackboxed no parameter was left on the six instances, and the run stopped at the missing LEF masters of the blocks (ORD-2013), as it must before they are hardened. ``csd_top`` depends on the step too.
-   * - block sources in a parent
-     - ``syn/pnr/common.mk`` leaves the sources of a parent's blocks out of its file list, so that every parent reads its blocks from their abstracts only. This was checked by expanding the make variables and by the flow's synthesis of ``csd_lbuf`` on stand-in abstracts, not by a run of ``make pnr``.
-   * - power grid of the leaf floorplans
-     - the floorplan of ``csd_lmatch_lane`` reports 24 missing M4-M5 vias on one VDD stripe at x = 18.56 um, beside macros at x = 4 um (PDN-0110), and those of ``csd_lbuf_ycbank`` and ``csd_lbuf_decbank`` remove M4-M5 vias of VSS 434 and 440 times (PDN-0195, ``make pnr-floorplan-<block>``). The cause of either warning was not looked into.
-   * - ``_typ.lib`` of a block
-     - the flow's block rule expects ``<block>_typ.lib``, while a block with two corners writes ``<block>_WC.lib`` and ``<block>_BC.lib``. ``make harden-<block>`` copies the slow model to ``_typ.lib`` for the parent's synthesis. Running the flow on a parent config directly, without ``make pnr``, stops at the missing file.
+     - ``CTRL`` bit 1 of ``csd_top`` keeps a written 1, and ``interface.rst`` gives the bit for the depth build only, so the register tests leave it unchecked on ``csd_top``. Writes with ``pstrb`` other than all ones, addresses that are not word-aligned and ``pprot`` are not tested, because the harness drives ``pstrb`` 0xF and whole words and ``interface.rst`` gives no rule for them. No top-level test places an event in the same cycle as the write that clears its counter or status bit, because the ports do not show the cycle in which an event happens.
    * - resets
-     - assertion is synchronized too, so after power-up a domain holds its random state until its reset has been seen for 6 cycles of a running clock. The testbench enables assertions only after that.
-   * - ``csd_tstore`` under ``rst_n``
-     - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs. A shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
+     - Assertion is synchronized too, so after power-up a domain holds its random state until its reset has been seen for 6 cycles of a running clock. The testbench enables assertions only after that.
    * - APB wait states after ``presetn``
-     - the harness's APB master takes any number of wait states for 16 cycles after ``presetn`` and fails an access with wait states only after that. The exact count in the first cycles after the release (``interface.rst``, Resets) is checked only by ``top-apb_after_reset`` and ``top-depth_apb_after_reset``, for setups in cycles 1 to 8 after a release aligned to ``clk``.
+     - The harness's APB master takes any number of wait states for 16 cycles after ``presetn`` and fails an access with wait states only after that. The exact count in the first cycles after the release (``interface.rst``, Resets) is checked only by ``top-apb_after_reset`` and ``top-depth_apb_after_reset``, for setups in cycles 1 to 8 after a release aligned to ``clk``.
+   * - random configurations
+     - ``top-random_regs_1`` to ``top-random_regs_4`` run six frames each, with a random set every frame and a new size in most of them, written in two parts at random cycles but at least 200 cycles away from every start of frame, because the cycle of the copy cannot be seen at the ports. ``OUT_DELAY`` stays within the limit of the wider of each pair of neighbouring frames, no frame is faulty, and the sinks are ready 55% to 100% of the cycles with bursts of up to 64 cycles held off, which in these runs delayed no eye line past its release time, so catching up is not exercised. On seed 1 the four runs have the mask on in one frame of 24 and a prior in 9, and the scenes were made for the reset registers, so many blocks are ambiguous under the random margins. ``TEX_THRESH`` written 8 higher in the harness's copy of the set than in the engine went unnoticed on ``top-random_regs_1``, so a small change of the threshold need not show in these scenes.
+   * - random configurations, depth build
+     - ``top-depth_random_a``, ``top-depth_random_b`` and ``top-depth_random_small`` run 8, 8 and 10 frames on one seed each at P = 832, in frames of 64 x 32 and up (32 x 16 in the last), with no input error, reset or dropped line. A stream is stopped for at most two line periods, so every stream stays within its window. Register writes keep at least a line period away from each start of frame, because the cycle of the start-of-frame copy is not seen at the ports.
+   * - unit boundaries
+     - Besides ``eye_tready``, only the path read data into the command stream of ``csd_depth_out`` meets logic on both sides of a unit boundary (one mask gate after the select of csd_path). The grants, line metadata, luma tile words and quiesce flags are registered on one side (``make ports``, 120 ports with logic). No timing run of the hardened units has measured these paths.
+   * - ``csd_synth_eye`` boundary
+     - ``eye_tready`` is the only port of the eye generator with logic on both sides, because the sink's ``tready`` passes through ``csd_top`` and ``csd_synth`` to the eye's output stage. A register slice would count a line finished when its last beat enters the slice rather than when it is transferred, and could hold the first beat of the next line at a drop, which breaks the output backpressure rules at the edge of a window check (``design.rst``, registered boundaries). The eye's boundary has not been through placement or timing.
+   * - late reports of an eye
+     - An eye reports a take, a finished line and its lost lines one cycle late, from registers, and ``csd_synth`` corrects for the delay in three cases: a take together with ``abort_q``, a finished line reported in the cycle after the window check, and a line finished in the cycle in which a drop starts. None of the three occurred in ``make test-synth``, ``top-stress_catchup``, ``top-eye_stall_frame``, ``top-eye_stall_line0`` or ``top-eye_stall_short`` (the last three on seeds 1, 2 and 3), as a print added to a copy of the tree showed. The corrections have therefore not been exercised.
+   * - output backpressure
+     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. ``interface.rst`` sends a line that waited as soon as the line before it has left without giving the cycle, and the checker allows two cycles, which the command stream takes (``top-depth_stall_hold``).
+   * - output backpressure at a frame start
+     - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
+   * - ``csd_synth`` drop case
+     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after.
+   * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
+     - Within its window an eye can still be fetching camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more comes after line *z* + 52 has overwritten it in the Y/C ring, so csd_lbuf counts an overrun and the eye sends the pixels of the missed words black with ``tuser[1]`` from the first of them to the end of the frame (``interface.rst``, output backpressure). Only ``top-eye_ring_overrun`` reaches it, at 49 *P* with a hold of 4.25 *P* from the release time of line 12, on one scene and one seed. It accepts lost pixels in lines 12 to 14 only and 1 to 3 ring overruns, and in its run eye 0 has ``tuser[1]`` from pixel 35 of line 12 and 194 black pixels in lines 12 to 14, the ring counts 2, and eye 1 equals the model. The harness accepts a rise of ``tuser[1]`` inside a line only on eye 0 of this test, and ``make test-synth`` ties the miss flag low, so the eye's handling of a miss is run only here (``make test-csd_lbuf`` checks the flag on every word it reads).
+   * - ``csd_synth`` overrun count
+     - A camera line leaves the Y/C ring when the line 51 after it has been written whole, but csd_lbuf counts the overrun at the next line start, from the hold of the eye further behind. An eye that finishes reading a line in between sends black pixels that no overrun counts, and an overrun is counted once however many eyes lost the line (in ``top-eye_ring_overrun`` eye 0 loses pixels in three lines and the ring counts 2). Only the banked ring of the test build has been run into an overrun, and the full-size ring, which finds its lines by the same tags, has not been read after one. The two eyes can drift at most 16 lines apart.
+   * - ``csd_lbuf`` Y/C read path
+     - A granted Y/C read goes in one cycle from the tile or word port through the tag lookup and the grant to the bank's RAM, because a flop at the bank would add a cycle at the ports. Its worst path at the layout size, from a renderer address to a Y/C macro address, has +582.2 ps (``make synth-csd_lbuf SYN_SIZE=layout`` at 0c6acb6), and in the flat layout of ``csd_lbuf`` it was the worst path after placement (-57.3 ps before repair). The bank registers' local resets release two cycles after ``rst_n``, which is safe only because no Y/C word is formed and no line is announced in the first eight cycles after the release. ``top-rst_pipe`` passes with camera pixels from the first cycle, but no assertion checks the eight-cycle rule itself.
+   * - ``csd_lbuf`` reads outside the ring
+     - A reader whose hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads zeros for a line outside the ring, and the overrun is counted. Only the eyes are told, by the miss flag.
+   * - ``csd_lbuf`` request registers
+     - A request refused by the arbiter of csd_lbuf waits in the port's request register, so its data comes back later than ``LBUF_RD_LAT``, and the checkers assert the order, the minimum latency and the number of reads out, but not how long a request may wait. A full metadata FIFO sees a pop one cycle after the take, so a line pushed in that cycle is dropped although an entry is freed in it. No test fills the 64 entries.
+   * - ``csd_lbuf`` ring sizes
+     - The full-size Y/C ring keeps one RAM per line and camera, 520 macros of 256x32 (``make synth-csd_lbuf``), because five shared banks would leave csd_lmatch too few tile cycles (``design.rst``, line memory), and the depth build's luma ring keeps one RAM per line too, 112 macros of 256x32 at the layout size. The bank condition of the test and layout builds sums cycles over a whole fine row and assumes one line of renderer words a line period, which an eye catching up exceeds for a while, and no bound for one pass is derived, so the 180-cycle worst block is not shown for the banked ring. ``make top-stress_catchup`` measures the fine rows instead, at most 2.44 *P* a row and 7.41 *P* a group of four against 3.5 *P* a row at ba80e73, with two windows on 67.6% of the local blocks. ``make test-lmatch`` refuses tiles at random at full size only, and no test runs csd_lmatch's worst row at the layout size.
+   * - layout build at the top level
+     - ``make top-layout`` and ``make top-depth-layout`` run W = 640 but only 80 lines, on one seed, with every sink ready and no input error or reset. Every sparse row is done at least 10.0 line periods ahead of the schedule, so the local matcher's budget at two lanes is not approached. The specification gives the minimum line period only by its formula (4,115 cycles for this build) and names no renderer lead for this build.
+   * - depth build above ``OUT_DELAY_MAX``
+     - The behaviour that ``interface.rst`` gives above about 68 *P* - *W* and 80 *P* comes from reading ``csd_lbuf`` and ``csd_depth_out``. A run at W = 128, P = 512 and frames of 128 lines, with a test added for that run only, sent every line whole at 66 *P*, and at 70 and 79 *P* sent every line whole with ``tuser[1]`` from line 68 and counted 60 and 61 overruns a frame, 60 of them in csd_lbuf and the one more at 79 *P* in csd_path. At 82 *P* the harness's watchdog stopped the run, so the full metadata FIFO has not been run. Line 0 is never lost to a full FIFO within the frame period, because the first 80 lines of a frame fit, but with frames closer than that a lost line 0 would leave its frame without ``tuser[0]``, the map writer could raise MAP_DONE for a map that is not whole, and any lost line shifts the window checks of ``csd_depth_out`` by one line.
+   * - ``top-depth_over_max``
+     - The test runs two frames of 128 lines at W = 128, P = 512 and 79 *P*, on one scene and one seed. Lines 62 to 65 leave whole but with paths from the wrong base and no ``tuser[1]`` of their own, because the 16-slot base ring of csd_path lets the frame's last base overwrite base 15 (``interface.rst``). The limit 70 *P* + *L* rests on *L* = 8.2 *P*, measured on that scene only, and in a band of 67 cycles just above it (78.07 to 78.2 *P* there) the interval is built from a half-written slot and the disparity stream drops the rest of every frame, which only a run of the same test at 78.2 *P* showed and no committed test covers. Whether ``csd_top`` shows the same overrun of the base ring above the maximum was not looked at.
+   * - ``csd_depth_out`` late paths
+     - ``top-depth_late_path`` reaches the walker's deadline only with ``OUT_DELAY`` below the specification's minimum of 46 *P*, and holds the boundary on one scene and one seed. From 41.4 *P* up the first line of every interval gets its path exactly 2,357 cycles before its deadline at W = 128 and P = 512, because the interval buffer holds two intervals and an interval is built only after the command reader has read the last line of the interval two before it (``design.rst``, path storage), and from 36.8 *P* down the matching decides the path time, where the latest line needed 16,923 cycles (33.05 *P*) at line 18. The test fills each map buffer before a frame writes it, and checks that every word of a late line is zero and that MAP_DONE is raised exactly for the frames whose lines were all written whole, late lines included. Frames 5 and 6, with 1 and 6 late lines, raised MAP_DONE, as did every other frame.
+   * - ``csd_tstore`` under ``rst_n``
+     - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
-     - a frame whose prior is still being written while the AXI side is in reset is not used as a prior, and a frame whose last prior row was answered before the cut is (``interface.rst``, Resets). ``top-rst_axi_idle`` and ``top-depth_rst_axi_idle`` check a whole frame 4 line periods before the next one starts, and ``top-rst_axi`` and ``top-depth_rst_axi`` check a frame hit in the middle of its prior. None of these four puts the cut a few cycles before or after the answer to a frame's last prior row or a start of frame inside the reset, or checks that a prior row cut by the reset is dropped to its end rather than written at the previous row's address. These cases rest on reading ``csd_tstore``.
+     - A frame whose prior is still being written while the AXI side is in reset is not used as a prior, and a frame whose last prior row was answered before the cut is (``interface.rst``, Resets). ``top-rst_axi_idle`` and ``top-depth_rst_axi_idle`` check a whole frame 4 line periods before the next one starts, and ``top-rst_axi`` and ``top-depth_rst_axi`` a frame hit in the middle of its prior. No test puts the cut a few cycles before or after the answer to a frame's last prior row or a start of frame inside the reset, or checks that a prior row cut by the reset is dropped to its end rather than written at the previous row's address, so these cases rest on reading ``csd_tstore``.
    * - ``csd_tstore`` reads across ``rst_n``
-     - the read bursts in flight for each row slot are counted on the pipeline reset, so after ``rst_n`` alone csd_tstore no longer knows about reads issued before it. csd_tstore_axi, which stays out of reset, keeps the beats of those reads from csd_tstore, so a late answer cannot complete a row of the new pipeline. This rests on reading ``csd_tstore_axi``, because no test answers a read across ``rst_n``.
+     - The read bursts in flight for each row slot are counted on the pipeline reset, so after ``rst_n`` alone csd_tstore no longer knows about reads issued before it. csd_tstore_axi, which stays out of reset, keeps the beats of those reads from csd_tstore, so a late answer cannot complete a row of the new pipeline. No test answers a read across ``rst_n``, so this rests on reading ``csd_tstore_axi``.
    * - map words at the AXI release
      - ``top-depth_rst_axi_sweep`` releases ``aresetn`` 5, 6 and 7 cycles before the first map word of a line reaches csd_tstore. The line is written at 6 and 7 and lost at 5, as ``interface.rst`` says, but the test checks only the lines clear of the pulse and prints the others. No test releases ``aresetn`` at the first map word of a frame's line 0, so the MAP_DONE rule there is not checked.
    * - map under ``aresetn``
      - ``top-depth_rst_axi_sweep`` runs one seed with a DRAM model that is always ready and answers a write within 17 cycles. A line with a word inside a pulse's window, or a write that may still be open at the fall, is reported but not checked, because either outcome is allowed.
    * - depth build map overruns
-     - a dropped map line keeps in DRAM the bursts it had queued before the burst that found no room, because the writer's queue holds two bursts and takes or drops each burst at its first word (``interface.rst``). ``top-depth_map_overrun`` holds the write channel at W = 256 only, on one seed, with the prior off. It holds WREADY, AWREADY or both low for 6 to 7 line periods and checks the map line by line and burst by burst. With AWREADY low it expects W to send up to 8 bursts ahead of their addresses before the queue fills, as ``interface.rst`` gives.
-   * - depth build above ``OUT_DELAY_MAX``
-     - the behaviour that ``interface.rst`` gives above about 68 *P* - *W* and 80 *P* comes from reading ``csd_lbuf`` and ``csd_depth_out``. A run at W = 128, P = 512 and frames of 128 lines, with a test added for that run only, sent every line whole at 66 *P*, and at 70 and 79 *P* sent every line whole with ``tuser[1]`` from line 68 and counted 60 and 61 overruns a frame, 60 of them in csd_lbuf and the one more at 79 *P* in csd_path. At 82 *P* the harness's watchdog stopped the run, so the full metadata FIFO has not been run. Line 0 is never lost to a full FIFO within the frame period, because the first 80 lines of a frame fit. With frames closer than that, a lost line 0 would leave its frame without ``tuser[0]``, and the map writer could raise MAP_DONE for a map that is not whole. A lost line also shifts the window checks of ``csd_depth_out`` by one line.
-   * - ``top-depth_over_max``
-     - the test runs two frames of 128 lines at W = 128, P = 512 and 79 *P*, on one scene and one seed. Lines 62 to 65 leave whole but with paths from the wrong base and no ``tuser[1]`` of their own, because the 16-slot base ring of csd_path lets the frame's last base overwrite base 15 (``interface.rst``). The limit 70 *P* + *L* rests on *L* = 8.2 *P*, measured on that scene only. In a band of 67 cycles just above it (78.07 to 78.2 *P* there) the interval is built from a half-written slot and the disparity stream drops the rest of every frame. That band was seen only in a run of the same test at 78.2 *P*, and no committed test covers it. Whether ``csd_top`` shows the same overrun of the base ring above the maximum was not looked at.
-   * - ``csd_depth_out`` late paths
-     - ``top-depth_late_path`` reaches the walker's deadline only with ``OUT_DELAY`` below the specification's minimum of 46 *P*. From 41.4 *P* up, the first line of every interval gets its path exactly 2,357 cycles before its deadline at W = 128 and P = 512, because the interval buffer holds two intervals and an interval is built only after the command reader has read the last line of the interval two before it (``design.rst``, path storage). From 36.8 *P* down the matching decides the path time, and the latest line needed 16,923 cycles (33.05 *P*) at line 18. The boundary is held on one scene and one seed. The test fills each map buffer before a frame writes it, and checks that every word of a late line is zero and that MAP_DONE is raised exactly for the frames whose lines were all written whole, late lines included. Frames 5 and 6, with 1 and 6 late lines, raised MAP_DONE, as did every other frame.
-   * - output backpressure
-     - the drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. ``interface.rst`` sends a line that waited as soon as the line before it has left without giving the cycle, and the checker allows two cycles, which the command stream takes (``top-depth_stall_hold``).
-   * - ``csd_synth`` drop case
-     - the unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1, held until 2W + 128 cycles before that check, must lose nothing. The expected lines come from the window rule applied to the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after.
-   * - output backpressure
-     - a stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but whether a stream had taken that line by the check cannot be seen at the ports, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
-   * - ``csd_synth``, ``csd_lbuf``
-     - within its window an eye can still be fetching camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more comes after line *z* + 52 has overwritten it in the Y/C ring. csd_lbuf then counts an overrun, and the eye sends the pixels of the missed words black with ``tuser[1]`` from the first of them to the end of the frame (``interface.rst``, output backpressure). ``top-eye_ring_overrun`` reaches it at 49 *P* with a hold of 4.25 *P* from the release time of line 12, on one scene and one seed. It checks that eye 1 equals the model on every pixel and ``tuser[1]``, that eye 0 equals the model before its first ``tuser[1]`` and is black or equal to the model after it, that its ``tuser[1]`` starts inside line 12 and covers every later line of the frame, that lost pixels lie in lines 12 to 14 only, and that the ring counts 1 to 3 overruns. In that run eye 0 has ``tuser[1]`` from pixel 35 of line 12 and 194 black pixels in lines 12 to 14, and the ring counts 2. The harness accepts a rise of ``tuser[1]`` inside a line only on eye 0 of this test. ``make test-csd_lbuf`` checks the miss flag on every word it reads, and ``make test-synth`` ties it low, so the eye's handling of a miss is run only by this top-level test.
-   * - ``csd_synth``
-     - a camera line leaves the Y/C ring when the line 51 after it has been written whole, but csd_lbuf counts the overrun at the next line start, from the hold of the eye further behind. An eye that finishes reading a line in between sends black pixels that no overrun counts, and an overrun is counted once however many eyes lost the line. In ``top-eye_ring_overrun`` eye 0 loses pixels in three lines and the ring counts 2. Only the banked ring of the test build has been run into an overrun. The full-size ring finds its lines by the same tags, but no test reads it after an overrun. The two eyes can drift at most 16 lines apart.
-   * - ``csd_lbuf``
-     - a granted Y/C read goes in one cycle from the tile or word port through the tag lookup and the grant to the bank's RAM, because a flop at the bank would add a cycle at the ports. Its worst path at the layout size, from a renderer address to a Y/C macro address, has +582.2 ps (``make synth-csd_lbuf SYN_SIZE=layout`` at 0c6acb6), and in the flat layout of ``csd_lbuf`` it was the worst path after placement (-57.3 ps before repair). The bank registers' local resets release two cycles after ``rst_n``, which is safe only because no Y/C word is formed and no line is announced in the first eight cycles after the release. ``top-rst_pipe`` passes with camera pixels from the first cycle, but no assertion checks the eight-cycle rule itself.
-   * - ``csd_lbuf``
-     - a reader whose hold has fallen out of the ring (an ``OUT_DELAY`` over its maximum) is still granted and reads zeros for a line outside the ring, and the overrun is counted. Only the eyes are told, by the miss flag.
-   * - ``csd_lbuf`` request registers
-     - a request refused by the arbiter of csd_lbuf waits in the port's request register, so its data comes back later than ``LBUF_RD_LAT``. The checkers assert the order, the minimum latency and the number of reads out, but not how long a request may wait. A full metadata FIFO sees a pop one cycle after the take, so a line pushed in that cycle is dropped although an entry is freed in it. No test fills the 64 entries.
-   * - ``csd_lbuf`` at full size
-     - the full-size Y/C ring keeps one RAM per line and camera, 520 macros of 256x32 (``make synth-csd_lbuf``), because five shared banks would leave csd_lmatch too few tile cycles (``design.rst``, line memory). The bank condition of the test and layout builds sums cycles over a whole fine row and assumes one line of renderer words a line period, which an eye catching up exceeds for a while. No bound for one pass is derived, so the 180-cycle worst block is not shown for the banked ring. ``make top-stress_catchup`` measures the fine rows instead, at most 2.44 *P* a row and 7.41 *P* a group of four against 3.5 *P* a row at ba80e73, with two windows on 67.6% of the local blocks. ``make test-lmatch`` refuses tiles at random at full size only, and no test runs csd_lmatch's worst row at the layout size. The depth build's luma ring also keeps one RAM per line, 112 macros of 256x32 at the layout size.
-   * - layout build at the top level
-     - ``make top-layout`` and ``make top-depth-layout`` run W = 640 but only 80 lines, on one seed, with every sink ready and no input error or reset. Every sparse row is done at least 10.0 line periods ahead of the schedule, so the local matcher's budget at two lanes is not approached. The specification gives the minimum line period only by its formula (4,115 cycles for this build) and names no renderer lead for this build.
-   * - matching
-     - a plane whose disparity changes by about 0.25 pixel per pixel has a broad cost minimum, so most of its global blocks are ambiguous under the reset ``MARGIN_G`` and the veto drops local blocks that would match well. The generated scenes slope by at most 0.08 pixel per pixel, so no test shows it.
-   * - matching
-     - with the mask on, an isolated periodic block cleaned to untextured is not searched, so it does not veto its local blocks, which can then keep an alias.
-   * - matching
-     - a local block whose candidates are all wrong (an object narrower than a global block) keeps its best wrong match when it is unique and consistent, because the matching has no limit on the SAD itself.
-   * - matching, edge drop
-     - a kept local pair that differs by more than 4 from a kept result of the row above is dropped (``design.rst``, local matching), so sparse samples thin out along horizontal depth edges. At 128x64 the drop removes 89 of the 1,299 pairs that ``occluding_box`` keeps without it and 55 of 801 on ``slanted_planes`` (``make accuracy``), while the valid fraction moves by at most 0.1 points.
-   * - ``csd_lmatch``
-     - the uniqueness test reads the SAD accumulators one cycle after the minimum tree has picked the winner, which is safe only because every search covers at least five positions. A bound checker asserts it in ``make test-lmatch``, but it is not proved.
-   * - ``csd_gmatch``, ``csd_lmatch`` prior waits
-     - a block-row of csd_gmatch waits for its prior answer, and a fine row of csd_lmatch for the last beat of its own, without a time-out. The first beat is bounded by ``W_MAX/4 + 9`` and ``W_MAX/4 + 10`` cycles, which ``csd_gmatch_chk`` and ``csd_lmatch_chk`` assert in every test, but nothing recovers if ``csd_tstore`` breaks the bound, and an answer that never came would stop the matcher. The row budgets of csd_lmatch also count one beat a cycle after the first, which no checker asserts, because the unit test sends slower answers on purpose.
-   * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
-     - none of them restarts at a start of frame. Rows already in work finish.
-   * - ``csd_tstore``
-     - reads use one AXI ID and return in order, so one late prior row delays the rows behind it.
+     - A dropped map line keeps in DRAM the bursts it had queued before the burst that found no room, because the writer's queue holds two bursts and takes or drops each burst at its first word (``interface.rst``). ``top-depth_map_overrun`` holds WREADY, AWREADY or both low for 6 to 7 line periods at W = 256 only, on one seed and with the prior off, and checks the map line by line and burst by burst. With AWREADY low it expects W to send up to 8 bursts ahead of their addresses before the queue fills, as ``interface.rst`` gives.
+   * - ``csd_tstore`` read order
+     - Reads use one AXI ID and return in order, so one late prior row delays every row behind it. ``interface.rst`` gives no bound on the DRAM latency.
    * - ``csd_tstore`` at the smallest frame
-     - at *W* = 32, *H* = 16 and the least line period of 103 cycles, prior rows count ``late_prior`` once DRAM answers after about 500 cycles. ``top-min_frame`` with ``+dram_max=N`` counted no late row at 450 cycles, 1 at 500, 2 at 600 and 7 at 1,700 (4 us at 425 MHz) on seed 1, with every stage equal to the model, because the late rows fell in frames whose prior changed nothing. ``interface.rst`` gives no bound on the DRAM latency, so these are not faults, but the harness cannot tell the model which rows were late, and the test runs with reads of up to 400 cycles. At *W* = 256 and *P* = 823, ``top-frame_sizes`` answers every read after exactly 1,700 cycles and counts no late row.
-   * - ``csd_tstore``
-     - a request for row *j* that comes after row *j* + 8 has taken the slot, 32 lines after the fetch of row *j*, finds another row there and is answered with no prior and no ``late_prior`` count. The schedule has csd_lmatch ask well before that, but a matcher held back longer, for example by csd_dense, is caught by no assertion (found by reading ``csd_tstore``).
-   * - ``csd_tstore``
-     - the ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
-   * - ``csd_path``
-     - the marks name frames by parity, and csd_path learns where the renderer is only from its hold. After a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen. At most four frame ends can wait, so runs of frames shorter than 16 lines are not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
-   * - ``csd_in``
-     - a ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids. The line still leaves whole and closes its frame, but the new frame is dropped whole (``interface.rst``). The unit test drives this case (``make test-csd_in``), and ``top-in_sof_early`` drives it at the top level on the last line of a frame with the next frame 88 pixels early. ``top-in_sof_early_mid`` does the same on line 40 of 64, so the frame closes with 41 lines. It counts 2 line errors, one per camera for the cut line, and no third one for missing lines. ``interface.rst`` does not say whether such a frame is closed by missing lines or by the overflow, so the test takes 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 64 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels. Both pass on one seed, with every stage equal to the model.
-   * - ``csd_in``
-     - a gap of 32 cycles or more on both cameras inside a line ends the line there. The rest arrives as a line of its own, so the frame's later lines are numbered one line down and its last line is dropped as an extra line. When the rest comes before the ended line has been completed with black (a pause shorter than about 32 + *W* - pixel cycles), its pixels wait in the skids and the two lines leave csd_in back to back. csd_interest then parks the first two columns of the second line while it flushes the right edge of the first (``design.rst``, errors and overruns), and ``csd_interest_chk`` asserts that every operator centre of every line comes out, in order. ``top-in_pause`` (40 cycles after pixel 99 of line 20) and ``top-in_pause_long`` (120 cycles, so the rest comes after the ended line is complete) see the outcome of ``interface.rst``, six line errors and every stage equal to the model. ``top-in_pause`` also passes over ``+pause_pixel`` 80, 100 and 120 with ``+pause_cycles`` 32, 40, 48, 64 and 96, and with the pause on lines 22 and 28 (``+pause_line``), whose operator rows feed the block peaks. These 17 runs used seed 1 and are not part of ``make test``. Lines also leave csd_in back to back when short lines come faster than the line period, or when the skew between the cameras falls from 64 pixels to none between two lines at the least line period. No top-level test drives either case, and ``make test-csd_interest`` sends lines with no idle cycle between them.
-   * - ``csd_in``, ``csd_csr``
+     - At *W* = 32, *H* = 16 and the least line period of 103 cycles, prior rows count ``late_prior`` once DRAM answers after about 500 cycles. ``top-min_frame`` with ``+dram_max=N`` counted no late row at 450 cycles, 1 at 500, 2 at 600 and 7 at 1,700 (4 us at 425 MHz) on seed 1, with every stage equal to the model, because the late rows fell in frames whose prior changed nothing. ``interface.rst`` gives no bound on the DRAM latency, so these are not faults, but the harness cannot tell the model which rows were late, and the test runs with reads of up to 400 cycles. At *W* = 256 and *P* = 823 ``top-frame_sizes`` answers every read after exactly 1,700 cycles and counts no late row.
+   * - ``csd_tstore`` row slots
+     - A request for row *j* that comes after row *j* + 8 has taken the slot, 32 lines after the fetch of row *j*, finds another row there and is answered with no prior and no ``late_prior`` count. The schedule has csd_lmatch ask well before that, but a matcher held back longer, for example by csd_dense, is caught by no assertion (found by reading ``csd_tstore``).
+   * - ``csd_tstore`` prior answer fields
+     - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
+   * - ``csd_path`` frame marks
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so runs of frames shorter than 16 lines are not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
+   * - ``csd_in`` early ``tuser[0]``
+     - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). ``make test-csd_in`` drives this case, ``top-in_sof_early`` drives it on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. ``interface.rst`` does not say whether such a frame is closed by missing lines or by the overflow, so that test accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 64 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and both top-level tests pass on one seed with every stage equal to the model.
+   * - ``csd_in`` pause in a line
+     - A gap of 32 cycles or more on both cameras inside a line ends the line there, and the rest arrives as a line of its own, so the frame's later lines are numbered one line down and its last line is dropped as an extra line. When the rest comes before the ended line has been completed with black (a pause shorter than about 32 + *W* - pixel cycles), the two lines leave csd_in back to back, and csd_interest parks the first two columns of the second line while it flushes the right edge of the first (``design.rst``, errors and overruns), which ``csd_interest_chk`` checks. ``top-in_pause`` (40 cycles after pixel 99 of line 20) and ``top-in_pause_long`` (120 cycles) see the six line errors of ``interface.rst`` and every stage equal to the model, and so do 17 runs of ``top-in_pause`` on seed 1 outside ``make test``, over ``+pause_pixel`` 80, 100 and 120 with ``+pause_cycles`` 32, 40, 48, 64 and 96 and with the pause on lines 22 and 28 (``+pause_line``). Lines also leave csd_in back to back when short lines come faster than the line period, or when the skew between the cameras falls from 64 pixels to none between two lines at the least line period, and no top-level test drives either case, while ``make test-csd_interest`` sends lines with no idle cycle between them.
+   * - ``csd_in``, ``csd_csr`` line period
      - ``LINE_PERIOD`` is measured between any two left line starts, extra lines included, so a run of short extra lines sets it to their spacing and raises ``DELAY_OVER`` while the frames keep their timing. ``top-cnt_saturate`` prints ``LINE_PERIOD`` 1 with ``DELAY_OVER`` set and does not check them, because ``interface.rst`` does not say which lines the measurement takes. ``top-in_sof_early`` and ``top-in_pause`` also end with ``IRQ_STATUS.DELAY_OVER`` set, after a frame start 41 cycles after a line start and a line split by a pause, and do not check it either.
-   * - storage
-     - at the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch`` and the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
+   * - matching, steep planes
+     - A plane whose disparity changes by about 0.25 pixel per pixel has a broad cost minimum, so most of its global blocks are ambiguous under the reset ``MARGIN_G`` and the veto drops local blocks that would match well. The generated scenes slope by at most 0.08 pixel per pixel, so no test shows it.
+   * - matching, cleaned blocks
+     - With the mask on, an isolated periodic block cleaned to untextured is not searched, so it does not veto its local blocks, which can then keep an alias. No test covers this case.
+   * - matching, no true candidate
+     - A local block whose candidates are all wrong (an object narrower than a global block) keeps its best wrong match when it is unique and consistent, because the matching has no limit on the SAD itself. No test covers this case.
+   * - matching, edge drop
+     - A kept local pair that differs by more than 4 from a kept result of the row above is dropped (``design.rst``, local matching), so sparse samples thin out along horizontal depth edges. At 128x64 the drop removes 89 of the 1,299 pairs that ``occluding_box`` keeps without it and 55 of 801 on ``slanted_planes`` (``make accuracy``), while the valid fraction moves by at most 0.1 points.
+   * - ``csd_lmatch`` uniqueness read
+     - The uniqueness test reads the SAD accumulators one cycle after the minimum tree has picked the winner, which is safe only because every search covers at least five positions. A bound checker asserts it in ``make test-lmatch``, but it is not proved.
+   * - ``csd_gmatch``, ``csd_lmatch`` prior waits
+     - A block-row of csd_gmatch waits for its prior answer, and a fine row of csd_lmatch for the last beat of its own, without a time-out. The first beat is bounded by ``W_MAX/4 + 9`` and ``W_MAX/4 + 10`` cycles, which ``csd_gmatch_chk`` and ``csd_lmatch_chk`` assert in every test, but nothing recovers if ``csd_tstore`` breaks the bound, and an answer that never came would stop the matcher. The row budgets of csd_lmatch also count one beat a cycle after the first, which no checker asserts, because the unit test sends slower answers on purpose.
+   * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
+     - None of them restarts at a start of frame. Rows already in work finish.
+   * - storage in flops
+     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch`` and the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
    * - ``csd_lmatch`` window storage
-     - each lane keeps 3,840 bits of its windows in flops (two word registers per strip stream and slot, and the reference words), 7,680 bits at the layout size and 30,720 at full size. Each strip RAM uses 5,120 of the 21,504 bits of its twelve 64x28 macros, because the platform's shallowest macros have 64 words and the RAM has 16. At full size the eight lanes take 96 of these macros, which ``make synth-csd_lmatch`` has not been run with.
-   * - ``make gls-reset``
-     - it checks nearly idle units with the parameter sets at 0 and one reset of all three domains together, with the unit's reset ports driven directly, so the reset synchronizers, the glue of the tops, a reset in mid-operation and a reset of one domain alone are not in it. Only csd_csr, csd_in and csd_tstore get a transfer, so 72 of the 79 payload parts in the 11 units never have their qualifier asserted and are not checked, among them every eye, disparity, command and AXI payload. Only csd_csr sees X on payload inputs beside a low qualifier. The camera line of csd_in sets the frame size through fixed positions of ``width`` and ``height`` in ``csd_params_t``.
-   * - RAM macro models
-     - the platform's macro models OR a write into the addressed word and return X read data after every cycle without ``ce_in``, where ``csd_ram_sp`` replaces the word and holds its read data. ``make gls-top`` uses the models of ``dv/gls``, which replace the word and keep the unknown read data, and its runs found no unit that needs the held data in their scene. ``make gls-reset`` still compiles the platform's ``fakeram7_256x32`` and ``fakeram7_2048x39`` models, and no control output in the reset check depends on the write. No unit uses ``fakeram7_2048x39`` at the layout size in ``make gls-reset``, so its model is compiled but not exercised there.
-   * - ``make gls-top``
-     - Verilator has no X, so an unknown flop or read word is a random value drawn once per seed, and a netlist can pass on a value that Icarus would show as X. The run uses one scene and seed 1, with no backpressure, input faults, resets in traffic or DRAM faults. Inside a netlist unit the checkers are left out, and so are the gres ``rl_kept`` and ``rl_k`` fields of ``csd_gmatch`` and the path stage of ``csd_path``, whose lines are checked only through the eyes. The cells are zero-delay, so the run says nothing about timing. The flop models are written for this run (``dv/gls/asap7_seq.v``), because Verilator mis-schedules the platform's flop primitives.
+     - Each lane keeps 3,840 bits of its windows in flops (two word registers per strip stream and slot, and the reference words), 7,680 bits at the layout size and 30,720 at full size. Each strip RAM uses 5,120 of the 21,504 bits of its twelve 64x28 macros, because the platform's shallowest macros have 64 words and the RAM has 16. At full size the eight lanes take 96 of these macros, which ``make synth-csd_lmatch`` has not been run with.
    * - ``make coverage``
-     - a cover point counts as hit when any of its instances is hit, because the counts of one label are summed over every instance, both tops and every test. A cover point in ``csd_fifo_chk``, for example, is hit by any FIFO of any unit.
+     - A cover point counts as hit when any of its instances is hit, because the counts of one label are summed over every instance, both tops and every test. A cover point in ``csd_fifo_chk``, for example, is hit by any FIFO of any unit.
    * - cover points
-     - there is no cover point for an AXI request in the first cycle after ``aresetn``, because the queues of ``csd_tstore_axi`` are registered and ``AWVALID`` and ``ARVALID`` rise in the second cycle at the earliest. ``RREADY`` and ``BREADY`` are tied high, so only the slave's ready signals have points. The points for a reset in traffic take traffic to mean a camera beat (for ``aresetn``, any AXI valid) within the last 1,024 cycles, and the ``EYE_X`` point takes a write during a left camera line as a write in mid-frame. Each point was counted on seed 1 only.
-   * - random configurations
-     - ``top-random_regs_1`` to ``top-random_regs_4`` run six frames each, with a random set every frame and a new size in most of them, written in two parts at random cycles in and between frames. Writes stay 200 cycles away from every start of frame, because the cycle of the copy cannot be seen at the ports, so no write meets a copy. ``OUT_DELAY`` stays within the limit of the wider of each pair of neighbouring frames, and no frame is faulty. The sinks are ready 55% to 100% of the cycles with bursts of up to 64 cycles held off, which in these runs delayed no eye line past its release time, so catching up is not exercised. On seed 1 the four runs have the mask on in one frame of 24 and a prior in 9, and the scenes were made for the reset registers, so many blocks are ambiguous under the random margins. ``TEX_THRESH`` written 8 higher in the harness's copy of the set than in the engine went unnoticed on ``top-random_regs_1``, so a small change of the threshold need not show in these scenes.
+     - There is no cover point for an AXI request in the first cycle after ``aresetn``, because the queues of ``csd_tstore_axi`` are registered and ``AWVALID`` and ``ARVALID`` rise in the second cycle at the earliest. ``RREADY`` and ``BREADY`` are tied high, so only the slave's ready signals have points. The points for a reset in traffic take traffic to mean a camera beat (for ``aresetn``, any AXI valid) within the last 1,024 cycles, and the ``EYE_X`` point takes a write during a left camera line as a write in mid-frame. Each point was counted on seed 1 only.
    * - ``make test``
-     - each top-level test runs through its ``cov-top-*`` target in ``dv/tests/coverage.mk``, not the recipe of its ``top-*`` target in ``dv/tests/top.mk``. Both pass the same plusargs, but a test given plusargs of its own in ``top.mk`` would run without them in ``make test``. The plain harnesses of ``make top-<name>`` and ``make tb`` are not built in CI.
+     - Each top-level test runs through its ``cov-top-*`` target in ``dv/tests/coverage.mk``, not the recipe of its ``top-*`` target in ``dv/tests/top.mk``. Both pass the same plusargs, but a test given plusargs of its own in ``top.mk`` would run without them in ``make test``. The plain harnesses of ``make top-<name>`` and ``make tb`` are not built in CI.
    * - mutation testing
-     - M01 of ``dv/mutants/mutants.tsv`` (the reset value of a dispatcher valid in ``csd_lmatch``) is waived with its reason in the table, which rests on reading the design and on the fault surviving a reset test, not on an equivalence proof.
+     - M01 of ``dv/mutants/mutants.tsv`` (the reset value of a dispatcher valid in ``csd_lmatch``) is waived with its reason in the table. The waiver rests on reading the design and on the fault surviving a reset test, not on an equivalence proof.
