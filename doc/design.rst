@@ -672,7 +672,7 @@ Three block outputs are read only by ``csd_lbuf_chk``: each Y/C bank's write fla
 
 Both blocks have constraint files of their own (``constraint.sdc`` in the block's folder), which take the unit constraints and then move the arrival of the granted reads. In ``make synth-csd_lbuf SYN_SIZE=layout`` the Y/C read enables and addresses leave the grants and tag lookup about 60% into the cycle, and the decimated grant about 47%, against the 30% that a port facing a register is given. The blocks therefore see these inputs at 60% and 50% of the period, and the long wires from their top edges down to the outer RAMs are sized for that. The Y/C rows and words and the decimated tiles cross csd_lbuf to its ports without a register, so they leave the blocks with 40% of the period outside, 10% for the wiring in csd_lbuf and the usual 30% beyond its ports.
 
-``syn/pnr/csd_top/csd_lbuf/macro_place.tcl`` places the blocks on a die of 639.36 by 594.432 um. The Y/C block (261.504 by 529.92 um) keeps the bank arrangement of the flat floorplan below, with three rows of nine macro columns. The columns are paired with their pins facing a 12.5 um channel that holds the bank's registers. Bank *b* < 4 takes pair *b*, and bank 4 the last column and the free top places of pairs 3 and 2. A leaf block routes up to M5, which crosses the macros only vertically, so every pin of the Y/C block is on its top edge. Camera 0's block stands at the left and camera 1's, mirrored, at the right, so bank 4 of each lies next to the centre. A band of about 56 um above both holds the Y/C grants and tags and the wiring from the blocks' rows and words to the unit's ports. The decimated block (86.4 by 368.64 um) has two columns of eight macros per camera, one per bank and word half, facing a 20.4 um channel with that camera's buffer, row select and tile registers, and its pins are on its top and bottom edges. It sits in the 107 um strip between the Y/C blocks, below the two window macros, with the writer, tags and metadata FIFO around it. Every block and macro origin is a multiple of 0.576 um. ``make pnr-floorplan-csd_lbuf_ycbank`` and ``make pnr-floorplan-csd_lbuf_decbank`` place the macros and the power grid of both blocks. No block has been placed or routed. The floorplan of csd_lbuf itself needs the blocks' abstracts, and it has run only once, outside the make targets, on stand-in abstracts written from the two leaf floorplans with their pins placed, where the flow's synthesis of csd_lbuf, the five macros and the power grid went through without warnings.
+``syn/pnr/csd_top/csd_lbuf/macro_place.tcl`` places the blocks on a die of 639.36 by 594.432 um. The Y/C block (261.504 by 529.92 um) keeps the bank arrangement of the flat floorplan below, with three rows of nine macro columns. The columns are paired with their pins facing a 12.5 um channel that holds the bank's registers. Bank *b* < 4 takes pair *b*, and bank 4 the last column and the free top places of pairs 3 and 2. A leaf block routes up to M5, which crosses the macros only vertically, so every pin of the Y/C block is on its top edge. Camera 0's block stands at the left and camera 1's, mirrored, at the right, so bank 4 of each lies next to the centre. A band of about 56 um above both holds the Y/C grants and tags and the wiring from the blocks' rows and words to the unit's ports. The decimated block (86.4 by 368.64 um) has two columns of eight macros per camera, one per bank and word half, facing a 20.4 um channel with that camera's buffer, row select and tile registers, and its pins are on its top and bottom edges. It sits in the 107 um strip between the Y/C blocks, below the two window macros, with the writer, tags and metadata FIFO around it. Every block and macro origin is a multiple of 0.576 um. ``make pnr-floorplan-csd_lbuf_ycbank`` and ``make pnr-floorplan-csd_lbuf_decbank`` place the macros and the power grid of both blocks. ``csd_lbuf_decbank`` is hardened, and ``csd_lbuf_ycbank`` has not finished its layout (``known_issues.rst``). The floorplan of csd_lbuf itself needs the blocks' abstracts, and it has run only once, outside the make targets, on stand-in abstracts written from the two leaf floorplans with their pins placed, where the flow's synthesis of csd_lbuf, the five macros and the power grid went through without warnings.
 
 Like every parent, csd_lbuf leaves the sources of its blocks out of the flow's file list (``syn/pnr/common.mk``), so that the flow reads them from their abstracts alone. From the sources the Verilog frontend gives every block instance the block's localparams and genvars as parameters (``bank`` and ``cam`` among them), and the flow's hierarchy check stops on the first of them before ``syn/pnr/block_params.tcl`` can remove them.
 
@@ -1064,7 +1064,7 @@ Registering the eye's ports adds cycles in a few places. The eye sees the time o
 
 ``csd_dense`` is hardened whole, as a unit of 31,524 cells in the flow's synthesis (``make pnr-synth-csd_dense``) with 32 RAM macros: two 256x32 macros for each of the two staging RAMs, three for each of the eight ring rows, and one 2048x39 macro for each row and hit RAM of the two buffers of ``csd_dense_fuse``. The macros take 23,379 of its 28,202 um2 of cells after global routing in ``make harden-csd_dense``, so its size is set by the macros and the channels to their pins rather than by its logic.
 
-Every pin of these macros lies on one long edge. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` stands them in eleven columns, each one 2048x39 macro or four 256x32 macros high, on a die of 237.312 by 191.232 um. Columns stand in pairs whose pins face a channel of about 14 um, in which the logic that reads and writes them is placed, and back to back otherwise. From left to right come the staging RAMs, six columns of ring RAMs and the four fuse RAMs. Each of the two middle ring channels holds one 32-bit macro column of all eight ring rows, rows 0 to 3 on its left and 4 to 7 on its right, so the median finds every row of a bit in one channel. The third macro column holds only bits 64 to 71 of the 72-bit ring word and is split over the two outer ring channels. The row and hit RAMs of buffer 0 face the same channel, and those of buffer 1 face the channels on either side of it. Every origin is a multiple of 0.576 um. The flow's own macro placer had packed the RAMs side by side with their pins in the 4 um gaps between halos, on a die of 265.6 um square from the default 40% utilization. Detailed routing of that layout did not finish (``implementation.rst``).
+Every pin of these macros lies on one long edge. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` stands them in eleven columns, each one 2048x39 macro or four 256x32 macros high, on a die of 237.312 by 191.232 um. Columns stand in pairs whose pins face a channel of about 14 um, in which the logic that reads and writes them is placed, and back to back otherwise. From left to right come the staging RAMs, six columns of ring RAMs and the four fuse RAMs. Each of the two middle ring channels holds one 32-bit macro column of all eight ring rows, rows 0 to 3 on its left and 4 to 7 on its right, so the median finds every row of a bit in one channel. The third macro column holds only bits 64 to 71 of the 72-bit ring word and is split over the two outer ring channels. The row and hit RAMs of buffer 0 face the same channel, and those of buffer 1 face the channels on either side of it. Every origin is a multiple of 0.576 um. The flow's own macro placer would pack the RAMs side by side with their pins in the 4 um gaps between halos, on a die of 265.6 um square from the default 40% utilization, which detailed routing does not finish in the machine's memory (``implementation.rst``).
 
 The ports of ``csd_dense`` are those of the unit, and each crossing has a register next to it on one side (`Registered boundaries`_). ``make ports-csd_dense`` lists the ports with logic on the side of ``csd_dense``.
 
