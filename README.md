@@ -26,13 +26,13 @@ Clarkston-SDE is a stereo depth and view-synthesis engine in synthesizable Syste
 
 - Two AXI4-Stream camera inputs that are never stalled, with a 64-pixel skid each, line pairing, timestamps and recovery from short, long, missing and extra lines and from lines without `tlast`. Every line error is counted.
 - Interest operator, block peaks and a texture mask with isolated-block cleanup.
-- Global matcher: a systolic array of D_MAX/2 + 1 cells on 16x16 decimated blocks, both directions, with a consistency check.
-- Local matcher: LANES lanes of 32 cells on the 4x4 grid, candidates from the global results of two block-rows, the fine row above and the prior, one or two search windows, guard positions that expose aliases, both directions, with a consistency check.
+- A global matcher with a systolic array of D_MAX/2 + 1 cells on 16x16 decimated blocks, searching both directions with a consistency check.
+- A local matcher with LANES lanes of 32 cells on the 4x4 grid. Its candidates come from the global results of two block-rows, the fine row above and the prior, and it searches one or two windows in both directions, with guard positions that expose aliases and a consistency check.
 - A uniqueness test in both matchers (registers `MARGIN_G` and `MARGIN_L`), so flat and periodic areas keep no disparity.
 - Temporal prior in DRAM through a 128-bit AXI4 master that never stalls the video.
 - Dense fields with horizontal fill, a seven-tap vertical median and fusion of the two fields.
 - Disparity paths interpolated between estimated rows, and two eye generators with blending, occlusion handling, shift and black borders.
-- Independent output streams: a sink held off past its window drops the rest of its frame, and the other stream keeps its exact delay.
+- Independent output streams. A sink held off past its window drops the rest of its frame, and the other stream keeps its exact delay.
 - Line, slot and row stores in one-port RAM macros, banked where two clients meet.
 - APB4 registers with frame parameter sets, error counters, statistics and an interrupt. The C header is `sw/csd_regs.h`.
 
