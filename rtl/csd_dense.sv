@@ -1,4 +1,4 @@
-// Dense fields: fill, vertical median and fusion of the sparse rows
+// Dense fields, with fill, vertical median and fusion of the sparse rows
 //
 // Each sparse row is staged with, for every column, the kept sample before it.
 // Once complete it is filled backwards to full resolution into a ring of eight

@@ -1,4 +1,4 @@
-// Clarkston-SDE depth top: two cameras in, disparity and path command streams out
+// Clarkston-SDE depth top, with two cameras in and disparity and path command streams out
 
 module csd_depth_top
   import csd_pkg::*;
@@ -228,7 +228,7 @@ module csd_depth_top
   );
 
   // Only csd_lmatch reads camera lines here, as 8-bit luma, so the line buffers
-  // keep a luma-only ring sized for it in place of the Y/C ring
+  // keep a luma-only ring sized for it in place of the Y/C ring.
   csd_lbuf #(
       .LUMA_ONLY(1'b1)
   ) u_lbuf (

@@ -5,8 +5,8 @@
 // goes straight to the flops while the RAM is empty and fewer than two words
 // are in front after the pop, counting the one landing from last cycle's read,
 // and to the RAM otherwise. A read starts as soon as a place in front frees up
-// by the same count. We read only words written in an earlier cycle, so the
-// RAM never reads the word it is writing.
+// by the same count, and it only reads words written in an earlier cycle, so
+// the RAM never reads the word it is writing.
 
 module csd_fifo_ram #(
     parameter  int unsigned WIDTH = 8,

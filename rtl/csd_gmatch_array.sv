@@ -1,14 +1,12 @@
 // Systolic search array of the global matcher
 //
 // GCELLS cells hold one search position each. Reference columns enter at the top cell
-// and move down one cell per cycle, while every cell sees the same search column, so
-// cell k meets the search column displaced by k. Costs are merged into a running
-// minimum that leaves cell 0 one search after another, lowest k winning ties.
-//
-// The feed stops the whole array in a cycle without data. Its enable comes as registered
-// copies of one flop, one copy per group of GM_GROUP cells with that group's search
-// column register and one for the entry registers, so that no copy drives more than a
-// group. Every copy takes the same value in the same cycle.
+// and move down one cell per cycle while every cell sees the same search column, so
+// cell k meets the search column displaced by k, and the costs merge into a running
+// minimum that leaves cell 0 one search after another, lowest k winning ties. The feed
+// stops the whole array in a cycle without data. Its enable is fanned out as registered
+// copies of one flop, one per group of GM_GROUP cells and one for the entry registers,
+// so that no copy drives more than a group.
 
 module csd_gmatch_array
   import csd_pkg::*;

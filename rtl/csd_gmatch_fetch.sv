@@ -40,7 +40,7 @@ module csd_gmatch_fetch
   localparam int unsigned CAM_LEFT = 0;
   localparam int unsigned CAM_RIGHT = 1;
   // A taken read can wait one cycle or more in csd_lbuf before its LBUF_RD_LAT
-  // cycles start, and no read is taken while one waits
+  // cycles start, and no read is taken while one waits.
   localparam int unsigned FLIGHT_DEPTH = LBUF_RD_LAT + 2;
   localparam int unsigned FLIGHT_CNT_W = $clog2(FLIGHT_DEPTH + 1);
 

@@ -25,7 +25,7 @@ module csd_gmatch_result
     input logic            seq_result_overrun,
     input logic            seq_result_overrun_frame,
 
-    // Uniqueness: the left-to-right verdict, and for the right-to-left result s1 +
+    // Uniqueness, the left-to-right verdict, and for the right-to-left result s1 +
     // MARGIN_G and the lowest SAD at least two positions from k2
     input logic                seq_result_lr_unique,
     input logic [GM_THR_W-1:0] seq_result_rl_thr,

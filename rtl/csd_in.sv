@@ -1,4 +1,4 @@
-// Camera input: aligns the two camera streams into pixel pairs, line by line
+// Camera input, aligning the two camera streams into pixel pairs line by line
 //
 // Each camera feeds a skid FIFO through csd_in_cam, and the aligner pops both
 // skids together, one pair a cycle. It pads short lines with black, cuts long

@@ -1,4 +1,4 @@
-// Camera front end of csd_in: input register, frame lock and pixel skid
+// Camera front end of csd_in, with input register, frame lock and pixel skid
 //
 // Beats are registered once and pushed into the skid FIFO while the camera is
 // locked, which it becomes at a beat with tuser[0]. A beat that finds no room

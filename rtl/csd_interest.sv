@@ -1,4 +1,5 @@
-// Clarkston-SDE interest operator, block peaks and texture mask.
+// Interest operator, block peaks and texture mask
+//
 // Operator values of rows 4 to 12 of each block-row are reduced to one peak per
 // 16x16 block, first per line segment and then against the stored peak of the block,
 // with peaks and raw classes kept in two banks by block-row parity. After line

@@ -1,4 +1,5 @@
-// Four-direction interest operator over a 5x5 window of decimated luma.
+// Four-direction interest operator over a 5x5 window of decimated luma
+//
 // Columns of five rows shift through a register window. A line starts by filling
 // the window with its first column, and two copies of the last column are shifted
 // in after eol, so the window is clamped at both image edges. The next line's first

@@ -1,4 +1,5 @@
-// Clarkston-SDE line buffers.
+// Line buffers
+//
 // The writer packs camera pairs into 8-pixel Y/C and decimated words, writes each word
 // into the bank of its line in its ring, and streams 5-row decimated columns of the
 // left camera to the interest operator out of a 4-line window. A line is announced

@@ -1,4 +1,5 @@
-// RAMs of the decimated ring of both cameras, with the write buffer and the tile rows.
+// RAMs of the decimated ring of both cameras, with the write buffer and the tile rows
+//
 // Lines are banked on the low bits of their slot, so the eight rows of a tile come from
 // eight different single-port RAMs, and each RAM holds DEC_RAM_LINES lines one after the
 // other. The grant is made outside, in csd_lbuf_decring, from the buffer registers here

@@ -1,4 +1,5 @@
-// Decimated line ring of both cameras, with the 8-row tile port of the global matcher.
+// Decimated line ring of both cameras, with the 8-row tile port of the global matcher
+//
 // The RAMs, the one-word write buffer and the tile rows are in csd_lbuf_decbank, and
 // only the grant is made here, from the buffer's registers and the writer's. A tile is
 // refused while a word of one of its lines is still to be stored, so it never reads a

@@ -1,4 +1,4 @@
-// Local reset of a RAM bank group: asserted with rst_n, released two cycles later
+// Local reset of a RAM bank group, asserted with rst_n and released two cycles later
 
 module csd_lbuf_rst (
     input  logic clk,

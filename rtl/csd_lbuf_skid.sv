@@ -1,8 +1,4 @@
-// Request register of one csd_lbuf read port.
-// The port's grant is a registered ready, and a request is taken in every cycle
-// in which the reader asks and the grant is high. A taken request that the
-// arbiter refuses waits here, the grant drops, and the arbiter sees the waiting
-// request in place of the port until it wins.
+// Request register of one csd_lbuf read port, which keeps a refused request
 
 module csd_lbuf_skid #(
     parameter int unsigned ADDR_W = 8
@@ -24,6 +20,7 @@ module csd_lbuf_skid #(
   logic              ready_q;
   logic [ADDR_W-1:0] held_addr_q;
 
+  // A waiting request stands in for the port until it wins
   assign arb_req  = port_req || !ready_q;
   assign arb_addr = ready_q ? port_addr : held_addr_q;
   assign port_gnt = ready_q;

@@ -1,10 +1,11 @@
-// Y/C ring RAMs of one camera, one single-port RAM per bank, with the selects of the
-// tile rows and renderer words. With LOCAL each bank keeps its own copy of the next
-// write and its own read data register, so the long wires to the grant logic and
-// the read ports start or end at flops placed with the banks. Without LOCAL, for
-// rings with a RAM per line, one write register serves every bank and the selects
-// feed output registers. The defaults are the banked ring of the test and layout
-// builds, because the block hardened alone must be the one placed per camera.
+// Y/C ring RAMs of one camera, with the selects of the tile rows and renderer words
+//
+// With LOCAL each bank keeps its own copy of the next write and its own read data
+// register, so the long wires to the grant logic and the read ports start or end at
+// flops placed with the banks. Without LOCAL, for rings with a RAM per line, one write
+// register serves every bank and the selects feed output registers. The defaults are
+// the banked ring of the test and layout builds, because the block hardened alone must
+// be the one placed per camera.
 
 module csd_lbuf_ycbank
   import csd_pkg::*;

@@ -1,4 +1,5 @@
-// Y/C line ring of both cameras, with the luma tile port and the renderer word ports.
+// Y/C line ring of both cameras, with the luma tile port and the renderer word ports
+//
 // Slot s of a camera lives in bank s mod BANKS at word (s / BANKS) LINE_WORDS + w, and a
 // read finds its slot by the low sequence bits that every slot keeps as a tag. The writer
 // always gets its bank, the renderer ports come next and a luma tile is granted only when
@@ -527,7 +528,7 @@ module csd_lbuf_ycring
     end
 
     // A granted word whose line has left the ring reads no RAM, and the miss
-    // tells the renderer that its zeros are not camera data
+    // tells the renderer that its zeros are not camera data.
     assign lbuf_synth_rd_rvalid = word_rvalid_s2;
     assign lbuf_synth_rd_miss   = word_miss_s2;
   end

@@ -1,4 +1,5 @@
-// Local matcher.
+// Local matcher
+//
 // Fine rows are matched one at a time, each block on the 4x4 grid searched left
 // to right and then right to left by one of LANES lanes. A row starts when the
 // global rows of its block-row and of the one above, its camera lines, its whole
@@ -402,7 +403,7 @@ module csd_lmatch
   );
 
   // A lane takes a job valid into a register, so its free flag and its idle
-  // flag still show the slot empty in the cycle after the hand-off
+  // flag still show the slot empty in the cycle after the hand-off.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_given_q <= '0;

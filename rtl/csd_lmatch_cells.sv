@@ -1,12 +1,12 @@
-// Cell array of one local-matcher lane.
-// Thirty-two cells each hold one search position. A strip of search columns is
-// shifted through the cells while the reference columns are broadcast, so every
-// cell adds one five-row column difference per cycle and all cells finish
-// together. A pipelined minimum tree picks the lowest cost with ties to the lower
-// position, and the uniqueness test compares every cell's SAD with the winner's
-// SAD plus the margin in the stage after the tree. The cells sit in two
-// csd_lmatch_half blocks, and this module keeps the pass setup and the penalty
-// ramps and takes the root of the tree.
+// Cell array of one local-matcher lane
+//
+// Thirty-two cells each hold one search position, and a strip of search columns is
+// shifted through them while the reference columns are broadcast, so every cell adds
+// one five-row column difference per cycle and all cells finish together. A pipelined
+// minimum tree picks the lowest cost with ties to the lower position, and the
+// uniqueness test compares every cell's SAD with the winner's SAD plus the margin in
+// the stage after the tree. The cells sit in two csd_lmatch_half blocks, and this
+// module keeps the pass setup and the penalty ramps and takes the root of the tree.
 
 module csd_lmatch_cells
   import csd_pkg::*;
@@ -273,7 +273,7 @@ module csd_lmatch_cells
   assign cells_res_unique = (half_cells_close_s10 == '0);
 
   // The upper half's copy of the pass fields matches the lower one's, the span
-  // is used by the mask alone, and the margin is spent on the threshold
+  // is used by the mask alone, and the margin is spent on the threshold.
   assign unused_cells = ^{half_valid_s8[1], half_cells_cand_s8[1].rl, half_cells_cand_s8[1].split,
                           half_cells_cand_s8[1].base_a, half_cells_cand_s8[1].base_b,
                           half_cells_cand_s8[1].margin, cfg_q.span,

@@ -1,4 +1,5 @@
-// Block dispatcher of the local matcher.
+// Block dispatcher of the local matcher
+//
 // For each block of the row, in column order, it gathers the global
 // candidates of its own block-row and the one above, the spatial and the
 // prior candidates, moves the search range inside [0, D_MAX], splits a wide

@@ -1,4 +1,5 @@
-// Sixteen cells of a local-matcher lane, hardened once and placed twice.
+// Sixteen cells of a local-matcher lane, hardened once and placed twice
+//
 // The search chain enters the lower half from stream a and the upper half from
 // the lower one, or from stream b in two windows. Each half accumulates its own
 // costs and SADs, reduces its cells to one candidate over two stages of the

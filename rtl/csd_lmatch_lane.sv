@@ -1,4 +1,5 @@
-// One local-matcher lane.
+// One local-matcher lane
+//
 // A lane holds two blocks at once, one in its left-to-right slot and one in its
 // right-to-left slot, so the next block's left-to-right fetch overlaps the current
 // block's right-to-left search. Both slots share one cell array, and a pass streams
@@ -307,7 +308,7 @@ module csd_lmatch_lane
   end
 
   // The first setup cycle of a job is lr_start_q, which takes the job valid
-  // straight from the dispatcher
+  // straight from the dispatcher.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lr_state_q <= L_EMPTY;

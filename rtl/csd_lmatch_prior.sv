@@ -1,4 +1,5 @@
-// Prior rows of the local matcher.
+// Prior rows of the local matcher
+//
 // Fine rows are requested one at a time from the temporal store and written
 // into one of two row banks of a single RAM, so the next row arrives while the
 // current one is read. The dispatcher reads left-to-right samples in column

@@ -1,4 +1,5 @@
-// Result rows of the local matcher.
+// Result rows of the local matcher
+//
 // Lane results are written in any order into the row being searched, keeping the
 // larger disparity when two right-to-left samples meet. A finished row leaves in
 // column order while the next row is written, and the sweep clears the right-to-left
@@ -207,7 +208,7 @@ module csd_lmatch_rowbuf
                    || ({1'b0, pick_res.lr.d} + (D_W + 1)'(EDGE_STEP) < {1'b0, pick_above.hi}));
 
   // A kept result takes the port for two more cycles, to read and then
-  // write its right-to-left sample, so the next grant waits
+  // write its right-to-left sample, so the next grant waits.
   assign grant_ok = pick_valid && !(w0_valid_q && w0_res_q.lr.kept) && !w1_valid_q;
 
   always_comb begin
@@ -436,7 +437,7 @@ module csd_lmatch_rowbuf
   );
 
   // Read data is taken in the cycle after its read and held, because the
-  // next access may change the RAM output before the reader moves on
+  // next access may change the RAM output before the reader moves on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand_read_q <= 1'b0;

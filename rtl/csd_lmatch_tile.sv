@@ -1,4 +1,5 @@
-// Luma tile port of the local matcher.
+// Luma tile port of the local matcher
+//
 // Lanes post one window fetch each, and a round-robin arbiter hands the port
 // to one lane for its whole burst. The burst engine clamps every word to the
 // line, and returning words get their edge pixels replicated and rows below
@@ -46,7 +47,7 @@ module csd_lmatch_tile
   localparam int unsigned CAM_LEFT = 0;
   localparam int unsigned CAM_RIGHT = 1;
   // A taken read can wait in csd_lbuf before its LBUF_RD_LAT cycles start, and
-  // no read is taken while one waits
+  // no read is taken while one waits.
   localparam int unsigned TAG_DEPTH = LBUF_RD_LAT + 2;
   localparam int unsigned TAG_CNT_W = $clog2(TAG_DEPTH + 1);
 

@@ -3,7 +3,7 @@
 module csd_ram_sp #(
     parameter  int unsigned WIDTH         = 32,
     parameter  int unsigned DEPTH         = 256,
-    // Width of the 64-word macro for arrays of up to 64 words: 256 or 28
+    // Width of the 64-word macro for arrays of up to 64 words (256 or 28)
     parameter  int unsigned SHALLOW_WIDTH = 256,
     localparam int unsigned ADDR_W        = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (

@@ -1,4 +1,4 @@
-// Clarkston-SDE passthrough top: two cameras in, one rendered view per eye out
+// Clarkston-SDE passthrough top, with two cameras in and one rendered view per eye out
 
 module csd_top
   import csd_pkg::*;
