@@ -230,6 +230,43 @@ proc csd_balance_macro_clocks {{per_level 3} {levels 3} {passes 4}} {
   estimate_parasitics -placement
   set target [csd_mean_flop_latency]
 
+  # target of each macro clock
+  # A fake RAM wants 50 ps of hold on every input pin, which is more than the
+  # clock-to-output delay of the register that drives it, so a macro clocked
+  # with its registers needs hold buffers on every pin, and the channels of a
+  # block with many macros overflow. With CSD_MACRO_CLOCK_LEAD set, a macro
+  # takes its clock that many ps ahead of the mean of its driving registers.
+  set targets [dict create]
+  set lead ""
+  if {[info exists ::env(CSD_MACRO_CLOCK_LEAD)]} { set lead $::env(CSD_MACRO_CLOCK_LEAD) }
+  set flop_clocks [dict create]
+  if {$lead ne ""} {
+    foreach pin [all_registers -clock_pins] {
+      set flop_iterm [sta::sta_to_db_pin $pin]
+      if {$flop_iterm eq "NULL" || [[[$flop_iterm getInst] getMaster] isBlock]} continue
+      dict set flop_clocks [[$flop_iterm getInst] getName] $pin
+    }
+  }
+  foreach entry $entries {
+    lassign $entry iterm inst
+    dict set targets $inst $target
+    if {$lead eq ""} continue
+    set sum 0.0
+    set count 0
+    foreach pin_iterm [[$iterm getInst] getITerms] {
+      if {![$pin_iterm isInputSignal] || $pin_iterm eq $iterm || [$pin_iterm getNet] eq "NULL"} continue
+      set driver [csd_driver [$pin_iterm getNet]]
+      if {$driver eq ""} continue
+      set name [[$driver getInst] getName]
+      if {![dict exists $flop_clocks $name]} continue
+      set arrival [get_property [dict get $flop_clocks $name] arrival_max_rise]
+      if {![string is double -strict $arrival]} continue
+      set sum [expr {$sum + $arrival}]
+      incr count
+    }
+    if {$count} { dict set targets $inst [expr {$sum / $count - $lead}] }
+  }
+
   # The arrival at a candidate's nearest load is a poor guide on a long
   # leaf net, so every pass tries the most promising untried candidate of
   # each macro that is more than 10 ps off and keeps it only if it measures
@@ -246,7 +283,7 @@ proc csd_balance_macro_clocks {{per_level 3} {levels 3} {passes 4}} {
     foreach entry $entries {
       lassign $entry iterm inst tap candidates
       lassign [dict get $best $inst] best_tap latency
-      if {abs($latency - $target) <= 10.0} continue
+      if {abs($latency - [dict get $targets $inst]) <= 10.0} continue
       set input [csd_input $inst]
       set own [expr {$latency - [get_property [csd_sta_pin $input] arrival_max_rise]}]
       set trial ""
@@ -254,7 +291,7 @@ proc csd_balance_macro_clocks {{per_level 3} {levels 3} {passes 4}} {
         if {[lindex $candidate 1] in [dict get $tried $inst]} continue
         set arrival [get_property [csd_sta_pin [lindex $candidate 3]] arrival_max_rise]
         if {![string is double -strict $arrival]} continue
-        set error [expr {abs($arrival + $own + [csd_branch_delay [lindex $candidate 0] $dbu $input_cap] - $target)}]
+        set error [expr {abs($arrival + $own + [csd_branch_delay [lindex $candidate 0] $dbu $input_cap] - [dict get $targets $inst])}]
         if {$trial eq "" || $error < [lindex $trial 0]} { set trial [list $error $candidate] }
       }
       if {$trial eq ""} continue
@@ -272,7 +309,8 @@ proc csd_balance_macro_clocks {{per_level 3} {levels 3} {passes 4}} {
       lassign $trial iterm inst candidate
       set latency [get_property [csd_sta_pin $iterm] arrival_max_rise]
       lassign [dict get $best $inst] best_tap best_latency
-      if {abs($latency - $target) < abs($best_latency - $target)} {
+      set goal [dict get $targets $inst]
+      if {abs($latency - $goal) < abs($best_latency - $goal)} {
         dict set best $inst [list $candidate $latency]
       } else {
         set input [csd_input $inst]
@@ -287,10 +325,10 @@ proc csd_balance_macro_clocks {{per_level 3} {levels 3} {passes 4}} {
   foreach entry $entries {
     lassign $entry iterm inst
     set tap [lindex [dict get $best $inst] 0]
-    puts [format "Macro clock %s from %s, level %d, %.1f um, %.1f ps (flops %.1f ps)" \
+    puts [format "Macro clock %s from %s, level %d, %.1f um, %.1f ps (target %.1f ps)" \
             [[$iterm getInst] getName] [[lindex $tap 1] getName] [lindex $tap 2] \
             [expr {double([lindex $tap 0]) / $dbu}] \
-            [get_property [csd_sta_pin $iterm] arrival_max_rise] $target]
+            [get_property [csd_sta_pin $iterm] arrival_max_rise] [dict get $targets $inst]]
   }
 }
 

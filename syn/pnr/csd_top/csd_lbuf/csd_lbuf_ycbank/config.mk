@@ -13,5 +13,9 @@ export MACRO_PLACEMENT_TCL = $(CSD_ROOT)/syn/pnr/csd_top/csd_lbuf/csd_lbuf_ycban
 # vertically, so a register in a channel reaches the top edge but not a side edge.
 # Camera 1 takes the block mirrored, with its pins still on top.
 export PLACE_PINS_ARGS = -exclude left:* -exclude right:* -exclude bottom:*
+# Each macro takes its clock 50 ps ahead of the registers that write it
+# (syn/pnr/cts_setup.tcl). Clocked with them, every input pin of the 25
+# macros needed hold buffers, and the channels overflowed in global routing.
+export CSD_MACRO_CLOCK_LEAD = 50
 export SDC_FILE = $(CSD_ROOT)/syn/pnr/csd_top/csd_lbuf/csd_lbuf_ycbank/constraint.sdc
 include $(CSD_ROOT)/syn/pnr/common.mk
