@@ -2,11 +2,13 @@
 """Runs the unit and top-level test targets and prints one line per test."""
 
 import argparse
-import concurrent.futures
+import heapq
+import math
 import os
 import shlex
 import subprocess
 import sys
+import threading
 import time
 
 TEST_TIMEOUT = 3600
@@ -55,6 +57,80 @@ def tail(path, count):
     return lines[-count:]
 
 
+# Seconds of each test's last passing run, so that the longest start first.
+# A test without a time counts as the longest.
+def read_times(path):
+    times = {}
+    if not os.path.exists(path):
+        return times
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2 and not fields[0].startswith("#"):
+                try:
+                    times[fields[0]] = float(fields[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def write_times(path, times):
+    with open(path + ".part", "w") as handle:
+        handle.write("# written by dv/tests/run_tests.py: test, seconds of its last passing run\n")
+        for name in sorted(times):
+            handle.write(f"{name} {times[name]:.1f}\n")
+    os.replace(path + ".part", path)
+
+
+class Scheduler:
+    """Runs queued jobs on a fixed number of workers, the costliest ready job first."""
+
+    def __init__(self, workers):
+        self.workers = workers
+        self.ready = []
+        self.pending = 0
+        self.order = 0
+        self.lock = threading.Condition()
+
+    def expect(self, count):
+        with self.lock:
+            self.pending += count
+
+    def put(self, cost, job):
+        with self.lock:
+            heapq.heappush(self.ready, (-cost, self.order, job))
+            self.order += 1
+            self.lock.notify()
+
+    def cancel(self, count):
+        with self.lock:
+            self.pending -= count
+            self.lock.notify_all()
+
+    def take(self):
+        with self.lock:
+            while not self.ready and self.pending > 0:
+                self.lock.wait()
+            if not self.ready:
+                return None
+            self.pending -= 1
+            return heapq.heappop(self.ready)[2]
+
+    def run(self):
+        threads = [threading.Thread(target=self.work) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+
+    def work(self):
+        while True:
+            job = self.take()
+            if job is None:
+                return
+            job()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--make", required=True)
@@ -80,14 +156,23 @@ def main():
     known = read_known(args.known)
     unit_tests = args.unit.split()
     top_tests = args.top.split()
+    jobs = max(1, args.jobs)
+    times_path = os.path.join(args.logs, "times.tsv")
+    times = read_times(times_path)
     results = []
+    lock = threading.Lock()
 
-    # Unit tests run one at a time, because some share a build folder
-    for target in unit_tests:
-        results.append(run_target(args.make, target, args.logs))
-        report(results[-1], known)
+    def cost(name):
+        return times.get(name, math.inf)
 
-    # Each top-level harness is built once, then the tests run in parallel
+    def finish(result):
+        with lock:
+            results.append(result)
+            report(result, known)
+            if result[1] == "ok":
+                times[result[0]] = round(result[2], 1)
+
+    # Harness of each top-level test
     harness = {}
     default = None
     for spec in args.tb_target or ["tb"]:
@@ -102,31 +187,51 @@ def main():
         harness[test] = target
         if target not in needed:
             needed.append(target)
-    built = set()
-    for target in needed:
-        name, status, seconds, log_path = run_target(args.make, target, args.logs)
+
+    # Every job shares one set of workers. The unit tests, each in its own
+    # build folder, start at once beside the harness builds, and the top-level
+    # tests of a harness join the queue when it has built. The harness builds
+    # share the compile jobs between them.
+    scheduler = Scheduler(jobs)
+    scheduler.expect(len(unit_tests) + len(top_tests))
+    build_jobs = [f"JOBS={max(1, jobs // len(needed))}"] if needed else []
+    unit_jobs = ["JOBS=2"] if jobs > 2 else []
+
+    def unit_job(target):
+        return lambda: finish(run_target(args.make, target, args.logs, unit_jobs))
+
+    def top_job(test):
+        return lambda: finish(
+            run_target(args.make, test, args.logs, ["TB_PREREQ="], args.run_prefix + test)
+        )
+
+    def build(target):
+        tests = [t for t in top_tests if harness[t] == target]
+        try:
+            name, status, seconds, log_path = run_target(args.make, target, args.logs, build_jobs)
+        except Exception as error:
+            status, log_path = f"error {error}", os.path.join(args.logs, target + ".log")
         if status == "ok":
-            built.add(target)
-            continue
-        print(f"harness build failed ({status}), see {log_path}")
-        for line in tail(log_path, TAIL_LINES):
-            print("    " + line)
-        for test in top_tests:
-            if harness[test] == target:
-                results.append((test, "harness did not build", 0.0, log_path))
-                report(results[-1], known)
-    runnable = [t for t in top_tests if harness[t] in built]
-    if runnable:
-        with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
-            jobs = [
-                pool.submit(
-                    run_target, args.make, t, args.logs, ["TB_PREREQ="], args.run_prefix + t
-                )
-                for t in runnable
-            ]
-            for job in jobs:
-                results.append(job.result())
-                report(results[-1], known)
+            for test in tests:
+                scheduler.put(cost(test), top_job(test))
+            return
+        with lock:
+            print(f"harness build failed ({status}), see {log_path}")
+            for line in tail(log_path, TAIL_LINES):
+                print("    " + line)
+        for test in tests:
+            finish((test, "harness did not build", 0.0, log_path))
+        scheduler.cancel(len(tests))
+
+    for target in unit_tests:
+        scheduler.put(cost(target), unit_job(target))
+    builders = [threading.Thread(target=build, args=(target,)) for target in needed]
+    for builder in builders:
+        builder.start()
+    scheduler.run()
+    for builder in builders:
+        builder.join()
+    write_times(times_path, times)
 
     passed = sum(1 for r in results if r[1] == "ok")
     failed = len(results) - passed
