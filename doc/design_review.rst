@@ -406,3 +406,13 @@ Found by tests
      - low
      - the register block is held in reset by its synchronizer for 6 cycles after the release, and no port takes a transfer while its logic is in reset. ``interface.rst`` gives the exact number of wait states for an access started in each of the first cycles after the release
      - ``top-apb_after_reset``, ``top-depth_apb_after_reset``
+   * - 12
+     - in the test build at W = 256, eye 0 is held from the first beat of line 12 and released so that line 13, the last line the check of line 18 needs, takes its last beat one cycle after that check. The eye learned of the drop two cycles after the check and had started line 14 by then, so it sent line 14 with a black tail where ``interface.rst`` drops it whole. A release one line earlier, with line 12 ending in the check cycle, did the same with line 13
+     - medium
+     - csd_synth tells both eyes of the check cycle a cycle ahead, with the last line that must be finished. In that cycle and the next an eye starts no line at or before it, and in the next cycle none while its last beat is being taken (``design.rst``, output backpressure)
+     - phase 7 of ``test-synth``, which judges every check of the held eye from its own beats, ``cov_synth_done_at_check`` and ``cov_synth_done_at_drop``
+   * - 13
+     - the same hold at a line period of W + 65 with the path of line 17 late, so that eye 0 takes line 17 at its deadline in the cycle after the check that drops it. The take reached csd_synth with ``abort_q``, and line 17 counted two overruns, one among the eye's lost lines and one as a skip in that cycle, 12 for the frame where ``interface.rst`` gives 11
+     - low
+     - a take in that cycle is not also a skip, and it marks the checked line as passed when it is that line, as the skip in that cycle did before. A take of the checked line itself can happen only at the checks of lines 0 and 2 and has not been run
+     - the last two runs of phase 7 of ``test-synth``, ``cov_synth_take_abort``

@@ -120,6 +120,8 @@ module csd_synth
   logic                         chk_skip;
   logic            [LSEQ_W-1:0] chk_need_seq;
   logic            [  EYES-1:0] chk_out;
+  logic                         chk_now_q;
+  logic                         chk_next_q;
 
   // Drops
   logic            [  EYES-1:0] drop_q;
@@ -277,6 +279,9 @@ module csd_synth
         .queue_eye_drop     (drop_q[e]),
         .queue_eye_abort    (abort_q[e]),
         .queue_eye_need     (take_need_q[e]),
+        .queue_eye_chk_now  (chk_now_q),
+        .queue_eye_chk_next (chk_next_q),
+        .queue_eye_chk_seq  (chk_need_seq),
         .eye_queue_lost     (eye_lost[e]),
         .eye_queue_tail     (eye_tail[e]),
         .eye_lbuf_rd_req    (synth_lbuf_rd_req[e]),
@@ -333,14 +338,22 @@ module csd_synth
     end
   end
 
+  // The eyes learn of a drop in the cycle after the check fires, so they
+  // are told of the check cycle itself ahead of time and start no line there
+  // that the check could drop (csd_synth_out).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chk_state_q <= CHK_IDLE;
       chk_ptr_q   <= '0;
       chk_dead_q  <= 1'b0;
+      chk_now_q   <= 1'b0;
+      chk_next_q  <= 1'b0;
     end else begin
       chk_state_q <= chk_state_d;
-      chk_dead_q  <= !chk_diff[TS_W-1];
+      chk_dead_q <= !chk_diff[TS_W-1];
+      chk_now_q   <= ((chk_state_q == CHK_SETTLE) || ((chk_state_q == CHK_WAIT) && !chk_fire))
+                   && (chk_back_q != '0) && (in_all_now + 1'b1 == chk_deadline_q);
+      chk_next_q <= chk_now_q;
       if (chk_fire || chk_skip) begin
         chk_ptr_q <= chk_ptr_q + 1'b1;
       end
@@ -394,12 +407,14 @@ module csd_synth
 
     assign ahead = ctl_next[e] - chk_ptr_q;
     assign skip_end[e] = passed_q[e] && (ctl_meta[e].line == '0);
-    assign skip[e] = drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && !skip_end[e];
+    assign skip[e] = drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && !skip_end[e] && !eye_take[e];
     assign ctl_next[e] = ctl_ptr_q[e] + QP_W'(eye_take[e] || skip[e]);
 
     // The eye reports a take one cycle after it issues the line, so a line
     // issued in the cycle of drop_start arrives with abort_q and is given up
-    // like a skipped one
+    // like a skipped one. The eye counts it among its lost lines, so it is not
+    // also a skip, and when it is the checked line it marks that line passed
+    // as a skip would.
     always_comb begin
       done_now[e] = done_ptr_q[e];
       if (drop_start[e]) begin
@@ -426,7 +441,7 @@ module csd_synth
           tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0]+QA_W'(eye_line_done[e])].seq;
         end else if (drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && skip_end[e]) begin
           drop_q[e] <= 1'b0;
-        end else if (skip[e] && (ctl_ptr_q[e] == drop_ptr_q[e])) begin
+        end else if ((skip[e] || eye_take[e]) && (ctl_ptr_q[e] == drop_ptr_q[e])) begin
           passed_q[e] <= 1'b1;
         end
         if (abort_q[e] && eye_line_done[e]) begin

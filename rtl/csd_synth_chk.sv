@@ -35,6 +35,11 @@ module csd_synth_chk
     input logic [EYES-1:0][OWED_W-1:0] owed,
     input logic [EYES-1:0][2:0] lost,
     input logic [EYES-1:0] drop_start,
+    input logic [EYES-1:0] abort,
+    input logic [EYES-1:0] line_done,
+    input logic chk_fire,
+    input logic [BACK_W-1:0] chk_back,
+    input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] unfinished,
     input logic late_line
 );
 
@@ -162,6 +167,31 @@ module csd_synth_chk
     else $error("csd_synth: eye %0d overrun count overflow", e);
   end
 
+  // Late reports of an eye
+  // A take reported with abort_q is of a line issued in the cycle the drop
+  // started. A line reported finished in the cycle of the check decides it
+  // when the eye would otherwise be one line short. A line reported finished
+  // with abort_q ended in the cycle the drop started.
+  localparam int unsigned QP_W = $clog2(LINEQ_DEPTH) + 1;
+
+  logic [EYES-1:0] take_abort;
+  logic [EYES-1:0] done_at_check;
+  logic [EYES-1:0] done_at_drop;
+
+  for (genvar e = 0; e < EYES; e++) begin : g_late
+    assign take_abort[e] = eye_take[e] && abort[e];
+    assign done_at_check[e] = chk_fire && (chk_back != '0) && line_done[e] && !eye_drop[e]
+                           && !unfinished[e][QP_W-1] && (unfinished[e] + 1'b1 == QP_W'(chk_back));
+    assign done_at_drop[e] = abort[e] && line_done[e];
+  end
+
+  cov_synth_take_abort :
+  cover property (@(posedge clk) disable iff (!rst_n) |take_abort);
+  cov_synth_done_at_check :
+  cover property (@(posedge clk) disable iff (!rst_n) |done_at_check);
+  cov_synth_done_at_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) |done_at_drop);
+
   // Drops and late lines
   cov_synth_eye0_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop_start[0]);
@@ -248,6 +278,11 @@ bind csd_synth csd_synth_chk u_csd_synth_chk (
     .owed          ({owed_q[1], owed_q[0]}),
     .lost          (eye_lost),
     .drop_start    (drop_start),
+    .abort         (abort_q),
+    .line_done     (eye_line_done),
+    .chk_fire      (chk_fire),
+    .chk_back      (chk_back_q),
+    .unfinished    ({g_window[1].unfinished, g_window[0].unfinished}),
     .late_line     (evt_q.late_line)
 );
 

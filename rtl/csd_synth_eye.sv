@@ -23,11 +23,14 @@ module csd_synth_eye
     output logic           eye_queue_late,
 
     // Drops
-    input  logic                  queue_eye_drop,
-    input  logic                  queue_eye_abort,
-    input  csd_synth_need_t       queue_eye_need,
-    output logic            [2:0] eye_queue_lost,
-    output logic                  eye_queue_tail,
+    input  logic                         queue_eye_drop,
+    input  logic                         queue_eye_abort,
+    input  csd_synth_need_t              queue_eye_need,
+    input  logic                         queue_eye_chk_now,
+    input  logic                         queue_eye_chk_next,
+    input  logic            [LSEQ_W-1:0] queue_eye_chk_seq,
+    output logic            [       2:0] eye_queue_lost,
+    output logic                         eye_queue_tail,
 
     // Camera words
     output logic           [CAMS-1:0] eye_lbuf_rd_req,
@@ -388,6 +391,7 @@ module csd_synth_eye
 
   assign out_d = '{
           release_m3: release_q - TS_W'(3),
+          seq: line_q.seq,
           width: width_q,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
@@ -499,6 +503,9 @@ module csd_synth_eye
       .eye_out_now      (now_q),
       .eye_out_abort    (queue_eye_abort),
       .eye_out_hold     (flush),
+      .eye_out_chk_now  (queue_eye_chk_now),
+      .eye_out_chk_next (queue_eye_chk_next),
+      .eye_out_chk_seq  (queue_eye_chk_seq),
       .out_eye_busy     (out_busy),
       .out_eye_tail     (out_tail),
       .out_eye_lost     (out_lost),

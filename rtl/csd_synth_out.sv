@@ -15,8 +15,11 @@ module csd_synth_out
     input logic [TS_W-1:0] eye_out_now,
 
     // Drop of the eye
-    input  logic eye_out_abort,
-    input  logic eye_out_hold,
+    input logic eye_out_abort,
+    input logic eye_out_hold,
+    input logic eye_out_chk_now,
+    input logic eye_out_chk_next,
+    input logic [LSEQ_W-1:0] eye_out_chk_seq,
     output logic out_eye_busy,
     output logic out_eye_tail,
     output logic out_eye_lost,
@@ -119,6 +122,12 @@ module csd_synth_out
   logic           [                1:0] tuser_q;
   logic                                 tlast_q;
   logic           [           TS_W-1:0] rel_diff;
+
+  // Starts held back at a window check
+  logic           [         LSEQ_W-1:0] head_diff;
+  logic                                 head_upto_q;
+  logic                                 head_after_q;
+  logic                                 chk_hold;
 
   // Line finished after a drop
   logic                                 tail_q;
@@ -242,11 +251,29 @@ module csd_synth_out
   assign pq_pix = csd_yc_t'(pq_rdata[$bits(csd_yc_t)-1:0]);
   assign pq_lost = pq_rdata[$bits(csd_yc_t)];
 
+  // Starts held back at a window check
+  // The queue finds a drop one cycle after the check and stops the eye one
+  // cycle later still, but a line whose first beat is presented after the
+  // check is not the one in flight and must be dropped whole. We therefore
+  // start no line in the check cycle while the next line is at or before the
+  // last one that must be finished, and none in the cycle after it while that
+  // line is still being sent then. The head is compared a cycle early, which
+  // is safe because a start needs the head to have been there a cycle.
+  assign head_diff = eye_out_chk_seq - desc_out.seq;
+
+  always_ff @(posedge clk) begin
+    head_upto_q  <= !head_diff[LSEQ_W-1];
+    head_after_q <= (head_diff == '1);
+  end
+
+  assign chk_hold = (eye_out_chk_now && head_upto_q)
+                 || (eye_out_chk_next && (head_upto_q || (head_after_q && line_end)));
+
   // Line start and pixel loads
   // In a line finished after a drop, keep_q pixels still come from the queue and
   // the rest are black.
   assign take = !tvalid_q || eye_tready;
-  assign start = !active_q && rel_ready_q && !pq_empty && take && !out_eye_busy;
+  assign start = !active_q && rel_ready_q && !pq_empty && take && !out_eye_busy && !chk_hold;
   assign load = active_q && !pq_empty && take && !tail_q && !eye_out_hold;
   assign tail_load = active_q && tail_q && !arm_q && take && !eye_out_hold
                   && ((keep_q == '0) || !pq_empty);

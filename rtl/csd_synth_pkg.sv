@@ -82,10 +82,11 @@ package csd_synth_pkg;
 
   // Release descriptor
   typedef struct packed {
-    logic [TS_W-1:0] release_m3;
-    logic [XW-1:0]   width;
-    logic            sof;
-    logic            bad;
+    logic [TS_W-1:0]   release_m3;
+    logic [LSEQ_W-1:0] seq;
+    logic [XW-1:0]     width;
+    logic              sof;
+    logic              bad;
   } csd_synth_out_t;
 
   // Column to the word fetch

@@ -61,6 +61,8 @@ module tb_csd_synth;
     int hold_frame;
     int hold_line;
     int hold_after;
+    bit edge_case;
+    bit late_in_hold;
   } phase_t;
 
   // DUT
@@ -149,39 +151,52 @@ module tb_csd_synth;
   int                               drop_in_flight;
   longint                           drop_check_at;
   longint                           hold_t0;
-  longint                           drop_deadline       [    $];
-  longint                           overrun_at          [    $];
-  int                               skipped             [    2];
-  int                               lost_beats          [    2];
-  bit                               mon_black           [    2];
+  longint                           drop_deadline          [    $];
+  longint                           overrun_at             [    $];
+  int                               skipped                [    2];
+  int                               lost_beats             [    2];
+  bit                               mon_black              [    2];
 
-  line_t                            lines               [    $];
+  // Window checks of a held eye judged from its own beats at the check
+  bit                               edge_case = 1'b0;
+  longint                           edge_check_at          [    $];
+  longint                           edge_need_g            [    $];
+  int                               edge_check_line        [    $];
+  longint                           edge_rel               [H_MAX];
+  int                               edge_lines;
+  longint                           first_at               [    2] [longint];
+  longint                           last_at                [    2] [longint];
+  int                               hits_take_abort = 0;
+  int                               hits_done_at_check = 0;
+  int                               hits_done_at_drop = 0;
+
+  line_t                            lines                  [    $];
   longint                           next_g = 0;
   int                               next_fnum = 0;
   bit          [    15:0]           next_seq = 16'hfff0;
-  camline_t                         cam_mem             [int];
-  pathline_t                        path_slot           [H_MAX];
-  bit          [     1:0]           bad_frame           [    2];
+  camline_t                         cam_mem                [int];
+  pathline_t                        path_slot              [H_MAX];
+  bit          [     1:0]           bad_frame              [    2];
   bit                               first_after_reset;
   regs_t                            sw;
-  regs_t                            frame_regs          [    2];
+  regs_t                            frame_regs             [    2];
   phase_t                           ph;
   int                               ready_pct;
   int                               gnt_pct;
 
-  line_t                            meta_q              [    $];
-  longint                           avail_q             [    $];
+  line_t                            meta_q                 [    $];
+  longint                           avail_q                [    $];
   int                               avail_frame;
   int                               avail_line;
   bit                               avail_valid;
 
   // per eye monitor
-  longint                           mon_idx             [    2];
-  int                               mon_pix             [    2];
-  longint                           mon_prev_end        [    2];
-  bit                               mon_prev_valid      [    2];
-  bit                               mon_in_line         [    2];
-  longint                           done_g              [    2];
+  longint                           mon_idx                [    2];
+  int                               mon_pix                [    2];
+  longint                           mon_prev_end           [    2];
+  bit                               mon_prev_valid         [    2];
+  bit                               mon_in_line            [    2];
+  longint                           done_g                 [    2];
 
   // lbuf read pipeline
   csd_ycword_t [EYES-1:0][CAMS-1:0] rd_pipe0;
@@ -356,7 +371,7 @@ module tb_csd_synth;
     ln.ts = tcyc;
     ln.err = (ph.err_line == line) && (fnum % 2 == 1);
     ln.last = last_line;
-    ln.late = (ph.late_line == line) && (fnum % 2 == 0);
+    ln.late = (ph.late_line == line) && (ph.late_in_hold ? (fnum == drop_fnum) : (fnum % 2 == 0));
     ln.width = rg.width;
     ln.release_at = tcyc + rg.out_delay;
     if (ln.late) ln.avail_at = ln.release_at + 40;
@@ -500,7 +515,7 @@ module tb_csd_synth;
           int li;
           li = -1;
           foreach (lines[i]) if (lines[i].g == mon_idx[e]) li = i;
-          if (li < 0 || !lines[li].dropped[e]) break;
+          if (li < 0 || !lines[li].dropped[e] || tcyc < drop_check_at + DROP_SETTLE) break;
           mon_idx[e]++;
           skipped[e]++;
         end
@@ -511,6 +526,8 @@ module tb_csd_synth;
           foreach (lines[i]) if (lines[i].g == mon_idx[e]) li = i;
           if (li < 0) begin
             fail($sformatf("eye %0d sends a line that was never queued", e));
+          end else if (lines[li].dropped[e]) begin
+            fail($sformatf("eye %0d sends line %0d, which it must drop", e, lines[li].line));
           end else begin
             want = lines[li].release_at;
             if (mon_prev_valid[e] && mon_prev_end[e] + 1 > want) want = mon_prev_end[e] + 1;
@@ -526,6 +543,7 @@ module tb_csd_synth;
             else timed_lines++;
           end
           mon_in_line[e] = 1'b1;
+          first_at[e][mon_idx[e]] = tcyc;
           mon_pix[e] = 0;
           mon_black[e] = 1'b0;
         end
@@ -587,6 +605,7 @@ module tb_csd_synth;
               mon_prev_end[e] = tcyc;
               mon_prev_valid[e] = 1'b1;
               done_g[e] = mon_idx[e];
+              last_at[e][mon_idx[e]] = tcyc;
               mon_idx[e]++;
               checked_lines++;
             end
@@ -599,6 +618,10 @@ module tb_csd_synth;
         overrun_at.push_back(tcyc);
       end
       if (evt.frame_done) fdone_seen++;
+      if (edge_case && edge_check_at.size() > 0 && tcyc == edge_check_at[0]) edge_check();
+      if (|u_dut.u_csd_synth_chk.take_abort) hits_take_abort++;
+      if (|u_dut.u_csd_synth_chk.done_at_check) hits_done_at_check++;
+      if (|u_dut.u_csd_synth_chk.done_at_drop) hits_done_at_drop++;
     end
   end
 
@@ -685,8 +708,14 @@ module tb_csd_synth;
     w = sw.width;
     t0 = tcyc;
     hold_t0 = t0;
+    edge_case = p.edge_case;
+    edge_check_at.delete();
+    edge_need_g.delete();
+    edge_check_line.delete();
+    edge_lines = p.lines;
     for (int y = p.first_line; y < p.lines; y++) begin
       rel[y] = t0 + longint'(y - p.first_line) * p.period + sw.out_delay;
+      edge_rel[y] = rel[y];
     end
     hold_eye = p.hold_eye;
     hold_from = rel[p.hold_line] - 16;
@@ -716,6 +745,12 @@ module tb_csd_synth;
       t = rel[4*i-2] - longint'(LEAD) - (w + 64);
       if (t < rel[4*i-2] - sw.out_delay + w)
         fail($sformatf("check of line %0d before the line", 4 * i - 2));
+      if (p.edge_case) begin
+        edge_check_at.push_back(t);
+        edge_need_g.push_back(next_g + longint'(need - p.first_line));
+        edge_check_line.push_back(4 * i - 2);
+        continue;
+      end
       if (fin[need] > t - 32 && fin[need] < t + 32)
         fail($sformatf("hold ends within 32 cycles of the check of line %0d", 4 * i - 2));
       if (fin[need] > t) begin
@@ -738,7 +773,16 @@ module tb_csd_synth;
       fail("the held eye would still be sending at the next frame's check of line 0");
     if (drop_from >= 0)
       for (int y = drop_from; y < p.lines; y++) drop_deadline.push_back(rel[y] - longint'(LEAD));
-    if (drop_from < 0)
+    if (p.edge_case)
+      $display(
+          "hold of eye %0d from cycle %0d to %0d of the frame, %0d cycles from the check of line %0d",
+          hold_eye,
+          hold_from - t0,
+          hold_to - t0,
+          p.hold_after,
+          p.hold_line + 6
+      );
+    else if (drop_from < 0)
       $display(
           "hold of eye %0d from cycle %0d to %0d of the frame: within every check",
           hold_eye,
@@ -756,6 +800,55 @@ module tb_csd_synth;
           drop_from,
           p.lines - 1
       );
+  endfunction
+
+  // Window check at the edge
+  // Called in the cycle of a check after that cycle's beats. The eye is
+  // outside when the last line that must be finished has not had its last
+  // beat taken by now. It then finishes the line whose first beat it has
+  // presented and drops every later line of the frame.
+  function automatic void edge_check();
+    int     e;
+    int     li;
+    int     line;
+    longint need_g;
+    longint t;
+    e = hold_eye;
+    t = edge_check_at.pop_front();
+    need_g = edge_need_g.pop_front();
+    line = edge_check_line.pop_front();
+    if (last_at[e].exists(need_g)) begin
+      $display("check of line %0d: eye %0d finished line %0d %0d cycles before it, within", line,
+               e, line - 5, t - last_at[e][need_g]);
+      return;
+    end
+    li = -1;
+    foreach (lines[i]) if (lines[i].g == mon_idx[e]) li = i;
+    if (li < 0 || lines[li].fnum != drop_fnum) begin
+      fail($sformatf("check of line %0d: eye %0d is outside with no line of the frame left", line, e
+           ));
+      return;
+    end
+    drop_check_at = t;
+    if (mon_in_line[e]) begin
+      drop_in_flight = lines[li].line;
+      drop_from = drop_in_flight + 1;
+    end else begin
+      drop_from = lines[li].line;
+    end
+    foreach (lines[i]) begin
+      if (lines[i].fnum == drop_fnum && lines[i].line == drop_in_flight) lines[i].in_flight[e] = 1;
+      if (lines[i].fnum == drop_fnum && lines[i].line >= drop_from) lines[i].dropped[e] = 1;
+    end
+    for (int y = drop_from; y < edge_lines; y++)
+    drop_deadline.push_back(edge_rel[y] - longint'(LEAD));
+    edge_check_at.delete();
+    edge_need_g.delete();
+    edge_check_line.delete();
+    $display(
+        "check of line %0d: eye %0d has not finished line %0d, outside, %s, lines %0d to %0d dropped",
+        line, e, line - 5, (drop_in_flight >= 0) ? $sformatf("line %0d in flight", drop_in_flight)
+        : "no line in flight", drop_from, edge_lines - 1);
   endfunction
 
   // Overruns of one held phase against the rule: one for every dropped line
@@ -820,6 +913,7 @@ module tb_csd_synth;
     ready_pct = p.ready_pct;
     gnt_pct = p.gnt_pct;
     hold_eye = -1;
+    edge_case = 1'b0;
     drop_fnum = -1;
     overrun_at.delete();
     for (int f = 0; f < p.frames; f++) begin
@@ -905,6 +999,8 @@ module tb_csd_synth;
     p.hold_frame = 0;
     p.hold_line = 0;
     p.hold_after = 0;
+    p.edge_case = 1'b0;
+    p.late_in_hold = 1'b0;
     return p;
   endfunction
 
@@ -1048,6 +1144,45 @@ module tb_csd_synth;
            lost_beats[1]
            ));
     $display("phase 6 done: %0d lines, %0d errors", checked_lines, errors);
+
+    // Phase 7: eye 0 released so that line 13, which the check of line 18
+    // needs, ends a few cycles before or after that check, then so that line
+    // 12 ends there and line 13 starts. In the last two runs the line period
+    // is W + 65 and the path of line 17 comes late, so the eye takes line 17
+    // at its deadline in the cycle after the check, while it is still sending
+    // line 13. The eye's late reports of a take and of a finished line meet
+    // the check and the drop in these runs.
+    p.edge_case = 1'b1;
+    p.hold_eye  = 0;
+    for (int k = 0; k < 13; k++) begin
+      int overruns_before;
+      int skipped_before;
+      int lost_before;
+      overruns_before = overrun_seen;
+      skipped_before = skipped[0];
+      lost_before = lost_beats[0];
+      if (k < 6) begin
+        p.hold_after = -2 * int'(W_MAX) - 3 + k;
+      end else if (k < 11) begin
+        p.hold_after = -int'(W_MAX) - 8 + k;
+      end else begin
+        p.period = int'(W_MAX) + 65;
+        p.late_line = 17;
+        p.late_in_hold = 1'b1;
+        p.hold_after = (k == 11) ? -450 : -350;
+      end
+      run_phase(p);
+      check_hold(overruns_before, skipped_before, lost_before);
+    end
+    if (hits_take_abort == 0 || hits_done_at_check == 0 || hits_done_at_drop == 0)
+      fail($sformatf(
+           "late reports met: take with abort %0d, finished at the check %0d, finished at the drop %0d",
+           hits_take_abort,
+           hits_done_at_check,
+           hits_done_at_drop
+           ));
+    $display("phase 7 done: %0d lines, %0d errors, late reports met %0d %0d %0d", checked_lines,
+             errors, hits_take_abort, hits_done_at_check, hits_done_at_drop);
 
     if (late_seen != late_expected)
       fail($sformatf("late_line events %0d, expected %0d", late_seen, late_expected));
