@@ -10,7 +10,7 @@ Continuous integration
 
 We run every test on the coverage builds because a test there takes two to three and a half times as long as on the plain harness, while a plain run followed by a coverage run would need both builds and would save time only for a coverage subset under about two thirds of the plain run.
 
-``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The harnesses compile the Verilator model's eval code, the Verilator runtime, the harness and the reference model at -O2, and the model's run-once code (constructor, coverage points, initial settle) without optimization (``TB_OPT`` in ``dv/tb/tb.mk``). Before this, Verilator's own ``-Os`` came last on the compile line of the harness and the reference model, and the run-once code, about 40% of the C++ of the ``csd_top`` coverage build, was compiled at -O2. The CI run below was made before these changes and has not been repeated since.
+``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below was made before this queue and has not been repeated since.
 
 One run at 9fcf4e1 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while layout runs and other builds used part of it:
 

@@ -15,15 +15,6 @@ MODEL_HDR := $(wildcard dv/model/*.h)
 TB_FLAGS := --cc --exe --build -j $(JOBS) --assert -Wno-fatal -DCSD_CFG_TEST \
   --x-assign unique --x-initial unique --top-module csd_top
 
-# C++ optimization of the --build harnesses
-# Verilator's makefile puts its own OPT_FAST (-Os) after -CFLAGS on the line
-# of each of our files, so -O2 in -CFLAGS left the harness and the reference
-# model at -Os while it raised the model's run-once code (constructor,
-# coverage points, settle), about 40% of the C++ of a coverage build, to -O2.
-# OPT_FAST and OPT_GLOBAL now carry -O2, and the run-once code keeps
-# Verilator's default of no optimization.
-TB_OPT := -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2
-
 # Simulation sources: the shipped list, then any unit package or module that
 # the list does not name yet. make lint fails on a list that misses a file, so
 # the simulation does not have to. The depth top's own units are left out.
@@ -61,9 +52,9 @@ tb-depth: $(TB_DEPTH_BIN)
 
 $(TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk
 	@mkdir -p $(TB_DIR)
-	$(VERILATOR) $(TB_FLAGS) $(TB_OPT) $(TB_RTL) $(CHK_SV) $(TB_SV) \
+	$(VERILATOR) $(TB_FLAGS) $(TB_RTL) $(CHK_SV) $(TB_SV) \
 	  $(abspath $(TB_CPP) $(MODEL_CPP)) \
-	  -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
 	  --Mdir $(TB_DIR) -o csd_tb > $(TB_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DIR)/build.log; exit 1; }
 
@@ -159,9 +150,9 @@ $(TB_DEPTH_LAYOUT_BIN): $(TB_DEPTH_LAYOUT_MK) $(TB_DEPTH_CPP) dv/tb/csd_tb_extra
 $(TB_DEPTH_BIN): $(RTL_DEPTH_F) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) $(TB_DEPTH_CPP) $(TB_HDR) \
     $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk
 	@mkdir -p $(TB_DEPTH_DIR)
-	$(VERILATOR) $(TB_DEPTH_FLAGS) $(TB_OPT) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) \
+	$(VERILATOR) $(TB_DEPTH_FLAGS) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) \
 	  $(abspath $(TB_DEPTH_CPP) $(MODEL_CPP)) \
-	  -CFLAGS "-std=c++17 -DCSD_TB_DEPTH -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  -CFLAGS "-O2 -std=c++17 -DCSD_TB_DEPTH -I$(abspath dv/tb) -I$(abspath dv/model)" \
 	  --Mdir $(TB_DEPTH_DIR) -o csd_tb > $(TB_DEPTH_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(TB_DEPTH_DIR)/build.log; exit 1; }
 	@if grep -E '%Warning-IMPLICIT.*csd_tb' $(TB_DEPTH_DIR)/build.log; then \

@@ -33,18 +33,18 @@ $(COV_SEED_STAMP):
 $(COV_TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(COV_SV) $(COV_VLT) $(TB_CPP) $(TB_HDR) \
     $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk dv/tests/coverage.mk
 	@mkdir -p $(COV_TB_DIR)
-	$(VERILATOR) $(TB_FLAGS) $(TB_OPT) $(COV_FLAGS) -DCSD_COV_TOP=csd_top $(TB_RTL) $(CHK_SV) $(TB_SV) $(COV_SV) \
+	$(VERILATOR) $(TB_FLAGS) $(COV_FLAGS) -DCSD_COV_TOP=csd_top $(TB_RTL) $(CHK_SV) $(TB_SV) $(COV_SV) \
 	  $(abspath $(TB_CPP) $(MODEL_CPP)) \
-	  -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(abspath dv/model)" \
 	  --Mdir $(COV_TB_DIR) -o csd_tb > $(COV_TB_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(COV_TB_DIR)/build.log; exit 1; }
 
 $(COV_DEPTH_BIN): $(RTL_DEPTH_F) $(TB_DEPTH_RTL) $(CHK_DEPTH_SV) $(TB_DEPTH_SV) $(COV_SV) $(COV_VLT) \
     $(TB_DEPTH_CPP) $(TB_HDR) $(MODEL_CPP) $(MODEL_HDR) dv/tb/tb.mk dv/tests/coverage.mk
 	@mkdir -p $(COV_DEPTH_DIR)
-	$(VERILATOR) $(TB_DEPTH_FLAGS) $(TB_OPT) $(COV_FLAGS) -DCSD_COV_TOP=csd_depth_top $(TB_DEPTH_RTL) \
+	$(VERILATOR) $(TB_DEPTH_FLAGS) $(COV_FLAGS) -DCSD_COV_TOP=csd_depth_top $(TB_DEPTH_RTL) \
 	  $(CHK_DEPTH_SV) $(TB_DEPTH_SV) $(COV_SV) $(abspath $(TB_DEPTH_CPP) $(MODEL_CPP)) \
-	  -CFLAGS "-std=c++17 -DCSD_TB_DEPTH -I$(abspath dv/tb) -I$(abspath dv/model)" \
+	  -CFLAGS "-O2 -std=c++17 -DCSD_TB_DEPTH -I$(abspath dv/tb) -I$(abspath dv/model)" \
 	  --Mdir $(COV_DEPTH_DIR) -o csd_tb > $(COV_DEPTH_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(COV_DEPTH_DIR)/build.log; exit 1; }
 	@if grep -E '%Warning-IMPLICIT.*csd_tb' $(COV_DEPTH_DIR)/build.log; then \
