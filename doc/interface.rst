@@ -85,6 +85,8 @@ Registers
 
 Registers are 32 bits wide at word addresses. Reads of unmapped addresses return 0 with ``pslverr``, writes to them are ignored with ``pslverr``, and writes to read-only registers are ignored without error. ``pready`` is high in the access phase, so every access takes two cycles, except in the first cycles after ``presetn`` (see `Resets`_). Configuration registers are copied into the parameter set of a frame at its input start of frame.
 
+The block decodes ``paddr[11:2]`` and ignores ``paddr[1:0]``, so an address that is not word aligned reaches the register that contains it. ``pprot`` is ignored too, and accesses of every protection type are served alike. A write changes only the bytes whose ``pstrb`` bit is set. For example, a write of 0xFFFFFFFF to ``MARGIN`` with ``pstrb`` 0x4 sets bits 23:16 and leaves the rest of the register as it was. In ``IRQ_STATUS`` only ones in strobed bytes clear their bits. The error counters are the exception, and any write clears them, whatever its data and ``pstrb``. Bits outside the fields of the table read 0 and ignore writes. In ``csd_top``, which has no map, ``CTRL`` bit 1 is one of these bits.
+
 .. list-table::
    :header-rows: 1
 
@@ -192,7 +194,7 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
      - FRAME_COUNT
      - RO
      - 0
-     - input frames started since ``rst_n``
+     - input frames started since the last ``rst_n`` or ``presetn``
    * - 0x080
      - IRQ_STATUS
      - W1C
@@ -217,6 +219,8 @@ Registers are 32 bits wide at word addresses. Reads of unmapped addresses return
 Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and neither the line it completes nor the lines it drops count a line error. Every error is counted however closely errors follow each other. Both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
 FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build), ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
+
+``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408.
 
 Depth build
 -----------
@@ -380,13 +384,13 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - effect
      - first access after release
    * - ``rst_n``
-     - Camera ``tready`` and eye ``tvalid`` are low, and every unit and both parameter sets are reset. An eye line cut in mid-line is not completed. The AXI port starts no new request and drops every queued prior and map word. A write burst already shown on AW or W is finished on both channels, its remaining beats with ``WSTRB`` zero, and every outstanding response is taken without being used (see below). Registers and counters keep their values.
+     - Camera ``tready`` and eye ``tvalid`` are low, and every unit and both parameter sets are reset. An eye line cut in mid-line is not completed. The AXI port starts no new request and drops every queued prior and map word. A write burst already shown on AW or W is finished on both channels, its remaining beats with ``WSTRB`` zero, and every outstanding response is taken without being used (see below). Registers and counters keep their values, apart from ``FRAME_COUNT`` and ``STATUS`` bit 1 (see `Registers`_).
      - Camera pixels are dropped until ``tuser[0]`` on both cameras. The first eye line carries ``tuser[0]``, and the first frame uses no prior and its mask is off.
    * - ``aresetn``
      - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer counts as failed, and the rows involved have no prior. A frame whose prior is still being written (from its start of frame to the answer to its last prior row) at any time between the cut and the AXI side leaving reset, both described below, is not used as a prior, and a prior row cut by the reset is dropped to its end. A frame whose last prior row was answered before the cut is used normally. In the depth build the map lines around the reset are lost (see below).
      - The next frame's prior rows are read and written normally, and map writes start again at the first burst that begins after the release.
    * - ``presetn``
-     - ``pready`` is low, and software registers, counters, statistics and the interrupt return to their reset values. The frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set.
+     - ``pready`` is low, and the interrupt and every register return to their reset values, counters, statistics and measured values included. The frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set.
      - ``pready`` stays low in the first 7 cycles after the release, the 6 cycles until the register block leaves reset and one more, and is high in the access phase from then on. An access whose setup phase is in cycle *n* after the release (the first cycle is 1) therefore gets 7 - *n* wait states, so one that starts in the first cycle gets 6 and one that starts in cycle 7 or later gets none. Each completes normally with its data. A release that is not aligned to ``clk`` can add one cycle. The next start of frame takes the reset values unless software has written new ones.
 
 The AXI port stays out of reset under ``rst_n`` alone, and its write queues may still hold words of a prior row or map line whose burst had not yet been shown on AW or W. These words are dropped, and every burst already shown on either channel is finished on both, its remaining beats with ``WSTRB`` zero, so the first burst of either writer after the release is written in full at its own address, whatever the length of the reset. The port works off what is left at one word a cycle, also after the release, and responses to requests made before the reset are taken and never used. A row or line being written at the reset keeps in DRAM the beats sent before it, and the rest of it is left unchanged.

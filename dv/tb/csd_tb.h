@@ -384,6 +384,8 @@ class Env {
   // APB drive state
   bool apb_psel = false, apb_penable = false, apb_pwrite = false;
   uint32_t apb_paddr = 0, apb_pwdata = 0;
+  uint32_t apb_pstrb = 0xF;  // on writes, reads drive 0
+  uint32_t apb_pprot = 0;
   bool apb_done = false, apb_slverr = false;
   uint32_t apb_prdata = 0;
   int apb_waits = 0;

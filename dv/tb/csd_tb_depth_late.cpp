@@ -229,7 +229,7 @@ int test_depth_late_path(Env& env, Depth& depth) {
   build.d_max = kBuildD;
   build.lanes = kBuildLanes;
   int at_zero = 0, at_minus_one = 0, late_total = 0, shown = 0;
-  int late_frames = 0, late_frames_done = 0;
+  int late_frames = 0, late_frames_done = 0, late_frames_whole = 0;
   std::map<int64_t, std::pair<int, int>> near;  // slack -> on time, late, within 4 cycles
   for (int k = 0; k < kFrames; ++k) {
     const int frame = frame_of_plan(env, plans[k]);
@@ -381,6 +381,7 @@ int test_depth_late_path(Env& env, Depth& depth) {
       if (late) {
         ++late_frames;
         late_frames_done += snap->irq_read && snap->map_done ? 1 : 0;
+        late_frames_whole += want_done ? 1 : 0;
       }
     }
 
@@ -415,6 +416,12 @@ int test_depth_late_path(Env& env, Depth& depth) {
   }
   std::printf("\n");
   std::printf("frames with late lines: %d, %d of them with MAP_DONE\n", late_frames, late_frames_done);
+  // A late frame whose map went whole is the one that shows late lines count
+  // as written
+  if (late_frames && !late_frames_whole) {
+    env.fail("no frame with late lines had its map written whole, so MAP_DONE of late lines was "
+             "not checked");
+  }
   if (!late_frames) {
     env.fail("no frame had a late line, so the map of late lines was not checked");
   }

@@ -60,6 +60,9 @@ struct Phase {
 
   uint64_t hold_at = 0;
   uint64_t release_at = 0;
+  uint64_t aw_bursts = 0;  // AW handshakes during the hold
+  uint64_t w_beats = 0;    // W handshakes during the hold
+  uint64_t w_early = 0;    // of them, beats ahead of their burst's AW
   uint32_t overrun_before = 0;
   std::vector<Step> steps;  // every change of CNT_OVERRUN while watched
 };
@@ -171,6 +174,9 @@ bool run_phase(Env& env, Depth& depth, Phase& phase) {
   }
   set_hold(env, phase.hold, true);
   phase.hold_at = env.cycle;
+  const uint64_t writes_from = env.dram.writes;
+  const uint64_t beats_from = env.dram.write_beats;
+  const uint64_t early_from = env.dram.early_beats;
   std::printf("%s held low from cycle %llu, %d words into map line %d of frame %d.%d\n",
               hold_name(phase.hold), static_cast<unsigned long long>(env.cycle), rec->words,
               phase.first, env.frames[frame].epoch, env.frames[frame].ordinal);
@@ -189,6 +195,9 @@ bool run_phase(Env& env, Depth& depth, Phase& phase) {
   if (map_line_of(env, depth, frame, phase.release)->words >= kBurstWords) {
     env.fail("release line %d reached its second burst before the release", phase.release);
   }
+  phase.aw_bursts = env.dram.writes - writes_from;
+  phase.w_beats = env.dram.write_beats - beats_from;
+  phase.w_early = env.dram.early_beats - early_from;
   set_hold(env, phase.hold, false);
   phase.release_at = env.cycle;
   std::printf("%s released at cycle %llu, %d cycles after the first map word of line %d\n",
@@ -364,6 +373,24 @@ void check_phase(Env& env, const Depth& depth, Phase& phase, const std::map<int,
   const int refused = phase.first * per_line + 1 + kept;
   const int cut_line = refused / per_line;
   const int cut_burst = refused % per_line;
+  // What the held channel's partner sends during the hold: with WREADY low
+  // AW announces the queue's two bursts, with AWREADY low W sends 8 bursts
+  // ahead of their addresses, and with both low nothing leaves
+  const uint64_t want_aw = phase.hold == Hold::w ? kQueueBursts : 0;
+  const uint64_t want_w = phase.hold == Hold::aw ? kAheadBursts * kBurstWords : 0;
+  std::printf("%s hold: %llu AW handshakes, %llu W beats, %llu of them ahead of their address\n",
+              hold_name(phase.hold), static_cast<unsigned long long>(phase.aw_bursts),
+              static_cast<unsigned long long>(phase.w_beats),
+              static_cast<unsigned long long>(phase.w_early));
+  if (phase.aw_bursts != want_aw || phase.w_beats != want_w || phase.w_early != want_w) {
+    env.fail("%s hold: %llu AW handshakes and %llu W beats (%llu ahead of their address), expected "
+             "%llu and %llu (all ahead)",
+             hold_name(phase.hold), static_cast<unsigned long long>(phase.aw_bursts),
+             static_cast<unsigned long long>(phase.w_beats),
+             static_cast<unsigned long long>(phase.w_early), static_cast<unsigned long long>(want_aw),
+             static_cast<unsigned long long>(want_w));
+  }
+
   std::map<int, int> want;
   std::string want_text;
   for (int y = cut_line; y <= phase.release; ++y) {

@@ -35,6 +35,8 @@ int test_depth_layout(Env& env, Depth& depth);  // csd_tb_depth_layout.cpp
 // csd_tb_regmap.cpp
 int test_depth_reg_map(Env& env, Depth& depth);
 int test_depth_apb_after_reset(Env& env, Depth& depth);
+int test_depth_reg_access(Env& env, Depth& depth);
+int test_depth_reg_measured(Env& env, Depth& depth);
 
 // csd_tb_depth_random.cpp
 int test_depth_random_a(Env& env, Depth& depth);
@@ -47,6 +49,7 @@ int test_depth_rst_axi_idle(Env& env, Depth& depth);
 int test_depth_rst_pipe_gap(Env& env, Depth& depth);
 int test_depth_rst_pipe_held(Env& env, Depth& depth);
 int test_depth_frame_done(Env& env, Depth& depth);  // csd_tb_depth_frame_done.cpp
+int test_depth_rst_axi_frame(Env& env, Depth& depth);  // csd_tb_depth_rst_axi_frame.cpp
 
 // csd_tb_stress.cpp
 int test_depth_stress_period(Env& env, Depth& depth);
@@ -1068,6 +1071,9 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_pipe_gap", test_depth_rst_pipe_gap, "rst_n alone between frames, released 20 cycles before the next frame's first pixel"},
       {"depth_frame_done", test_depth_frame_done, "FRAME_DONE and irq against the last beat of each stream, with the last line held two line periods on one stream"},
       {"depth_rst_pipe_held", test_depth_rst_pipe_held, "rst_n alone while the disparity sink holds line 12 in mid-line and the DRAM holds WREADY low"},
+      {"depth_rst_axi_frame", test_depth_rst_axi_frame, "aresetn released 7, 6 and 5 cycles before the first map word of a frame's line 0, at it, and around its fall, with that frame's map and MAP_DONE"},
+      {"depth_reg_access", test_depth_reg_access, "pstrb on every read-write register, pprot, unaligned addresses, bits outside the fields, then strobed writes to IRQ_STATUS and an error counter after one frame"},
+      {"depth_reg_measured", test_depth_reg_measured, "LINE_PERIOD, OUT_DELAY_MAX, FRAME_COUNT and STATUS under rst_n alone, with DELAY_OVER clear and set, and under presetn alone, over four frames"},
   };
   return list;
 }

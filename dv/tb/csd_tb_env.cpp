@@ -609,8 +609,8 @@ void Env::drive_inputs() {
   dut->pwrite = apb_pwrite;
   dut->paddr = apb_paddr;
   dut->pwdata = apb_pwdata;
-  dut->pstrb = apb_pwrite ? 0xF : 0;
-  dut->pprot = 0;
+  dut->pstrb = apb_pwrite ? apb_pstrb : 0;
+  dut->pprot = apb_pprot;
   dram.drive(*this);
 }
 

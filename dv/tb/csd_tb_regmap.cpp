@@ -36,11 +36,13 @@ struct RegDef {
 };
 
 std::vector<RegDef> register_map(bool depth_build) {
-  // CTRL bit 1 is the map enable of the depth build, and csd_top may keep it or not
+  // CTRL bit 1 is the map enable of the depth build and reads 0 in csd_top.
+  // reg_map leaves it loose there, and reg_access checks it.
+  const uint32_t ctrl_mask = depth_build ? 0x3 : 0x1;
   const uint32_t ctrl_loose = depth_build ? 0 : 0x2;
   return {
       {"ID", 0x000, Access::ro, 0x43530100, kAllOnes, 0},
-      {"CTRL", 0x004, Access::rw, 0, 0x3, ctrl_loose},
+      {"CTRL", 0x004, Access::rw, 0, ctrl_mask, ctrl_loose},
       {"STATUS", 0x008, Access::ro, 0, 0x3, 0},
       {"FRAME_W", 0x010, Access::rw, static_cast<uint32_t>(kBuildW), kFrameWMask, 0},
       {"FRAME_H", 0x014, Access::rw, static_cast<uint32_t>(kBuildH), kFrameHMask, 0},
@@ -253,13 +255,6 @@ void static_checks(Bench& b) {
     char when[64];
     std::snprintf(when, sizeof when, "after writing pattern 0x%08x", pattern);
     check_all(b, when, want);
-  }
-
-  // CTRL bit 1 in csd_top, a depth build field
-  if (!b.depth_build) {
-    b.write(REG_CTRL, 0x3);
-    std::printf("csd_top CTRL after a write of 3 reads 0x%x (bit 1 not checked)\n",
-                env.apb_read(REG_CTRL));
   }
 
   // presetn brings every register back, and the first access after it waits for nothing
@@ -585,6 +580,381 @@ int run_apb_after_reset(Bench& b) {
   return env.finish(b.name);
 }
 
+
+// Byte lanes that a pstrb value selects
+uint32_t strobe_lanes(uint32_t strobe) {
+  uint32_t lanes = 0;
+  for (int byte = 0; byte < 4; ++byte) {
+    if ((strobe >> byte) & 1) {
+      lanes |= 0xFFu << (8 * byte);
+    }
+  }
+  return lanes;
+}
+
+// One write with its own strobes and protection type. The harness's register
+// shadow takes the whole word, so callers program the registers again before
+// any frame.
+bool write_with(Env& env, uint32_t addr, uint32_t data, uint32_t strobe, uint32_t prot) {
+  env.apb_pstrb = strobe;
+  env.apb_pprot = prot;
+  const bool ok = env.apb_write(addr, data);
+  env.apb_pstrb = 0xF;
+  env.apb_pprot = 0;
+  return ok;
+}
+
+uint32_t read_with(Env& env, uint32_t addr, uint32_t prot, bool* slverr) {
+  env.apb_pprot = prot;
+  const uint32_t value = env.apb_read(addr, slverr);
+  env.apb_pprot = 0;
+  return value;
+}
+
+TestCfg register_cfg() {
+  TestCfg cfg;
+  cfg.width = 128;
+  cfg.height = 64;
+  cfg.period = 512;
+  cfg.out_delay = 48 * 512;
+  cfg.gap_lines = 64;
+  return cfg;
+}
+
+void stream_all(Bench& b, uint64_t extra) {
+#ifdef CSD_TB_DEPTH
+  b.depth.stream(extra);
+#else
+  b.env.stream(extra);
+#endif
+  b.env.run(64);
+}
+
+void compare_all(Bench& b) {
+  b.env.compare_frames();
+#ifdef CSD_TB_DEPTH
+  b.depth.compare();
+#endif
+}
+
+// pstrb, pprot, address bits 1:0 and bits outside the fields, then the
+// strobes of a write to IRQ_STATUS and to an error counter after one frame
+int run_reg_access(Bench& b) {
+  Env& env = b.env;
+  TestCfg cfg = register_cfg();
+  env.cfg = cfg;
+  env.reset_all(kResetCycles);
+  b.regs = register_map(b.depth_build);
+
+  // Byte strobes on every read-write register, each lane set and cleared
+  // against the other lanes at the opposite value
+  const uint32_t strobes[] = {0x0, 0x1, 0x2, 0x4, 0x8, 0x3, 0xC, 0x5, 0xA, 0xE, 0x7};
+  int strobe_checks = 0;
+  for (const RegDef& reg : b.regs) {
+    if (reg.access != Access::rw) {
+      continue;
+    }
+    std::string bad;
+    for (uint32_t strobe : strobes) {
+      const uint32_t lanes = strobe_lanes(strobe);
+      for (int set = 0; set < 2; ++set) {
+        const uint32_t start = set ? 0 : kAllOnes;
+        const uint32_t data = set ? kAllOnes : 0;
+        env.apb_write(reg.addr, start);
+        if (!write_with(env, reg.addr, data, strobe, 0)) {
+          env.fail("%s: write with pstrb 0x%x returned pslverr or no pready", reg.name, strobe);
+        }
+        const uint32_t want = ((data & lanes) | (start & ~lanes)) & reg.mask;
+        const uint32_t got = env.apb_read(reg.addr);
+        ++strobe_checks;
+        if ((got & ~reg.loose) != (want & ~reg.loose) && bad.size() < 160) {
+          char text[96];
+          std::snprintf(text, sizeof text, " pstrb 0x%x over 0x%08x: 0x%08x for 0x%08x", strobe,
+                        start & reg.mask, got, want);
+          bad += text;
+        }
+      }
+    }
+    if (!bad.empty()) {
+      env.fail("%s does not take its bytes by pstrb:%s", reg.name, bad.c_str());
+    }
+    env.apb_write(reg.addr, reg.reset);
+  }
+  std::printf("%d writes with byte strobes to the read-write registers\n", strobe_checks);
+
+  // Strobes on read-only registers and unmapped addresses
+  for (const RegDef& reg : b.regs) {
+    if (reg.access != Access::ro) {
+      continue;
+    }
+    for (uint32_t strobe : {0x1u, 0x6u, 0x8u}) {
+      if (!write_with(env, reg.addr, kAllOnes, strobe, 0)) {
+        env.fail("write to read-only %s with pstrb 0x%x returned pslverr", reg.name, strobe);
+      }
+    }
+  }
+  for (uint32_t addr : {0x00Cu, 0x070u, 0xFFCu}) {
+    for (uint32_t strobe : {0x0u, 0x1u, 0xAu}) {
+      write_with(env, addr, kAllOnes, strobe, 0);
+      if (!env.apb_slverr) {
+        env.fail("write to unmapped 0x%03x with pstrb 0x%x returned no pslverr", addr, strobe);
+      }
+    }
+  }
+  check_all(b, "after strobed writes", reset_values(b));
+
+  // Bits outside the fields. In csd_top CTRL bit 1 is one of them.
+  for (uint32_t value : {0x3u, 0x2u, 0xFFFFFFFEu}) {
+    b.write(REG_CTRL, value);
+    const uint32_t want = value & (b.depth_build ? 0x3u : 0x1u);
+    const uint32_t got = env.apb_read(REG_CTRL);
+    std::printf("CTRL after a write of 0x%08x reads 0x%08x (expected 0x%08x)\n", value, got, want);
+    if (got != want) {
+      env.fail("CTRL reads 0x%08x after a write of 0x%08x, expected 0x%08x%s", got, value, want,
+               b.depth_build ? "" : " (bit 1 holds no field in csd_top)");
+    }
+  }
+  b.write(REG_CTRL, 0);
+
+  // pprot has no effect on any access
+  for (uint32_t prot = 0; prot < 8; ++prot) {
+    bool slverr = false;
+    uint32_t got = read_with(env, REG_ID, prot, &slverr);
+    if (got != 0x43530100 || slverr) {
+      env.fail("ID read with pprot %u: 0x%08x pslverr %d", prot, got, slverr ? 1 : 0);
+    }
+    const uint32_t value = 0x1000 + prot * 0x111;
+    if (!write_with(env, REG_EYE_DIST, value, 0xF, prot)) {
+      env.fail("EYE_DIST write with pprot %u returned pslverr", prot);
+    }
+    got = read_with(env, REG_EYE_DIST, prot, &slverr);
+    if (got != value || slverr) {
+      env.fail("EYE_DIST written and read with pprot %u: 0x%08x pslverr %d, expected 0x%08x", prot,
+               got, slverr ? 1 : 0, value);
+    }
+    if (!write_with(env, REG_STATUS, kAllOnes, 0xF, prot)) {
+      env.fail("write to read-only STATUS with pprot %u returned pslverr", prot);
+    }
+    got = read_with(env, 0x00C, prot, &slverr);
+    if (got != 0 || !slverr) {
+      env.fail("unmapped read with pprot %u: 0x%08x pslverr %d, expected 0 with pslverr", prot, got,
+               slverr ? 1 : 0);
+    }
+    write_with(env, 0x00C, kAllOnes, 0xF, prot);
+    if (!env.apb_slverr) {
+      env.fail("unmapped write with pprot %u returned no pslverr", prot);
+    }
+  }
+  b.write(REG_EYE_DIST, 64);
+
+  // paddr bits 1:0 select nothing
+  for (uint32_t low = 1; low < 4; ++low) {
+    bool slverr = false;
+    uint32_t got = env.apb_read(REG_ID + low, &slverr);
+    if (got != 0x43530100 || slverr) {
+      env.fail("read of 0x%03x: 0x%08x pslverr %d, expected ID", REG_ID + low, got, slverr ? 1 : 0);
+    }
+    const uint32_t value = 0x2A0 + low;
+    if (!env.apb_write(REG_MASK_MAX + low, value)) {
+      env.fail("write to 0x%03x returned pslverr", REG_MASK_MAX + low);
+    }
+    got = env.apb_read(REG_MASK_MAX, &slverr);
+    if (got != value) {
+      env.fail("MASK_MAX reads 0x%08x after a write of 0x%x to 0x%03x", got, value,
+               REG_MASK_MAX + low);
+    }
+    got = env.apb_read(REG_MASK_MAX + low, &slverr);
+    if (got != value || slverr) {
+      env.fail("read of 0x%03x: 0x%08x pslverr %d, expected MASK_MAX 0x%x", REG_MASK_MAX + low, got,
+               slverr ? 1 : 0, value);
+    }
+    got = env.apb_read(0x00C + low, &slverr);
+    if (got != 0 || !slverr) {
+      env.fail("read of unmapped 0x%03x: 0x%08x pslverr %d", 0x00C + low, got, slverr ? 1 : 0);
+    }
+  }
+  b.write(REG_MASK_MAX, 0);
+  check_all(b, "after accesses with pprot and unaligned addresses", reset_values(b));
+  if (env.stopped) {
+    return env.finish(b.name);
+  }
+
+  // One frame with a line short on both cameras sets FRAME_DONE, ERROR and
+  // CNT_LINE_ERR
+  const csd::Scene* scene = env.load_scene("slanted_planes", cfg.width, cfg.height);
+  if (!scene) {
+    return env.finish(b.name);
+  }
+  cfg.regs = scene->regs;
+  env.program(cfg);
+#ifdef CSD_TB_DEPTH
+  b.depth.program_map(false, 0x172000000ull, 0x173000000ull);
+#endif
+  b.write(REG_IRQ_ENABLE, 0);
+  FramePlan plan;
+  plan.image = &scene->frames[0];
+  plan.truth = scene->truth.empty() ? nullptr : &scene->truth[0];
+  plan.gap_lines = cfg.gap_lines;
+  plan.faults[20] = {Fault::short_line, 40};
+  env.plan_frame(plan);
+  stream_all(b, static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
+
+  const uint32_t status = env.apb_read(REG_IRQ_STATUS);
+  std::printf("IRQ_STATUS 0x%x after the frame\n", status);
+  if ((status & 0x3) != 0x3) {
+    env.fail("IRQ_STATUS 0x%x after a frame with a line error: FRAME_DONE and ERROR expected",
+             status);
+  }
+  for (uint32_t strobe : {0x0u, 0x2u, 0xEu}) {
+    write_with(env, REG_IRQ_STATUS, kAllOnes, strobe, 0);
+    const uint32_t got = env.apb_read(REG_IRQ_STATUS);
+    if (got != status) {
+      env.fail("IRQ_STATUS reads 0x%x after a write of ones with pstrb 0x%x, 0x%x before (byte 0 "
+               "not strobed)",
+               got, strobe, status);
+    }
+  }
+  write_with(env, REG_IRQ_STATUS, 0xFFFFFF01u, 0x1, 0);
+  expect(b, "IRQ_STATUS after a write of 1 to FRAME_DONE with pstrb 0x1", REG_IRQ_STATUS,
+         status & ~0x1u);
+  write_with(env, REG_IRQ_STATUS, 0x2, 0xF, 0x7);
+  expect(b, "IRQ_STATUS after a write of 1 to ERROR with pprot 7", REG_IRQ_STATUS, status & ~0x3u);
+
+  // A counter is cleared by a write whatever its strobes
+  expect(b, "CNT_LINE_ERR after a line short on both cameras", REG_CNT_LINE_ERR, 2);
+  write_with(env, REG_CNT_LINE_ERR, 0, 0x0, 0);
+  if (env.apb_slverr) {
+    env.fail("write to CNT_LINE_ERR with pstrb 0 returned pslverr");
+  }
+  expect(b, "CNT_LINE_ERR after a write with pstrb 0", REG_CNT_LINE_ERR, 0);
+
+  compare_all(b);
+  return env.finish(b.name);
+}
+
+// LINE_PERIOD, OUT_DELAY_MAX, FRAME_COUNT and STATUS under rst_n alone and
+// under presetn alone, over four frames. The second frame runs above the
+// maximum delay so that STATUS.DELAY_OVER is set when rst_n comes.
+int run_reg_measured(Bench& b) {
+  Env& env = b.env;
+  TestCfg cfg = register_cfg();
+  env.cfg = cfg;
+  env.reset_all(kResetCycles);
+  b.regs = register_map(b.depth_build);
+  const csd::Scene* scene = env.load_scene("slanted_planes", cfg.width, cfg.height);
+  if (!scene) {
+    return env.finish(b.name);
+  }
+  cfg.regs = scene->regs;
+  auto setup = [&]() {
+    env.program(cfg);
+#ifdef CSD_TB_DEPTH
+    b.depth.program_map(false, 0x174000000ull, 0x175000000ull);
+#endif
+  };
+  setup();
+  const uint32_t period = static_cast<uint32_t>(cfg.period);
+  const uint32_t delay_max = 50 * period - cfg.width - 64;
+  const int over_delay = 56 * cfg.period;
+  const uint64_t drain = static_cast<uint64_t>(over_delay) + 40ull * cfg.period;
+
+  auto frame = [&](int index, bool compare) {
+    FramePlan plan;
+    const size_t n = scene->frames.size();
+    plan.image = &scene->frames[index % n];
+    plan.truth = index % n < scene->truth.size() ? &scene->truth[index % n] : nullptr;
+    plan.gap_lines = cfg.gap_lines;
+    if (!compare) {
+      plan.compare = false;
+      plan.expect_lines = cfg.height;
+    }
+    return env.plan_frame(plan);
+  };
+  auto pulse = [&](int which) {
+    env.assert_rst(which, true);
+    env.run(kShortReset);
+    env.assert_rst(which, false);
+  };
+  auto measured = [&](const char* when, uint32_t want_period, uint32_t want_max,
+                      uint32_t want_count, uint32_t status_mask, uint32_t want_status) {
+    const uint32_t got_period = env.apb_read(REG_LINE_PERIOD);
+    const uint32_t got_max = env.apb_read(REG_OUT_DELAY_MAX);
+    const uint32_t got_count = env.apb_read(REG_FRAME_COUNT);
+    const uint32_t got_status = env.apb_read(REG_STATUS);
+    std::printf("%s: LINE_PERIOD %u, OUT_DELAY_MAX %u, FRAME_COUNT %u, STATUS 0x%x (expected %u, "
+                "%u, %u, 0x%x under mask 0x%x)\n",
+                when, got_period, got_max, got_count, got_status, want_period, want_max,
+                want_count, want_status, status_mask);
+    if (got_period != want_period || got_max != want_max || got_count != want_count ||
+        (got_status & status_mask) != want_status) {
+      env.fail("%s: LINE_PERIOD %u, OUT_DELAY_MAX %u, FRAME_COUNT %u, STATUS 0x%x, expected %u, "
+               "%u, %u and STATUS 0x%x under mask 0x%x",
+               when, got_period, got_max, got_count, got_status, want_period, want_max, want_count,
+               want_status, status_mask);
+    }
+  };
+
+  // Frame 0 within the limits
+  const int first = frame(0, true);
+  if (!run_to(b, first, 6, 0)) {
+    return env.finish(b.name);
+  }
+  measured("line 6 of frame 0", period, delay_max, 1, 0x3, 0);
+  stream_all(b, drain);
+
+  // rst_n alone keeps the measured values and restarts FRAME_COUNT
+  pulse(0);
+  measured("after rst_n alone", period, delay_max, 0, 0x3, 0);
+
+  // Frame 1 above the maximum, then rst_n alone with DELAY_OVER set
+  env.err_rise_ok[0] = true;
+  env.err_rise_ok[1] = true;
+  env.apb_write(REG_OUT_DELAY, over_delay);
+  const int over = frame(1, false);
+  if (!run_to(b, over, 6, 0)) {
+    return env.finish(b.name);
+  }
+  measured("line 6 of frame 1 at OUT_DELAY 56 P", period, delay_max, 1, 0x1, 1);
+  stream_all(b, drain);
+  const uint32_t status_before = env.apb_read(REG_STATUS);
+  const uint32_t irq_before = env.apb_read(REG_IRQ_STATUS);
+  std::printf("before rst_n: STATUS 0x%x, IRQ_STATUS 0x%x\n", status_before, irq_before);
+  if (!(irq_before & 0x8)) {
+    env.fail("IRQ_STATUS 0x%x after a frame above OUT_DELAY_MAX: DELAY_OVER expected", irq_before);
+  }
+  pulse(0);
+  measured("after rst_n alone with DELAY_OVER set", period, delay_max, 0, 0x3, 1);
+  expect(b, "IRQ_STATUS after rst_n alone", REG_IRQ_STATUS, irq_before);
+  env.err_rise_ok[0] = false;
+  env.err_rise_ok[1] = false;
+
+  // Frame 2 within the limits, then presetn alone: every register at its
+  // reset value, the measured ones included
+  env.apb_write(REG_OUT_DELAY, cfg.out_delay);
+  b.write(REG_IRQ_STATUS, 0xF);
+  const int third = frame(0, true);
+  if (!run_to(b, third, 6, 0)) {
+    return env.finish(b.name);
+  }
+  measured("line 6 of frame 2", period, delay_max, 1, 0x1, 0);
+  stream_all(b, drain);
+  pulse(2);
+  check_all(b, "after presetn alone", reset_values(b));
+  measured("after presetn alone", 0, 0, 0, 0x3, 0);
+
+  // Measured again after presetn
+  setup();
+  const int fourth = frame(1, true);
+  if (!run_to(b, fourth, 6, 0)) {
+    return env.finish(b.name);
+  }
+  measured("line 6 of frame 3 after presetn", period, delay_max, 1, 0x1, 0);
+  stream_all(b, drain);
+
+  compare_all(b);
+  return env.finish(b.name);
+}
+
 }  // namespace
 
 #ifdef CSD_TB_DEPTH
@@ -597,6 +967,16 @@ int test_depth_apb_after_reset(Env& env, Depth& depth) {
 int test_depth_reg_map(Env& env, Depth& depth) {
   BENCH(env, depth, "depth_reg_map");
   return run_regmap(bench);
+}
+
+int test_depth_reg_access(Env& env, Depth& depth) {
+  BENCH(env, depth, "depth_reg_access");
+  return run_reg_access(bench);
+}
+
+int test_depth_reg_measured(Env& env, Depth& depth) {
+  BENCH(env, depth, "depth_reg_measured");
+  return run_reg_measured(bench);
 }
 
 #else
@@ -613,9 +993,29 @@ int test_apb_after_reset(Env& env) {
   return run_apb_after_reset(bench);
 }
 
+int test_reg_access(Env& env) {
+  BENCH(env, depth, "reg_access");
+  return run_reg_access(bench);
+}
+
+int test_reg_measured(Env& env) {
+  BENCH(env, depth, "reg_measured");
+  return run_reg_measured(bench);
+}
+
 const TestRegistrar apb_after_reset_entry(
     "apb_after_reset", test_apb_after_reset,
     "wait states of a read and a write soon after each reset alone");
+
+const TestRegistrar reg_access_entry(
+    "reg_access", test_reg_access,
+    "pstrb on every read-write register, pprot, unaligned addresses, bits outside the fields, "
+    "then strobed writes to IRQ_STATUS and an error counter after one frame");
+
+const TestRegistrar reg_measured_entry(
+    "reg_measured", test_reg_measured,
+    "LINE_PERIOD, OUT_DELAY_MAX, FRAME_COUNT and STATUS under rst_n alone, with DELAY_OVER clear "
+    "and set, and under presetn alone, over four frames");
 
 const TestRegistrar reg_map_entry(
     "reg_map", test_reg_map,
