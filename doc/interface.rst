@@ -85,7 +85,7 @@ Registers
 
 Registers are 32 bits wide at word addresses. Reads of unmapped addresses return 0 with ``pslverr``, writes to them are ignored with ``pslverr``, and writes to read-only registers are ignored without error. ``pready`` is high in the access phase, so every access takes two cycles, except in the first cycles after ``presetn`` (see `Resets`_). Configuration registers are copied into the parameter set of a frame at its input start of frame.
 
-The block decodes ``paddr[11:2]`` and ignores ``paddr[1:0]``, so an address that is not word aligned reaches the register that contains it. ``pprot`` is ignored too, and accesses of every protection type are served alike. A write changes only the bytes whose ``pstrb`` bit is set. For example, a write of 0xFFFFFFFF to ``MARGIN`` with ``pstrb`` 0x4 sets bits 23:16 and leaves the rest of the register as it was. In ``IRQ_STATUS`` only ones in strobed bytes clear their bits. The error counters are the exception, and any write clears them, whatever its data and ``pstrb``. Bits outside the fields of the table read 0 and ignore writes. In ``csd_top``, which has no map, ``CTRL`` bit 1 is one of these bits.
+An address that is not word aligned is unmapped, and ``pprot`` is ignored, so accesses of every protection type are served alike. A write changes only the bytes whose ``pstrb`` bit is set. For example, a write of 0xFFFFFFFF to ``MARGIN`` with ``pstrb`` 0x4 sets bits 23:16 and leaves the rest of the register as it was. In ``IRQ_STATUS`` only ones in strobed bytes clear their bits. The error counters are the exception, and any write clears them, whatever its data and ``pstrb``. Bits outside the fields of the table read 0 and ignore writes. In ``csd_top``, which has no map, ``CTRL`` bit 1 is one of these bits.
 
 .. list-table::
    :header-rows: 1

@@ -140,7 +140,8 @@ int test_depth_rst_axi_frame(Env& env, Depth& depth) {
 
   // Releases 7 and 6 cycles before line 0's first map word, which lets the
   // frame raise MAP_DONE, then 5 cycles before it, at it, with the word
-  // inside the pulse before the cut, and with it one cycle before the fall.
+  // inside the pulse before the cut, and with the word one cycle before the
+  // fall.
   // The pace of the matching can move line 0 by a cycle or two, so an
   // offset that the prediction misses is tried again on the next frame.
   const std::vector<int> offsets = {kAxiLeaveReset + 1,
@@ -148,7 +149,7 @@ int test_depth_rst_axi_frame(Env& env, Depth& depth) {
                                     kAxiLeaveReset - 1,
                                     0,
                                     -(kResetCycles - kCut + 1),
-                                    kResetCycles + 1};
+                                    -(kResetCycles + 1)};
   auto plan_of = [&]() {
     FramePlan plan;
     plan.image = &scene->frames[0];
@@ -170,8 +171,11 @@ int test_depth_rst_axi_frame(Env& env, Depth& depth) {
     hit.planned = offsets[next < offsets.size() ? next : (&hit - hits.data()) % offsets.size()];
 
     // Line 0 of the frame before, counted from its start of frame
-    const int before = frame_of_plan(env, previous);
-    while ((before < 0 || !map_line_of(env, depth, before, 0)) && tick(env, depth)) {
+    auto before_seen = [&]() {
+      const int before = frame_of_plan(env, previous);
+      return before >= 0 && map_line_of(env, depth, before, 0) != nullptr;
+    };
+    while (!before_seen() && tick(env, depth)) {
     }
     while (frame_of_plan(env, hit.plan) < 0 && tick(env, depth)) {
     }
@@ -236,6 +240,7 @@ int test_depth_rst_axi_frame(Env& env, Depth& depth) {
     env.fail("CNT_OVERRUN reads %u and CNT_DRAM_ERR %u after aresetn alone, expected 0", overrun,
              dram_err);
   }
+  env.compare_frames();
   std::map<bool, int> done_count;
   for (const FrameHit& hit : hits) {
     if (!hit.reached) {
@@ -247,7 +252,6 @@ int test_depth_rst_axi_frame(Env& env, Depth& depth) {
   }
   std::printf("hit frames with line 0's map after the AXI side left reset: %d, before: %d\n",
               done_count[true], done_count[false]);
-  env.compare_frames();
   depth.compare();
   return env.finish("depth_rst_axi_frame");
 }

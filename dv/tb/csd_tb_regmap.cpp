@@ -747,30 +747,21 @@ int run_reg_access(Bench& b) {
   }
   b.write(REG_EYE_DIST, 64);
 
-  // paddr bits 1:0 select nothing
+  // An address that is not word aligned is unmapped
   for (uint32_t low = 1; low < 4; ++low) {
     bool slverr = false;
     uint32_t got = env.apb_read(REG_ID + low, &slverr);
-    if (got != 0x43530100 || slverr) {
-      env.fail("read of 0x%03x: 0x%08x pslverr %d, expected ID", REG_ID + low, got, slverr ? 1 : 0);
+    if (got != 0 || !slverr) {
+      env.fail("read of 0x%03x: 0x%08x pslverr %d, expected 0 with pslverr", REG_ID + low, got,
+               slverr ? 1 : 0);
     }
-    const uint32_t value = 0x2A0 + low;
-    if (!env.apb_write(REG_MASK_MAX + low, value)) {
-      env.fail("write to 0x%03x returned pslverr", REG_MASK_MAX + low);
+    env.apb_write(REG_MASK_MAX + low, 0x2A0 + low);
+    if (!env.apb_slverr) {
+      env.fail("write to 0x%03x returned no pslverr", REG_MASK_MAX + low);
     }
     got = env.apb_read(REG_MASK_MAX, &slverr);
-    if (got != value) {
-      env.fail("MASK_MAX reads 0x%08x after a write of 0x%x to 0x%03x", got, value,
-               REG_MASK_MAX + low);
-    }
-    got = env.apb_read(REG_MASK_MAX + low, &slverr);
-    if (got != value || slverr) {
-      env.fail("read of 0x%03x: 0x%08x pslverr %d, expected MASK_MAX 0x%x", REG_MASK_MAX + low, got,
-               slverr ? 1 : 0, value);
-    }
-    got = env.apb_read(0x00C + low, &slverr);
-    if (got != 0 || !slverr) {
-      env.fail("read of unmapped 0x%03x: 0x%08x pslverr %d", 0x00C + low, got, slverr ? 1 : 0);
+    if (got != 0) {
+      env.fail("MASK_MAX reads 0x%08x after a write to 0x%03x", got, REG_MASK_MAX + low);
     }
   }
   b.write(REG_MASK_MAX, 0);
