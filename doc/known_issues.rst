@@ -109,7 +109,7 @@ Weaknesses
    * - ``csd_csr`` under ``rst_n``
      - ``LINE_PERIOD`` and ``OUT_DELAY_MAX`` read 0 after ``rst_n`` alone until camera lines come again (``top-reg_map``, ``top-depth_reg_map``). ``interface.rst`` has registers and counters keep their values under ``rst_n`` but does not say whether the measured values count as registers, so the tests check only the software registers, error counters, ``IRQ_STATUS`` and ``FRAME_COUNT`` (0 after ``rst_n``). Nor does it say whether ``presetn`` clears ``FRAME_COUNT``, ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS``, which read 0 after ``presetn`` alone and are not checked.
    * - register access
-     - ``CTRL`` bit 1 of ``csd_top`` keeps a written 1, and ``interface.rst`` gives the bit for the depth build only, so the register tests leave it unchecked on ``csd_top``. Writes with ``pstrb`` other than all ones, addresses that are not word-aligned and ``pprot`` are not tested, because the harness drives ``pstrb`` 0xF and whole words and ``interface.rst`` gives no rule for them. No top-level test places an event in the same cycle as the write that clears its counter or status bit, because the ports do not show the cycle in which an event happens.
+     - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets
      - Assertion is synchronized too, so after power-up a domain holds its random state until its reset has been seen for 6 cycles of a running clock. The testbench enables assertions only after that.
    * - APB wait states after ``presetn``
@@ -123,13 +123,13 @@ Weaknesses
    * - ``csd_synth_eye`` boundary
      - ``eye_tready`` is the only port of the eye generator with logic on both sides, because the sink's ``tready`` passes through ``csd_top`` and ``csd_synth`` to the eye's output stage. A register slice would count a line finished when its last beat enters the slice rather than when it is transferred, and could hold the first beat of the next line at a drop, which breaks the output backpressure rules at the edge of a window check (``design.rst``, registered boundaries). The eye's boundary has not been through placement or timing.
    * - late reports of an eye
-     - An eye reports a take, a finished line and its lost lines one cycle late, from registers, and ``csd_synth`` corrects for the delay in three cases: a take together with ``abort_q``, a finished line reported in the cycle after the window check, and a line finished in the cycle in which a drop starts. None of the three occurred in ``make test-synth``, ``top-stress_catchup``, ``top-eye_stall_frame``, ``top-eye_stall_line0`` or ``top-eye_stall_short`` (the last three on seeds 1, 2 and 3), as a print added to a copy of the tree showed. The corrections have therefore not been exercised.
+     - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). No top-level test reaches them, so ``dv/known_failures.txt`` lists the three as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
    * - output backpressure
      - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. ``interface.rst`` sends a line that waited as soon as the line before it has left without giving the cycle, and the checker allows two cycles, which the command stream takes (``top-depth_stall_hold``).
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
    * - ``csd_synth`` drop case
-     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after.
+     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` has the same check timing, and whether it can start a line after a check in the way that ``csd_synth`` did before its fix was not looked at.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
      - Within its window an eye can still be fetching camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more comes after line *z* + 52 has overwritten it in the Y/C ring, so csd_lbuf counts an overrun and the eye sends the pixels of the missed words black with ``tuser[1]`` from the first of them to the end of the frame (``interface.rst``, output backpressure). Only ``top-eye_ring_overrun`` reaches it, at 49 *P* with a hold of 4.25 *P* from the release time of line 12, on one scene and one seed. It accepts lost pixels in lines 12 to 14 only and 1 to 3 ring overruns, and in its run eye 0 has ``tuser[1]`` from pixel 35 of line 12 and 194 black pixels in lines 12 to 14, the ring counts 2, and eye 1 equals the model. The harness accepts a rise of ``tuser[1]`` inside a line only on eye 0 of this test, and ``make test-synth`` ties the miss flag low, so the eye's handling of a miss is run only here (``make test-csd_lbuf`` checks the flag on every word it reads).
    * - ``csd_synth`` overrun count
@@ -149,7 +149,7 @@ Weaknesses
    * - ``top-depth_over_max``
      - The test runs two frames of 128 lines at W = 128, P = 512 and 79 *P*, on one scene and one seed. Lines 62 to 65 leave whole but with paths from the wrong base and no ``tuser[1]`` of their own, because the 16-slot base ring of csd_path lets the frame's last base overwrite base 15 (``interface.rst``). The limit 70 *P* + *L* rests on *L* = 8.2 *P*, measured on that scene only, and in a band of 67 cycles just above it (78.07 to 78.2 *P* there) the interval is built from a half-written slot and the disparity stream drops the rest of every frame, which only a run of the same test at 78.2 *P* showed and no committed test covers. Whether ``csd_top`` shows the same overrun of the base ring above the maximum was not looked at.
    * - ``csd_depth_out`` late paths
-     - ``top-depth_late_path`` reaches the walker's deadline only with ``OUT_DELAY`` below the specification's minimum of 46 *P*, and holds the boundary on one scene and one seed. From 41.4 *P* up the first line of every interval gets its path exactly 2,357 cycles before its deadline at W = 128 and P = 512, because the interval buffer holds two intervals and an interval is built only after the command reader has read the last line of the interval two before it (``design.rst``, path storage), and from 36.8 *P* down the matching decides the path time, where the latest line needed 16,923 cycles (33.05 *P*) at line 18. The test fills each map buffer before a frame writes it, and checks that every word of a late line is zero and that MAP_DONE is raised exactly for the frames whose lines were all written whole, late lines included. Frames 5 and 6, with 1 and 6 late lines, raised MAP_DONE, as did every other frame.
+     - ``top-depth_late_path`` reaches the walker's deadline only with ``OUT_DELAY`` below the specification's minimum of 46 *P*, and holds the boundary on one scene and one seed. From 41.4 *P* up the first line of every interval gets its path exactly 2,357 cycles before its deadline at W = 128 and P = 512, because the interval buffer holds two intervals and an interval is built only after the command reader has read the last line of the interval two before it (``design.rst``, path storage), and from 36.8 *P* down the matching decides the path time, where the latest line needed 16,923 cycles (33.05 *P*) at line 18. The test fills each map buffer before a frame writes it, and checks that every word of a late line is zero and that MAP_DONE is raised exactly for the frames whose lines were all written whole, late lines included. Frames 5 and 6, with 1 and 6 late lines, raised MAP_DONE, as did every other frame. The test fails if no frame with late lines was written whole.
    * - ``csd_tstore`` under ``rst_n``
      - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
@@ -157,11 +157,11 @@ Weaknesses
    * - ``csd_tstore`` reads across ``rst_n``
      - The read bursts in flight for each row slot are counted on the pipeline reset, so after ``rst_n`` alone csd_tstore no longer knows about reads issued before it. csd_tstore_axi, which stays out of reset, keeps the beats of those reads from csd_tstore, so a late answer cannot complete a row of the new pipeline. No test answers a read across ``rst_n``, so this rests on reading ``csd_tstore_axi``.
    * - map words at the AXI release
-     - ``top-depth_rst_axi_sweep`` releases ``aresetn`` 5, 6 and 7 cycles before the first map word of a line reaches csd_tstore. The line is written at 6 and 7 and lost at 5, as ``interface.rst`` says, but the test checks only the lines clear of the pulse and prints the others. No test releases ``aresetn`` at the first map word of a frame's line 0, so the MAP_DONE rule there is not checked.
+     - ``top-depth_rst_axi_sweep`` releases ``aresetn`` 5, 6 and 7 cycles before the first map word of a line reaches csd_tstore. The line is written at 6 and 7 and lost at 5, as ``interface.rst`` says, but the test checks only the lines clear of the pulse and prints the others. ``top-depth_rst_axi_frame`` releases ``aresetn`` 7 to -17 cycles around the first map word of a frame's line 0 on one seed, and MAP_DONE is raised at 7 and 6 and not from 5 down, as ``interface.rst`` gives.
    * - map under ``aresetn``
      - ``top-depth_rst_axi_sweep`` runs one seed with a DRAM model that is always ready and answers a write within 17 cycles. A line with a word inside a pulse's window, or a write that may still be open at the fall, is reported but not checked, because either outcome is allowed.
    * - depth build map overruns
-     - A dropped map line keeps in DRAM the bursts it had queued before the burst that found no room, because the writer's queue holds two bursts and takes or drops each burst at its first word (``interface.rst``). ``top-depth_map_overrun`` holds WREADY, AWREADY or both low for 6 to 7 line periods at W = 256 only, on one seed and with the prior off, and checks the map line by line and burst by burst. With AWREADY low it expects W to send up to 8 bursts ahead of their addresses before the queue fills, as ``interface.rst`` gives.
+     - A dropped map line keeps in DRAM the bursts it had queued before the burst that found no room, because the writer's queue holds two bursts and takes or drops each burst at its first word (``interface.rst``). ``top-depth_map_overrun`` holds WREADY, AWREADY or both low for 6 to 7 line periods at W = 256 only, on one seed and with the prior off, and checks the map line by line and burst by burst. With AWREADY low it expects W to send up to 8 bursts ahead of their addresses before the queue fills, as ``interface.rst`` gives. The test also counts the AW and W handshakes of each hold.
    * - ``csd_tstore`` read order
      - Reads use one AXI ID and return in order, so one late prior row delays every row behind it. ``interface.rst`` gives no bound on the DRAM latency.
    * - ``csd_tstore`` at the smallest frame
