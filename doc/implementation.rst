@@ -479,6 +479,6 @@ The checkers bound to a replaced unit and to its sub-modules are left out, becau
 
 The runs exercise every macro type but ``fakeram7_64x28``, which only ``csd_lmatch`` uses: ``fakeram7_2048x39`` and ``fakeram7_256x32`` in csd_dense and csd_lbuf, ``fakeram7_64x256`` in csd_path and ``fakeregfile_32x46`` in csd_tstore. In these runs no unit among them used read data held over a cycle without ``ce_in`` in a way that reached a compared stage, an eye or the prior, which does not rule it out for other scenes or for the three units that have not run as netlists.
 
-The whole top has not run. Verilator's conversion time grows much faster than the netlist: 48 s for the three small units, 375 s for the six and 851 s for the seven, while a build with all ten units was stopped after 35 minutes at 5.0 GB with the conversion unfinished, and one with eight units (all but ``csd_gmatch`` and ``csd_lmatch``) after 10 minutes. Alone, the netlists of ``csd_lbuf``, ``csd_synth`` and ``csd_gmatch`` convert in 78 s, 84 s and 151 s, at 1.1, 1.3 and 2.0 GB. We have not found which step of Verilator takes the time.
+The whole top has not run. Verilator's conversion time grows much faster than the netlist: 48 s for the three small units, 375 s for the six and 851 s for the seven, while a build with all ten units was stopped after 35 minutes at 5.0 GB with the conversion unfinished, and one with eight units (all but ``csd_gmatch`` and ``csd_lmatch``) after 10 minutes. Alone, the netlists of ``csd_lbuf``, ``csd_synth`` and ``csd_gmatch`` convert in 78 s, 84 s and 151 s, at 1.1, 1.3 and 2.0 GB. The time goes into module inlining (``V3Inline``), which we found from the stage times of ``--stats`` and from samples of the call stack of ``verilator_bin`` during the conversion. Every sample in that stage stopped in one loop over each cell instance that walks a list of the instance's module, which we read as a walk over all instances of the module, so the work grows with the square of the instance count of each cell type. Synthesis maps every unit to the same few cell types, so netlists put together add up their instance counts. With four units as netlists (52,894 cells) the conversion took 198.8 s of CPU time, at least 67 s of it in inlining, and ``no_inline``, ``--flatten`` or ``inline`` directives for the cell types all stayed in the same loop. A conversion with every netlist as a Verilator hierarchical block (``--hierarchical``) took 141.1 s for the same four units, but each block run reads every netlist, and with ``csd_lbuf``, ``csd_gmatch`` and ``csd_synth`` added it passed 6 GB, so ``make gls-top`` does not use it. Converting each netlist in a run that reads only that netlist has not been tried.
 
 To show that the run can fail, one flop of a copy of the ``csd_interest`` netlist was given its own output as data input, which holds bit 3 of ``interest_gmatch_peak`` at its start-up value. The three-unit run on that copy (``make gls-top`` with ``GLS_NETLISTS`` pointing at it) failed with 51 of 100 peak beats different and 29 lines of each eye different.

@@ -89,7 +89,7 @@ Proofs and netlist runs
    * - frame-end proof of ``csd_path``
      - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order``, ``lines`` and ``intervals``, 35 to 81 s). ``bases``, ``finish``, ``no_bases`` and ``render`` were still open when PDR was stopped after 20 minutes (``bases``) or 40 minutes (assuming ``order`` and ``lines`` but not the ``bases`` lemmas), with two of the three properties of ``no_bases`` proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
    * - the whole top on the netlist
-     - ``make gls-top`` passes the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame (``implementation.rst``, netlist top-level test). ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. A Verilator build with all ten netlists was stopped after 35 minutes at 5.0 GB with its conversion unfinished, and one with eight (all but ``csd_gmatch`` and ``csd_lmatch``) after 10 minutes, although each netlist converts alone in under three minutes, and we have not found which step of Verilator takes the time. ``csd_top`` synthesized whole was not simulated.
+     - ``make gls-top`` has run the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame, and both pass. ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. Verilator's conversion of several netlists together spends its time in module inlining, whose work grows with the square of the instance count of each cell type, so a build with all ten was stopped after 35 minutes at 5.0 GB (``implementation.rst``, netlist top-level test). ``csd_top`` synthesized whole was not simulated.
    * - ``make gls-reset``
      - It checks nearly idle units with the parameter sets at 0 and one reset of all three domains together, with the unit's reset ports driven directly, so the reset synchronizers, the glue of the tops, a reset in mid-operation and a reset of one domain alone are not in it. Only csd_csr, csd_in and csd_tstore get a transfer, so 72 of the 79 payload parts in the 11 units never have their qualifier asserted and are not checked, among them every eye, disparity, command and AXI payload. Only csd_csr sees X on payload inputs beside a low qualifier. The camera line of csd_in sets the frame size through fixed positions of ``width`` and ``height`` in ``csd_params_t``.
    * - RAM macro models
