@@ -144,15 +144,15 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - +481.5
      - current
    * - csd_path
-     - 22,886
-     - 3,503
+     - 23,375
+     - 3,554
      - 294,912
-     - +72.4
+     - +731.0
      - current
-     - 11,702
-     - 1,737
+     - 11,965
+     - 1,780
      - 114,688
-     - +199.9
+     - +782.5
      - current
    * - csd_synth
      - 73,959

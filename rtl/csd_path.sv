@@ -3,9 +3,11 @@
 // Fused rows become base paths in a ring of BASE_SLOTS slots. An interval is the
 // four lines 4i-2 .. 4i+1 between bases i-1 and i, and four interpolator lanes
 // (a = 0, 1/4, 1/2, 3/4) build them together into a two-interval buffer as soon
-// as both bases exist and the renderer has let go of the buffer slot. Frames are
-// finished in input order, and a frame cut before its first block-row was
-// complete is finished with an empty mark.
+// as both bases exist and the renderer has let go of the buffer slot. An interval
+// whose bases the ring may overwrite during the build is not built, and its lines
+// are made available only once the renderer has passed them. Frames are finished
+// in input order, and a frame cut before its first block-row was complete is
+// finished with an empty mark.
 
 module csd_path
   import csd_pkg::*;
@@ -137,22 +139,34 @@ module csd_path
   );
 
   // Bases per frame parity
-  logic [1:0]             active_q;
-  logic [1:0][SLOT_W-1:0] first_slot_q;
-  logic [1:0][ROWC_W-1:0] bases_done_q;
+  // Bases are also numbered in start order, over two frames at most, so that the
+  // ring's fill can be counted from any base of the frame being built.
+  localparam int unsigned SEQ_W = FROW_W + 2;
+
+  logic [      1:0]             active_q;
+  logic [      1:0][SLOT_W-1:0] first_slot_q;
+  logic [      1:0][ROWC_W-1:0] bases_done_q;
+  logic [      1:0][ SEQ_W-1:0] first_seq_q;
+  logic [SEQ_W-1:0]             base_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q <= '0;
+      active_q   <= '0;
+      base_seq_q <= '0;
       for (int f = 0; f < 2; f++) begin
         first_slot_q[f] <= '0;
         bases_done_q[f] <= '0;
+        first_seq_q[f]  <= '0;
       end
     end else begin
+      if (start_valid) begin
+        base_seq_q <= base_seq_q + 1'b1;
+      end
       for (int f = 0; f < 2; f++) begin
         if (start_valid && start_frame == 1'(f) && start_row == '0) begin
           active_q[f] <= 1'b1;
           first_slot_q[f] <= start_slot;
+          first_seq_q[f] <= base_seq_q;
           bases_done_q[f] <= '0;
         end else if (frame_finish_d && build_frame_q == 1'(f)) begin
           active_q[f] <= 1'b0;
@@ -176,8 +190,12 @@ module csd_path
   logic        [  FROW_W-1:0] row_b;
   logic                       build_busy_q;
   logic                       slot_free;
+  logic                       build_ready;
   logic                       build_start_d;
   logic                       build_done_d;
+  logic                       skip_d;
+  logic                       skip_q;
+  logic                       int_step_d;
 
   logic                       unused_inputs;
 
@@ -207,6 +225,29 @@ module csd_path
       row_a = FROW_W'(int_id_q - 1'b1);
     end
     row_b = int_interp ? FROW_W'(int_id_q) : row_a;
+  end
+
+  // Ring fill
+  // A new base takes the slot of the base 16 before it. Once the 16 bases from the
+  // interval's first base on have started, the next start would overwrite that
+  // base, possibly while the build reads it, so we skip the interval instead.
+  // Bases start at least W cycles apart, which is longer than a build, so a base
+  // that starts during a build lands on an older slot. The compare is registered
+  // and trusted only when none of its inputs moved in the cycle before.
+  logic [SEQ_W-1:0] ring_span;
+  logic             ring_full_q;
+  logic             ring_stable_q;
+
+  assign ring_span = base_seq_q - first_seq_q[build_frame_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_full_q   <= 1'b0;
+      ring_stable_q <= 1'b0;
+    end else begin
+      ring_full_q   <= ring_span >= SEQ_W'(row_a) + SEQ_W'(BASE_SLOTS);
+      ring_stable_q <= !(start_valid || int_step_d || frame_finish_d || in_all_eof_valid);
+    end
   end
 
   // Frame numbers
@@ -287,6 +328,35 @@ module csd_path
 
   assign slot_free = slot_released;
 
+  // Skipped interval
+  // Its lines stay unavailable until the renderer has passed them, so the marks of
+  // later intervals are held back meanwhile and the renderer sends them late.
+  logic                skip_pending_q;
+  logic                skip_slot_q;
+  ibuf_tag_t           skip_tag;
+  logic                skip_tag_older;
+  logic      [NUM_W:0] skip_past_tag;
+  logic                skip_released;
+  logic                skip_release_d;
+
+  assign skip_tag       = ibuf_tag_q[skip_slot_q];
+  assign skip_tag_older = skip_tag.num != build_num_q;
+  assign skip_past_tag  = {hold_ahead[NUM_W-1], hold_ahead} + (NUM_W + 1)'(skip_tag_older);
+
+  always_comb begin
+    if (!skip_tag.valid) begin
+      skip_released = 1'b1;
+    end else if (!hold_q.valid) begin
+      skip_released = skip_tag_older;
+    end else if (skip_past_tag == '0) begin
+      skip_released = hold_q.line > skip_tag.last_line;
+    end else begin
+      skip_released = !skip_past_tag[NUM_W];
+    end
+  end
+
+  assign skip_release_d = skip_pending_q && !skip_q && skip_released;
+
   // A hold resting at or past the end of the last finished frame has let go of
   // it, as after a cut frame whose last line was never marked last.
   assign renderer_past_finished = finished_q.valid && hold_num_q == finished_num_q
@@ -301,10 +371,13 @@ module csd_path
                                && (build_rows == '0 || active_q[!build_frame_q]);
   assign frame_without_lines = frame_without_bases && build_lines == '0;
 
-  assign build_start_d = !build_busy_q && active_q[build_frame_q] && int_id_q <= int_last
-                         && build_rows != '0 && bases_done_q[build_frame_q] > ROWC_W'(row_b)
-                         && slot_free;
-  assign frame_finish_d = !build_busy_q && frame_end_known
+  assign build_ready = !build_busy_q && !skip_q && ring_stable_q && active_q[build_frame_q]
+                       && int_id_q <= int_last && build_rows != '0
+                       && bases_done_q[build_frame_q] > ROWC_W'(row_b) && slot_free;
+  assign build_start_d = build_ready && !ring_full_q;
+  assign skip_d = build_ready && ring_full_q;
+  assign int_step_d = build_done_d || skip_q;
+  assign frame_finish_d = !build_busy_q && !skip_q && !skip_pending_q && frame_end_known
                           && ((active_q[build_frame_q] && (int_id_q > int_last || build_rows == '0)
                                && renderer_caught_up)
                               || (frame_without_bases && renderer_caught_up)
@@ -350,7 +423,14 @@ module csd_path
       frame_q <= 1'b0;
       num_q <= '0;
       lines_q <= '0;
+      skip_q <= 1'b0;
     end else begin
+      skip_q <= skip_d;
+      if (build_start_d || skip_d) begin
+        frame_q <= build_frame_q;
+        num_q   <= build_num_q;
+        lines_q <= build_lines;
+      end
       if (build_start_d) begin
         build_busy_q <= 1'b1;
         cnt_q <= '0;
@@ -358,14 +438,13 @@ module csd_path
         slot_b_q <= first_slot_q[build_frame_q] + SLOT_W'(row_b);
         interp_q <= int_interp;
         words_q <= build_words;
-        frame_q <= build_frame_q;
-        num_q <= build_num_q;
-        lines_q <= build_lines;
       end else if (build_busy_q) begin
         cnt_q <= cnt_q + 1'b1;
       end
       if (build_done_d) begin
         build_busy_q <= 1'b0;
+      end
+      if (int_step_d) begin
         int_id_q <= int_id_q + 1'b1;
       end
       if (frame_finish_d) begin
@@ -479,6 +558,7 @@ module csd_path
   // built, for example when a cut frame's end and bases come with the following
   // frame's start.
   csd_path_mark_t              built_q;
+  csd_path_mark_t              held_mark_q;
   logic                        finished_held;
   logic           [LINE_W-1:0] finished_avail;
 
@@ -491,14 +571,28 @@ module csd_path
       ibuf_tag_q[0] <= '0;
       ibuf_tag_q[1] <= '0;
       built_q <= '0;
+      held_mark_q <= '0;
+      skip_pending_q <= 1'b0;
+      skip_slot_q <= 1'b0;
       finished_q <= '0;
       finished_num_q <= '0;
       finished_end_q <= '0;
       path_synth_avail <= '0;
     end else begin
-      if (build_done_d) begin
+      if (int_step_d) begin
         ibuf_tag_q[int_id_q[0]] <= '{valid: 1'b1, num: num_q, last_line: avail_line_d - 1'b1};
         built_q <= '{valid: 1'b1, frame: frame_q, line: avail_line_d};
+      end
+
+      // Skip
+      if (skip_q) begin
+        skip_pending_q <= 1'b1;
+        skip_slot_q <= int_id_q[0];
+        if (!skip_pending_q) begin
+          held_mark_q <= built_q;
+        end
+      end else if (skip_release_d) begin
+        skip_pending_q <= 1'b0;
       end
 
       // Frame finish
@@ -518,6 +612,8 @@ module csd_path
 
       if (finished_held) begin
         path_synth_avail <= finished_q;
+      end else if (skip_pending_q) begin
+        path_synth_avail <= held_mark_q;
       end else begin
         path_synth_avail <= built_q;
       end
@@ -562,20 +658,11 @@ module csd_path
         };
   end
 
-  // Ring overrun
-  logic [SLOT_W-1:0] oldest_slot;
-  logic              oldest_live;
-  logic              overrun_d;
-
-  assign oldest_slot = first_slot_q[build_frame_q] + SLOT_W'(row_a);
-  assign oldest_live = active_q[build_frame_q] && int_id_q <= int_last;
-  assign overrun_d = start_valid && oldest_live && start_slot == oldest_slot
-                     && (start_frame != build_frame_q || start_row != row_a);
-
+  // Ring overrun, one per skipped interval
   always_comb begin
     path_csr_evt = '0;
-    path_csr_evt.frame = start_frame;
-    path_csr_evt.overrun = overrun_d;
+    path_csr_evt.frame = frame_q;
+    path_csr_evt.overrun = skip_q;
   end
 
 endmodule

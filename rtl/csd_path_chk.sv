@@ -19,6 +19,8 @@ module csd_path_chk
     // Base builder writes
     input logic                base_start_valid,
     input logic                base_start_frame,
+    input logic [  FROW_W-1:0] base_start_row,
+    input logic [         3:0] base_start_slot,
     input logic                base_done_valid,
     input logic                base_word_valid,
     input logic [CMD_WORD-1:0] base_word,
@@ -37,6 +39,12 @@ module csd_path_chk
     input logic                         build_start,
     input logic           [PWORD_W-1:0] build_words,
     input logic                         build_done,
+    input logic                         build_busy,
+    input logic                         skip,
+    input logic           [        3:0] slot_a_d,
+    input logic           [        3:0] slot_b_d,
+    input logic           [        3:0] slot_a_q,
+    input logic           [        3:0] slot_b_q,
     input csd_path_mark_t               path_synth_avail,
 
     // Frame ends
@@ -370,10 +378,12 @@ module csd_path_chk
       if (hold_next) begin
         hold_count_q <= hold_count_q + 1'b1;
       end
-      if (build_done) begin
+      if (build_done || skip) begin
         slot_valid_q[target_slot] <= 1'b1;
         slot_count_q[target_slot] <= build_count_q;
-        slot_last_q[target_slot] <= avail_line_d - 1'b1;
+        slot_last_q[target_slot]  <= avail_line_d - 1'b1;
+      end
+      if (build_done) begin
         built_lines_q[build_count_q] <= avail_line_d;
       end
       if (frame_finish && !frame_without_lines) begin
@@ -400,6 +410,69 @@ module csd_path_chk
         path_synth_avail.line
     );
 
+  // Ring slots against the rows they hold
+  // A build reads its two bases only from slots that still hold them, and no
+  // base starts in either slot until the build is done.
+  logic [FROW_W:0] ring_row_q[16];
+
+  always_ff @(posedge clk) begin
+    if (base_start_valid) begin
+      ring_row_q[base_start_slot] <= {base_start_frame, base_start_row};
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_start |-> ring_row_q[slot_a_d] == {build_frame, row_a}
+                    && ring_row_q[slot_b_d] == {build_frame, row_b})
+  else $error("csd_path: interval built from a slot that no longer holds its base");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_busy && base_start_valid |-> base_start_slot != slot_a_q && base_start_slot != slot_b_q)
+  else $error("csd_path: base started in a slot that an interval build is reading");
+
+  // Skipped intervals
+  // Lines of a skipped interval are never reported available before the hold has
+  // passed them. A run of skips in one frame keeps the first line of the first.
+  logic               skip_rec_valid_q;
+  logic [NUM_C_W-1:0] skip_rec_count_q;
+  logic [ LINE_W-1:0] skip_rec_first_q;
+  logic [ LINE_W-1:0] skip_rec_last_q;
+  logic               skip_rec_open;
+  logic [ LINE_W-1:0] skip_first_line;
+
+  assign skip_rec_open = skip_rec_valid_q && skip_rec_count_q == build_count_q && !($signed(
+      hold_count_q - skip_rec_count_q
+  ) > 0 || (hold_count_q == skip_rec_count_q && hold_q.line > skip_rec_last_q));
+  assign skip_first_line = (int_id_q == '0) ? '0 : LINE_W'({int_id_q, 2'b00} - 2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_rec_valid_q <= 1'b0;
+      skip_rec_count_q <= '0;
+      skip_rec_first_q <= '0;
+      skip_rec_last_q  <= '0;
+    end else if (skip) begin
+      skip_rec_valid_q <= 1'b1;
+      skip_rec_count_q <= build_count_q;
+      skip_rec_last_q  <= avail_line_d - 1'b1;
+      if (!skip_rec_open) begin
+        skip_rec_first_q <= skip_first_line;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skip_rec_valid_q && path_synth_avail.valid && hold_q.valid
+    && hold_count_q == skip_rec_count_q && path_synth_avail.frame == hold_q.frame
+    && hold_q.line <= skip_rec_last_q && path_synth_avail.line > hold_q.line
+    |-> path_synth_avail.line <= skip_rec_first_q)
+  else
+    $error(
+        "csd_path: line %0d reported available inside the skipped lines %0d to %0d",
+        path_synth_avail.line,
+        skip_rec_first_q,
+        skip_rec_last_q
+    );
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
@@ -414,6 +487,8 @@ bind csd_path csd_path_chk #(
     .line_word          (line_obs_word),
     .base_start_valid   (start_valid),
     .base_start_frame   (start_frame),
+    .base_start_row     (start_row),
+    .base_start_slot    (start_slot),
     .base_done_valid    (done_valid),
     .base_word_valid    (base_word_valid),
     .base_word          (base_word),
@@ -428,6 +503,12 @@ bind csd_path csd_path_chk #(
     .build_start        (build_start_d),
     .build_words        (build_words),
     .build_done         (build_done_d),
+    .build_busy         (build_busy_q),
+    .skip               (skip_q),
+    .slot_a_d           (first_slot_q[build_frame_q] + SLOT_W'(row_a)),
+    .slot_b_d           (first_slot_q[build_frame_q] + SLOT_W'(row_b)),
+    .slot_a_q           (slot_a_q),
+    .slot_b_q           (slot_b_q),
     .path_synth_avail   (path_synth_avail),
     .frame_end_known    (frame_end_known),
     .frame_end_frame    (frame_end_frame),
