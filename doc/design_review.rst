@@ -406,3 +406,8 @@ Found by tests
      - low
      - the register block is held in reset by its synchronizer for 6 cycles after the release, and no port takes a transfer while its logic is in reset. ``interface.rst`` gives the exact number of wait states for an access started in each of the first cycles after the release
      - ``top-apb_after_reset``, ``top-depth_apb_after_reset``
+   * - 12
+     - ``csd_depth_top`` at ``OUT_DELAY`` 79 *P* with frames of 128 lines, above ``OUT_DELAY_MAX``. The frame's last base path took the ring slot of base 15 before interval 16 was built, so lines 62 to 65 left with paths from the wrong base and no ``tuser[1]`` of their own. At 78.2 *P* the base started in the first cycle of the build, the interval was built from a half-written slot, and the disparity stream dropped the rest of every frame
+     - high
+     - csd_path builds an interval only while fewer than 16 bases from its first base on have started, and otherwise skips it and counts one overrun. The skipped lines are never reported available, so they leave as late lines with ``tuser[1]``, and the marks of later intervals wait until the renderer has passed them
+     - ``top-depth_over_max`` (79 *P*), ``top-depth_over_max_band`` (78.2 *P*), the ring slot and skipped line assertions of ``csd_path_chk``

@@ -78,7 +78,7 @@ The eye streams add ``tuser[1]``, which is set on every line of a frame from the
 Line period and output delay
 ----------------------------
 
-The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two frames are in flight. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_).
+The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two frames are in flight. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_). Far above the maximum csd_path can also find its ring of base paths full in either build, and then sends the lines of one interval as late lines (the last row of the table in that section).
 
 Registers
 ---------
@@ -417,10 +417,12 @@ Delay above the maximum in the depth build
      - one overrun for every lost line, once on csd_lbuf and not per stream
    * - ``70 P + L`` (*L* below)
      - more than 64 lines
-     - csd_path keeps 16 base paths, one per fine row, so the base of the frame's last fine row takes the place of the base 16 rows before it, which interval H/4 - 16 (lines H - 66 to H - 63) still needs. When that base starts before the interval is built, these four lines leave whole at their release times with paths interpolated from the wrong base, on both streams and in the map, and set no ``tuser[1]`` of their own. When it starts while the interval is being built, the four paths are not paths from (0, 0) to (W - 1, W - 1). The command stream sends them as they are, and the disparity stream stops in line H - 66 and drops the rest of the frame as a stream outside its window does (see `Output backpressure`_), so the frame raises no ``MAP_DONE``.
-     - one overrun a frame, and one for every line the disparity stream drops
+     - csd_path keeps 16 base paths, one per fine row, in a ring where each new base takes the slot of the base 16 rows before it. It builds interval *i* (lines 4i - 2 to 4i + 1) from bases *i* - 1 and *i* only while fewer than 16 bases from base *i* - 1 on have started, and otherwise skips it, because the next base could overwrite base *i* - 1 while the build reads it. The first interval to find the ring full is H/4 - 16 (lines H - 66 to H - 63). The lines of a skipped interval leave at their release times as late lines on both streams, every beat zero and ``tuser[1]`` set, and ``tuser[1]`` stays set to the end of the frame. They go to the map as zero words like any late line, so the frame can still raise ``MAP_DONE``. Every other line leaves whole.
+     - one overrun for every skipped interval, and one late line for each of its lines
 
-*L* is the time from the start of a frame's last camera line to the start of its last base path, which the matching sets. It was measured as 8.2 *P* in runs of ``make top-depth_over_max`` (W = 128, P = 512, frames of 128 lines) with prints added to csd_path for those runs only, which puts the limit at 78.07 *P*. In those runs, at 79 *P* the base of fine row 31 starts 410 cycles before interval 16 is built. At 78.2 *P* it starts in the first cycle of the build, and the disparity stream drops lines 62 to 127 of every frame. The base of the row before the last lands in the same way on the interval before, four lines earlier, at an ``OUT_DELAY`` about 4 *P* higher by the same count.
+*L* is the time from the start of a frame's last camera line to the start of the base of fine row H/4 - 2, which the matching sets. Interval H/4 - 16 is due to be built just after the release time of line H - 71, when both streams have let go of the interval two before it (``design.rst``, path storage), and it is skipped when that base has started by then. ``make top-depth_over_max`` (79 *P*) and ``make top-depth_over_max_band`` (78.2 *P*) run this case at W = 128, P = 512 and frames of 128 lines, where interval 16 must be skipped. No line leaves with a path interpolated from a base that a newer one has overwritten or is writing.
+
+csd_top shares csd_path, so its eyes send the lines of a skipped interval as late lines too, black and with ``tuser[1]``. At such delays the Y/C ring has lost these camera lines long before, and the eyes would send them black with ``tuser[1]`` anyway.
 
 Observation points
 ------------------

@@ -1,7 +1,6 @@
 // csd_depth_top above OUT_DELAY_MAX, with frames of 128 lines
 
 #include <algorithm>
-#include <bitset>
 #include <cstdio>
 #include <cstdlib>
 #include <exception>
@@ -23,14 +22,15 @@ constexpr uint64_t kMapBase1 = 0x1A0000000ull;
 constexpr int kFrames = 2;
 
 // Lines 68 to 127 start while the hold on csd_lbuf is 52 or more lines
-// behind, and the last base of the frame lands on the slot of base 15 before
-// interval 16 (lines 62 to 65) is built
+// behind. From about 78.07 P the last base of the frame starts before or
+// during the build of interval 16 (lines 62 to 65), so the ring is full when
+// that interval comes up and csd_path must skip it.
 constexpr int kFirstHeld = 68;
-constexpr int kWrongFirst = 62;
-constexpr int kWrongLast = 65;
-constexpr int kOverrunsPerFrame = (128 - kFirstHeld) + 1;
+constexpr int kLbufOverruns = 128 - kFirstHeld;
+constexpr int kMustSkip = 16;
 
-// +delay_p=N for another OUT_DELAY in line periods; the checks hold at 79 only
+// +delay_p=N for another OUT_DELAY in line periods; the checks hold from about
+// 78.07 up to 82
 std::string arg(Env& env, const char* name, const std::string& fallback) {
   const std::string prefix = std::string("+") + name + "=";
   const std::string match = env.context->commandArgsPlusMatch((std::string(name) + "=").c_str());
@@ -49,14 +49,6 @@ const EyeLineRec* seen_line(const Depth& depth, int stream, const InFrame& in, i
   return nullptr;
 }
 
-int mr_count(const std::vector<uint32_t>& words) {
-  int count = 0;
-  for (uint32_t word : words) {
-    count += static_cast<int>(std::bitset<32>(word).count());
-  }
-  return count;
-}
-
 std::string list_of(const std::vector<int>& lines) {
   std::string text;
   for (int y : lines) {
@@ -65,29 +57,36 @@ std::string list_of(const std::vector<int>& lines) {
   return text.empty() ? " none" : text;
 }
 
-}  // namespace
+bool all_zero(const std::vector<uint32_t>& words) {
+  return std::all_of(words.begin(), words.end(), [](uint32_t word) { return word == 0; });
+}
 
-int test_depth_over_max(Env& env, Depth& depth) {
+int interval_of(int y) { return (y + 2) >> 2; }
+
+int run_over_max(Env& env, Depth& depth, const char* name, const char* delay_p) {
   TestCfg cfg;
   cfg.width = 128;
   cfg.height = 128;
   cfg.period = 512;
-  cfg.out_delay = static_cast<int>(std::atof(arg(env, "delay_p", "79").c_str()) * cfg.period);
+  cfg.out_delay = static_cast<int>(std::atof(arg(env, "delay_p", delay_p).c_str()) * cfg.period);
+  std::printf("OUT_DELAY %d cycles (%.3f P)\n", cfg.out_delay,
+              static_cast<double>(cfg.out_delay) / cfg.period);
   // Frame period H + OUT_DELAY / P + 4 = 211 lines at least
   cfg.gap_lines = 96;
   env.cfg = cfg;
   env.reset_all(kResetCycles);
   const csd::Scene* scene = env.load_scene("slanted_planes", cfg.width, cfg.height);
   if (!scene) {
-    return env.finish("depth_over_max");
+    return env.finish(name);
   }
   cfg.regs = scene->regs;
   cfg.prior_en = false;
   env.program(cfg);
   depth.program_map(true, kMapBase0, kMapBase1);
 
-  // The stages are not compared, because four line paths are wrong by design
-  // here; the streams and the map are checked line by line below
+  // The stages are not compared, because the line paths of a skipped interval
+  // never reach the observation point; the streams and the map are checked
+  // line by line below
   std::vector<int> plans;
   for (int k = 0; k < kFrames; ++k) {
     FramePlan plan;
@@ -110,6 +109,8 @@ int test_depth_over_max(Env& env, Depth& depth) {
   build.d_max = kBuildD;
   build.lanes = kBuildLanes;
   int frames_seen = 0;
+  int skipped_total = 0;
+  int late_total = 0;
   for (size_t f = 0; f < env.frames.size() && f < env.expected.size(); ++f) {
     const InFrame& in = env.frames[f];
     if (in.epoch != env.epoch) {
@@ -128,49 +129,89 @@ int test_depth_over_max(Env& env, Depth& depth) {
       continue;
     }
 
-    // Streams: every line whole, as the model has it outside the wrong
-    // interval, a W by W path inside it, tuser[1] from line 68
+    // Streams: a line is late when its command words are all zero, which no
+    // path has. Late lines must fill whole intervals, the same on both streams,
+    // interval 16 among them. Every other line equals the model, and tuser[1]
+    // starts at the first late line or at line 68, whichever comes first.
+    std::vector<const EyeLineRec*> got_lines[DS_COUNT];
+    bool complete = true;
+    for (int s = 0; s < DS_COUNT; ++s) {
+      got_lines[s].assign(cfg.height, nullptr);
+      for (int y = 0; y < cfg.height; ++y) {
+        got_lines[s][y] = seen_line(depth, s, in, y);
+        if (!got_lines[s][y]) {
+          env.fail("frame %zu %s line %d never left", f, depth.name(s), y);
+          complete = false;
+        }
+      }
+    }
+    if (!complete) {
+      continue;
+    }
+    std::vector<bool> late(cfg.height, false);
+    for (int y = 0; y < cfg.height; ++y) {
+      late[y] = all_zero(got_lines[DS_CMD][y]->pix);
+    }
+    const int intervals = interval_of(cfg.height - 1) + 1;
+    std::vector<int> skipped;
+    for (int i = 0; i < intervals; ++i) {
+      const int first = std::max(0, 4 * i - 2);
+      const int last = std::min(cfg.height - 1, 4 * i + 1);
+      int count = 0;
+      for (int y = first; y <= last; ++y) {
+        count += late[y] ? 1 : 0;
+      }
+      if (count != 0 && count != last - first + 1) {
+        env.fail("frame %zu interval %d has %d late lines of %d", f, i, count, last - first + 1);
+      }
+      if (count == last - first + 1) {
+        skipped.push_back(i);
+      }
+    }
+    if (std::find(skipped.begin(), skipped.end(), kMustSkip) == skipped.end()) {
+      env.fail("frame %zu: interval %d (lines %d to %d) was not skipped", f, kMustSkip,
+               4 * kMustSkip - 2, 4 * kMustSkip + 1);
+    }
+    int first_late = cfg.height;
+    for (int y = 0; y < cfg.height; ++y) {
+      if (late[y]) {
+        first_late = y;
+        break;
+      }
+    }
+    const int first_err = std::min(first_late, kFirstHeld);
+    int late_lines = 0;
+    for (int y = 0; y < cfg.height; ++y) {
+      late_lines += late[y] ? 1 : 0;
+    }
+    skipped_total += static_cast<int>(skipped.size());
+    late_total += late_lines;
+
     std::vector<const EyeLineRec*> disp_lines(cfg.height, nullptr);
     for (int s = 0; s < DS_COUNT; ++s) {
-      std::vector<int> differ, flagged;
+      std::vector<int> differ;
       for (int y = 0; y < cfg.height; ++y) {
-        const EyeLineRec* got = seen_line(depth, s, in, y);
-        if (!got) {
-          env.fail("frame %zu %s line %d never left", f, depth.name(s), y);
-          continue;
-        }
+        const EyeLineRec* got = got_lines[s][y];
         if (s == DS_DISP) {
           disp_lines[y] = got;
         }
-        const std::vector<uint32_t>& exp = s == DS_DISP ? want.lines[y].disp : want.lines[y].cmds;
-        const bool wrong = y >= kWrongFirst && y <= kWrongLast;
+        const csd::DepthLine line = late[y] ? csd::depth_late_line(want.lines[y]) : want.lines[y];
+        const std::vector<uint32_t>& exp = s == DS_DISP ? line.disp : line.cmds;
         if (got->pix != exp) {
           differ.push_back(y);
+          env.fail("frame %zu %s line %d differs from the model%s", f, depth.name(s), y,
+                   late[y] ? " as a late line" : "");
         }
-        if (got->err) {
-          flagged.push_back(y);
-        }
-        if (got->pix.size() != exp.size()) {
-          env.fail("frame %zu %s line %d has %zu beats, %zu expected", f, depth.name(s), y,
-                   got->pix.size(), exp.size());
-        } else if (!wrong && got->pix != exp) {
-          env.fail("frame %zu %s line %d differs from the model", f, depth.name(s), y);
-        } else if (wrong && got->pix == exp) {
-          env.fail("frame %zu %s line %d matches the model, a path from the wrong base was expected",
-                   f, depth.name(s), y);
-        }
-        if (wrong && s == DS_CMD && mr_count(got->pix) != cfg.width - 1) {
-          env.fail("frame %zu cmd line %d has %d MR commands, not a W by W path", f, y,
-                   mr_count(got->pix));
-        }
-        if (got->err != (y >= kFirstHeld) || got->sof != (y == 0)) {
+        const bool err = y >= first_err;
+        if (got->err != err || got->sof != (y == 0)) {
           env.fail("frame %zu %s line %d: tuser %d%d, expected %d%d", f, depth.name(s), y,
-                   got->err ? 1 : 0, got->sof ? 1 : 0, y >= kFirstHeld ? 1 : 0, y == 0 ? 1 : 0);
+                   got->err ? 1 : 0, got->sof ? 1 : 0, err ? 1 : 0, y == 0 ? 1 : 0);
         }
       }
-      std::printf("frame %zu %s: lines unlike the model%s, tuser[1] from line %d\n", f, depth.name(s),
-                  list_of(differ).c_str(), flagged.empty() ? -1 : flagged.front());
+      std::printf("frame %zu %s: lines unlike the model%s\n", f, depth.name(s), list_of(differ).c_str());
     }
+    std::printf("frame %zu: skipped intervals%s, %d late lines, tuser[1] from line %d\n", f,
+                list_of(skipped).c_str(), late_lines, first_err);
 
     // Map: every line as the disparity stream sent it, and MAP_DONE
     const MapSnapshot* snap = f < depth.snaps.size() ? &depth.snaps[f] : nullptr;
@@ -202,18 +243,32 @@ int test_depth_over_max(Env& env, Depth& depth) {
     env.fail("%d frames came in, %d were sent", frames_seen, kFrames);
   }
 
-  // 60 line starts with the hold too far behind and one base overrun a frame
+  // 60 line starts a frame with the hold too far behind, one overrun for every
+  // skipped interval and one late line for each of its lines
   const uint32_t overruns = env.apb_read(REG_CNT_OVERRUN);
   const uint32_t late = env.apb_read(REG_CNT_LATE_LINE);
-  std::printf("CNT_OVERRUN %u (expected %d), CNT_LATE_LINE %u\n", overruns, kOverrunsPerFrame * kFrames,
-              late);
-  if (overruns != static_cast<uint32_t>(kOverrunsPerFrame * kFrames)) {
-    env.fail("CNT_OVERRUN reads %u, expected %d", overruns, kOverrunsPerFrame * kFrames);
+  const int want_overruns = kLbufOverruns * kFrames + skipped_total;
+  std::printf("CNT_OVERRUN %u (expected %d), CNT_LATE_LINE %u (expected %d)\n", overruns, want_overruns,
+              late, late_total);
+  if (overruns != static_cast<uint32_t>(want_overruns)) {
+    env.fail("CNT_OVERRUN reads %u, expected %d", overruns, want_overruns);
   }
-  if (late) {
-    env.fail("CNT_LATE_LINE reads %u, expected 0", late);
+  if (late != static_cast<uint32_t>(late_total)) {
+    env.fail("CNT_LATE_LINE reads %u, expected %d", late, late_total);
   }
-  return env.finish("depth_over_max");
+  return env.finish(name);
+}
+
+}  // namespace
+
+int test_depth_over_max(Env& env, Depth& depth) {
+  return run_over_max(env, depth, "depth_over_max", "79");
+}
+
+// Just above the limit, where the last base starts within the first cycles
+// of the build of interval 16
+int test_depth_over_max_band(Env& env, Depth& depth) {
+  return run_over_max(env, depth, "depth_over_max_band", "78.2");
 }
 
 }  // namespace tb

@@ -60,7 +60,7 @@ top-depth-layout: $(TB_DEPTH_LAYOUT_BIN)
 TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_stall_frame depth_stall_line0 \
   depth_stall_short depth_stall_hold depth_input_errors depth_cut_frame depth_cut_short \
   depth_rst_pipe depth_rst_pipe_sweep depth_rst_axi depth_rst_axi_sweep depth_rst_apb depth_dram_latency depth_offset depth_map \
-  depth_map_overrun depth_late_path depth_over_max depth_axi_order
+  depth_map_overrun depth_late_path depth_over_max depth_over_max_band depth_axi_order
 TOP_DEPTH_NAMES += depth_stress_period depth_stress_small depth_stress_dram depth_stress_backpressure \
   depth_stress_regs
 TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_random_b depth_random_small \
