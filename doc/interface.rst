@@ -415,12 +415,12 @@ Delay above the maximum in the depth build
      - more than 80 lines
      - a line written while the metadata FIFO is full, line 80 of the frame at the earliest, is not sent on either stream and not written to the map, and the other lines leave at their release times. Its frame has fewer lines on both streams, sets ``tuser[1]`` from the line after the lost one, and raises no ``MAP_DONE``.
      - one overrun for every lost line, once on csd_lbuf and not per stream
-   * - ``70 P + L`` (*L* below)
-     - more than 64 lines
-     - csd_path keeps 16 base paths, one per fine row, in a ring where each new base takes the slot of the base 16 rows before it. It builds interval *i* (lines 4i - 2 to 4i + 1) from bases *i* - 1 and *i* only while fewer than 16 bases from base *i* - 1 on have started, and otherwise skips it, because the next base could overwrite base *i* - 1 while the build reads it. The first interval to find the ring full is H/4 - 16 (lines H - 66 to H - 63). The lines of a skipped interval leave at their release times as late lines on both streams, every beat zero and ``tuser[1]`` set, and ``tuser[1]`` stays set to the end of the frame. They go to the map as zero words like any late line, so the frame can still raise ``MAP_DONE``. Every other line leaves whole.
+   * - ``66 P + L`` (*L* below)
+     - 64 lines or more
+     - csd_path keeps 16 base paths, one per fine row, in a ring where each new base takes the slot of the base 16 rows before it. It builds interval *i* (lines 4i - 2 to 4i + 1) from bases *i* - 1 and *i* only while fewer than 16 bases from base *i* - 1 on have started, and otherwise skips it, because the next base could overwrite base *i* - 1 while the build reads it. The first interval to find the ring full is H/4 - 15 (lines H - 62 to H - 59), once the frame's last base has started, and interval H/4 - 16 (lines H - 66 to H - 63) follows once the base of fine row H/4 - 2 starts before it is due. The lines of a skipped interval leave at their release times as late lines on both streams, every beat zero and ``tuser[1]`` set, and ``tuser[1]`` stays set to the end of the frame. They go to the map as zero words like any late line, so the frame can still raise ``MAP_DONE``. Every other line leaves whole.
      - one overrun for every skipped interval, and one late line for each of its lines
 
-*L* is the time from the start of a frame's last camera line to the start of the base of fine row H/4 - 2, which the matching sets. Interval H/4 - 16 is due to be built just after the release time of line H - 71, when both streams have let go of the interval two before it (``design.rst``, path storage), and it is skipped when that base has started by then. ``make top-depth_over_max`` (79 *P*) and ``make top-depth_over_max_band`` (78.2 *P*) run this case at W = 128, P = 512 and frames of 128 lines, where interval 16 must be skipped. No line leaves with a path interpolated from a base that a newer one has overwritten or is writing.
+*L* is the time from the start of a frame's last camera line to the start of its last base path, which the matching sets. Interval H/4 - 15 is due to be built just after the release time of line H - 67, when both streams have let go of the interval two before it (``design.rst``, path storage), and it is skipped when the last base has started by then. The rule counts the last base of a frame as filling the ring although the next base, row 0 of the next frame, comes much later, so it skips one interval more than an overwrite alone would. *L* was measured as 8.2 *P* at W = 128, P = 512 and frames of 128 lines, in earlier runs of ``make top-depth_over_max`` with prints added to csd_path for those runs only, which puts the limit near 74.1 *P*. ``make top-depth_over_max`` runs that case at 79 *P*, where intervals 16 and 17 were skipped in both frames, and ``make top-depth_over_max_band`` at 78.2 *P*, where interval 17 was skipped and interval 16 was built before the last base started. Both tests require interval 17 to be skipped, every late line to lie in a skipped interval and every other line to equal the model. No line leaves with a path interpolated from a base that a newer one has overwritten or is writing.
 
 csd_top shares csd_path, so its eyes send the lines of a skipped interval as late lines too, black and with ``tuser[1]``. At such delays the Y/C ring has lost these camera lines long before, and the eyes would send them black with ``tuser[1]`` anyway.
 

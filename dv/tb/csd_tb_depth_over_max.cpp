@@ -22,15 +22,16 @@ constexpr uint64_t kMapBase1 = 0x1A0000000ull;
 constexpr int kFrames = 2;
 
 // Lines 68 to 127 start while the hold on csd_lbuf is 52 or more lines
-// behind. From about 78.07 P the last base of the frame starts before or
-// during the build of interval 16 (lines 62 to 65), so the ring is full when
-// that interval comes up and csd_path must skip it.
+// behind. The last base of the frame starts about 78.07 P after the release
+// of line 57, when interval 16 is due, so from about 74.1 P it has started
+// before interval 17 (lines 66 to 69) is due. Bases 16 to 31 then fill the
+// ring, and csd_path must skip that interval.
 constexpr int kFirstHeld = 68;
 constexpr int kLbufOverruns = 128 - kFirstHeld;
-constexpr int kMustSkip = 16;
+constexpr int kMustSkip = 17;
 
 // +delay_p=N for another OUT_DELAY in line periods; the checks hold from about
-// 78.07 up to 82
+// 74.1 up to 82
 std::string arg(Env& env, const char* name, const std::string& fallback) {
   const std::string prefix = std::string("+") + name + "=";
   const std::string match = env.context->commandArgsPlusMatch((std::string(name) + "=").c_str());
@@ -265,8 +266,8 @@ int test_depth_over_max(Env& env, Depth& depth) {
   return run_over_max(env, depth, "depth_over_max", "79");
 }
 
-// Just above the limit, where the last base starts within the first cycles
-// of the build of interval 16
+// Where the last base started in the first cycle of the build of interval 16
+// before the ring rule
 int test_depth_over_max_band(Env& env, Depth& depth) {
   return run_over_max(env, depth, "depth_over_max_band", "78.2");
 }

@@ -1049,8 +1049,8 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_map", test_map, "map at W 256 to both buffers with MAP_DONE, then map enable cleared, DMAX 32"},
       {"depth_map_overrun", test_depth_map_overrun, "map at W 256 with WREADY, AWREADY and both held low for 6 to 7 line periods, each hold from the second burst of a line"},
       {"depth_late_path", test_depth_late_path, "OUT_DELAY lowered frame by frame until paths meet the walker's deadline, one cycle in time and one cycle late, with the map and MAP_DONE of late lines"},
-      {"depth_over_max", test_depth_over_max, "two frames of 128 lines at OUT_DELAY 79 P, above OUT_DELAY_MAX, map on, interval 16 skipped"},
-      {"depth_over_max_band", test_depth_over_max_band, "as depth_over_max at 78.2 P, where the last base starts within the build of interval 16"},
+      {"depth_over_max", test_depth_over_max, "two frames of 128 lines at OUT_DELAY 79 P, above OUT_DELAY_MAX, map on, interval 17 skipped"},
+      {"depth_over_max_band", test_depth_over_max_band, "as depth_over_max at 78.2 P, where the last base once started within the build of interval 16"},
       {"depth_axi_order", test_depth_axi_order, "prior and map on at W 256, two frames under a slave that gives WREADY only after the AW handshake, two under one that gives AWREADY only after WVALID and two under one that gives it only after WLAST"},
 #ifdef CSD_TB_LAYOUT
       {"depth_layout", test_depth_layout, "layout build: W 640, FRAME_H 80, P 4115, OUT_DELAY 46 P, map on, slanted planes, occluding box, OFFSET +16, d 63 and depth bars"},
