@@ -436,7 +436,7 @@ An interval is built as soon as both its bases are in and its buffer slot is fre
    * - ``path_synth_avail`` names line 4i + 2
      - 75
 
-Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,915 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
+Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
