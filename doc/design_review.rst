@@ -416,3 +416,8 @@ Found by tests
      - low
      - a take in that cycle is not also a skip, and it marks the checked line as passed when it is that line, as the skip in that cycle did before. A take of the checked line itself can happen only at the checks of lines 0 and 2 and has not been run
      - the last two runs of phase 7 of ``test-synth``, ``cov_synth_take_abort``
+   * - 14
+     - ``csd_depth_top`` at ``OUT_DELAY`` 79 *P* with frames of 128 lines, above ``OUT_DELAY_MAX``. The frame's last base path took the ring slot of base 15 before interval 16 was built, so lines 62 to 65 left with paths from the wrong base and no ``tuser[1]`` of their own. At 78.2 *P* the base started in the first cycle of the build, the interval was built from a half-written slot, and the disparity stream dropped the rest of every frame
+     - high
+     - csd_path builds an interval only while fewer than 16 bases from its first base on have started, and otherwise skips it and counts one overrun. The skipped lines are never reported available, so they leave as late lines with ``tuser[1]``, and the marks of later intervals wait until the renderer has passed them
+     - ``top-depth_over_max`` (79 *P*), ``top-depth_over_max_band`` (78.2 *P*), the ring slot and skipped line assertions of ``csd_path_chk``
