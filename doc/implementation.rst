@@ -161,11 +161,11 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 12,914
      - 65,536
      - +855.8
-     - current
-     - 72,553
-     - 12,631
+     - 04b9d3a
+     - 73,780
+     - 12,765
      - 32,768
-     - +855.2
+     - +712.3
      - current
    * - csd_csr
      - 10,987

@@ -145,11 +145,11 @@ Weaknesses
    * - layout build at the top level
      - ``make top-layout`` and ``make top-depth-layout`` run W = 640 but only 80 lines, on one seed, with every sink ready and no input error or reset. Every sparse row is done at least 10.0 line periods ahead of the schedule, so the local matcher's budget at two lanes is not approached. The specification gives the minimum line period only by its formula (4,115 cycles for this build) and names no renderer lead for this build.
    * - depth build above ``OUT_DELAY_MAX``
-     - The behaviour that ``interface.rst`` gives above about 68 *P* - *W* and 80 *P* comes from reading ``csd_lbuf`` and ``csd_depth_out``. A run at W = 128, P = 512 and frames of 128 lines, with a test added for that run only, sent every line whole at 66 *P*, and at 70 and 79 *P* sent every line whole with ``tuser[1]`` from line 68 and counted 60 and 61 overruns a frame, 60 of them in csd_lbuf and the one more at 79 *P* in csd_path. At 82 *P* the harness's watchdog stopped the run, so the full metadata FIFO has not been run. Line 0 is never lost to a full FIFO within the frame period, because the first 80 lines of a frame fit, but with frames closer than that a lost line 0 would leave its frame without ``tuser[0]``, the map writer could raise MAP_DONE for a map that is not whole, and any lost line shifts the window checks of ``csd_depth_out`` by one line.
+     - The behaviour that ``interface.rst`` gives above about 68 *P* - *W* and 80 *P* comes from reading csd_lbuf and csd_depth_out. At W = 128, P = 512 and 128 lines, ``top-depth_over_max`` (79 *P*) counts 60 csd_lbuf overruns a frame plus one per skipped interval. At 82 *P* the watchdog stopped an earlier run, so the full metadata FIFO and a lost line 0 (a frame without ``tuser[0]``, and possibly MAP_DONE for a map that is not whole) have not been run.
    * - ``top-depth_over_max``
-     - The test runs two frames of 128 lines at W = 128, P = 512 and 79 *P*, on one scene and one seed. Lines 62 to 65 leave whole but with paths from the wrong base and no ``tuser[1]`` of their own, because the 16-slot base ring of csd_path lets the frame's last base overwrite base 15 (``interface.rst``). The limit 70 *P* + *L* rests on *L* = 8.2 *P*, measured on that scene only, and in a band of 67 cycles just above it (78.07 to 78.2 *P* there) the interval is built from a half-written slot and the disparity stream drops the rest of every frame, which only a run of the same test at 78.2 *P* showed and no committed test covers. Whether ``csd_top`` shows the same overrun of the base ring above the maximum was not looked at.
+     - ``top-depth_over_max`` (79 *P*) and ``top-depth_over_max_band`` (78.2 *P*) each run two frames of 128 lines on one scene and one seed. The ring rule of csd_path also skips interval H/4 - 15 once the frame's last base has started, one interval more than an overwrite needs, and the 74.1 *P* limit rests on L = 8.2 *P* from older runs. ``csd_top`` is not run above the ring limit, and ``test-csd_path`` never fills the ring.
    * - ``csd_depth_out`` late paths
-     - ``top-depth_late_path`` reaches the walker's deadline only with ``OUT_DELAY`` below the specification's minimum of 46 *P*, and holds the boundary on one scene and one seed. From 41.4 *P* up the first line of every interval gets its path exactly 2,357 cycles before its deadline at W = 128 and P = 512, because the interval buffer holds two intervals and an interval is built only after the command reader has read the last line of the interval two before it (``design.rst``, path storage), and from 36.8 *P* down the matching decides the path time, where the latest line needed 16,923 cycles (33.05 *P*) at line 18. The test fills each map buffer before a frame writes it, and checks that every word of a late line is zero and that MAP_DONE is raised exactly for the frames whose lines were all written whole, late lines included. Frames 5 and 6, with 1 and 6 late lines, raised MAP_DONE, as did every other frame. The test fails if no frame with late lines was written whole.
+     - ``top-depth_late_path`` reaches the walker's deadline only with ``OUT_DELAY`` below the minimum of 46 *P*, on one scene and one seed. Why the path time follows ``OUT_DELAY`` is explained in ``design.rst`` (path storage). The latest line needed 16,976 cycles (33.16 *P*) at line 18. Frames 5 and 6, with 2 and 6 late lines, were written whole and raised MAP_DONE, and the test fails if no frame with late lines is written whole.
    * - ``csd_tstore`` under ``rst_n``
      - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
