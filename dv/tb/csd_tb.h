@@ -250,6 +250,10 @@ class Dram {
   bool error_active = false;
   bool write_error_active = false;
   uint64_t base[2] = {0, 0};
+  // BVALID stays low while the next response is that of the burst at this address
+  uint64_t hold_b_addr = ~uint64_t{0};
+  uint64_t last_ar_addr = 0;  // address and cycle of the last AR handshake
+  uint64_t last_ar_cycle = 0;
 
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
   uint64_t early_beats = 0;  // W beats accepted before their burst's AW
@@ -263,6 +267,9 @@ class Dram {
   }
   int prior_row(uint64_t addr, int* buffer) const;
   uint8_t peek(uint64_t addr) const;
+  bool response_next(uint64_t addr) const { return !bresp_.empty() && bresp_.front().addr == addr; }
+  // Every queued read answered from this cycle on at the latest, in order
+  void answer_reads_by(uint64_t when);
 
  private:
   struct Burst {
@@ -424,6 +431,10 @@ class Env {
 };
 
 extern Env* g_env;
+
+// Model transactions of one stage in the shape of the stage records
+std::vector<Tx> model_stage_tx(const csd::FrameResult& res, int stage);
+bool same_tx(const Tx& a, const Tx& b);
 
 // Named tests
 using TestFn = int (*)(Env&);

@@ -113,6 +113,10 @@ bool same(const Tx& a, const Tx& b) {
 
 }  // namespace
 
+std::vector<Tx> model_stage_tx(const csd::FrameResult& res, int stage) { return model_tx(res, stage); }
+
+bool same_tx(const Tx& a, const Tx& b) { return same(a, b); }
+
 bool Env::compare_frames() {
   std::printf("stage comparison (fields: ");
   for (int stage = 0; stage < ST_COUNT; ++stage) {

@@ -267,6 +267,14 @@ void Dram::reset() {
   prev_aw_wait_ = prev_w_wait_ = prev_ar_wait_ = false;
 }
 
+void Dram::answer_reads_by(uint64_t when) {
+  for (auto& queue : reads_) {
+    for (Burst& burst : queue) {
+      burst.ready_at = std::min(burst.ready_at, when);
+    }
+  }
+}
+
 int Dram::prior_row(uint64_t addr, int* buffer) const {
   for (int b = 0; b < 2; ++b) {
     const uint64_t size = static_cast<uint64_t>(kPriorStride) * (kBuildH / 4);
@@ -320,7 +328,8 @@ void Dram::drive(Env& env) {
   dut->axi_wready = w_ready_;
   dut->axi_arready = ar_ready_;
 
-  const bool bvalid = !in_reset && !bresp_.empty() && bresp_.front().ready_at <= env.cycle;
+  const bool bvalid = !in_reset && !bresp_.empty() && bresp_.front().ready_at <= env.cycle &&
+                      bresp_.front().addr != hold_b_addr;
   dut->axi_bvalid = bvalid;
   dut->axi_bid = bvalid ? bresp_.front().id : 0;
   dut->axi_bresp = bvalid ? bresp_.front().resp : 0;
@@ -485,6 +494,8 @@ void Dram::sample(Env& env) {
       b.resp = 2;
     }
     b.ready_at = env.cycle + latency;
+    last_ar_addr = b.addr;
+    last_ar_cycle = env.cycle;
     auto& queue = reads_[b.id];
     if (!queue.empty()) {
       b.ready_at = std::max(b.ready_at, queue.back().ready_at);
