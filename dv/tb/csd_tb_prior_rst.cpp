@@ -556,11 +556,11 @@ int test_rst_axi_prior_row(Env& env) {
 
 // A prior read issued before rst_n and answered after it. Frame 2 reads row 1
 // of buffer 1, the slave holds that answer, and rst_n cuts the frame. The
-// slave, which aresetn alone resets, answers the held read only when the
-// second frame of the new pipeline reads row 1 of buffer 0, and before that
-// read. The held row is overwritten with "no sample" bytes first, so an
-// answer taken for a row of the new pipeline would take that row's prior
-// away. The frame must use the prior of the frame before it whole.
+// slave, which aresetn alone resets, answers the held read just before the
+// first read of the new pipeline, so that an answer taken for a row of the
+// new pipeline would take the place of that row or shift every later row by
+// one. The held row is overwritten with "no sample" bytes first. Frame 4, the
+// second after rst_n, must use the prior of frame 3 whole.
 int test_rst_pipe_late_read(Env& env) {
   constexpr int kRow = 1;
   std::map<int, FramePlan> special;
@@ -588,40 +588,37 @@ int test_rst_pipe_late_read(Env& env) {
   }
   env.dram.late_active = false;
   const uint64_t stale_cycle = env.dram.last_ar_cycle;
-  if (!run_to_cycle(env, env.plans[2].start + 2ull * cfg.period)) {
+  if (!run_to_cycle(env, env.plans[2].start + 2ull * cfg.period + 30)) {
     return env.finish("rst_pipe_late_read");
   }
   env.assert_rst(0, true);
   env.run(kResetCycles);
   env.assert_rst(0, false);
   const uint64_t release = env.cycle;
-  const uint64_t reads_at_release = env.dram.reads;
 
-  const uint64_t new_addr = row_addr(env, 0, kRow);
-  if (!env.run_until(
-          [&]() { return env.dram.last_ar_cycle >= release && env.dram.last_ar_addr == new_addr; },
-          env.plans[5].start - env.cycle, "the read of prior row 1 in the second frame after rst_n")) {
+  if (!env.run_until([&]() { return env.dram.last_ar_cycle >= release; },
+                     env.plans[5].start - env.cycle, "the first prior read after rst_n")) {
     return env.finish("rst_pipe_late_read");
   }
+  const uint64_t new_addr = env.dram.last_ar_addr;
   const uint64_t new_cycle = env.dram.last_ar_cycle;
+  int new_buffer = -1;
+  const int new_row = env.dram.prior_row(new_addr, &new_buffer);
   const uint64_t beats_before = env.dram.read_beats;
   for (int byte = 0; byte < kPriorStride; byte += 16) {
     env.dram.mem[stale_addr + byte].assign(16, 0xFF);
   }
   env.dram.answer_reads_by(env.cycle + 1);
-  std::printf("read of buffer 1 row %d in cycle %llu, rst_n low in cycles %llu to %llu, %llu reads "
-              "after the release up to the read of buffer 0 row %d in cycle %llu (frame 4 starts "
-              "in cycle %llu), every held read answered from cycle %llu\n",
+  std::printf("read of buffer 1 row %d in cycle %llu, rst_n low in cycles %llu to %llu, first read "
+              "after it of buffer %d row %d in cycle %llu (frames 3 and 4 start in cycles %llu and "
+              "%llu), every held read answered from cycle %llu\n",
               kRow, static_cast<unsigned long long>(stale_cycle),
               static_cast<unsigned long long>(release - kResetCycles),
-              static_cast<unsigned long long>(release - 1),
-              static_cast<unsigned long long>(env.dram.reads - reads_at_release), kRow,
+              static_cast<unsigned long long>(release - 1), new_buffer, new_row,
               static_cast<unsigned long long>(new_cycle),
+              static_cast<unsigned long long>(env.plans[3].start),
               static_cast<unsigned long long>(env.plans[4].start),
               static_cast<unsigned long long>(env.cycle + 1));
-  if (new_cycle < env.plans[4].start) {
-    env.fail("buffer 0 row %d was read before frame 4, the second frame after rst_n, started", kRow);
-  }
 
   env.stream(static_cast<uint64_t>(cfg.out_delay) + 40ull * cfg.period);
   env.run(64);
