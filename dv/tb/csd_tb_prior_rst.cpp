@@ -419,6 +419,15 @@ int test_rst_axi_prior_row(Env& env) {
       break;
     }
     const int parity = env.frames[k].parity;
+    size_t cursor = env.stage_tx[ST_DENSE].size();
+    // New records only, so that a wait does not rescan the whole list every cycle
+    auto scan = [&](int row, const std::function<bool(const Tx&)>& want) {
+      const int index = find_dense(env, cursor, k, row, want);
+      if (index < 0) {
+        cursor = env.stage_tx[ST_DENSE].size();
+      }
+      return index;
+    };
     for (const auto& entry : snapshot(env, parity, rows)) {
       env.dram.mem[entry.first].assign(16, kFill);
     }
@@ -430,7 +439,7 @@ int test_rst_axi_prior_row(Env& env) {
       int index = -1;
       if (!env.run_until(
               [&]() {
-                index = find_dense(env, 0, k, hit.row - 1, [](const Tx& tx) { return tx.last; });
+                index = scan(hit.row - 1, [](const Tx& tx) { return tx.last; });
                 return index >= 0;
               },
               static_cast<uint64_t>(4 * hit.row + 40) * cfg.period, "the prior row before the cut")) {
@@ -453,12 +462,15 @@ int test_rst_axi_prior_row(Env& env) {
       env.fail("frame %d: prior row %d began before the fall of aresetn", k, hit.row);
       break;
     }
+    cursor = env.stage_tx[ST_DENSE].size();
     const Snapshot other = snapshot(env, 1 - parity, rows);
     env.assert_rst(1, true);
     int col0 = -1;
     if (!env.run_until(
             [&]() {
-              col0 = find_dense(env, 0, k, hit.row, [](const Tx& tx) { return tx.col == 0; });
+              if (col0 < 0) {
+                col0 = scan(hit.row, [](const Tx& tx) { return tx.col == 0; });
+              }
               return col0 >= 0 && env.cycle >= fall + 8;
             },
             8ull * cfg.period, "column 0 of the prior row")) {
