@@ -101,8 +101,9 @@ bool run_to_cycle(Env& env, uint64_t when) {
 }
 
 bool wait_sof(Env& env, int frame) {
+  const uint64_t due = env.plans[frame].start + 4ull * env.cfg.period;
   return env.run_until([&]() { return static_cast<int>(env.frames.size()) > frame; },
-                       200ull * env.cfg.period, "a start of frame");
+                       due > env.cycle ? due - env.cycle : 1, "a start of frame");
 }
 
 uint64_t row_addr(const Env& env, int parity, int row) {
@@ -277,8 +278,15 @@ void check_frame_in_reset(Env& env, size_t frame) {
       matched = static_cast<int>(c);
     }
   }
+  // Not allowed, printed to show what the frame did: no prior at all
+  const csd::FrameResult none = model_variant(env, frame, [&](size_t f, csd::FrameCtl& ctl) {
+    if (f + 1 == frame) {
+      ctl.prior_write_failed = true;
+    }
+  });
   std::printf("frame %zu: stage beats differing from the model with no prior in rows {}, {0} and "
-              "{0, 1}:%s\n", frame, seen.c_str());
+              "{0, 1}:%s, and with no prior at all: %d\n", frame, seen.c_str(),
+              rtl_diff(env, frame, none));
   if (matched < 0) {
     env.fail("frame %zu, started inside aresetn, matches the model with none of the allowed sets "
              "of rows without a prior", frame);
