@@ -503,6 +503,8 @@ Frame parameter sets
 
 At each input start of frame, csd_csr copies the software registers into the parameter set of that frame's parity. Every unit uses the set of the frame it is working on, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values.
 
+The measured registers live on the register side too. csd_csr copies csd_in's line period when csd_in flags a new measurement and the pipeline is not quiescing, and it computes ``OUT_DELAY_MAX`` and ``DELAY_OVER`` from that copy, so they survive ``rst_n`` alone and return to 0 with ``presetn``. ``FRAME_COUNT`` is kept there as well and restarts while the pipeline quiesces. ``CTRL`` map enable exists only where the top sets csd_csr's ``HAS_MAP`` parameter, which ``csd_depth_top`` does and ``csd_top`` does not.
+
 Schedule and budgets
 --------------------
 
@@ -873,7 +875,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
      - csd_in, every unit that counts frames
      - flops
      - logic
-   * - ``in_all_now``, ``in_csr_period``
+   * - ``in_all_now``, ``in_csr_period`` and its valid
      - csd_in, csd_synth, csd_depth_out and csd_csr
      - flops
      - logic

@@ -416,3 +416,8 @@ Found by tests
      - low
      - a take in that cycle is not also a skip, and it marks the checked line as passed when it is that line, as the skip in that cycle did before. A take of the checked line itself can happen only at the checks of lines 0 and 2 and has not been run
      - the last two runs of phase 7 of ``test-synth``, ``cov_synth_take_abort``
+   * - 14
+     - on ``csd_top`` a write of 0x3 to ``CTRL`` read back 0x3 where bit 1 holds no field and must read 0. ``rst_n`` alone cleared ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER``, which must keep their values, and ``presetn`` alone left ``LINE_PERIOD`` at 512, ``FRAME_COUNT`` at 1 and ``STATUS`` at 0x1 where every register returns to 0
+     - low
+     - csd_csr has a ``HAS_MAP`` parameter, set by each top, and keeps map enable at 0 without the map. The line period is copied into a presetn-domain register when csd_in reports a new measurement outside a pipeline reset, and the delay limit and ``DELAY_OVER`` are computed from that copy. ``FRAME_COUNT`` and the gate of ``STATUS`` bit 1 sit in the presetn domain and restart on the pipeline's quiesce
+     - ``top-reg_access``, ``top-reg_measured``, ``top-depth_reg_measured``, ``test-csd_csr`` (both values of ``HAS_MAP``)

@@ -220,7 +220,7 @@ Line errors count once per camera line affected, so a line short on both cameras
 
 FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build), ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
 
-``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408.
+``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408. After ``presetn`` the first new period is checked against ``OUT_DELAY`` and ``FRAME_W`` as they stand then, so ``DELAY_OVER`` and its interrupt rise again when the reset ``OUT_DELAY`` is above the new maximum and software has not written a smaller one before the next camera line.
 
 Depth build
 -----------

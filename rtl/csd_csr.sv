@@ -4,12 +4,16 @@
 // parameter set of a frame's parity at the input start of frame, and the two
 // sets are reset by rst_n. Unit events are registered, counted per kind over all
 // sources in a second stage and added in a third, so an event always lands
-// after a clearing write in the same cycle. Read data and pslverr are
-// registered in the APB setup phase and presented in the access phase.
+// after a clearing write in the same cycle. The measured registers are held in
+// the presetn domain too, so they survive rst_n alone. Read data and pslverr
+// are registered in the APB setup phase and presented in the access phase.
 
 module csd_csr
   import csd_pkg::*;
-(
+#(
+    // CTRL map enable exists only in a build with the DRAM map
+    parameter bit HAS_MAP = 1'b1
+) (
     input logic clk,
     input logic rst_n,
     input logic pipe_quiesce,
@@ -35,6 +39,7 @@ module csd_csr
     input logic                in_all_sof_valid,
     input logic                in_all_sof_frame,
     input logic     [TS_W-1:0] in_csr_period,
+    input logic                in_csr_period_valid,
     input logic                interest_csr_mask_on,
     input csd_evt_t            unit_csr_evt        [EVT_SRC],
 
@@ -212,9 +217,15 @@ module csd_csr
   logic                                                     delay_over_q;
   logic                                                     delay_over_rise_q;
 
+  // Measured values
+  logic        [      TS_W-1:0]                             line_period_q;
+  logic                                                     period_load;
+  logic                                                     frame_start;
+  logic        [      TS_W-1:0]                             frame_count_q;
+  logic                                                     mask_known_q;
+
   // Frame side
   csd_params_t                                              params_q          [      2];
-  logic        [      TS_W-1:0]                             frame_count_q;
 
   // APB access
   // pready rises one cycle after the register reset ends, so an access that started
@@ -242,7 +253,7 @@ module csd_csr
     case (paddr)
       REG_ID: rd_value = CSD_ID;
       REG_CTRL: rd_value = 32'({cfg_q.map_en, cfg_q.prior_en});
-      REG_STATUS: rd_value = 32'({interest_csr_mask_on, delay_over_q});
+      REG_STATUS: rd_value = 32'({interest_csr_mask_on && mask_known_q, delay_over_q});
       REG_FRAME_W: rd_value = 32'(cfg_q.frame_w);
       REG_FRAME_H: rd_value = 32'(cfg_q.frame_h);
       REG_OFFSET: rd_value = 32'(cfg_q.offset);
@@ -263,7 +274,7 @@ module csd_csr
       REG_MAP_BASE0_HI: rd_value = 32'(cfg_q.map_base0[BASE_W-1:20]);
       REG_MAP_BASE1_LO: rd_value = {cfg_q.map_base1[19:0], 12'h000};
       REG_MAP_BASE1_HI: rd_value = 32'(cfg_q.map_base1[BASE_W-1:20]);
-      REG_LINE_PERIOD: rd_value = in_csr_period;
+      REG_LINE_PERIOD: rd_value = line_period_q;
       REG_OUT_DELAY_MAX: rd_value = delay_max_q;
       REG_FRAME_COUNT: rd_value = frame_count_q;
       REG_IRQ_STATUS: rd_value = 32'(irq_status_q);
@@ -305,7 +316,7 @@ module csd_csr
       case (paddr)
         REG_CTRL: begin
           cfg_d.prior_en = wr_value[0];
-          cfg_d.map_en   = wr_value[1];
+          cfg_d.map_en   = HAS_MAP && wr_value[1];
         end
         REG_FRAME_W: cfg_d.frame_w = wr_value[XW-1:0];
         REG_FRAME_H: cfg_d.frame_h = wr_value[LINE_W-1:0];
@@ -462,6 +473,19 @@ module csd_csr
     end
   end
 
+  // Line period
+  // A new period is taken only while the pipeline is out of reset and not
+  // quiescing, so rst_n leaves the last measurement in place.
+  assign period_load = in_csr_period_valid && !pipe_quiesce;
+
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      line_period_q <= '0;
+    end else if (period_load) begin
+      line_period_q <= in_csr_period;
+    end
+  end
+
   // Delay limit 50 P - W - 64, as 48 P + (2 P - (W + 64))
   assign delay_over_d = measured_q && (TS_W'(cfg_q.out_delay) > delay_max_q);
 
@@ -479,9 +503,9 @@ module csd_csr
       delay_over_rise_q <= 1'b0;
     end else begin
       width_plus_q <= ODM_W'(cfg_q.frame_w) + ODM_W'(64);
-      period_x48_s1 <= (ODM_W'(in_csr_period) << 5) + (ODM_W'(in_csr_period) << 4);
-      period_x2_less_s1 <= (ODM_W'(in_csr_period) << 1) - width_plus_q;
-      measured_s1 <= (in_csr_period != '0);
+      period_x48_s1 <= (ODM_W'(line_period_q) << 5) + (ODM_W'(line_period_q) << 4);
+      period_x2_less_s1 <= (ODM_W'(line_period_q) << 1) - width_plus_q;
+      measured_s1 <= (line_period_q != '0);
       delay_limit_s2 <= period_x48_s1 + period_x2_less_s1;
       measured_s2 <= measured_s1;
       if (!measured_s2 || delay_limit_s2[ODM_W-1]) begin
@@ -531,12 +555,27 @@ module csd_csr
 
   assign csr_all_params = params_q;
 
-  // Input frames since rst_n
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  // Input frames since rst_n or presetn
+  // The count sits in the presetn domain and restarts on pipe_quiesce, which
+  // covers the whole of a pipeline reset. STATUS bit 1 stays 0 after presetn
+  // until a frame starts, because csd_interest keeps its mask through presetn.
+  assign frame_start = in_all_sof_valid && !pipe_quiesce;
+
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       frame_count_q <= '0;
-    end else if (in_all_sof_valid && !pipe_quiesce) begin
+    end else if (pipe_quiesce) begin
+      frame_count_q <= '0;
+    end else if (frame_start) begin
       frame_count_q <= frame_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      mask_known_q <= 1'b0;
+    end else if (frame_start) begin
+      mask_known_q <= 1'b1;
     end
   end
 

@@ -110,6 +110,7 @@ module csd_depth_top
   csd_frame_end_t                         in_all_eof;
   logic            [  TS_W-1:0]           in_all_now;
   logic            [  TS_W-1:0]           in_csr_period;
+  logic                                   in_csr_period_valid;
 
   // Line buffers
   logic                                   lbuf_all_line_valid;
@@ -200,31 +201,32 @@ module csd_depth_top
   );
 
   csd_in u_in (
-      .clk               (clk),
-      .rst_n             (pipe_rst_n),
-      .caml_tvalid       (caml_tvalid),
-      .caml_tready       (caml_tready),
-      .caml_tdata        (caml_tdata),
-      .caml_tuser        (caml_tuser),
-      .caml_tlast        (caml_tlast),
-      .camr_tvalid       (camr_tvalid),
-      .camr_tready       (camr_tready),
-      .camr_tdata        (camr_tdata),
-      .camr_tuser        (camr_tuser),
-      .camr_tlast        (camr_tlast),
-      .csr_all_params    (csr_all_params),
-      .in_lbuf_pix_valid (in_lbuf_pix_valid),
-      .in_lbuf_pix       (in_lbuf_pix),
-      .in_lbuf_line_valid(in_lbuf_line_valid),
-      .in_lbuf_line      (in_lbuf_line),
-      .in_all_sof_valid  (in_all_sof_valid),
-      .in_all_sof_frame  (in_all_sof_frame),
-      .in_all_eof_valid  (in_all_eof_valid),
-      .in_all_eof        (in_all_eof),
-      .in_all_now        (in_all_now),
-      .in_csr_period     (in_csr_period),
-      .in_csr_evt        (unit_csr_evt[EVT_IN]),
-      .in_csr_evt_r      (unit_csr_evt[EVT_IN_R])
+      .clk                (clk),
+      .rst_n              (pipe_rst_n),
+      .caml_tvalid        (caml_tvalid),
+      .caml_tready        (caml_tready),
+      .caml_tdata         (caml_tdata),
+      .caml_tuser         (caml_tuser),
+      .caml_tlast         (caml_tlast),
+      .camr_tvalid        (camr_tvalid),
+      .camr_tready        (camr_tready),
+      .camr_tdata         (camr_tdata),
+      .camr_tuser         (camr_tuser),
+      .camr_tlast         (camr_tlast),
+      .csr_all_params     (csr_all_params),
+      .in_lbuf_pix_valid  (in_lbuf_pix_valid),
+      .in_lbuf_pix        (in_lbuf_pix),
+      .in_lbuf_line_valid (in_lbuf_line_valid),
+      .in_lbuf_line       (in_lbuf_line),
+      .in_all_sof_valid   (in_all_sof_valid),
+      .in_all_sof_frame   (in_all_sof_frame),
+      .in_all_eof_valid   (in_all_eof_valid),
+      .in_all_eof         (in_all_eof),
+      .in_all_now         (in_all_now),
+      .in_csr_period      (in_csr_period),
+      .in_csr_period_valid(in_csr_period_valid),
+      .in_csr_evt         (unit_csr_evt[EVT_IN]),
+      .in_csr_evt_r       (unit_csr_evt[EVT_IN_R])
   );
 
   // Only csd_lmatch reads camera lines here, as 8-bit luma, so the line buffers
@@ -468,7 +470,9 @@ module csd_depth_top
       .tstore_csr_evt           (unit_csr_evt[EVT_TSTORE])
   );
 
-  csd_csr u_csr (
+  csd_csr #(
+      .HAS_MAP(1'b1)
+  ) u_csr (
       .clk                 (clk),
       .rst_n               (pipe_rst_n),
       .pipe_quiesce        (pipe_quiesce),
@@ -487,6 +491,7 @@ module csd_depth_top
       .in_all_sof_valid    (in_all_sof_valid),
       .in_all_sof_frame    (in_all_sof_frame),
       .in_csr_period       (in_csr_period),
+      .in_csr_period_valid (in_csr_period_valid),
       .interest_csr_mask_on(interest_csr_mask_on),
       .unit_csr_evt        (unit_csr_evt),
       .csr_all_params      (csr_all_params),

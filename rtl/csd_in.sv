@@ -43,6 +43,7 @@ module csd_in
     output csd_frame_end_t            in_all_eof,
     output logic           [TS_W-1:0] in_all_now,
     output logic           [TS_W-1:0] in_csr_period,
+    output logic                      in_csr_period_valid,
 
     // Events: overruns, frames closed by missing lines and left camera line
     // errors on the first source, right camera line errors on the second
@@ -88,6 +89,7 @@ module csd_in
   logic           [    TS_W-1:0]       last_start_q;
   logic                                start_seen_q;
   logic           [    TS_W-1:0]       period_q;
+  logic                                period_valid_q;
 
   // Timestamp queue
   logic                                ts_push;
@@ -235,6 +237,15 @@ module csd_in
       if (start_seen_q) begin
         period_q <= now_s1 - last_start_q;
       end
+    end
+  end
+
+  // One cycle per new period, with period_q already updated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_valid_q <= 1'b0;
+    end else begin
+      period_valid_q <= cam_start[CAM_L] && start_seen_q;
     end
   end
 
@@ -571,6 +582,7 @@ module csd_in
   assign in_all_eof = eof_s4;
   assign in_all_now = now_q;
   assign in_csr_period = period_q;
+  assign in_csr_period_valid = period_valid_q;
   assign in_csr_evt = evt_s1;
   assign in_csr_evt_r = evt_r_s1;
 

@@ -1,7 +1,10 @@
 // csd_csr unit testbench: APB master, event sources and a register model
 
-module tb_csd_csr;
+module tb_csd_csr
   import csd_pkg::*;
+#(
+    parameter bit HAS_MAP = 1'b1
+);
 
   typedef enum int {
     ACC_RO,
@@ -37,6 +40,7 @@ module tb_csd_csr;
   logic                   in_all_sof_valid;
   logic                   in_all_sof_frame;
   logic        [TS_W-1:0] in_csr_period;
+  logic                   in_csr_period_valid;
   logic                   interest_csr_mask_on;
   csd_evt_t               unit_csr_evt         [EVT_SRC];
   csd_params_t            csr_all_params       [      2];
@@ -60,7 +64,9 @@ module tb_csd_csr;
     cyc <= cyc + 1;
   end
 
-  csd_csr dut (
+  csd_csr #(
+      .HAS_MAP(HAS_MAP)
+  ) dut (
       .clk                 (clk),
       .rst_n               (rst_n),
       .pipe_quiesce        (pipe_quiesce),
@@ -79,6 +85,7 @@ module tb_csd_csr;
       .in_all_sof_valid    (in_all_sof_valid),
       .in_all_sof_frame    (in_all_sof_frame),
       .in_csr_period       (in_csr_period),
+      .in_csr_period_valid (in_csr_period_valid),
       .interest_csr_mask_on(interest_csr_mask_on),
       .unit_csr_evt        (unit_csr_evt),
       .csr_all_params      (csr_all_params),
@@ -110,7 +117,7 @@ module tb_csd_csr;
 
   task automatic build_table();
     add_reg(12'h000, "ID", ACC_RO, 32'h4353_0100, '0);
-    add_reg(12'h004, "CTRL", ACC_RW, 0, 32'h3);
+    add_reg(12'h004, "CTRL", ACC_RW, 0, HAS_MAP ? 32'h3 : 32'h1);
     add_reg(12'h008, "STATUS", ACC_RO, 0, '0);
     add_reg(12'h010, "FRAME_W", ACC_RW, W_MAX, ones($clog2(W_MAX + 1)));
     add_reg(12'h014, "FRAME_H", ACC_RW, H_MAX, ones($clog2(H_MAX + 1)));
@@ -277,6 +284,15 @@ module tb_csd_csr;
     in_all_sof_valid = 1'b0;
   endtask
 
+  // A new line period from csd_in
+  task automatic measure(input logic [TS_W-1:0] period);
+    @(negedge clk);
+    in_csr_period = period;
+    in_csr_period_valid = 1'b1;
+    @(negedge clk);
+    in_csr_period_valid = 1'b0;
+  endtask
+
   task automatic pulse_events(input csd_evt_t evt[EVT_SRC]);
     @(negedge clk);
     for (int source = 0; source < EVT_SRC; source++) begin
@@ -304,7 +320,7 @@ module tb_csd_csr;
     p.mask_max = CNT_W'(value[12'h034]);
     p.out_delay = DLY_W'(value[12'h038]);
     p.prior_en = value[12'h004][0];
-    p.map_en = value[12'h004][1];
+    p.map_en = HAS_MAP && value[12'h004][1];
     p.prior_base0 = {value[12'h044][7:0], value[12'h040]};
     p.prior_base1 = {value[12'h04C][7:0], value[12'h048]};
     p.map_base0 = {value[12'h054][7:0], value[12'h050]};
@@ -378,6 +394,7 @@ module tb_csd_csr;
     in_all_sof_valid = 1'b0;
     in_all_sof_frame = 1'b0;
     in_csr_period = '0;
+    in_csr_period_valid = 1'b0;
     interest_csr_mask_on = 1'b0;
     hook_sof = 1'b0;
     hook_overrun_sources = 0;
@@ -536,14 +553,12 @@ module tb_csd_csr;
       end
     end
     foreach (regs[i]) begin
-      if (regs[i].name != "FRAME_COUNT") begin
-        expect_read(regs[i].name, regs[i].reset);
-      end
+      expect_read(regs[i].name, regs[i].reset);
     end
-    expect_read("FRAME_COUNT", 5);
     sof(1'b0);
     check_params(0, reset_set, "first sof after presetn");
     check_params(1, set_b, "first sof after presetn, other set");
+    expect_read("FRAME_COUNT", 1);
 
     // rst_n alone resets the sets and the frame count, registers stay
     apb_write(addr_of("FRAME_H"), 32'd48);
@@ -660,13 +675,13 @@ module tb_csd_csr;
     apb_write(addr_of("IRQ_ENABLE"), 32'h0);
 
     // Line period, delay limit and DELAY_OVER (W from the register)
-    in_csr_period = 3148;
+    measure(3148);
     repeat (8) @(negedge clk);
     expect_read("LINE_PERIOD", 3148);
     expect_read("OUT_DELAY_MAX", 50 * 3148 - W_MAX - 64);
     expect_read("STATUS", 0);
     expect_read("IRQ_STATUS", 0);
-    in_csr_period = 3000;
+    measure(3000);
     repeat (8) @(negedge clk);
     expect_read("OUT_DELAY_MAX", 50 * 3000 - W_MAX - 64);
     expect_read("STATUS", 1);
@@ -679,13 +694,13 @@ module tb_csd_csr;
     repeat (8) @(negedge clk);
     expect_read("OUT_DELAY_MAX", 50 * 3000 - 32 - 64);
     expect_read("STATUS", 0);
-    in_csr_period = 1;
+    measure(1);
     repeat (8) @(negedge clk);
     expect_read("OUT_DELAY_MAX", 0);
-    in_csr_period = 32'd100_000_000;
+    measure(32'd100_000_000);
     repeat (8) @(negedge clk);
     expect_read("OUT_DELAY_MAX", 32'hFFFF_FFFF);
-    in_csr_period = 0;
+    measure(0);
     repeat (8) @(negedge clk);
     expect_read("OUT_DELAY_MAX", 0);
     expect_read("STATUS", 0);
@@ -694,6 +709,66 @@ module tb_csd_csr;
     interest_csr_mask_on = 1'b0;
     apb_write(addr_of("FRAME_W"), W_MAX);
     apb_write(addr_of("OUT_DELAY"), 151104);
+
+    // Measured values through rst_n alone and presetn alone
+    // A period is taken only with its valid, and not while the pipeline
+    // quiesces. At P 3000 the reset OUT_DELAY is above the limit.
+    in_csr_period = 2000;
+    repeat (8) @(negedge clk);
+    expect_read("LINE_PERIOD", 0);
+    measure(3000);
+    repeat (8) @(negedge clk);
+    expect_read("LINE_PERIOD", 3000);
+    expect_read("STATUS", 1);
+    apb_write(addr_of("IRQ_STATUS"), 32'hF);
+    sof(1'b0);
+    interest_csr_mask_on = 1'b1;
+    expect_read("STATUS", 3);
+    expect_read("FRAME_COUNT", 1);
+    fork
+      pipeline_reset(10);
+      begin
+        repeat (2) @(negedge clk);
+        measure(2000);
+        sof(1'b1);
+      end
+    join
+    interest_csr_mask_on = 1'b0;
+    in_csr_period = '0;
+    repeat (8) @(negedge clk);
+    expect_read("LINE_PERIOD", 3000);
+    expect_read("OUT_DELAY_MAX", 50 * 3000 - W_MAX - 64);
+    expect_read("STATUS", 1);
+    expect_read("FRAME_COUNT", 0);
+    expect_read("IRQ_STATUS", 0);
+    sof(1'b0);
+    interest_csr_mask_on = 1'b1;
+    expect_read("STATUS", 3);
+    expect_read("FRAME_COUNT", 1);
+    register_reset(10);
+    repeat (8) @(negedge clk);
+    foreach (regs[i]) begin
+      expect_read(regs[i].name, regs[i].reset);
+    end
+    measure(3148);
+    repeat (8) @(negedge clk);
+    expect_read("LINE_PERIOD", 3148);
+    expect_read("OUT_DELAY_MAX", 50 * 3148 - W_MAX - 64);
+    expect_read("STATUS", 0);
+    sof(1'b1);
+    expect_read("STATUS", 2);
+    expect_read("FRAME_COUNT", 1);
+    interest_csr_mask_on = 1'b0;
+    measure(3000);
+    repeat (8) @(negedge clk);
+    expect_read("STATUS", 1);
+    expect_read("IRQ_STATUS", 32'h8);
+    apb_write(addr_of("IRQ_STATUS"), 32'hF);
+    measure(0);
+    pipeline_reset(10);
+    repeat (8) @(negedge clk);
+    expect_read("STATUS", 0);
+    expect_read("FRAME_COUNT", 0);
 
     // Statistics per parity, latched at the start of frame n + 2
     sof(1'b0);

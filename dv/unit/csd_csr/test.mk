@@ -1,4 +1,4 @@
-# csd_csr unit test, run from the repository root
+# csd_csr unit test, run from the repository root, with and without the map
 CSD_CSR_BUILD := build/in_csr/csd_csr
 UNIT_TESTS += test-csd_csr
 
@@ -7,18 +7,21 @@ CSD_CSR_SRCS := rtl/csd_pkg.sv rtl/csd_csr.sv rtl/csd_csr_chk.sv dv/unit/csd_csr
 .PHONY: test-csd_csr
 
 test-csd_csr:
-	@mkdir -p $(CSD_CSR_BUILD)
 	@status=0; \
-	verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -DCSD_CFG_TEST --timescale 1ns/1ps \
-	  --top-module tb_csd_csr --Mdir $(CSD_CSR_BUILD) -o tb $(CSD_CSR_SRCS) > $(CSD_CSR_BUILD)/build.log 2>&1 || status=1; \
-	if [ $$status -ne 0 ]; then \
-	  tail -30 $(CSD_CSR_BUILD)/build.log; \
-	else \
-	  $(CSD_CSR_BUILD)/tb > $(CSD_CSR_BUILD)/run.log 2>&1; \
-	  grep -q '^PASS tb_csd_csr' $(CSD_CSR_BUILD)/run.log || status=1; \
-	  grep -q -E '(^FAIL|%Error)' $(CSD_CSR_BUILD)/run.log && status=1; \
-	  grep -E '^(ERROR|PASS|FAIL|%Error)' $(CSD_CSR_BUILD)/run.log | tail -40; \
-	fi; \
+	for has_map in 1 0; do \
+	  dir=$(CSD_CSR_BUILD)/map$$has_map; mkdir -p $$dir; \
+	  echo "csd_csr with HAS_MAP $$has_map"; \
+	  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -DCSD_CFG_TEST \
+	       --timescale 1ns/1ps -GHAS_MAP=$$has_map --top-module tb_csd_csr --Mdir $$dir -o tb \
+	       $(CSD_CSR_SRCS) > $$dir/build.log 2>&1; then \
+	    tail -30 $$dir/build.log; status=1; \
+	  else \
+	    $$dir/tb > $$dir/run.log 2>&1; \
+	    grep -q '^PASS tb_csd_csr' $$dir/run.log || status=1; \
+	    grep -q -E '(^FAIL|%Error)' $$dir/run.log && status=1; \
+	    grep -E '^(ERROR|PASS|FAIL|%Error)' $$dir/run.log | tail -40; \
+	  fi; \
+	done; \
 	python3 dv/unit/csd_csr/check_regs_h.py || status=1; \
 	for define in -DCSD_CFG_TEST -DCSD_CFG_LAYOUT -UCSD_CFG_TEST; do \
 	  gcc -fsyntax-only -Wall -Wextra -Werror $$define -x c sw/csd_regs.h || status=1; \
