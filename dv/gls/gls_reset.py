@@ -21,7 +21,7 @@ CONTROL = {
     "pready", "irq", "csr_all_params",
     # csd_in
     "caml_tready", "camr_tready", "in_lbuf_pix_valid", "in_lbuf_line_valid",
-    "in_all_sof_valid", "in_all_eof_valid", "in_all_now", "in_csr_period",
+    "in_all_sof_valid", "in_all_eof_valid", "in_all_now", "in_csr_period", "in_csr_period_valid",
     # csd_lbuf
     "lbuf_all_line_valid", "lbuf_interest_col_valid",
     "lbuf_gmatch_tile_gnt", "lbuf_gmatch_tile_rvalid",
