@@ -421,3 +421,8 @@ Found by tests
      - high
      - csd_path builds an interval only while fewer than 16 bases from its first base on have started, and otherwise skips it and counts one overrun. The skipped lines are never reported available, so they leave as late lines with ``tuser[1]``, and the marks of later intervals wait until the renderer has passed them
      - ``top-depth_over_max`` (79 *P*), ``top-depth_over_max_band`` (78.2 *P*), the ring slot and skipped line assertions of ``csd_path_chk``
+   * - 15
+     - on ``csd_top`` a write of 0x3 to ``CTRL`` read back 0x3 where bit 1 holds no field and must read 0. ``rst_n`` alone cleared ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER``, which must keep their values, and ``presetn`` alone left ``LINE_PERIOD`` at 512, ``FRAME_COUNT`` at 1 and ``STATUS`` at 0x1 where every register returns to 0
+     - low
+     - csd_csr has a ``HAS_MAP`` parameter, set by each top, and keeps map enable at 0 without the map. The line period is copied into a presetn-domain register when csd_in reports a new measurement outside a pipeline reset, and the delay limit and ``DELAY_OVER`` are computed from that copy. ``FRAME_COUNT`` and the gate of ``STATUS`` bit 1 sit in the presetn domain and restart on the pipeline's quiesce
+     - ``top-reg_access``, ``top-reg_measured``, ``top-depth_reg_measured``, ``test-csd_csr`` (both values of ``HAS_MAP``)
