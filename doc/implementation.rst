@@ -10,9 +10,9 @@ Continuous integration
 
 We run every test on the coverage builds because a test there takes two to three and a half times as long as on the plain harness, while a plain run followed by a coverage run would need both builds and would save time only for a coverage subset under about two thirds of the plain run.
 
-``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below was made before this queue and has not been repeated since.
+``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below used this queue on a fresh clone, so it ran the tests in the order of the makefile.
 
-One run at 9fcf4e1 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while layout runs and other builds used part of it:
+One run at 14b12f8 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while layout runs took what the run left at the lowest priority:
 
 .. list-table::
    :header-rows: 1
@@ -21,28 +21,28 @@ One run at 9fcf4e1 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - wall time
      - result
    * - ``make lint``
-     - 129 s
+     - 118 s
      - pass
-   * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, 95 top-level tests)
-     - 75.3 min
-     - fail, 105 of 107 passed. ``top-scene_repeated_texture`` failed as listed, and ``top-delay_over`` failed
+   * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, the top-level tests of both tops)
+     - 54.7 min
+     - pass, 113 of 117 passed and the four that failed are listed in ``dv/known_failures.txt``
    * - ``make coverage``
-     - 9 s
-     - fail, because ``top-delay_over`` failed. Over the other tests 98.2% of line points (1,150 of 1,171) and 98.3% of branch points (1,949 of 1,982), every unit at 93.2% or more, and 72 of 72 cover points hit
+     - 13 s
+     - pass, 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, and 72 of 75 cover points hit with the other three listed
    * - ``make elab``
-     - 91 s
+     - 108 s
      - pass
    * - ``make formal`` (beside the other steps)
-     - the AXI proof of csd_tstore 47.6 min
+     - 58.6 min
      - pass
    * - ``make mutants``
-     - 9.0 min
-     - pass, 29 of 30 faults killed and one waived
+     - 9.1 min
+     - fail, 14 faults killed, one waived, and the lines of 15 rows gone
    * - ``bash .ci/run``
-     - 88.3 min
+     - 67.8 min
      - fail
 
-``top-delay_over`` runs above ``OUT_DELAY_MAX``, where an eye raises ``tuser[1]`` inside a line that it read after the Y/C ring overwrote it (``interface.rst``, output backpressure). In this run the test still forbade that rise. The test has allowed it since, and ``make top-delay_over`` passes on the plain harness, but CI has not been run again.
+The lines of 15 mutant rows had moved, by comment edits in ``csd_lmatch`` and by the changes to ``csd_in`` and ``csd_synth``, so the runner found their old text no longer at the recorded line. Each row was moved to the line where its old text now stands, found from a line-by-line diff of the file against 04b9d3a, where every row's old text stood at its line, and ``make mutants`` was run again alone at ff1f939, where it passed in 11.9 minutes with 29 of 30 faults killed and one waived.
 
 Constraints
 -----------
@@ -223,6 +223,8 @@ Layout
 
 Every parent reads its blocks from their abstracts only. ``syn/pnr/common.mk`` leaves the sources of the blocks in ``BLOCKS`` out of the parent's file list, because from their sources the flow's Verilog frontend would give each instance the blocks' localparams and genvars as parameters, which the flow's hierarchy check rejects. This rule was checked by expanding the make variables and by the flow's synthesis of ``csd_lbuf`` on stand-in abstracts, not by a run of ``make pnr``.
 
+A whole ``make pnr`` is 17 runs of the flow. On the 8-core machine, beside other jobs, the flow took 30 to 90 minutes per block to global routing and 45 to 65 minutes per detailed route of 27,000 to 30,000 cells, and only one detailed route runs at a time because of its memory. The last run was therefore driven by hand rather than by ``make pnr``. It took the blocks to global routing side by side, each with two threads, wrote an abstract from global routing or placement so that a parent could start, and routed one block at a time with six threads, with the same flow steps as ``make harden-<block>``. A parent that starts from such an abstract has timing models without routed parasitics, and none of those parents finished.
+
 Detailed routing of a block needs a lot of memory. It peaked at 8.4 GB for ``csd_lmatch_half``, 8.3 GB for ``csd_in``, 10.3 GB for ``csd_tstore`` and 12.3 GB for ``csd_synth_eye``, and a route can have 16 GB on the machine. This is why every hardened block is kept under about 40,000 cells.
 
 Blocks of csd_lmatch and csd_lbuf
@@ -240,6 +242,8 @@ Clock trees
 
 The flow's clock tree synthesis builds a separate tree for the RAM macro clock pins, in which one buffer drives up to four pins over some 300 um of unbuffered wire. On the placed ``csd_tstore`` that tree clocks the macros at 378 to 541 ps, up to 125 ps after the latest flop at the fast corner. ``syn/pnr/cts_setup.tcl`` therefore replaces it as soon as it is built. Every macro clock pin gets a buffer of its own next to the pin, fed from the nearby net of the register tree whose latency comes closest to the mean of the flops. On the placed ``csd_tstore`` the macros then see 446 to 471 ps against a flop mean of 461 ps, and the worst hold before repair is -34.1 ps instead of -156.8 ps (placement parasitics, slow corner). Hold is repaired after clock tree synthesis with room for up to 60% added buffers (``syn/pnr/cts_repair.tcl``), and legalization after global routing reaches further (``syn/pnr/grt_place.tcl``).
 
+A block can also clock its macros ahead of their registers. A fake RAM wants 50 ps of hold on every input pin, more than the clock-to-output delay of the flop that drives it, so a macro clocked together with its write registers needs hold buffers on every data and address pin. With ``CSD_MACRO_CLOCK_LEAD`` set in a block's config, ``cts_setup.tcl`` balances each macro against the mean clock of the flops that drive its inputs, less the lead, rather than against the mean of all flops. ``csd_lbuf_ycbank`` sets 50 ps. In its clock tree stage the hold buffers went from 5,338 to 3,655 and the total negative hold slack from -29,366 to -14,384 ps, but the worst hold stayed at -106.4 ps, now on the reset input of a bank's synchronizer, because the flops of its register tree are up to 350 ps apart (``known_issues.rst``).
+
 The 32 cells of ``csd_gmatch`` need a tree of their own. A hardened block's timing model carries the block's internal clock latency inside every clock-to-output, setup and hold arc, and OpenSTA adds nothing more at the block's clock pin. The cells must therefore see their clock pins at the same time as each other, one internal latency ahead of the parent's flop mean, so that their inner flops meet the parent's flops. The model gives that latency as the ``max_clock_tree_path`` of its clock pin (141 ps at WC for ``csd_gmatch_cell``). The per-pin taps of the RAMs do not give this, because they reach register-tree nets up to 250 um from the pins. In ``make harden-csd_gmatch`` they clocked the cells from 602 to 1032 ps against a flop mean of 616 ps (WC, placement parasitics), with neighbours in the token chain up to 206 ps apart and cells 15 and 13, which share ``best_skip``, 372 ps apart.
 
 ``csd_gmatch`` therefore sets ``CSD_ARRAY_CLOCK``, and ``cts_setup.tcl`` then builds an H-tree for the cells. The tree halves the array at every level, with a buffer in the channel at the centre of each group and one buffer beside each cell's clock pin, and its root is tapped from the register tree as close as it gets to the target. The cells are placed at a pitch of 44.352 um, which leaves 9.7 um channels for these buffers and for the hold buffers on the wires between neighbours, on a die of 372 by 240 um. In the clock tree stage of ``make harden-csd_gmatch`` the 32 clock pins arrive between 674.2 and 688.2 ps (WC, placement parasitics), and hold repair reaches the 40 ps margin at both corners with 12,280 buffers (worst +39.4 ps at BC). The pins still come about 100 ps after their target of 570 ps, because even the earliest net of the register tree is too late a tap, so the flops in the cells run that much behind those of the parent. Global routing converged with no overflow after five extra iterations. The worst hold endpoints before repair (-178.4 ps) are in the fetch word queues (``u_fetch.u_ref_words``), not at the cells.
@@ -247,7 +251,7 @@ The 32 cells of ``csd_gmatch`` need a tree of their own. A hardened block's timi
 Timing models
 ~~~~~~~~~~~~~
 
-``write_timing_model`` builds each clock-to-output arc from the latest arrival at the output over every corner that the run knows. With both corners loaded, the fast model of ``csd_gmatch_cell`` gives 335 ps from the clock to ``token_q[111]``, where OpenSTA on the routed cell gives 157 ps at BC (both from ``make harden-csd_gmatch_cell``), so every hold check at BC on a path that leaves a block would be optimistic by about 180 ps in the parent. ``make harden-<block>`` therefore writes the fast model a second time from a run that knows the fast corner only. That step has not been run yet.
+``write_timing_model`` builds each clock-to-output arc from the latest arrival at the output over every corner that the run knows. With both corners loaded, the fast model of ``csd_gmatch_cell`` gives 335 ps from the clock to ``token_q[111]``, where OpenSTA on the routed cell gives 157 ps at BC (both from ``make harden-csd_gmatch_cell``), so every hold check at BC on a path that leaves a block would be optimistic by about 180 ps in the parent. ``make harden-<block>`` therefore writes the fast model a second time from a run that knows the fast corner only. The hardened ``csd_gmatch_cell``, ``csd_lmatch_half`` and ``csd_lbuf_decbank`` have fast models written this way.
 
 Floorplans of csd_path and csd_dense
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

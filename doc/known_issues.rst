@@ -37,11 +37,11 @@ Targets
    * - accuracy of ``tiled_wall`` at 128x64
      - The target is met by 0.4 points, with 95.4% of kept disparities within one pixel (26 of 561 kept wrong) and 84.2% valid (``make accuracy``). Most wrong keeps lie on the wall's first fine row, whose window holds two background rows above flat tile faces and is matched at the background's disparity, because the block-row below is matched too late for that row (``design.rst``, local matching). On nine other seeds of the scene (113 to 121, set in a local copy of ``dv/tests/cases/scenes.json``) the figure at 128x64 lies between 92.5% and 96.8%, and 5 of the 10 seeds miss the 95% target.
    * - CI time
-     - One run of ``bash .ci/run`` on a fresh clone at 9fcf4e1 took 88.3 minutes on the 8-core machine beside layout runs and other builds, against the half hour that CI aims at. Most of it is ``make test`` (75.3 minutes for 95 top-level tests), because the top-level tests run on the coverage builds, which are two to three and a half times slower than the plain ones. The run failed on ``top-delay_over``, whose test was corrected after the run (``implementation.rst``), and CI has not been run again.
+     - One run of ``bash .ci/run`` on a fresh clone at 14b12f8 took 67.8 minutes on the 8-core machine, beside layout runs at low priority, against the half hour that CI aims at. ``make test`` took 54.7 minutes, because the top-level tests run on the coverage builds, and ``make formal`` 58.6 minutes beside it, most of it in the AXI proof of ``csd_tstore``. The run failed on ``make mutants``, because comment edits had moved 15 of the table's lines. The table was corrected and ``make mutants`` was run again alone (``implementation.rst``).
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
-     - The target is not met, because ``csd_top`` is not laid out. ``csd_in``, ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_synth_eye``, ``csd_interest``, ``csd_csr``, ``csd_tstore`` and ``csd_lbuf_decbank`` pass at both corners with no route DRC, five of them on older RTL, and ``csd_lmatch_lane``, ``csd_path``, ``csd_dense`` and ``csd_gmatch`` have passed global routing but not detailed routing (layout table of the README). ``csd_lbuf``, ``csd_lmatch``, ``csd_synth`` and ``csd_top`` have not run, because their blocks were never all hardened in one build folder and the abstracts of the earlier runs are lost, so ``make pnr`` must harden every block again. ``csd_lmatch_lane`` (46,693 cells after hold repair) and ``csd_gmatch`` (60,903 cells besides its 32 cells) are above the 40,000 cells we aim at for a block.
+     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run ``csd_gmatch_cell``, ``csd_lmatch_half`` and ``csd_lbuf_decbank`` were hardened with no violation, six more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_synth_eye`` (40,827 cells) and ``csd_gmatch`` (48,242 cells after clock tree synthesis) are above the 40,000 cells we aim at for a block.
 
 Layout
 ------
@@ -55,13 +55,15 @@ Layout
    * - ``csd_path`` in layout
      - With the image buffer RAMs on opposite edges and the 914 pins on every free edge (``implementation.rst``), ``make harden-csd_path`` passed global routing with +2.1 ps of setup at WC and hold repaired to the margin. Detailed routing has not run. With the flow's macro placer global routing was left with 384 overflows where the read buses of the four RAMs met, and with all pins on the bottom edge global placement diverged (GPL-0305).
    * - ``csd_gmatch`` in layout
-     - With a clock tree of its own for the cells, ``make harden-csd_gmatch`` passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells and its detailed routing has not run. Fed like RAMs from far nets of the register tree by ``cts_setup.tcl``, the cells' clock pins came at 602 to 1,032 ps against a flop mean of 616 ps, and clock tree synthesis ended at -97.6 ps of hold on their token inputs. A run without pin access to the cell abstracts stopped in global routing.
+     - With a clock tree of its own for the cells, ``make harden-csd_gmatch`` passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells and its detailed routing has not run. Fed like RAMs from far nets of the register tree by ``cts_setup.tcl``, the cells' clock pins came at 602 to 1,032 ps against a flop mean of 616 ps, and clock tree synthesis ended at -97.6 ps of hold on their token inputs. A run without pin access to the cell abstracts stopped in global routing. A fourth run on the current RTL ended clock tree synthesis with 48,242 cells after 12,459 hold buffers and -178.4 ps of hold, and its global routing was still removing overflow when the runs were stopped.
    * - ``csd_dense`` in layout
      - On a die fitted to its RAMs ``make harden-csd_dense`` passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), and its detailed routing stopped 20% into the first pass at 10.5 GB with no violation and no error in its log, for a cause we have not found. On the default die, which is mostly empty rows whose rail vias the router holds as shapes (``implementation.rst``), detailed routing was killed at 19.5 GB, and the flat run at 14 GB.
+   * - ``csd_synth`` in layout
+     - The flow's macro placer found no balanced partition for the two eyes of ``csd_synth`` (MPL-0045), so ``syn/pnr/csd_top/csd_synth/macro_place.tcl`` places them side by side on the 293 um die. With it ``csd_synth`` was in global placement when the runs were stopped, on the eye's abstract from global routing.
    * - layout blocks of ``csd_lbuf``
-     - ``csd_lbuf`` is laid out from ``csd_lbuf_ycbank``, placed once per camera, ``csd_lbuf_decbank`` and the logic around them (``design.rst``, line memory layout), and only ``csd_lbuf_decbank`` is hardened, with no violation. ``csd_lbuf_ycbank`` (34,716 cells after clock tree synthesis) left that step with +145.0 ps of setup and -109.6 ps of hold after 5,338 hold buffers in the flow's metrics, and its global routing was still removing overflow at the end (iteration 24 of 30), so it needs its own look at hold and at its macro channels. ``csd_lbuf`` itself has only been floorplanned on stand-in abstracts. The granted reads go from the request ports of csd_lbuf to the RAM inputs inside the blocks in one cycle, so the constraints of the blocks let these inputs arrive at 60% (Y/C) and 50% (decimated) of the period.
+     - ``csd_lbuf`` is laid out from ``csd_lbuf_ycbank``, placed once per camera, ``csd_lbuf_decbank`` and the logic around them (``design.rst``, line memory layout), and ``csd_lbuf_decbank`` is hardened with no violation. ``csd_lbuf_ycbank`` missed in two attempts (``implementation.rst``, clock trees). Clocked with the flop mean, its 25 macros needed 5,338 hold buffers and ended clock tree synthesis at -109.6 ps of hold. With each macro clocked 50 ps ahead of its own write registers it needed 3,655 and ended at -106.4 ps on the reset input of a bank's synchronizer, with -81.2 ps on the macro write data, and both times global routing was still removing overflow when it was stopped (iteration 24 and 13 of 30). The cause is the register tree itself, whose flops are 236 ps apart for setup and 350 ps for hold on the 261.5 by 529.9 um die, so neither the port delays, which are taken from one flop, nor the macro clocks can match every register.
    * - layout blocks of ``csd_lmatch``
-     - ``csd_lmatch`` is laid out from two copies of ``csd_lmatch_lane`` beside its four halves (``design.rst``, layout partition). The lane passed global routing with +537.9 ps of setup (WC) and hold repaired to the margin, but with 46,693 cells after hold repair it is above the 40,000 we aim at, and its detailed routing has not run. ``csd_lmatch`` has not been floorplanned, because its floorplan needs the abstracts of both blocks. The macro placer puts six of the lane's strip RAMs along the bottom edge and six along the top, although all twelve share one address.
+     - ``csd_lmatch`` is laid out from two copies of ``csd_lmatch_lane`` beside its four halves (``design.rst``, layout partition). The lane passed global routing with +537.9 ps of setup (WC) and hold repaired to the margin, but with 46,693 cells after hold repair it is above the 40,000 we aim at, and its detailed routing has not run. ``csd_lmatch`` has not been floorplanned, because its floorplan needs the abstracts of both blocks. The macro placer puts six of the lane's strip RAMs along the bottom edge and six along the top, although all twelve share one address. In the last run the lane had 37,703 cells after clock tree synthesis and was in global routing when the runs were stopped.
    * - flat unit layout (``make pnr-units``)
      - ``make pnr-units`` lays each unit out flat, and five units pass (``implementation.rst``, on older RTL). The larger ones did not route in the machine's memory, which needs 8 to 10 GB at 25,000 cells and about 22 GB at 85,000. ``make pnr`` replaces these runs.
    * - ``csd_lbuf`` in layout
@@ -71,7 +73,7 @@ Layout
    * - RAM macro clocks in layout
      - ``syn/pnr/cts_setup.tcl`` replaces the flow's tree for the RAM macro clock pins, which clocked the macros of ``csd_tstore`` up to 125 ps after its latest flop (``implementation.rst``). With it the macros of ``csd_tstore`` and ``csd_synth`` come within 15 ps of the flop mean, but in ``csd_lbuf``'s flat run they spread from 62 ps before to 188 ps after it, with placement parasitics, which overstate long clock wires.
    * - fast models of hardened blocks
-     - ``write_timing_model`` builds each clock-to-output arc from the latest arrival over every corner that the run knows, so a fast model written with both corners loaded carries the slow corner's delays. For ``csd_gmatch_cell`` in ``make harden-csd_gmatch_cell`` that is 335 ps to ``token_q[111]`` in the fast model, where OpenSTA on the routed cell gives 157 ps at BC, and every BC hold check on a path out of a block is optimistic by that difference. ``make harden-<block>`` writes the fast model again from a fast-only run, which has not run yet, and the models of ``csd_lmatch_half`` and ``csd_tstore`` need ``make harden`` again before a parent's BC hold figures count.
+     - ``write_timing_model`` builds each clock-to-output arc from the latest arrival over every corner that the run knows, so a fast model written with both corners loaded carries the slow corner's delays (335 ps to ``token_q[111]`` in ``csd_gmatch_cell`` against 157 ps at BC on the routed cell). Every block hardens with a second, fast-only run for its fast model, which has now run for ``csd_gmatch_cell``, ``csd_lmatch_half`` and ``csd_lbuf_decbank``. No parent has yet used these models.
    * - parameters of blackboxed blocks
      - The flow's netlist reader stops on the localparams and genvars that Yosys leaves on the instances of a blackboxed block (STA-0171), so ``syn/pnr/block_params.tcl`` removes them in the flow's canonicalize step. In the flow's synthesis of ``csd_lmatch`` with both of its blocks blackboxed no parameter was left on the six instances, and the run stopped at the missing LEF masters of the blocks (ORD-2013), as it must before they are hardened. ``csd_top`` depends on the step too.
    * - block sources in a parent
@@ -112,8 +114,6 @@ Weaknesses
 
    * - unit
      - weakness
-   * - ``csd_csr`` under ``rst_n``
-     - ``LINE_PERIOD`` and ``OUT_DELAY_MAX`` read 0 after ``rst_n`` alone until camera lines come again (``top-reg_map``, ``top-depth_reg_map``). ``interface.rst`` has registers and counters keep their values under ``rst_n`` but does not say whether the measured values count as registers, so the tests check only the software registers, error counters, ``IRQ_STATUS`` and ``FRAME_COUNT`` (0 after ``rst_n``). Nor does it say whether ``presetn`` clears ``FRAME_COUNT``, ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS``, which read 0 after ``presetn`` alone and are not checked.
    * - register access
      - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets

@@ -94,32 +94,32 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +322.0 ps at full size (`csd_dense`) and +481.5 ps at the layout size (`csd_tstore`). `csd_synth` at full size was measured before its last change (+855.8 ps at 04b9d3a) | `make synth`, `make synth SYN_SIZE=layout` | current |
 | the same for the tops whole | +465.2 ps (`csd_top`), +765.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | current |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
-| line and branch coverage at least 90% | 98.2% of line points (1,150 of 1,171) and 98.3% of branch points (1,949 of 1,982), every unit at 93.2% or more, over the tests of the CI run except `top-delay_over` | `make coverage` | current |
-| every cover point of the test plan hit | 72 of 72 in `dv/tests/cover_plan.tsv` | `make coverage` | current |
+| line and branch coverage at least 90% | 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | current |
+| every cover point of the test plan hit | 72 of 75 in `dv/tests/cover_plan.tsv`. The three corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | current |
 | netlist leaves reset with every control output known | all 11 units | `make gls-reset` | 9c0bc49 and earlier |
 | the synthesized netlist passes one top-level test | not met for the whole top. Six of the ten units as netlists (`csd_in`, `csd_interest`, `csd_dense`, `csd_path`, `csd_tstore`, `csd_csr`) pass two layout-size frames and seven (with `csd_lbuf`) one frame, and a build with all ten did not finish | `make gls-top` | 10c158b |
 | proofs | interpolator, three of seven frame-end groups of `csd_path`, `csd_tstore` AXI channels and its register file queue, unbounded | `make formal` | current |
-| mutation testing | 29 of 30 faults killed, one waived with its reason | `make mutants` | current |
-| one CI run within half an hour | not met, 88.3 minutes on 8 cores beside layout runs (75.3 of them in `make test`). The run failed on `top-delay_over`, whose test was corrected afterwards (`doc/implementation.rst`) | `bash .ci/run` | 9fcf4e1 |
+| mutation testing | 29 of 30 faults killed, one waived with its reason, in a run of `make mutants` alone after the table's rows were moved to their new lines | `make mutants` | current |
+| one CI run within half an hour | not met, 67.8 minutes on 8 cores beside layout runs at low priority (54.7 of them in `make test`). The run failed on `make mutants`, whose table had 15 rows on moved lines and was corrected after it (`doc/implementation.rst`) | `bash .ci/run` | 14b12f8 |
 
-Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached.
+Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run: 04b9d3a differs from the current RTL in `csd_in` (one output added), `csd_csr`, `csd_path` and `csd_synth`, and the other units are unchanged.
 
 | block | cells | macros | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | route DRC | state | RTL |
 |---|---|---|---|---|---|---|---|---|---|
-| csd_in | 27,126 | 0 | 3,550 | 44.4% | +668.8 / +794.4 | +74.6 / +34.4 | 0 | pass | current |
 | csd_gmatch_cell | 4,428 | 0 | 482 | 52.2% | +915.3 / +1280.7 | +84.3 / +34.1 | 0 | pass | current |
-| csd_lmatch_half | 27,183 | 0 | 3,444 | 43.0% | +821.3 / +1240.2 | +78.2 / +36.1 | 0 | pass | 7b197d7 |
-| csd_synth_eye | 40,351 | 1 | 6,710 | 45.4% | +447.6 / +1026.9 | +71.1 / +29.7 | 0 | pass | b9f4e9f |
-| csd_interest | 10,122 | 0 | 1,339 | 43.0% | +537.6 / +1209.2 | +89.9 / +36.1 | 0 | pass | b9f4e9f |
-| csd_csr | 16,595 | 0 | 2,007 | 50.1% | +580.8 / +1134.3 | +87.7 / +34.7 | 0 | pass | b9f4e9f |
-| csd_tstore | 29,505 | 14 | 6,875 | 44.3% | +250.8 / +599.7 | +79.6 / +36.5 | 0 | pass | 2b4fa57 |
+| csd_lmatch_half | 27,140 | 0 | 3,441 | 43.0% | +790.4 / +1229.3 | +80.7 / +35.2 | 0 | pass | current |
 | csd_lbuf_decbank | 29,007 | 32 | 13,668 | 45.6% | +241.0 / +617.6 | +101.5 / +24.2 | 0 | pass | current |
-| csd_path | 21,958 | 10 | | 32.3% | +2.1 / | +40.1 (after repair) | | global routing passed, detailed routing not run | current |
-| csd_lmatch_lane | 46,693 | 12 | | 46.6% | +537.9 / | +40.0 (after repair) | | global routing passed, detailed routing not run | current |
-| csd_lbuf_ycbank | 34,716 | 25 | | | +145.0 / | -109.6 (after clock tree synthesis) | | global routing with overflow, not finished | current |
-| csd_dense | 47,475 | 32 | | 64.7% | +243.1 / | / +35.8 | | global routing passed, detailed routing stopped 20% into its first pass at 10.5 GB | current |
-| csd_gmatch | 60,903 | 34 | | 52.1% | +422.0 / | / +33.2 | | global routing passed, detailed routing not run | current |
-| csd_lbuf, csd_lmatch, csd_synth, csd_top | | | | | | | | not run, their blocks are not all hardened | |
+| csd_in | 27,126 | 0 | | 44.4% | +634.8 | +40.1 | | global routing passed, not routed | 04b9d3a |
+| csd_synth_eye | 40,827 | 1 | | 45.4% | +442.7 | +40.0 | | global routing passed, not routed | 04b9d3a |
+| csd_interest | 11,257 | 0 | | 43.4% | +654.2 | +40.1 | | global routing passed, not routed | current |
+| csd_csr | 16,595 | 0 | | 50.1% | +586.3 | +40.3 | | global routing passed, not routed | 04b9d3a |
+| csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | current |
+| csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
+| csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
+| csd_gmatch | 48,242 | 34 | | 51.0% | +645.8 | -178.4 | | hold missed after clock tree synthesis, global routing in overflow iterations when the runs were stopped | current |
+| csd_lmatch_lane, csd_dense | | | | | | | | global routing running when the runs were stopped | current |
+| csd_lbuf, csd_synth | | | | | | | | in placement when the runs were stopped, on abstracts of their blocks from clock tree synthesis or global routing | current, 04b9d3a for csd_synth |
+| csd_lmatch, csd_top | | | | | | | | not run | |
 
 Accuracy of the reference model per scene, kept disparities within one pixel / textured unoccluded pixels valid, in percent (`make accuracy`).
 
