@@ -41,7 +41,7 @@ Targets
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
-     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run ``csd_gmatch_cell``, ``csd_lmatch_half`` and ``csd_lbuf_decbank`` were hardened with no violation, seven more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_synth_eye`` (40,827 cells) and ``csd_gmatch`` (61,031 cells after global routing) are above the 40,000 cells we aim at for a block.
+     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run ``csd_gmatch_cell``, ``csd_lmatch_half`` and ``csd_lbuf_decbank`` were hardened with no violation, eight more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_synth_eye`` (40,827 cells), ``csd_dense`` (47,475 cells) and ``csd_gmatch`` (61,031 cells after global routing) are above the 40,000 cells we aim at for a block.
 
 Layout
 ------
@@ -57,7 +57,7 @@ Layout
    * - ``csd_gmatch`` in layout
      - With a clock tree of its own for the cells, ``make harden-csd_gmatch`` passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells and its detailed routing has not run. Fed like RAMs from far nets of the register tree by ``cts_setup.tcl``, the cells' clock pins came at 602 to 1,032 ps against a flop mean of 616 ps, and clock tree synthesis ended at -97.6 ps of hold on their token inputs. A run without pin access to the cell abstracts stopped in global routing. A fourth run on the current RTL ended clock tree synthesis with 48,242 cells after 12,459 hold buffers and -178.4 ps of hold, and then passed global routing with 61,031 cells, +390.0 ps of setup and +25.4 ps of hold after repair. It has not been routed.
    * - ``csd_dense`` in layout
-     - On a die fitted to its RAMs ``make harden-csd_dense`` passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), and its detailed routing stopped 20% into the first pass at 10.5 GB with no violation and no error in its log, for a cause we have not found. On the default die, which is mostly empty rows whose rail vias the router holds as shapes (``implementation.rst``), detailed routing was killed at 19.5 GB, and the flat run at 14 GB.
+     - On a die fitted to its RAMs ``make harden-csd_dense`` passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), and its detailed routing stopped 20% into the first pass at 10.5 GB with no violation and no error in its log, for a cause we have not found. On the default die, which is mostly empty rows whose rail vias the router holds as shapes (``implementation.rst``), detailed routing was killed at 19.5 GB, and the flat run at 14 GB. The last run on the same RTL reached the same global routing figures and was waiting for its detailed route when the runs were stopped.
    * - ``csd_synth`` in layout
      - The flow's macro placer found no balanced partition for the two eyes of ``csd_synth`` (MPL-0045), so ``syn/pnr/csd_top/csd_synth/macro_place.tcl`` places them side by side on the 293 um die. With it ``csd_synth`` was in global placement when the runs were stopped, on the eye's abstract from global routing.
    * - layout blocks of ``csd_lbuf``

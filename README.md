@@ -117,7 +117,8 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
 | csd_gmatch | 61,031 | 34 | | 52.1% | +390.0 | +25.4 | | global routing passed, not routed, above the 40,000-cell aim | current |
-| csd_lmatch_lane, csd_dense | | | | | | | | global routing running when the runs were stopped | current |
+| csd_dense | 47,475 | 32 | | 64.7% | +243.1 | +35.8 | | global routing passed, not routed, above the 40,000-cell aim | current |
+| csd_lmatch_lane | | | | | | | | global routing running when the runs were stopped | current |
 | csd_lbuf, csd_synth | | | | | | | | in placement when the runs were stopped, on abstracts of their blocks from clock tree synthesis or global routing | current, 04b9d3a for csd_synth |
 | csd_lmatch, csd_top | | | | | | | | not run | |
 
