@@ -59,7 +59,7 @@ Layout
    * - ``csd_dense`` in layout
      - On a die fitted to its RAMs ``make harden-csd_dense`` passed global routing with +243.1 ps of setup (WC) and +35.8 ps of hold (BC), and its detailed routing stopped 20% into the first pass at 10.5 GB with no violation and no error in its log, for a cause we have not found. On the default die, which is mostly empty rows whose rail vias the router holds as shapes (``implementation.rst``), detailed routing was killed at 19.5 GB, and the flat run at 14 GB. The last run on the same RTL reached the same global routing figures and was waiting for its detailed route when the runs were stopped.
    * - ``csd_synth`` in layout
-     - The flow's macro placer found no balanced partition for the two eyes of ``csd_synth`` (MPL-0045), so ``syn/pnr/csd_top/csd_synth/macro_place.tcl`` places them side by side on the 293 um die. With it ``csd_synth`` was in global placement when the runs were stopped, on the eye's abstract from global routing.
+     - The flow's macro placer found no balanced partition for the two eyes of ``csd_synth`` (MPL-0045), so ``syn/pnr/csd_top/csd_synth/macro_place.tcl`` places them side by side on the 293 um die. With it global placement of ``csd_synth`` diverged (GPL-0305), on the eye's abstract from global routing, so both attempts stopped before global routing. The cause has not been looked into.
    * - layout blocks of ``csd_lbuf``
      - ``csd_lbuf`` is laid out from ``csd_lbuf_ycbank``, placed once per camera, ``csd_lbuf_decbank`` and the logic around them (``design.rst``, line memory layout), and ``csd_lbuf_decbank`` is hardened with no violation. ``csd_lbuf_ycbank`` missed in two attempts (``implementation.rst``, clock trees). Clocked with the flop mean, its 25 macros needed 5,338 hold buffers and ended clock tree synthesis at -109.6 ps of hold. With each macro clocked 50 ps ahead of its own write registers it needed 3,655 and ended at -106.4 ps on the reset input of a bank's synchronizer, with -81.2 ps on the macro write data, and both times global routing was still removing overflow when it was stopped (iteration 24 and 13 of 30). The cause is the register tree itself, whose flops are 236 ps apart for setup and 350 ps for hold on the 261.5 by 529.9 um die, so neither the port delays, which are taken from one flop, nor the macro clocks can match every register.
    * - layout blocks of ``csd_lmatch``

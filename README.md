@@ -119,7 +119,8 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_gmatch | 61,031 | 34 | | 52.1% | +390.0 | +25.4 | | global routing passed, not routed, above the 40,000-cell aim | current |
 | csd_dense | 47,475 | 32 | | 64.7% | +243.1 | +35.8 | | global routing passed, not routed, above the 40,000-cell aim | current |
 | csd_lmatch_lane | | | | | | | | global routing running when the runs were stopped | current |
-| csd_lbuf, csd_synth | | | | | | | | in placement when the runs were stopped, on abstracts of their blocks from clock tree synthesis or global routing | current, 04b9d3a for csd_synth |
+| csd_synth | | | | | | | | missed in two attempts: the flow's macro placer failed (MPL-0045), then global placement diverged (GPL-0305) with the eyes placed by macro_place.tcl | 04b9d3a |
+| csd_lbuf | | | | | | | | in placement when the runs were stopped, on abstracts of its blocks from clock tree synthesis and global routing | current |
 | csd_lmatch, csd_top | | | | | | | | not run | |
 
 Accuracy of the reference model per scene, kept disparities within one pixel / textured unoccluded pixels valid, in percent (`make accuracy`).
