@@ -111,7 +111,7 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_lbuf_decbank | 29,007 | 32 | 13,668 | 45.6% | +241.0 / +617.6 | +101.5 / +24.2 | 0 | pass | current |
 | csd_in | 27,126 | 0 | | 44.4% | +634.8 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_synth_eye | 40,827 | 1 | | 45.4% | +442.7 | +40.0 | | global routing passed, not routed | 04b9d3a |
-| csd_interest | 11,257 | 0 | | 43.4% | +654.2 | +40.1 | | global routing passed, not routed | current |
+| csd_interest | 11,257 | 0 | 1,478 | 43.4% | +698.4 / +1204.9 | +75.1 / +35.8 | 0 | pass | current |
 | csd_csr | 16,595 | 0 | | 50.1% | +586.3 | +40.3 | | global routing passed, not routed | 04b9d3a |
 | csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | current |
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
