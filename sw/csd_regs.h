@@ -151,7 +151,7 @@
 
 /* Per-frame statistics, read-only */
 #define CSD_STAT_SHIFT          0u
-#define CSD_STAT_MASK           0x0000FFFFu
+#define CSD_STAT_MASK           0x000FFFFFu
 
 /* Reset values */
 #define CSD_CTRL_RESET          0x00000000u
