@@ -71,14 +71,16 @@ Video streams
 
 Camera and eye pixels carry Y in ``tdata[9:0]`` and C in ``tdata[19:10]``, Cb on even pixels and Cr on odd pixels, with ``tdata[23:20]`` zero. ``tuser[0]`` marks the first pixel of a frame and ``tlast`` the last pixel of each line. A frame is *H* lines of *W* pixels, with *W* a multiple of 32 and *H* a multiple of 16, set in ``FRAME_W`` and ``FRAME_H``. Black is Y 64, C 512.
 
-Camera ``tready`` is high whenever ``rst_n`` is released, so the cameras are never stalled. The two cameras may be skewed by up to 64 pixels. Each line is timestamped in the cycle its first left pixel is accepted.
+Camera ``tready`` rises 6 cycles after ``rst_n`` is released and stays high until the next ``rst_n``, so the cameras are never stalled. A frame whose ``tuser[0]`` comes earlier is dropped without a count. When ``tready`` rises between the two cameras' ``tuser[0]`` beats of a frame, only the later camera takes that frame, its skid overflows and the frame is dropped with one overrun (see `Input errors`_). The two cameras may be skewed by up to 64 pixels. Each line is timestamped in the cycle its first left pixel is accepted.
 
-The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``. Both eye streams run independently under their own ``tready`` (see `Output backpressure`_). A line whose path is not available by the renderer's lead before its release time (287 cycles at full size, 191 in the test build) leaves on time as black pixels with ``tuser[1]`` set and counts one late line. The lead lets the walker run ahead of the output, so that a long run of one command kind never starves it.
+The eye streams add ``tuser[1]``, which is set on every line of a frame from the first line affected by an error. Eye line *y* is released so that its first pixel is presented (``tvalid`` high) exactly ``OUT_DELAY`` cycles after the timestamp of camera line *y*, when the previous line has left by then. Every line has exactly *W* pixels and ends with ``tlast``, and its beats can have idle cycles between them while the sink is ready. Both eye streams run independently under their own ``tready`` (see `Output backpressure`_). A line whose path is not available by the renderer's lead before its release time (287 cycles at full size, 191 in the test build) leaves on time as black pixels with ``tuser[1]`` set and counts one late line. The lead lets the walker run ahead of the output, so that a long run of one command kind never starves it.
 
 Line period and output delay
 ----------------------------
 
 The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two frames are in flight. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_). Far above the maximum csd_path can also find its ring of base paths full in either build, and then sends the lines of one interval as late lines (the last row of the table in that section).
+
+*P* is measured between any two consecutive left line starts, across the vertical blanking and extra lines too, so ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``DELAY_OVER`` follow the blanking during each frame's line 0. For example, after 50 lines of blanking ``LINE_PERIOD`` reads 51 *P* during line 0. A set ``DELAY_OVER`` then falls, unless ``OUT_DELAY`` is above the maximum for 51 *P* too, and rises again with a new interrupt once line 1 has started. ``DELAY_OVER`` also follows writes of ``OUT_DELAY`` and ``FRAME_W``.
 
 Registers
 ---------
@@ -179,7 +181,7 @@ An address that is not word aligned is unmapped, and ``pprot`` is ignored, so ac
      - MAP_BASE0_LO/HI, MAP_BASE1_LO/HI
      - RW
      - 0
-     - depth map bases (depth build), 40 bits, 4 KB aligned
+     - depth map bases (depth build), 40 bits, 4 KB aligned. In ``csd_top`` they read and write like the other registers and are not used
    * - 0x060
      - LINE_PERIOD
      - RO
@@ -194,7 +196,7 @@ An address that is not word aligned is unmapped, and ``pprot`` is ignored, so ac
      - FRAME_COUNT
      - RO
      - 0
-     - input frames started since the last ``rst_n`` or ``presetn``
+     - input frames started since the last ``rst_n`` or ``presetn``. A start of frame while the register side is in reset is not counted
    * - 0x080
      - IRQ_STATUS
      - W1C
@@ -214,13 +216,13 @@ An address that is not word aligned is unmapped, and ``pprot`` is ignored, so ac
      - STAT_G_SEARCH, STAT_G_KEEP, STAT_G_REJECT, STAT_L_SEARCH, STAT_L_KEEP, STAT_L_REJECT, STAT_TEXTURED
      - RO
      - 0
-     - per-frame statistics, 20 bits, saturating at 0xFFFFF
+     - per-frame statistics, 20 bits, saturating at 0xFFFFF. ``STAT_TEXTURED`` counts the blocks whose cleaned class is textured, the count that the mask uses
 
-Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and neither the line it completes nor the lines it drops count a line error. Every error is counted however closely errors follow each other. Both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
+Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and neither the line it completes nor the lines it drops count a line error. Every error is counted however closely errors follow each other. Both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. For example, with the cameras in step, a clearing write whose access phase comes up to 5 cycles after the ``tlast`` beat of a short line leaves that line error counted, and a later one clears it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
 FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build), ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
 
-``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408. After ``presetn`` the first new period is checked against ``OUT_DELAY`` and ``FRAME_W`` as they stand then, so ``DELAY_OVER`` and its interrupt rise again when the reset ``OUT_DELAY`` is above the new maximum and software has not written a smaller one before the next camera line.
+``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``OUT_DELAY_MAX`` follows a new ``LINE_PERIOD`` 3 cycles later and ``STATUS.DELAY_OVER`` 4 cycles later. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408. After ``presetn`` the first new period is checked against ``OUT_DELAY`` and ``FRAME_W`` as they stand then, so ``DELAY_OVER`` and its interrupt rise again when the reset ``OUT_DELAY`` is above the new maximum and software has not written a smaller one before the next camera line.
 
 Depth build
 -----------
@@ -349,8 +351,8 @@ Simultaneous requests
 
    * - case
      - outcome
-   * - APB write in the cycle of a start-of-frame copy
-     - the copy takes the value before the write, and the write takes effect at the next frame
+   * - APB write at a start-of-frame copy
+     - a write whose access phase ends at most 2 cycles after the later camera's ``tuser[0]`` beat goes into that frame's set, and a later one into the next frame's
    * - error-counter event in the cycle of a write that clears it
      - the counter reads 1 afterwards (the event wins over the clear)
    * - interrupt event in the cycle of a write of one to its status bit
@@ -385,7 +387,7 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - first access after release
    * - ``rst_n``
      - Camera ``tready`` and eye ``tvalid`` are low, and every unit and both parameter sets are reset. An eye line cut in mid-line is not completed. The AXI port starts no new request and drops every queued prior and map word. A write burst already shown on AW or W is finished on both channels, its remaining beats with ``WSTRB`` zero, and every outstanding response is taken without being used (see below). Registers and counters keep their values, apart from ``FRAME_COUNT`` and ``STATUS`` bit 1 (see `Registers`_).
-     - Camera pixels are dropped until ``tuser[0]`` on both cameras. The first eye line carries ``tuser[0]``, and the first frame uses no prior and its mask is off.
+     - Lines before both cameras' first ``tuser[0]`` are dropped without a count (see `Video streams`_ for a release between the two). The first frame has parity 0, its first eye line carries ``tuser[0]``, and it uses no prior and has its mask off.
    * - ``aresetn``
      - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer counts as failed, and the rows involved have no prior. A frame whose prior is still being written (from its start of frame to the answer to its last prior row) at any time between the cut and the AXI side leaving reset, both described below, is not used as a prior, and a prior row cut by the reset is dropped to its end. A frame whose last prior row was answered before the cut is used normally. In the depth build the map lines around the reset are lost (see below).
      - The next frame's prior rows are read and written normally, and map writes start again at the first burst that begins after the release.
