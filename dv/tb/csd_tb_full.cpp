@@ -1,6 +1,7 @@
-// Full-size run of csd_top (make top-full): W 1920 at the 3,148-cycle line
-// period, FRAME_H 128, OUT_DELAY at the minimum of 46 line periods, scenes of
-// dv/tests/cases/scenes_full.json. Registered in the full-size build only.
+// Full-size run of csd_top (make top-full and make top-full-height): W 1920 at
+// the 3,148-cycle line period, FRAME_H 128 or +height=N, OUT_DELAY at the
+// minimum of 46 line periods, scenes of dv/tests/cases/scenes_full.json.
+// Registered in the full-size build only.
 
 #include <algorithm>
 #include <chrono>
@@ -27,16 +28,27 @@ constexpr int kFullW = 1920;
 constexpr int kFullH = 128;     // eight block-rows
 constexpr int kFullP = 3148;    // line period of design.rst's schedule
 constexpr int kFullGap = 52;    // frame period H + 46 + 4 = 178 lines at least
+constexpr int kLeastGap = 50;   // 46 + 4, the least the frame period allows
 
 int test_full(Env& env) {
   const auto wall0 = std::chrono::steady_clock::now();
   TestCfg cfg;
   cfg.width = kFullW;
-  cfg.height = kFullH;
+  // +height=N for taller frames, up to H_MAX (1440 at full size)
+  cfg.height = std::atoi(plusarg(env, "height", std::to_string(kFullH)).c_str());
+  if (cfg.height < 16 || cfg.height > kBuildH || cfg.height % 16) {
+    env.fail("+height=%d is not a multiple of 16 from 16 to %d", cfg.height, kBuildH);
+    return env.finish("full");
+  }
   // +period=N for another line period (at least 3,086 at full size)
   cfg.period = std::atoi(plusarg(env, "period", std::to_string(kFullP)).c_str());
   cfg.out_delay = 46 * cfg.period;
-  cfg.gap_lines = kFullGap;
+  // +gap=N idle line periods after each frame, at least 46 + 4 (kLeastGap)
+  cfg.gap_lines = std::atoi(plusarg(env, "gap", std::to_string(kFullGap)).c_str());
+  if (cfg.gap_lines < kLeastGap) {
+    env.fail("+gap=%d is below the least frame blanking of %d lines", cfg.gap_lines, kLeastGap);
+    return env.finish("full");
+  }
   cfg.prior_en = true;
   // Scenes in turn, each for a number of frames; a new OFFSET between two
   // scenes leaves the first frame of the next one without a prior
@@ -170,8 +182,8 @@ int test_full(Env& env) {
 
 const TestRegistrar reg_full("full",
                              test_full,
-                             "full size: W 1920, FRAME_H 128, P 3148, OUT_DELAY 46 P, depth bars "
-                             "up to d 255 with OFFSET +16 and -24");
+                             "full size: W 1920, FRAME_H 128 (+height=N), P 3148, OUT_DELAY 46 P, "
+                             "depth bars up to d 255 with OFFSET +16 and -24");
 
 }  // namespace
 

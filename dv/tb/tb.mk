@@ -59,12 +59,13 @@ $(TB_BIN): $(RTL_F) $(TB_RTL) $(CHK_SV) $(TB_SV) $(TB_CPP) $(TB_HDR) $(MODEL_CPP
 	  || { tail -n 30 $(TB_DIR)/build.log; exit 1; }
 
 # Full-size build of the same harness (shipped csd_top: no CSD_CFG_ define,
-# W_MAX 1920, H_MAX 1440, D_MAX 255, eight lanes), for make top-full. It is
-# not part of make test or CI, because it takes long: verilation about 20 s,
-# the model's C++ about 11.5 minutes with two jobs on a busy 8-core machine,
-# the harness under a minute. Verilation depends on the RTL only, and the C++
-# step recompiles only the files that changed, so a harness edit does not
-# rebuild the model. FULL_JOBS sets the number of compile jobs.
+# W_MAX 1920, H_MAX 1440, D_MAX 255, eight lanes), for make top-full and make
+# top-full-height. It is not part of make test or CI, because it takes long:
+# verilation about 20 s, the model's C++ about 11.5 minutes with two jobs on a
+# busy 8-core machine, the harness under a minute. Verilation depends on the
+# RTL only, and the C++ step recompiles only the files that changed, so a
+# harness edit does not rebuild the model. FULL_JOBS sets the number of compile
+# jobs.
 FULL_JOBS ?= 2
 TB_FULL_DIR := $(BUILD)/harness/full
 TB_FULL_BIN := $(TB_FULL_DIR)/csd_tb

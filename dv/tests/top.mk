@@ -28,13 +28,25 @@ $(addprefix top-,$(TOP_NAMES)): top-%: $(TB_PREREQ)
 # dv/tests/cases/scenes_full.json. Not part of make test or CI: the full-size
 # harness takes about 13 minutes to build with two compile jobs (FULL_JOBS)
 # and the run 1.5 to 4 minutes. TOP_FULL_ARGS passes +scenes=A,B, +frames=N,
-# +skew=N or +period=N to the test.
+# +skew=N, +period=N, +height=N or +gap=N to the test.
 TOP_FULL_ARGS ?=
 .PHONY: top-full
 top-full: $(TB_FULL_BIN)
 	@mkdir -p $(BUILD)/harness/run_full
 	$(TB_FULL_BIN) +test=full +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) $(TOP_FULL_ARGS)
+
+# The same run at the full height: FRAME_H 1440 with the least frame blanking
+# of 50 line periods (frame period H + 46 + 4 lines) and two frames of each
+# scene as above. It is 18.8 million cycles and took 21 minutes beside other
+# jobs, and the scene generator needs 2.2 GB. TOP_FULL_HEIGHT_ARGS passes
+# further plusargs, for example +scenes=full_bars for one scene.
+TOP_FULL_HEIGHT_ARGS ?=
+.PHONY: top-full-height
+top-full-height: $(TB_FULL_BIN)
+	@mkdir -p $(BUILD)/harness/run_full_height
+	$(TB_FULL_BIN) +test=full +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full_height \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +height=1440 +gap=50 $(TOP_FULL_HEIGHT_ARGS)
 
 # Layout-build runs of both tops (dv/tb/csd_tb_layout.cpp and
 # csd_tb_depth_layout.cpp): W 640, FRAME_H 80, OUT_DELAY 46 P and P 4115, the
