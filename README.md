@@ -68,7 +68,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, against its unit test |
 | `make test-<unit>`, `make top-<name>` | one unit test (`dv/unit/*/test.mk`) or top-level test (`dv/tests/top.mk`) |
 | `make accuracy` | the reference model's accuracy on every scene at four sizes |
-| `make top-full`, `make top-layout`, `make top-depth-layout` | top-level runs at full and layout size, not in CI |
+| `make top-full`, `make top-full-height`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines) and layout size, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
 | `make hold-<unit>` | fast-corner hold at the RAM macro pins of a unit's layout-size netlist |
 | `make synth-lbuf-blocks` | the layout blocks of `csd_lbuf`, each synthesized alone at the layout size, cell counts only |
@@ -84,9 +84,9 @@ Simulation runs use the test build unless the row says otherwise, and the target
 
 | target | measured | make target | RTL |
 |---|---|---|---|
-| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, P = 3,148, four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.38 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P | `make top-full` | current |
+| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.25 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | current |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
-| the same at full size | 46.00 line periods, 0 cycles of spread | `make top-full` | current |
+| the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | current |
 | at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | met on every scene at every size except `repeated_texture` (13.5% valid at 128x64). `tiled_wall` at 128x64 meets it by 0.4 points (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036 | `make test-gmatch-full` | 2c1fc1e |
