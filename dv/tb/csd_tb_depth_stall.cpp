@@ -128,8 +128,9 @@ void check_map_lines(Env& env, const Depth& depth, const StallLoss& disp) {
 }
 
 // Both streams line by line, then the counters
-void check_streams(Env& env, Depth& depth, const std::vector<OverrunReading>& readings,
-                   uint32_t line_errors) {
+std::vector<StallLoss> check_streams(Env& env, Depth& depth,
+                                     const std::vector<OverrunReading>& readings,
+                                     uint32_t line_errors, bool judge_close = false) {
   env.compare_frames();
   csd::Build build;
   build.w_max = kBuildW;
@@ -166,6 +167,7 @@ void check_streams(Env& env, Depth& depth, const std::vector<OverrunReading>& re
     stream.lead = lead_of(env);
     stream.check_ahead = env.cfg.width + 64;
     stream.lost_beat = 0;
+    stream.judge_close = judge_close;
     losses.push_back(check_stall_exact(
         env, stream, [&, s](int f, int y, std::vector<uint32_t>* beats, bool* err) {
           return line_of(s, f, y, beats, err);
@@ -174,6 +176,38 @@ void check_streams(Env& env, Depth& depth, const std::vector<OverrunReading>& re
   check_overrun_readings(env, readings, losses);
   check_stall_counters(env, losses, line_errors);
   check_map_lines(env, depth, losses[DS_DISP]);
+  return losses;
+}
+
+
+// Least line period of the build at width W, max(W + 64, ceil(90 W / (7 LANES)))
+int least_period(int width) {
+  return std::max(width + 64, (90 * width + 7 * kBuildLanes - 1) / (7 * kBuildLanes));
+}
+
+// Check of line y of an input frame, from the line's own timestamp
+int64_t check_at(const Env& env, int frame, int y) {
+  const InFrame& in = env.frames[frame];
+  return static_cast<int64_t>(in.line_ts[y]) + in.out_delay - lead_of(env) - (env.cfg.width + 64);
+}
+
+const EyeLineRec* sent_line(const Depth& depth, int stream, int ordinal, int y) {
+  for (const EyeLineRec& rec : depth.sinks[stream].lines) {
+    if (rec.epoch == 0 && rec.frame == ordinal && rec.line == y) {
+      return &rec;
+    }
+  }
+  return nullptr;
+}
+
+std::vector<int> lines_sent(const Depth& depth, int stream, int ordinal) {
+  std::vector<int> ys;
+  for (const EyeLineRec& rec : depth.sinks[stream].lines) {
+    if (rec.epoch == 0 && rec.frame == ordinal) {
+      ys.push_back(rec.line);
+    }
+  }
+  return ys;
 }
 
 }  // namespace
@@ -315,6 +349,80 @@ int test_depth_stall_hold(Env& env, Depth& depth) {
   run_steps(env, steps);
   check_streams(env, depth, readings, 0);
   return env.finish("depth_stall_hold");
+}
+
+// The command sink stops at the first beat of line 13 of frames 1 to 6 and
+// takes beats again so that the last of the line's four beats is transferred
+// d cycles after the check of line 18, which needs line 13, with d from -2
+// to 3. At d <= 0 line 13 is finished at the check, and the frame leaves
+// whole with lines 13 to 17 late. From d = 1 on the stream is outside its
+// window, finishes line 13 and drops lines 14 to 31, even the line it could
+// start just after the check. The disparity sink is always ready. The case
+// needs the least line period, so that the check of line 18 falls in the
+// stream's catch-up.
+int test_depth_window_start(Env& env, Depth& depth) {
+  TestCfg cfg;
+  cfg.width = 64;
+  cfg.height = 32;
+  cfg.period = least_period(cfg.width);
+  cfg.out_delay = 48 * cfg.period;
+  cfg.gap_lines = cfg.out_delay / cfg.period + 4;
+  const std::vector<int> offsets = {-2, -1, 0, 1, 2, 3};
+  std::vector<int> plans;
+  if (!start(env, depth, cfg, std::vector<int>(offsets.size() + 2, 0), &plans)) {
+    env.compare_frames();
+    return env.finish("depth_window_start");
+  }
+  // Prior reads well within the short line period
+  env.dram.max_latency = 200;
+  const int beats = (2 * cfg.width - 2 + 31) / 32;
+  std::printf("W %d, H %d, P %d, OUT_DELAY %d, command line of %d beats\n", cfg.width, cfg.height,
+              cfg.period, cfg.out_delay, beats);
+  std::vector<OverrunReading> readings;
+  std::vector<StallStep> steps;
+  for (size_t k = 0; k < offsets.size(); ++k) {
+    const int plan = plans[k + 1];
+    steps.push_back(hold(env, DS_CMD, release_of(env, plan, 13), false));
+    steps.push_back(hold(env, DS_CMD, check_of(env, plan, 18) + offsets[k] - (beats - 1), true));
+  }
+  steps.push_back(overruns(env, &readings,
+                           release_of(env, plans.back(), cfg.height - 1) + 4 * cfg.period,
+                           "at the end"));
+  run_steps(env, steps);
+  check_streams(env, depth, readings, 0, true);
+
+  // Each frame of the sweep on its own
+  int hit = 0;
+  for (size_t k = 0; k < offsets.size(); ++k) {
+    const int frame = static_cast<int>(k) + 1;
+    if (frame >= static_cast<int>(env.frames.size()) ||
+        env.frames[frame].line_ts.size() < static_cast<size_t>(cfg.height)) {
+      env.fail("frame %d did not enter whole", frame);
+      continue;
+    }
+    const EyeLineRec* held = sent_line(depth, DS_CMD, frame, 13);
+    const std::vector<int> ys = lines_sent(depth, DS_CMD, frame);
+    if (!held) {
+      env.fail("cmd frame %d: line 13 was not sent", frame);
+      continue;
+    }
+    const int64_t after = static_cast<int64_t>(held->done) - check_at(env, frame, 18);
+    const int last_want = after > 0 ? 13 : cfg.height - 1;
+    const int last_got = ys.empty() ? -1 : ys.back();
+    hit += after == 1;
+    std::printf("cmd frame %d: line 13 ended %lld cycles after the check of line 18, lines sent "
+                "%s, up to line %d expected\n",
+                frame, static_cast<long long>(after), line_ranges(ys).c_str(), last_want);
+    if (last_got != last_want) {
+      env.fail("cmd frame %d: line 13 ended %lld cycles after the check of line 18 and the "
+               "stream sent up to line %d, expected up to line %d",
+               frame, static_cast<long long>(after), last_got, last_want);
+    }
+  }
+  if (!hit) {
+    env.fail("no frame had line 13 end one cycle after the check of line 18");
+  }
+  return env.finish("depth_window_start");
 }
 
 }  // namespace tb

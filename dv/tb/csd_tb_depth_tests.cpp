@@ -30,6 +30,7 @@ int test_depth_stall_frame(Env& env, Depth& depth);
 int test_depth_stall_line0(Env& env, Depth& depth);
 int test_depth_stall_short(Env& env, Depth& depth);
 int test_depth_stall_hold(Env& env, Depth& depth);
+int test_depth_window_start(Env& env, Depth& depth);
 #ifdef CSD_TB_LAYOUT
 int test_depth_layout(Env& env, Depth& depth);  // csd_tb_depth_layout.cpp
 #endif
@@ -1039,6 +1040,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_stall_line0", test_depth_stall_line0, "each stream in turn stopped at line 61 until past the check of line 0 of the next frame, map on"},
       {"depth_stall_short", test_depth_stall_short, "each stream in turn stopped at line 13 of a frame cut after 20 lines and followed at once by the next, map on"},
       {"depth_stall_hold", test_depth_stall_hold, "the command stream stopped at line 10 for 4.5 line periods, within its window while camera line 62 starts, map on"},
+      {"depth_window_start", test_depth_window_start, "W 64 at the least line period, the command stream's line 13 ending -2 to 3 cycles from the check of line 18, which needs it"},
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
       {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},

@@ -13,7 +13,8 @@ namespace tb {
 namespace {
 
 // A check this close to the event that decides it is not judged, because the
-// design registers its decision. The tests keep every check far from it.
+// design registers its decision. Most tests keep every check far from it, and
+// those that set judge_close hold the design to the cycle.
 constexpr int64_t kCheckSlack = 8;
 
 // Counter events arrive three cycles late, and an APB read samples a few
@@ -138,7 +139,7 @@ StallLoss check_stall_exact(Env& env, const StallStream& stream, const ExpectedL
                             std::llabs(static_cast<int64_t>(sent[taken - 1].done) - check) <= kCheckSlack;
     const bool close_start = out && taken < sent.size() &&
                              static_cast<int64_t>(sent[taken].present) - check <= kCheckSlack;
-    if (close_done || close_start) {
+    if ((close_done || close_start) && !stream.judge_close) {
       env.fail("%s check of frame %s line %d at cycle %lld: a line %s within %lld cycles of it, "
                "too close to judge",
                stream.name, frame_name(env, lines[i].frame).c_str(), lines[i].line,
