@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <exception>
+#include <functional>
 #include <iterator>
 #include <map>
 #include <set>
@@ -39,7 +40,7 @@ int lead_of(const Env& env) { return env.cfg.width / 2 + 64; }
 // so check_stall_exact places every line, the map snapshots of Depth are not
 // taken, and the watchdog is pushed out past the longest hold.
 bool start(Env& env, Depth& depth, TestCfg& cfg, const std::vector<int>& lengths,
-           std::vector<int>* plans) {
+           std::vector<int>* plans, const std::function<void(int, FramePlan&)>& adjust = nullptr) {
   env.cfg = cfg;
   env.reset_all(kResetCycles);
   const csd::Scene* scene = env.load_scene("slanted_planes", cfg.width, cfg.height);
@@ -61,6 +62,9 @@ bool start(Env& env, Depth& depth, TestCfg& cfg, const std::vector<int>& lengths
     plan.truth = f % n < scene->truth.size() ? &scene->truth[f % n] : nullptr;
     plan.lines_sent = lengths[f];
     plan.gap_lines = lengths[f] ? 0 : cfg.gap_lines;
+    if (adjust) {
+      adjust(static_cast<int>(f), plan);
+    }
     plans->push_back(env.plan_frame(plan));
   }
   env.sinks[DS_DISP].ready_always = false;
@@ -130,7 +134,8 @@ void check_map_lines(Env& env, const Depth& depth, const StallLoss& disp) {
 // Both streams line by line, then the counters
 std::vector<StallLoss> check_streams(Env& env, Depth& depth,
                                      const std::vector<OverrunReading>& readings,
-                                     uint32_t line_errors, bool judge_close = false) {
+                                     uint32_t line_errors, bool judge_close = false,
+                                     uint32_t late_lines = 0) {
   env.compare_frames();
   csd::Build build;
   build.w_max = kBuildW;
@@ -174,7 +179,7 @@ std::vector<StallLoss> check_streams(Env& env, Depth& depth,
         }));
   }
   check_overrun_readings(env, readings, losses);
-  check_stall_counters(env, losses, line_errors);
+  check_stall_counters(env, losses, line_errors, late_lines);
   check_map_lines(env, depth, losses[DS_DISP]);
   return losses;
 }
@@ -423,6 +428,100 @@ int test_depth_window_start(Env& env, Depth& depth) {
     env.fail("no frame had line 13 end one cycle after the check of line 18");
   }
   return env.finish("depth_window_start");
+}
+
+// Frames 1, 3, 5, 7 and 9 are cut after 8 lines by the next frame's tuser[0]
+// at pixel 32 of their line 7, so every line of theirs is late. The command
+// sink stops at the first beat of a cut frame's line 1 and takes beats again
+// so that the line ends k cycles after the check of line 0 of the frame
+// after, with k of 1, 2, 5, 10 and 20. The check of the cut frame's line 6
+// drops its lines 2 to 7, and the check of line 0 of the frame after, which
+// still finds line 1 unsent, drops that frame whole. The frame after it
+// leaves whole. The disparity sink is always ready.
+int test_depth_window_second(Env& env, Depth& depth) {
+  TestCfg cfg;
+  cfg.width = 64;
+  cfg.height = 32;
+  cfg.period = 300;
+  cfg.out_delay = 47 * cfg.period;
+  cfg.gap_lines = cfg.out_delay / cfg.period + 4;
+  constexpr int kCutLines = 8;
+  constexpr int kCutPixel = 32;
+  const std::vector<int> after_check = {1, 2, 5, 10, 20};
+  std::vector<int> lengths = {0};
+  for (size_t k = 0; k < after_check.size(); ++k) {
+    lengths.push_back(kCutLines);
+    lengths.push_back(0);
+  }
+  lengths.push_back(0);
+  std::vector<int> plans;
+  const bool ok = start(env, depth, cfg, lengths, &plans, [&](int f, FramePlan& plan) {
+    if (plan.lines_sent == kCutLines) {
+      plan.faults[kCutLines - 1] = {Fault::short_line, kCutPixel};
+      plan.open_lines.insert(kCutLines - 1);
+      plan.restart_after = kCutPixel;
+      plan.late_lines_ok = true;
+    }
+    (void)f;
+  });
+  if (!ok) {
+    env.compare_frames();
+    return env.finish("depth_window_second");
+  }
+  env.dram.max_latency = 200;
+  const int beats = (2 * cfg.width - 2 + 31) / 32;
+  std::vector<OverrunReading> readings;
+  std::vector<StallStep> steps;
+  for (size_t k = 0; k < after_check.size(); ++k) {
+    const int cut = plans[2 * k + 1];
+    const int next = plans[2 * k + 2];
+    steps.push_back(hold(env, DS_CMD, release_of(env, cut, 1), false));
+    steps.push_back(hold(env, DS_CMD, check_of(env, next, 0) + after_check[k] - (beats - 1), true));
+  }
+  steps.push_back(overruns(env, &readings,
+                           release_of(env, plans.back(), cfg.height - 1) + 4 * cfg.period,
+                           "at the end"));
+  run_steps(env, steps);
+
+  // Each cut counts its short line on both cameras and the missing lines
+  const uint32_t cuts = static_cast<uint32_t>(after_check.size());
+  check_streams(env, depth, readings, 3 * cuts, true, kCutLines * cuts);
+
+  // The frame after each cut on the command stream
+  int hit = 0;
+  for (size_t k = 0; k < after_check.size(); ++k) {
+    const int cut = plans[2 * k + 1];
+    const int next = plans[2 * k + 2];
+    const int64_t check = static_cast<int64_t>(check_of(env, next, 0));
+    const EyeLineRec* held = nullptr;
+    int sent = 0;
+    for (const EyeLineRec& rec : depth.sinks[DS_CMD].lines) {
+      if (rec.present == release_of(env, cut, 1)) {
+        held = &rec;
+      }
+      if (rec.present >= release_of(env, next, 0) && rec.present < release_of(env, next + 1, 0)) {
+        ++sent;
+      }
+    }
+    if (!held) {
+      env.fail("cmd: line 1 of the frame cut at plan %d was not presented at its release time", cut);
+      continue;
+    }
+    const int64_t after = static_cast<int64_t>(held->done) - check;
+    hit += after > 0;
+    std::printf("cmd: line 1 of cut frame %zu ended %lld cycles after the check of line 0 of the "
+                "frame after, which sent %d lines (0 expected)\n",
+                2 * k + 1, static_cast<long long>(after), sent);
+    if (after > 0 && sent) {
+      env.fail("cmd: the frame after cut frame %zu sent %d lines although line 1 of the cut "
+               "frame ended %lld cycles after the check of its line 0",
+               2 * k + 1, sent, static_cast<long long>(after));
+    }
+  }
+  if (!hit) {
+    env.fail("no cut frame had line 1 end after the check of line 0 of the frame after");
+  }
+  return env.finish("depth_window_second");
 }
 
 }  // namespace tb

@@ -31,6 +31,7 @@ int test_depth_stall_line0(Env& env, Depth& depth);
 int test_depth_stall_short(Env& env, Depth& depth);
 int test_depth_stall_hold(Env& env, Depth& depth);
 int test_depth_window_start(Env& env, Depth& depth);
+int test_depth_window_second(Env& env, Depth& depth);
 #ifdef CSD_TB_LAYOUT
 int test_depth_layout(Env& env, Depth& depth);  // csd_tb_depth_layout.cpp
 #endif
@@ -1041,6 +1042,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_stall_short", test_depth_stall_short, "each stream in turn stopped at line 13 of a frame cut after 20 lines and followed at once by the next, map on"},
       {"depth_stall_hold", test_depth_stall_hold, "the command stream stopped at line 10 for 4.5 line periods, within its window while camera line 62 starts, map on"},
       {"depth_window_start", test_depth_window_start, "W 64 at the least line period, the command stream's line 13 ending -2 to 3 cycles from the check of line 18, which needs it"},
+      {"depth_window_second", test_depth_window_second, "frames cut after 8 lines, the command stream still finishing line 1 of one 1 to 20 cycles after the check of line 0 of the next"},
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
       {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},

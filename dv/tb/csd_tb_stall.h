@@ -73,9 +73,10 @@ OverrunReading read_overruns(Env& env, const char* when);
 void check_overrun_readings(Env& env, const std::vector<OverrunReading>& readings,
                             const std::vector<StallLoss>& losses);
 
-// Error counters at the end: CNT_OVERRUN from the losses, CNT_LINE_ERR as given,
-// the others 0
-void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors);
+// Error counters at the end: CNT_OVERRUN from the losses, CNT_LINE_ERR and
+// CNT_LATE_LINE as given, the others 0
+void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors,
+                          uint32_t late_lines = 0);
 
 // IRQ_STATUS.FRAME_DONE and, with map_done 0 or 1, MAP_DONE, then both cleared
 void expect_irq(Env& env, const char* when, bool frame_done, int map_done);

@@ -315,7 +315,8 @@ void check_overrun_readings(Env& env, const std::vector<OverrunReading>& reading
   }
 }
 
-void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors) {
+void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors,
+                          uint32_t late_lines) {
   uint32_t low = 0, high = 0;
   for (const StallLoss& loss : losses) {
     low += static_cast<uint32_t>(loss.dropped.size());
@@ -332,7 +333,7 @@ void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32
   const Counter counters[] = {{"CNT_OVERRUN", REG_CNT_OVERRUN, low, high},
                               {"CNT_LINE_ERR", REG_CNT_LINE_ERR, line_errors, line_errors},
                               {"CNT_LATE_PRIOR", REG_CNT_LATE_PRIOR, 0, 0},
-                              {"CNT_LATE_LINE", REG_CNT_LATE_LINE, 0, 0},
+                              {"CNT_LATE_LINE", REG_CNT_LATE_LINE, late_lines, late_lines},
                               {"CNT_DRAM_ERR", REG_CNT_DRAM_ERR, 0, 0}};
   std::string text = "counters:";
   for (const Counter& counter : counters) {

@@ -67,7 +67,7 @@ TOP_DEPTH_NAMES += depth_stress_period depth_stress_small depth_stress_dram dept
 TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_random_b depth_random_small \
   depth_rst_apb_sof depth_rst_axi_idle depth_rst_pipe_gap depth_rst_pipe_held \
   depth_frame_done depth_rst_axi_frame depth_reg_access depth_reg_measured
-TOP_DEPTH_NAMES += depth_window_start
+TOP_DEPTH_NAMES += depth_window_start depth_window_second
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
