@@ -24,6 +24,7 @@ int test_depth_late_path(Env& env, Depth& depth);    // csd_tb_depth_late.cpp
 int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cpp
 int test_depth_over_max_band(Env& env, Depth& depth);  // csd_tb_depth_over_max.cpp
 int test_depth_axi_order(Env& env, Depth& depth);    // csd_tb_depth_axi_order.cpp
+int test_depth_frame_done_cut(Env& env, Depth& depth);  // csd_tb_frame_done_cut.cpp
 
 // csd_tb_depth_stall.cpp
 int test_depth_stall_frame(Env& env, Depth& depth);
@@ -1076,6 +1077,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_axi_idle", test_depth_rst_axi_idle, "aresetn alone between frames with the AXI port idle, the next frame reading the prior"},
       {"depth_rst_pipe_gap", test_depth_rst_pipe_gap, "rst_n alone between frames, released 20 cycles before the next frame's first pixel"},
       {"depth_frame_done", test_depth_frame_done, "FRAME_DONE and irq against the last beat of each stream, with the last line held two line periods on one stream"},
+      {"depth_frame_done_cut", test_depth_frame_done_cut, "FRAME_DONE of frames closed with 21 lines by a right camera stall in line 20, whose last line leaves before the next frame starts"},
       {"depth_rst_pipe_held", test_depth_rst_pipe_held, "rst_n alone while the disparity sink holds line 12 in mid-line and the DRAM holds WREADY low"},
       {"depth_rst_axi_frame", test_depth_rst_axi_frame, "aresetn released 7, 6 and 5 cycles before the first map word of a frame's line 0, at it, and around its fall, with that frame's map and MAP_DONE"},
       {"depth_reg_access", test_depth_reg_access, "pstrb on every read-write register, pprot, unaligned addresses, bits outside the fields, then strobed writes to IRQ_STATUS and an error counter after one frame"},
