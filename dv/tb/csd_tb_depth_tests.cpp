@@ -25,6 +25,7 @@ int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cp
 int test_depth_over_max_band(Env& env, Depth& depth);  // csd_tb_depth_over_max.cpp
 int test_depth_axi_order(Env& env, Depth& depth);    // csd_tb_depth_axi_order.cpp
 int test_depth_frame_done_cut(Env& env, Depth& depth);  // csd_tb_frame_done_cut.cpp
+int test_depth_in_sof_skid_limit(Env& env, Depth& depth);  // csd_tb_in_skid_limit.cpp
 
 // csd_tb_depth_stall.cpp
 int test_depth_stall_frame(Env& env, Depth& depth);
@@ -1045,6 +1046,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_window_start", test_depth_window_start, "W 64 at the least line period, the command stream's line 13 ending -2 to 3 cycles from the check of line 18, which needs it"},
       {"depth_window_second", test_depth_window_second, "frames cut after 8 lines, the command stream still finishing line 1 of one 1 to 20 cycles after the check of line 0 of the next"},
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
+      {"depth_in_sof_skid_limit", test_depth_in_sof_skid_limit, "frames cut by the next tuser[0] 50, 64, 62 and 60 pixels before the end of a line without tlast, each next frame whole"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
       {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
