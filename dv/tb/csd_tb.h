@@ -249,6 +249,17 @@ class Dram {
   std::set<int> error_rows;  // prior rows answered with SLVERR while error_active
   bool error_active = false;
   bool write_error_active = false;
+  bool decerr_odd_rows = false;  // DECERR instead of SLVERR for the odd error rows
+  // Error write responses placed against error reads. While pairs_left is
+  // above 0, a read answered with an error waits until such a response is
+  // due, and the two are then given so that the response comes pair_offset
+  // cycles after the read's last beat. pair_write picks the responses by burst
+  // address, all of them when empty.
+  int pairs_left = 0;
+  int pair_offset = 0;
+  std::function<bool(uint64_t)> pair_write;
+  std::vector<uint64_t> read_error_cycles;   // last beat of each read answered with an error
+  std::vector<uint64_t> write_error_cycles;  // each write response with an error
   uint64_t base[2] = {0, 0};
   // BVALID stays low while the next response is that of the burst at this address
   uint64_t hold_b_addr = ~uint64_t{0};
@@ -297,6 +308,9 @@ class Dram {
   Burst rcur_;
   bool rbusy_ = false;
   int rbeat_ = 0;
+  uint64_t pair_read_at_ = 0;   // start of the paired read, 0 when none is placed
+  uint64_t pair_write_at_ = 0;  // its write response
+  bool pair_write_now_ = false;  // the paired response is on B in this cycle
   bool aw_ready_ = true, w_ready_ = true, ar_ready_ = true;
   bool prev_aw_wait_ = false, prev_w_wait_ = false, prev_ar_wait_ = false;
   std::vector<uint32_t> prev_aw_, prev_w_, prev_ar_;

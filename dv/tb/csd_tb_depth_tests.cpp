@@ -26,6 +26,7 @@ int test_depth_over_max_band(Env& env, Depth& depth);  // csd_tb_depth_over_max.
 int test_depth_axi_order(Env& env, Depth& depth);    // csd_tb_depth_axi_order.cpp
 int test_depth_frame_done_cut(Env& env, Depth& depth);  // csd_tb_frame_done_cut.cpp
 int test_depth_in_sof_skid_limit(Env& env, Depth& depth);  // csd_tb_in_skid_limit.cpp
+int test_depth_dram_err_same_cycle(Env& env, Depth& depth);  // csd_tb_dram_err_same.cpp
 
 // csd_tb_depth_stall.cpp
 int test_depth_stall_frame(Env& env, Depth& depth);
@@ -1055,6 +1056,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_pipe_sweep", test_rst_pipe_sweep, "rst_n of 8 cycles after 1 to 15 words of a map burst or a prior row, some with the AXI channels stalled"},
       {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
       {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late, AXI ready half the time"},
+      {"depth_dram_err_same_cycle", test_depth_dram_err_same_cycle, "every prior read and write of a frame answered with an error, each map write response 0, -1, 1, -2 and 2 cycles from a prior read error's last beat, map on"},
       {"depth_offset", test_offset, "OFFSET of +16, then -20"},
       {"depth_map", test_map, "map at W 256 to both buffers with MAP_DONE, then map enable cleared, DMAX 32"},
       {"depth_map_overrun", test_depth_map_overrun, "map at W 256 with WREADY, AWREADY and both held low for 6 to 7 line periods, each hold from the second burst of a line"},

@@ -264,6 +264,9 @@ void Dram::reset() {
   write_stall_ = 0;
   rbusy_ = false;
   rbeat_ = 0;
+  pair_read_at_ = 0;
+  pair_write_at_ = 0;
+  pair_write_now_ = false;
   prev_aw_wait_ = prev_w_wait_ = prev_ar_wait_ = false;
 }
 
@@ -328,11 +331,13 @@ void Dram::drive(Env& env) {
   dut->axi_wready = w_ready_;
   dut->axi_arready = ar_ready_;
 
-  const bool bvalid = !in_reset && !bresp_.empty() && bresp_.front().ready_at <= env.cycle &&
-                      bresp_.front().addr != hold_b_addr;
-  dut->axi_bvalid = bvalid;
-  dut->axi_bid = bvalid ? bresp_.front().id : 0;
-  dut->axi_bresp = bvalid ? bresp_.front().resp : 0;
+  auto paired_write = [&](const Burst& burst) {
+    return burst.resp != 0 && (!pair_write || pair_write(burst.addr));
+  };
+  const bool b_due = !in_reset && !bresp_.empty() && bresp_.front().ready_at <= env.cycle &&
+                     bresp_.front().addr != hold_b_addr;
+  const bool b_held = b_due && paired_write(bresp_.front()) &&
+                      (pairs_left > 0 || pair_write_at_ != 0);
 
   if (!rbusy_ && !in_reset) {
     int chosen = -1;
@@ -340,6 +345,20 @@ void Dram::drive(Env& env) {
       if (!reads_[id].empty() && reads_[id].front().ready_at <= env.cycle &&
           (chosen < 0 || reads_[id].front().ready_at < reads_[chosen].front().ready_at)) {
         chosen = id;
+      }
+    }
+
+    // A paired read starts four cycles after both are due, at the earliest
+    if (chosen >= 0 && reads_[chosen].front().resp != 0 && (pairs_left > 0 || pair_read_at_)) {
+      if (!pair_read_at_ && !pair_write_at_ && b_held) {
+        pair_read_at_ = env.cycle + 4;
+        pair_write_at_ = pair_read_at_ + reads_[chosen].front().len + pair_offset;
+        --pairs_left;
+      }
+      if (!pair_read_at_ || env.cycle < pair_read_at_) {
+        chosen = -1;
+      } else {
+        pair_read_at_ = 0;
       }
     }
     if (chosen >= 0) {
@@ -353,6 +372,12 @@ void Dram::drive(Env& env) {
   dut->axi_rid = rbusy_ ? rcur_.id : 0;
   dut->axi_rresp = rbusy_ ? rcur_.resp : 0;
   dut->axi_rlast = rbusy_ && rbeat_ == rcur_.len;
+
+  const bool bvalid = b_due && (!b_held || (pair_write_at_ && env.cycle >= pair_write_at_));
+  pair_write_now_ = bvalid && b_held;
+  dut->axi_bvalid = bvalid;
+  dut->axi_bid = bvalid ? bresp_.front().id : 0;
+  dut->axi_bresp = bvalid ? bresp_.front().resp : 0;
   const uint64_t addr = rcur_.addr + static_cast<uint64_t>(rbeat_) * 16;
   for (int word = 0; word < 4; ++word) {
     uint32_t value = 0;
@@ -468,6 +493,12 @@ void Dram::sample(Env& env) {
 
   // Write response
   if (dut->axi_bvalid && dut->axi_bready) {
+    if (bresp_.front().resp != 0) {
+      write_error_cycles.push_back(env.cycle);
+      if (pair_write_now_) {
+        pair_write_at_ = 0;
+      }
+    }
     bresp_.pop_front();
   }
 
@@ -491,7 +522,7 @@ void Dram::sample(Env& env) {
       latency = late_delay;
     }
     if (error_active && row >= 0 && error_rows.count(row)) {
-      b.resp = 2;
+      b.resp = decerr_odd_rows && (row & 1) ? 3 : 2;
     }
     b.ready_at = env.cycle + latency;
     last_ar_addr = b.addr;
@@ -511,6 +542,9 @@ void Dram::sample(Env& env) {
   if (rbusy_ && dut->axi_rready) {
     ++read_beats;
     if (rbeat_ == rcur_.len) {
+      if (rcur_.resp != 0) {
+        read_error_cycles.push_back(env.cycle);
+      }
       rbusy_ = false;
     } else {
       ++rbeat_;
