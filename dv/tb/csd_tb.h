@@ -236,6 +236,8 @@ class Dram {
   int min_latency = 1;
   int ready_percent = 100;
   int write_latency = 0;  // extra cycles before a write response, at most
+  int write_delay = 0;    // cycles added to every write response
+  bool commit_at_response = false;  // a burst reaches memory with its write response
   bool hold_aw = false;  // awready low, on top of ready_percent
   bool hold_w = false;   // wready low, on top of ready_percent
   WriteOrder order = WriteOrder::free;
@@ -263,6 +265,8 @@ class Dram {
   uint64_t base[2] = {0, 0};
   // BVALID stays low while the next response is that of the burst at this address
   uint64_t hold_b_addr = ~uint64_t{0};
+  // Address and cycle of every AR handshake and every write response
+  std::vector<std::pair<uint64_t, uint64_t>> read_log, answer_log;
   uint64_t last_ar_addr = 0;  // address and cycle of the last AR handshake
   uint64_t last_ar_cycle = 0;
 
@@ -290,6 +294,8 @@ class Dram {
     uint64_t ready_at = 0;
     int resp = 0;
     uint64_t index = 0;  // AW handshakes before this one since the reset
+    std::vector<std::pair<int, std::vector<uint8_t>>> beats;  // held for commit_at_response
+    std::vector<uint32_t> strbs;
   };
   struct Beat {
     std::vector<uint8_t> data;

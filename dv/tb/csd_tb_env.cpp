@@ -493,6 +493,11 @@ void Dram::sample(Env& env) {
 
   // Write response
   if (dut->axi_bvalid && dut->axi_bready) {
+    const Burst& answered = bresp_.front();
+    for (size_t i = 0; i < answered.beats.size(); ++i) {
+      write_beat(answered, answered.beats[i].first, answered.beats[i].second, answered.strbs[i]);
+    }
+    answer_log.push_back({answered.addr, env.cycle});
     if (bresp_.front().resp != 0) {
       write_error_cycles.push_back(env.cycle);
       if (pair_write_now_) {
@@ -527,6 +532,7 @@ void Dram::sample(Env& env) {
     b.ready_at = env.cycle + latency;
     last_ar_addr = b.addr;
     last_ar_cycle = env.cycle;
+    read_log.push_back({b.addr, env.cycle});
     auto& queue = reads_[b.id];
     if (!queue.empty()) {
       b.ready_at = std::max(b.ready_at, queue.back().ready_at);
@@ -561,7 +567,10 @@ void Dram::pair_writes(Env& env) {
     const Beat beat = std::move(w_.front());
     w_.pop_front();
     const int index = w_count_;
-    if (index <= burst.len) {
+    if (index <= burst.len && commit_at_response) {
+      burst.beats.push_back({index, beat.data});
+      burst.strbs.push_back(beat.strb);
+    } else if (index <= burst.len) {
       write_beat(burst, index, beat.data, beat.strb);
     }
     if (beat.last && index < burst.len) {
@@ -579,6 +588,7 @@ void Dram::pair_writes(Env& env) {
       if (write_latency > 0) {
         burst.ready_at += rng() % (write_latency + 1);
       }
+      burst.ready_at += write_delay;
       bresp_.push_back(burst);
       aw_.pop_front();
       w_count_ = 0;
