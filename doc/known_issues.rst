@@ -20,8 +20,6 @@ Failing tests
      - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
    * - ``top-rst_axi_prior_sof``
      - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
-   * - ``top-rst_axi_prior_row``
-     - The test does not yet place its cut. It times the fall of ``aresetn`` from the time prior row 0 came in the frame before, row 0 of the cut frame comes more than 600 cycles earlier than that, and the test stops before any DRAM check.
 
 Targets
 -------

@@ -368,9 +368,9 @@ int test_rst_axi_prior_sof(Env& env) {
 
 // Index of the first stage record at or after `from` that belongs to a frame
 // and row and satisfies `want`, or -1
-int find_dense(Env& env, size_t from, size_t frame, int row,
-               const std::function<bool(const Tx&)>& want) {
-  const auto& list = env.stage_tx[ST_DENSE];
+int find_record(Env& env, int stage, size_t from, size_t frame, int row,
+                const std::function<bool(const Tx&)>& want) {
+  const auto& list = env.stage_tx[stage];
   for (size_t i = from; i < list.size(); ++i) {
     if (list[i].row == row && want(list[i]) &&
         env.frame_for(list[i].parity, list[i].cycle) == &env.frames[frame]) {
@@ -378,6 +378,11 @@ int find_dense(Env& env, size_t from, size_t frame, int row,
     }
   }
   return -1;
+}
+
+int find_dense(Env& env, size_t from, size_t frame, int row,
+               const std::function<bool(const Tx&)>& want) {
+  return find_record(env, ST_DENSE, from, frame, row, want);
 }
 
 using Snapshot = std::map<uint64_t, std::vector<uint8_t>>;
@@ -440,29 +445,50 @@ int test_rst_axi_prior_row(Env& env) {
       env.dram.mem[entry.first].assign(16, kFill);
     }
 
-    // Fall: 300 cycles after the row before has been sent, or for row 0 about
-    // 600 cycles before the time row 0 took in the frame before
-    uint64_t fall = 0;
-    if (hit.row > 0) {
-      int index = -1;
-      if (!env.run_until(
-              [&]() {
-                index = scan(hit.row - 1, [](const Tx& tx) { return tx.last; });
-                return index >= 0;
-              },
-              static_cast<uint64_t>(4 * hit.row + 40) * cfg.period, "the prior row before the cut")) {
-        break;
-      }
-      fall = env.stage_tx[ST_DENSE][index].cycle + 300;
-    } else {
-      const int first = find_dense(env, 0, k - 1, 0, [](const Tx& tx) { return tx.col == 0; });
-      if (first < 0) {
-        env.fail("frame %d sent no prior row 0", k - 1);
-        break;
-      }
-      fall = env.frames[k].sof_cycle + (env.stage_tx[ST_DENSE][first].cycle - env.frames[k - 1].sof_cycle) -
-             600;
+    // Fall: shortly before column 0 of the row, timed from the last sparse
+    // row that ends before it, with the time from that row to column 0 in
+    // the frame before less up to 100 cycles. The frame's start and the prior
+    // row before are no anchors, because the time from the start to row 0
+    // depends on the image and differs by 850 cycles between frames 1 and 2,
+    // and row 5 begins more than 8 line periods after row 4 has been sent.
+    const int first = find_dense(env, 0, k - 1, hit.row, [](const Tx& tx) { return tx.col == 0; });
+    if (first < 0) {
+      env.fail("frame %d sent no prior row %d", k - 1, hit.row);
+      break;
     }
+    const uint64_t col0_before = env.stage_tx[ST_DENSE][first].cycle;
+    int anchor_row = -1;
+    uint64_t anchor_before = 0;
+    for (const Tx& tx : env.stage_tx[ST_SPARSE]) {
+      if (tx.last && tx.cycle + 16 <= col0_before &&
+          env.frame_for(tx.parity, tx.cycle) == &env.frames[k - 1]) {
+        anchor_row = tx.row;
+        anchor_before = tx.cycle;
+      }
+    }
+    if (anchor_row < 0) {
+      env.fail("frame %d: no sparse row ends 16 cycles or more before prior row %d", k - 1,
+               hit.row);
+      break;
+    }
+    const uint64_t lead = col0_before - anchor_before;
+    const uint64_t margin = std::min<uint64_t>(100, lead / 2);
+    const size_t from = env.stage_tx[ST_SPARSE].size();
+    int anchor = -1;
+    if (!env.run_until(
+            [&]() {
+              anchor = find_record(env, ST_SPARSE, from, k, anchor_row,
+                                   [](const Tx& tx) { return tx.last; });
+              return anchor >= 0;
+            },
+            static_cast<uint64_t>(4 * hit.row + 40) * cfg.period, "the sparse row before the cut")) {
+      break;
+    }
+    const uint64_t fall = env.stage_tx[ST_SPARSE][anchor].cycle + lead - margin;
+    std::printf("frame %d: sparse row %d ended %llu cycles before column 0 of prior row %d, "
+                "aresetn falls %llu cycles after it in frame %d\n",
+                k - 1, anchor_row, static_cast<unsigned long long>(lead), hit.row,
+                static_cast<unsigned long long>(lead - margin), k);
     if (!run_to_cycle(env, fall)) {
       break;
     }
