@@ -20,6 +20,18 @@ Failing tests
      - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
    * - ``top-rst_axi_prior_sof``
      - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
+   * - ``top-depth_window_start``
+     - A depth stream whose held line 13 ends one cycle after the check of line 18 still sends line 14, which it presents two cycles after the check, where ``interface.rst`` (Output backpressure) drops lines 14 to 31. Two and three cycles after the check the lines are dropped as specified. W = 64 at the least line period, one seed.
+   * - ``top-depth_window_second``
+     - A command stream that is still finishing line 1 of a frame cut after 8 lines at the check of line 0 of the next frame sends that frame whole instead of dropping it, 1 to 20 cycles after the check.
+   * - ``top-frame_done_cut``
+     - A frame closed early by a skid overflow, whose last line leaves before the next frame starts, raises no FRAME_DONE on ``csd_top``. ``top-depth_frame_done_cut`` passes on the same stimulus.
+   * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
+     - A next ``tuser[0]`` 60 to 64 pixels before the end of a line without ``tlast`` overflows the skids and drops the next frame whole with one overrun, where ``interface.rst`` (Input errors) allows up to 64 missing pixels. At 50 missing the next frame starts.
+   * - ``top-dram_err_same_cycle``, ``top-depth_dram_err_same_cycle``
+     - A DRAM read error and an error write response in the same cycle count one ``CNT_DRAM_ERR``. One cycle apart both count. On ``csd_depth_top`` the write responses tested are those of map lines.
+   * - ``top-prior_late_write``
+     - Prior rows that a frame does not read, because the frame before's write of the row is still unanswered at the fetch, have no prior in either matcher but count no ``CNT_LATE_PRIOR``. The stages match the model with those rows without prior.
 
 Targets
 -------
