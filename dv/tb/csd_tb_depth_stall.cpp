@@ -455,14 +455,13 @@ int test_depth_window_second(Env& env, Depth& depth) {
   }
   lengths.push_back(0);
   std::vector<int> plans;
-  const bool ok = start(env, depth, cfg, lengths, &plans, [&](int f, FramePlan& plan) {
+  const bool ok = start(env, depth, cfg, lengths, &plans, [&](int, FramePlan& plan) {
     if (plan.lines_sent == kCutLines) {
       plan.faults[kCutLines - 1] = {Fault::short_line, kCutPixel};
       plan.open_lines.insert(kCutLines - 1);
       plan.restart_after = kCutPixel;
       plan.late_lines_ok = true;
     }
-    (void)f;
   });
   if (!ok) {
     env.compare_frames();
