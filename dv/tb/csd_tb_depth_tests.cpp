@@ -24,12 +24,17 @@ int test_depth_late_path(Env& env, Depth& depth);    // csd_tb_depth_late.cpp
 int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cpp
 int test_depth_over_max_band(Env& env, Depth& depth);  // csd_tb_depth_over_max.cpp
 int test_depth_axi_order(Env& env, Depth& depth);    // csd_tb_depth_axi_order.cpp
+int test_depth_frame_done_cut(Env& env, Depth& depth);  // csd_tb_frame_done_cut.cpp
+int test_depth_in_sof_skid_limit(Env& env, Depth& depth);  // csd_tb_in_skid_limit.cpp
+int test_depth_dram_err_same_cycle(Env& env, Depth& depth);  // csd_tb_dram_err_same.cpp
 
 // csd_tb_depth_stall.cpp
 int test_depth_stall_frame(Env& env, Depth& depth);
 int test_depth_stall_line0(Env& env, Depth& depth);
 int test_depth_stall_short(Env& env, Depth& depth);
 int test_depth_stall_hold(Env& env, Depth& depth);
+int test_depth_window_start(Env& env, Depth& depth);
+int test_depth_window_second(Env& env, Depth& depth);
 #ifdef CSD_TB_LAYOUT
 int test_depth_layout(Env& env, Depth& depth);  // csd_tb_depth_layout.cpp
 #endif
@@ -1039,7 +1044,10 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_stall_line0", test_depth_stall_line0, "each stream in turn stopped at line 61 until past the check of line 0 of the next frame, map on"},
       {"depth_stall_short", test_depth_stall_short, "each stream in turn stopped at line 13 of a frame cut after 20 lines and followed at once by the next, map on"},
       {"depth_stall_hold", test_depth_stall_hold, "the command stream stopped at line 10 for 4.5 line periods, within its window while camera line 62 starts, map on"},
+      {"depth_window_start", test_depth_window_start, "W 64 at the least line period, the command stream's line 13 ending -2 to 3 cycles from the check of line 18, which needs it"},
+      {"depth_window_second", test_depth_window_second, "frames cut after 8 lines, the command stream still finishing line 1 of one 1 to 20 cycles after the check of line 0 of the next"},
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
+      {"depth_in_sof_skid_limit", test_depth_in_sof_skid_limit, "frames cut by the next tuser[0] 50, 64, 62 and 60 pixels before the end of a line without tlast, each next frame whole"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
       {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
@@ -1048,6 +1056,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_pipe_sweep", test_rst_pipe_sweep, "rst_n of 8 cycles after 1 to 15 words of a map burst or a prior row, some with the AXI channels stalled"},
       {"depth_rst_apb", test_rst_apb, "presetn alone while a frame leaves"},
       {"depth_dram_latency", test_dram_latency, "prior reads of 1,000 to 1,700 cycles, two rows late, AXI ready half the time"},
+      {"depth_dram_err_same_cycle", test_depth_dram_err_same_cycle, "every prior read and write of a frame answered with an error, each map write response 0, -1, 1, -2 and 2 cycles from a prior read error's last beat, map on"},
       {"depth_offset", test_offset, "OFFSET of +16, then -20"},
       {"depth_map", test_map, "map at W 256 to both buffers with MAP_DONE, then map enable cleared, DMAX 32"},
       {"depth_map_overrun", test_depth_map_overrun, "map at W 256 with WREADY, AWREADY and both held low for 6 to 7 line periods, each hold from the second burst of a line"},
@@ -1072,6 +1081,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_rst_axi_idle", test_depth_rst_axi_idle, "aresetn alone between frames with the AXI port idle, the next frame reading the prior"},
       {"depth_rst_pipe_gap", test_depth_rst_pipe_gap, "rst_n alone between frames, released 20 cycles before the next frame's first pixel"},
       {"depth_frame_done", test_depth_frame_done, "FRAME_DONE and irq against the last beat of each stream, with the last line held two line periods on one stream"},
+      {"depth_frame_done_cut", test_depth_frame_done_cut, "FRAME_DONE of frames closed with 21 lines by a right camera stall in line 20, whose last line leaves before the next frame starts"},
       {"depth_rst_pipe_held", test_depth_rst_pipe_held, "rst_n alone while the disparity sink holds line 12 in mid-line and the DRAM holds WREADY low"},
       {"depth_rst_axi_frame", test_depth_rst_axi_frame, "aresetn released 7, 6 and 5 cycles before the first map word of a frame's line 0, at it, and around its fall, with that frame's map and MAP_DONE"},
       {"depth_reg_access", test_depth_reg_access, "pstrb on every read-write register, pprot, unaligned addresses, bits outside the fields, then strobed writes to IRQ_STATUS and an error counter after one frame"},
