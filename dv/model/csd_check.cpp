@@ -5,6 +5,9 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdlib>
+#include <map>
+
+#include "csd_depth.h"
 
 namespace csd {
 
@@ -217,6 +220,10 @@ bool check_frame(const FrameResult& res, int width, int height, int offset, std:
 }
 
 void Accuracy::add(const Accuracy& other) {
+  beats += other.beats;
+  beats_close += other.beats_close;
+  line_pixels += other.line_pixels;
+  line_valid += other.line_valid;
   kept += other.kept;
   kept_close += other.kept_close;
   grid_points += other.grid_points;
@@ -280,6 +287,59 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
     }
   }
   if (dense_misses > max_misses) log << "  ... " << dense_misses - max_misses << " more dense misses\n";
+
+  // Line flags as csd_path forms them from the fused rows
+  std::map<int, std::vector<uint8_t>> row_flags;
+  for (const FusedTx& f : res.fused) {
+    std::vector<uint8_t>& flags = row_flags[f.row];
+    flags.resize(width, 0);
+    if (f.x >= 0 && f.x < width) flags[f.x] = f.flag ? 1 : 0;
+  }
+  std::map<int, std::map<int, uint32_t>> line_words;
+  for (const PathWordTx& p : res.paths) line_words[p.line][p.index] = p.cmds;
+  const int fine_rows = static_cast<int>(row_flags.size());
+  const int words = (2 * width - 2 + 31) / 32;
+  int beat_misses = 0;
+  for (const auto& [y, got] : line_words) {
+    if (y >= truth.height || fine_rows == 0 || static_cast<int>(got.size()) != words ||
+        !row_flags.count(fine_rows - 1)) {
+      continue;
+    }
+    int ja = y > 2 ? (y - 2) >> 2 : 0;
+    int a = y > 2 ? (y - 2) & 3 : 0;
+    if (ja >= fine_rows - 1) {
+      ja = fine_rows - 1;
+      a = 0;
+    }
+    std::vector<uint8_t> flags = row_flags[ja];
+    if (a != 0) {
+      for (int x = 0; x < width; ++x) flags[x] &= row_flags[ja + 1][x];
+    }
+    std::vector<uint32_t> flag_words((width + 31) / 32, 0);
+    for (int x = 0; x < width; ++x) flag_words[x / 32] |= uint32_t{flags[x]} << (x % 32);
+    std::vector<uint8_t> cmds(2 * width - 2);
+    for (int t = 0; t < 2 * width - 2; ++t) cmds[t] = (got.at(t / 32) >> (t % 32)) & 1;
+    const std::vector<uint32_t> beats = depth_disp_line(cmds, flag_words, width, truth.offset, truth.d_max);
+    for (int x = 0; x < width; ++x) {
+      const size_t i = static_cast<size_t>(y) * width + x;
+      const bool valid = (beats[x] >> 8) & 1;
+      if (truth.tex[i] && !truth.occ[i]) {
+        ++acc.line_pixels;
+        acc.line_valid += valid ? 1 : 0;
+      }
+      if (!valid) continue;
+      ++acc.beats;
+      const int d = static_cast<int>(beats[x] & 0xff);
+      if (textured && std::fabs(d - truth.disp[i]) <= 1.0f) {
+        ++acc.beats_close;
+      } else if (beat_misses++ < max_misses) {
+        log << "  beat miss line " << y << " x " << x << ": d " << d << ", truth " << truth.disp[i]
+            << (truth.occ[i] ? ", occluded" : "")
+            << (textured ? "" : ", valid in a frame with no texture") << "\n";
+      }
+    }
+  }
+  if (beat_misses > max_misses) log << "  ... " << beat_misses - max_misses << " more beat misses\n";
   return acc;
 }
 
@@ -287,13 +347,14 @@ bool accuracy_meets(const Accuracy& acc, std::string* why) {
   std::string text;
   if (acc.frames == 0) text = "no frame measured";
   if (acc.untextured_frames > 0 && acc.untextured_frames == acc.frames) {
-    if (acc.kept > 0 || acc.dense_flagged > 0) {
-      text = std::to_string(acc.kept) + " disparities kept and " + std::to_string(acc.dense_flagged) +
-             " pixels flagged with no texture in the frame";
+    if (acc.kept > 0 || acc.dense_flagged > 0 || acc.beats > 0) {
+      text = std::to_string(acc.kept) + " disparities kept, " + std::to_string(acc.dense_flagged) +
+             " pixels flagged and " + std::to_string(acc.beats) +
+             " beats valid with no texture in the frame";
     }
   } else if (acc.frames > 0) {
-    if (acc.sparse_accuracy() < kKeptWithinOne) text = "kept within one pixel below 95%";
-    if (acc.dense_valid() < kTexturedValid) {
+    if (acc.beat_accuracy() < kKeptWithinOne) text = "kept within one pixel below 95%";
+    if (acc.beat_valid() < kTexturedValid) {
       text += std::string(text.empty() ? "" : ", ") + "textured valid below 80%";
     }
   }

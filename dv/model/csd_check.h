@@ -39,11 +39,19 @@ bool check_sparse_pairs(const std::vector<SparseTx>& sparse, int width, int offs
 bool check_frame(const FrameResult& res, int width, int height, int offset, std::string* why,
                  int lines = -1);
 
-// Model accuracy against ground truth. Sparse figures use the grid points
-// (4b + 2, 4j + 2), dense figures every pixel of the lines 4j + 2. In a frame
-// with no textured pixel at all, every kept sample and every flagged pixel is
-// wrong whatever its value.
+// Model accuracy against ground truth. The targets are judged on the
+// disparity beats of the depth build, read off every line path with the flags
+// of its fine rows: every beat with its valid bit set counts, occluded pixels
+// included, against the disparity of the surface that the left pixel shows,
+// and the valid share is over the textured, unoccluded pixels of every line.
+// Sparse figures use the grid points (4b + 2, 4j + 2), fused figures every
+// pixel of the lines 4j + 2. In a frame with no textured pixel at all, every
+// kept sample, flagged pixel and valid beat is wrong whatever its value.
 struct Accuracy {
+  int beats = 0;          // valid disparity beats of every line
+  int beats_close = 0;    // of those, within one pixel of truth
+  int line_pixels = 0;    // textured, unoccluded pixels of every line
+  int line_valid = 0;     // of those, with a valid beat
   int kept = 0;           // kept sparse left-to-right samples
   int kept_close = 0;     // of those, within one pixel of truth
   int grid_points = 0;    // textured, unoccluded grid points
@@ -57,6 +65,8 @@ struct Accuracy {
 
   void add(const Accuracy& other);
 
+  double beat_accuracy() const { return beats ? double(beats_close) / beats : 0.0; }
+  double beat_valid() const { return line_pixels ? double(line_valid) / line_pixels : 0.0; }
   double sparse_accuracy() const { return kept ? double(kept_close) / kept : 0.0; }
   double sparse_valid() const { return grid_points ? double(grid_valid) / grid_points : 0.0; }
   double dense_accuracy() const { return dense_flagged ? double(dense_close) / dense_flagged : 0.0; }
@@ -71,8 +81,8 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
 constexpr double kKeptWithinOne = 0.95;
 constexpr double kTexturedValid = 0.80;
 
-// Frames with texture must reach both targets, and frames without any must
-// keep nothing. why names what is missed.
+// Frames with texture must reach both targets on the disparity beats, and
+// frames without any must keep, flag and send nothing. why names what is missed.
 bool accuracy_meets(const Accuracy& acc, std::string* why);
 
 }  // namespace csd

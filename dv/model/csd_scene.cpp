@@ -86,6 +86,7 @@ bool read_scene(const std::string& path, Scene* scene, std::string* error) {
     t.width = scene->width;
     t.height = scene->height;
     t.offset = r.offset;
+    t.d_max = scene->d_max;
     if (!read_array(in, &fr.left, n) || !read_array(in, &fr.right, n) ||
         !read_array(in, &t.disp, n) || !read_array(in, &t.occ, n) || !read_array(in, &t.tex, n)) {
       *error = path + ": truncated frame " + std::to_string(f);

@@ -14,6 +14,7 @@ struct Truth {
   int width = 0;
   int height = 0;
   int offset = 0;
+  int d_max = 0;
   std::vector<float> disp;     // disparity relative to OFFSET
   std::vector<uint8_t> occ;    // 1 where the left pixel has no right match
   std::vector<uint8_t> tex;    // 1 on textured surfaces

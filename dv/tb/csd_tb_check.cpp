@@ -385,6 +385,11 @@ void Env::check_accuracy(bool enforce) {
                              tx.val[1] != 0});
       }
     }
+    for (const Tx& tx : stage_tx[ST_PATH]) {
+      if (frame_for(tx.parity, tx.cycle) == &frame) {
+        rtl.paths.push_back({tx.parity, tx.row, tx.col, tx.last, static_cast<uint32_t>(tx.val[0])});
+      }
+    }
     for (const Tx& tx : stage_tx[ST_DENSE]) {
       if (frame_for(tx.parity, tx.cycle) == &frame) {
         rtl.dense.push_back({tx.parity, tx.row, tx.col, tx.last, tx.val[0] != 0, tx.val[1] != 0,
@@ -407,19 +412,21 @@ void Env::check_accuracy(bool enforce) {
     }
     return;
   }
-  std::printf("accuracy (RTL, %d frames): kept within 1 px %.3f (%d of %d, target 0.95), "
-              "textured unoccluded pixels valid %.3f (%d of %d, target 0.80), "
-              "sparse grid valid %.3f, dense within 1 px %.3f\n",
-              measured, total.sparse_accuracy(), total.kept_close, total.kept, total.dense_valid(),
-              total.pixels_valid, total.pixels, total.sparse_valid(), total.dense_accuracy());
-  std::printf("accuracy (model, same frames): kept within 1 px %.3f (%d of %d), textured unoccluded "
-              "pixels valid %.3f\n",
-              model_total.sparse_accuracy(), model_total.kept_close, model_total.kept,
-              model_total.dense_valid());
+  std::printf("accuracy (RTL, %d frames): valid disparities within 1 px %.3f (%d of %d, target "
+              "0.95), textured unoccluded pixels valid %.3f (%d of %d, target 0.80), sparse kept "
+              "within 1 px %.3f (%d of %d), sparse grid valid %.3f\n",
+              measured, total.beat_accuracy(), total.beats_close, total.beats, total.beat_valid(),
+              total.line_valid, total.line_pixels, total.sparse_accuracy(), total.kept_close,
+              total.kept, total.sparse_valid());
+  std::printf("accuracy (model, same frames): valid disparities within 1 px %.3f (%d of %d), "
+              "textured unoccluded pixels valid %.3f\n",
+              model_total.beat_accuracy(), model_total.beats_close, model_total.beats,
+              model_total.beat_valid());
   std::string why;
   if (enforce && !csd::accuracy_meets(total, &why)) {
-    fail("accuracy: %s (kept within 1 px %.3f, textured valid %.3f, %d of %d frames without texture)",
-         why.c_str(), total.sparse_accuracy(), total.dense_valid(), total.untextured_frames,
+    fail("accuracy: %s (valid disparities within 1 px %.3f, textured valid %.3f, %d of %d frames "
+         "without texture)",
+         why.c_str(), total.beat_accuracy(), total.beat_valid(), total.untextured_frames,
          total.frames);
   }
 }

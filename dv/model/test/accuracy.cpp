@@ -1,4 +1,7 @@
-// Accuracy of the reference model on generated scenes, one line per scene
+// Accuracy of the reference model on generated scenes, one line per scene:
+// valid disparity beats of every line, those more than a pixel off, the share
+// within one pixel, the share of textured unoccluded pixels valid, and the
+// share of kept sparse samples within one pixel
 
 #include <cstdio>
 #include <cstdlib>
@@ -55,12 +58,12 @@ bool run(const std::string& path, const Build& build, int* misses) {
   if (!meets && !scene.accuracy_target) verdict += " (listed)";
   if (meets && !scene.accuracy_target) verdict += " (listed, but meets)";
   if (total.untextured_frames == total.frames) {
-    std::printf("  %-30s %6d %6d %9s %9s  %s\n", scene_name(path).c_str(), total.kept,
-                total.kept - total.kept_close, "-", "-", verdict.c_str());
+    std::printf("  %-30s %7d %7d %9s %9s %9s  %s\n", scene_name(path).c_str(), total.beats,
+                total.beats - total.beats_close, "-", "-", "-", verdict.c_str());
   } else {
-    std::printf("  %-30s %6d %6d %8.2f%% %8.2f%%  %s\n", scene_name(path).c_str(), total.kept,
-                total.kept - total.kept_close, 100 * total.sparse_accuracy(),
-                100 * total.dense_valid(), verdict.c_str());
+    std::printf("  %-30s %7d %7d %8.2f%% %8.2f%% %8.2f%%  %s\n", scene_name(path).c_str(),
+                total.beats, total.beats - total.beats_close, 100 * total.beat_accuracy(),
+                100 * total.beat_valid(), 100 * total.sparse_accuracy(), verdict.c_str());
   }
   *misses += meets ? 0 : 1;
   return true;
@@ -81,8 +84,8 @@ int main(int argc, char** argv) {
   build.lanes = std::atoi(argv[4]);
   std::printf("build %dx%d, D_MAX %d, GCELLS %d, %d lanes\n", build.w_max, build.h_max, build.d_max,
               build.gcells(), build.lanes);
-  std::printf("  %-30s %6s %6s %9s %9s  %s\n", "scene", "kept", "wrong", "within 1", "tex valid",
-              "targets 95% and 80%");
+  std::printf("  %-30s %7s %7s %9s %9s %9s  %s\n", "scene", "valid", "wrong", "within 1", "tex valid",
+              "sparse", "targets 95% and 80%");
 
   int failed = 0, misses = 0;
   for (int i = 5; i < argc; ++i) {

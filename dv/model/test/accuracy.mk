@@ -1,11 +1,12 @@
-# Model accuracy on every scene at the test sizes and at 640 and 1920 wide, not in CI
+# Model accuracy on every scene at the test sizes, at 256x64 and at 640 and 1920 wide, not in CI
 
 ACC_BUILD := build/accuracy
 ACC_SRCS := $(MODEL_DIR)/csd_stages.cpp $(MODEL_DIR)/csd_model.cpp $(MODEL_DIR)/csd_scene.cpp \
-            $(MODEL_DIR)/csd_check.cpp $(MODEL_DIR)/test/accuracy.cpp
+            $(MODEL_DIR)/csd_check.cpp $(MODEL_DIR)/csd_depth.cpp \
+            $(MODEL_DIR)/test/accuracy.cpp
 
 # size, generator D_MAX, then the build: W_MAX H_MAX D_MAX LANES
-ACC_RUNS := 128x64:63:256:128:63:4 256x128:63:256:128:63:4 \
+ACC_RUNS := 128x64:63:256:128:63:4 256x64:63:256:128:63:4 256x128:63:256:128:63:4 \
             640x128:63:640:480:63:2 1920x128:255:1920:1440:255:8
 
 .PHONY: accuracy

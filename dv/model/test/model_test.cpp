@@ -760,11 +760,12 @@ void run_scene(const std::string& path, double* worst_ms) {
   std::string why;
   const bool ok = accuracy_meets(a, &why);
   if (a.untextured_frames == a.frames) {
-    std::printf("  %-34s no texture in any frame: %d disparities kept, %d pixels flagged (target 0): %s\n",
-                name.c_str(), a.kept, a.dense_flagged, ok ? "meets" : (sc.accuracy_target ? "FAIL" : "below, known issue"));
+    std::printf("  %-34s no texture in any frame: %d disparities kept, %d pixels flagged, %d beats valid "
+                "(target 0): %s\n",
+                name.c_str(), a.kept, a.dense_flagged, a.beats, ok ? "meets" : (sc.accuracy_target ? "FAIL" : "below, known issue"));
   } else {
-    std::printf("  %-34s total kept within 1 px %6.2f%% (target 95%%), textured valid %6.2f%% (target 80%%): %s\n",
-                name.c_str(), 100 * a.sparse_accuracy(), 100 * a.dense_valid(),
+    std::printf("  %-34s total valid within 1 px %6.2f%% (target 95%%), textured valid %6.2f%% (target 80%%): %s\n",
+                name.c_str(), 100 * a.beat_accuracy(), 100 * a.beat_valid(),
                 ok ? (sc.accuracy_target ? "meets" : "meets, but listed in accuracy_known")
                    : (sc.accuracy_target ? "FAIL" : "below, known issue"));
   }

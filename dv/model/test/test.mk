@@ -3,7 +3,7 @@
 MODEL_DIR := dv/model
 MODEL_BUILD := build/model
 MODEL_SRCS := $(MODEL_DIR)/csd_stages.cpp $(MODEL_DIR)/csd_model.cpp $(MODEL_DIR)/csd_scene.cpp \
-              $(MODEL_DIR)/csd_check.cpp
+              $(MODEL_DIR)/csd_check.cpp $(MODEL_DIR)/csd_depth.cpp
 MODEL_CXX ?= g++
 MODEL_CXXFLAGS := -O2 -std=c++17 -Wall -Wextra -Werror -I$(MODEL_DIR)
 SCENES_PY := dv/tests/cases/scenes.py

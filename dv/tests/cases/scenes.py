@@ -4,14 +4,17 @@
 A scene is a stack of textured planar layers seen by two rectified cameras.
 Each layer has a disparity plane d(x, y) = d0 + dx * x / W + dy * y / H in
 left-image pixels, relative to OFFSET, and covers either the whole frame or a
-box given in fractions of the frame. Its texture is smoothed noise, cosine
-stripes, flat, or tiles: faces of one period by tile_height pixels in a bond
+box given in fractions of the frame. Its texture is smoothed noise, value
+noise, cosine stripes, flat, or tiles: faces of one period by tile_height
+pixels in a bond
 that shifts every other row, each face at 1 + vary * N(0, 1) of the contrast
 with dark joints of joint pixels, and every vertical joint moved by up to
-jitter pixels. A left pixel x sees the point at surface coordinate u = x, and
+jitter pixels. Value noise draws a level in [-1, 1] on a lattice of scale
+pixels and blends the lattice with smoothstep weights. A left pixel x sees the point at surface coordinate u = x, and
 the right camera sees it at x - d - OFFSET, so a right pixel is rendered by
 solving that relation for u on every layer. The nearest layer (largest d) wins
-in both views. Scenes are deterministic from their seed, and the named scenes
+in both views. A scene can add Gaussian camera noise of camera_noise levels
+to Y and C of both views. Scenes are deterministic from their seed, and the named scenes
 with their seeds and register values are listed in scenes.json next to this
 script.
 
@@ -73,6 +76,8 @@ class Layer:
         u = np.arange(span, dtype=np.float64) - U_PAD
         if self.kind == "noise":
             luma = self._smooth(rng.standard_normal((height, span)))
+        elif self.kind == "value":
+            luma = self._value(rng, height, span, float(spec.get("scale", 2)))
         elif self.kind == "stripes":
             luma = np.tile(np.cos(2 * np.pi * u / period), (height, 1))
         elif self.kind == "tiles":
@@ -113,6 +118,23 @@ class Layer:
         return out
 
     @staticmethod
+    def _value(rng, height, span, scale):
+        # lattice levels, then smoothstep blending along u and y
+        lattice = rng.uniform(-1.0, 1.0, size=(int(height / scale) + 2, int(span / scale) + 2))
+
+        def weights(n):
+            pos = np.arange(n) / scale
+            cell = np.floor(pos).astype(np.int64)
+            t = pos - cell
+            return cell, t * t * (3 - 2 * t)
+
+        row, wy = weights(height)
+        col, wu = weights(span)
+        top = (1 - wu) * lattice[row][:, col] + wu * lattice[row][:, col + 1]
+        bottom = (1 - wu) * lattice[row + 1][:, col] + wu * lattice[row + 1][:, col + 1]
+        return (1 - wy)[:, None] * top + wy[:, None] * bottom
+
+    @staticmethod
     def _smooth(noise):
         # [1 2 1] / 4 along u keeps sub-pixel shifts smooth, then unit variance
         out = noise.copy()
@@ -140,7 +162,7 @@ class Layer:
         return (1 - frac) * plane[rows, i0] + frac * plane[rows, i0 + 1]
 
 
-def render(layers, width, height, offset, frame):
+def render(layers, width, height, offset, frame, noise):
     ys, xs = np.mgrid[0:height, 0:width].astype(np.float64)
     even = (np.arange(width) % 2 == 0)[None, :]
 
@@ -190,6 +212,12 @@ def render(layers, width, height, offset, frame):
 
     tex = np.array([layer.textured for layer in layers])[left_layer]
 
+    if noise is not None:
+        rng, sigma = noise
+        left_y, left_c, right_y, right_c = (
+            plane + sigma * rng.standard_normal(plane.shape)
+            for plane in (left_y, left_c, right_y, right_c))
+
     def words(yv, cv):
         yq = np.clip(np.rint(yv), Y_MIN, Y_MAX).astype(np.uint32)
         cq = np.clip(np.rint(cv), C_MIN, C_MAX).astype(np.uint32)
@@ -204,9 +232,13 @@ def make_scene(name, spec, defaults, d_max, width, height):
     cfg.update({k: v for k, v in spec.items() if k != "layers"})
     rng = np.random.default_rng(int(cfg["seed"]))
     layers = [Layer(ls, width, height, rng) for ls in spec["layers"]]
+    # camera noise from its own generator, so that the layers do not change
+    noise = None
+    if float(cfg.get("camera_noise", 0)) > 0:
+        noise = (np.random.default_rng([int(cfg["seed"]), 1]), float(cfg["camera_noise"]))
     frames = []
     for f in range(int(cfg["frames"])):
-        left, right, disp, occ, tex = render(layers, width, height, int(cfg["offset"]), f)
+        left, right, disp, occ, tex = render(layers, width, height, int(cfg["offset"]), f, noise)
         if disp.min() < 0 or disp.max() > d_max:
             raise ValueError("%s: truth disparity outside [0, %d]" % (name, d_max))
         frames.append((left, right, disp, occ, tex))
