@@ -343,10 +343,15 @@ For every fine row, each of the two sparse fields is filled to full resolution. 
     between kept samples at pa < pb (pb - pa = 4m) with values va, vb:
       F(x) = clamp(va + (((vb - va) * R(m) * (x - pa) + 2^19) >>> 20), 0, D_MAX)
       R(m) = floor((2^20 + 2m) / (4m))          (constant table)
-    F(pa) = va, flag 1 from pa to pb inclusive
+    F(pa) = va
+    flag 1 from pa to pb inclusive when |vb - va| <= 4 and m <= 16,
+    else flag 1 at pa and pb only
     before the first kept sample F = its value, after the last F = its value, flag 0
+    every kept sample has flag 1 at its own pixel, also when it is the only one of its row
 
-A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* - 1, *j* + 1, *j* - 2, *j* + 2, *j* - 3, *j* + 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median is the fourth smallest of the seven values. Its flag is the flag of the centre tap after that replacement. The median never looks more than three fine rows ahead.
+Two consecutive kept samples that differ by more than 4 lie on two surfaces, and the ramp between them belongs to neither. The pixels strictly between them keep the ramp as their value, so the path and the eyes do not change, but they get flag 0. This happens beside the side of an object whose global block straddles the side and vetoes the local blocks under it. For example, kept samples of 6 at x = 30 and 28 at x = 66 leave x = 31 to 65 with flag 0, where a ramp from 6 to 28 would otherwise be marked valid. The limit of 4 is the step that the drop rule of the local matcher allows between fine rows. Samples more than 16 blocks (64 pixels) apart are treated the same way, whatever their values. The first fine row of an object often keeps nothing on the object, because the drop rule removes the pairs that leave the background of the row above, and the background on both sides would otherwise be drawn across the object and marked valid.
+
+A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* - 1, *j* + 1, *j* - 2, *j* + 2, *j* - 3, *j* + 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median is the fourth smallest of the seven values. Its flag is the flag of row *j* itself, so an empty row *j* takes its values from its neighbours but has flag 0 at every pixel. The first fine rows of an object often keep nothing, and a value borrowed there from the row above belongs to the surface behind. The median never looks more than three fine rows ahead.
 
 This gives the left-referenced field ``ML(x)`` with flags ``fL(x)`` and the right-referenced field ``MR(x')`` with ``fR(x')``. Sampled at ``4b + 2`` they are the prior of the next frame.
 
@@ -366,9 +371,11 @@ A left pixel that no right pixel reaches is in a left occlusion. Then, from left
 
     rL(x) = clamp(x - ML(x) - OFFSET, 0, W-1)
     A[x] set            : cand = rL(x),  flag = fL(x)
-    A[x] empty, h known : cand = A[h],   flag = FA[h]
+    A[x] empty, h known : cand = A[h],   flag = FA[h] when h = x - 1, else 0
     A[x] empty, no hit  : cand = rL(x),  flag = fL(x)
     r(0) = cand,  r(x) = max(r(x-1), cand)
+
+A run of two or more pixels without a hit is a left occlusion. The path holds the right pixel there, so the disparity read off it grows by one a pixel from the background's value and soon leaves the surface that the pixels show. Only the first pixel after the hit keeps the flag of the hit. A single missing hit, as on a plane that slants away, keeps its flag.
 
 The fused row carries ``OFFSET`` in its coordinates, so the path and the renderer never apply it again, and a negative ``OFFSET`` needs no special case.
 

@@ -4,7 +4,9 @@
 // the right of a pixel is already known and the one to its left comes with
 // the word (written there as the row arrived). Each segment gets its slope
 // (vb - va) * R(m) and its start value (vb - va) * 4m * R(m) once, and the
-// pixels of a group are then an add, a rounding shift and a clamp away.
+// pixels of a group are then an add, a rounding shift and a clamp away. A
+// segment whose ends differ by more than four or lie more than 16 columns
+// apart flags only its two kept samples.
 
 module csd_dense_fill
   import csd_pkg::*;
@@ -42,6 +44,8 @@ module csd_dense_fill
   localparam int unsigned ACC_W = DIFF_W + QTAB_W + 1;
   localparam int unsigned ROUND_HALF = 1 << (RECIP_FRAC - 1);
   localparam int unsigned SUM_W = ACC_W - RECIP_FRAC + 1;
+  localparam logic signed [DIFF_W-1:0] EDGE_STEP = DIFF_W'(4);
+  localparam logic [TAB_AW-1:0] EDGE_SPAN = TAB_AW'(16);
 
   typedef logic [RECIP_W-1:0] recip_tab_t[TAB_LEN];
   typedef logic [QTAB_W-1:0] span_tab_t[TAB_LEN];
@@ -120,8 +124,12 @@ module csd_dense_fill
   logic                      has_prev_s2;
   logic        [    D_W-1:0] prev_d_s2;
   logic signed [ DIFF_W-1:0] diff_s2;
+  logic                      edge_s2;
   logic        [RECIP_W-1:0] recip_s2;
   logic        [ QTAB_W-1:0] span_s2;
+  logic                      edge_d;
+
+  assign edge_d = diff_s1 > EDGE_STEP || diff_s1 < -EDGE_STEP || span_s1 > EDGE_SPAN;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,6 +149,7 @@ module csd_dense_fill
       has_prev_s2 <= has_prev_s1;
       prev_d_s2 <= prev_d_s1;
       diff_s2 <= diff_s1;
+      edge_s2 <= edge_d;
       recip_s2 <= RECIP_TAB[span_s1];
       span_s2 <= SPAN_TAB[span_s1];
     end
@@ -155,6 +164,7 @@ module csd_dense_fill
   logic        [    D_W-1:0] d_s3;
   logic                      has_prev_s3;
   logic        [    D_W-1:0] prev_d_s3;
+  logic                      edge_s3;
   logic signed [SLOPE_W-1:0] slope_s3;
   logic signed [  ACC_W-1:0] start_s3;
   logic signed [SLOPE_W-1:0] slope_d;
@@ -180,6 +190,7 @@ module csd_dense_fill
       d_s3 <= d_s2;
       has_prev_s3 <= has_prev_s2;
       prev_d_s3 <= prev_d_s2;
+      edge_s3 <= edge_s2;
       slope_s3 <= slope_d;
       start_s3 <= start_d;
     end
@@ -204,7 +215,7 @@ module csd_dense_fill
     if (!kept_s3) begin
       left_seg_d = right_seg_d;
     end else if (has_prev_s3) begin
-      left_seg_d = '{slope: slope_s3, acc: start_s3, va: prev_d_s3, interior: 1'b1};
+      left_seg_d = '{slope: slope_s3, acc: start_s3, va: prev_d_s3, interior: !edge_s3};
     end else begin
       left_seg_d = '{slope: '0, acc: '0, va: d_s3, interior: 1'b0};
     end

@@ -340,6 +340,7 @@ module csd_dense_fuse
   end
 
   logic               hold_known_q;
+  logic               hold_next_q;
   hit_word_t          hold_q;
   logic      [XW-1:0] cand_d;
   logic               cand_flag_d;
@@ -349,16 +350,20 @@ module csd_dense_fuse
       cand_d = scan_left_s2;
       cand_flag_d = scan_fl_s2;
     end else begin
+      // Only the pixel right after the hit keeps its flag, because a longer run
+      // is a left occlusion where the held path ramps away from the surface.
       cand_d = hold_q.xr;
-      cand_flag_d = hold_q.fa;
+      cand_flag_d = hold_q.fa && hold_next_q;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_known_q <= 1'b0;
+      hold_next_q <= 1'b0;
       hold_q <= '0;
     end else if (scan_valid_s2) begin
+      hold_next_q <= scan_hit_s2;
       if (scan_hit_s2) begin
         hold_known_q <= 1'b1;
         hold_q <= scan_hitw_s2;

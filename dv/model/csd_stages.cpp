@@ -309,10 +309,12 @@ Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int 
     const int vb = d[at[s + 1]];
     const int m = at[s + 1] - at[s];
     const int64_t r = recip(m);
+    // a depth edge or a long gap leaves the pixels between the samples invalid
+    const bool edge = std::abs(vb - va) > kFillEdge || m > kFillSpan;
     for (int x = pa; x <= pb; ++x) {
       const int64_t num = static_cast<int64_t>(vb - va) * r * (x - pa) + (int64_t{1} << 19);
       f.value[x] = clampi(va + static_cast<int>(num >> 20), 0, d_max);
-      f.flag[x] = 1;
+      f.flag[x] = edge && x != pa && x != pb ? 0 : 1;
     }
   }
   f.value[last] = d[at.back()];
@@ -349,7 +351,7 @@ Field median_row(const std::vector<Field>& rows, int j) {
     for (int t = 0; t < 7; ++t) v[t] = rows[tap_row[t]].value[x];
     std::nth_element(v, v + 3, v + 7);
     out.value[x] = v[3];
-    out.flag[x] = rows[tap_row[3]].flag[x];
+    out.flag[x] = rows[clamp_row(j)].flag[x];
   }
   return out;
 }
@@ -378,7 +380,7 @@ Fused fuse_row(const Field& ml, const Field& mr, int offset) {
       last_hit = x;
     } else if (last_hit >= 0) {
       cand = hit[last_hit];
-      flag = hit_flag[last_hit];
+      flag = x == last_hit + 1 ? hit_flag[last_hit] : 0;
     }
     f.r[x] = x == 0 ? cand : std::max(f.r[x - 1], cand);
     f.flag[x] = flag;

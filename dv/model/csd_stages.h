@@ -125,6 +125,11 @@ struct Field {
   std::vector<uint8_t> flag;
 };
 
+// Largest step and largest distance in blocks between two kept samples that
+// the fill still marks valid between them
+constexpr int kFillEdge = 4;
+constexpr int kFillSpan = 16;
+
 // Horizontal fill of one sparse row. kept[b] and d[b] are the samples at 4b + 2.
 Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int width, int d_max);
 

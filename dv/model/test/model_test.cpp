@@ -62,8 +62,36 @@ void case_fill() {
   expect(stage::recip(3) == 87381, "R(3)");
   expect_eq(std::vector<int>(f.value.begin() + 12, f.value.begin() + 21),
             std::vector<int>{10, 10, 10, 13, 15, 18, 20, 20, 20}, "fill rising over 4 pixels");
+  // a step of 10 is a depth edge, so only the two samples are flagged
   expect_eq(std::vector<uint8_t>(f.flag.begin() + 12, f.flag.begin() + 21),
-            std::vector<uint8_t>{0, 0, 1, 1, 1, 1, 1, 0, 0}, "fill flags");
+            std::vector<uint8_t>{0, 0, 1, 0, 0, 0, 1, 0, 0}, "fill flags across a depth edge");
+
+  // a step of 4 is not
+  d[4] = 14;
+  f = stage::fill_row(kept, d, 32, 63);
+  expect_eq(std::vector<uint8_t>(f.flag.begin() + 12, f.flag.begin() + 21),
+            std::vector<uint8_t>{0, 0, 1, 1, 1, 1, 1, 0, 0}, "fill flags over a step of 4");
+
+  // samples 16 blocks apart are flagged between, 17 blocks apart only at themselves
+  std::vector<uint8_t> far(20, 0);
+  std::vector<int> far_d(20, 8);
+  far[1] = 1;
+  far[17] = 1;
+  f = stage::fill_row(far, far_d, 80, 63);
+  expect(f.flag[6] == 1 && f.flag[70] == 1 && f.flag[71] == 0,
+         "fill flags over a gap of 16 blocks");
+  far[18] = 1;
+  far[17] = 0;
+  f = stage::fill_row(far, far_d, 80, 63);
+  expect(f.flag[6] == 1 && f.flag[7] == 0 && f.flag[73] == 0 && f.flag[74] == 1,
+         "fill flags over a gap of 17 blocks");
+
+  // a lone sample is flagged at its own pixel
+  std::vector<uint8_t> lone(8, 0);
+  lone[5] = 1;
+  f = stage::fill_row(lone, d, 32, 63);
+  expect(f.flag[22] == 1 && f.flag[21] == 0 && f.flag[23] == 0, "fill flag of a lone sample");
+  d[4] = 20;
 
   // falling values use the floor of the shift
   d[3] = 20;
@@ -98,8 +126,9 @@ void case_median() {
     int j, value, flag;
   };
   // j 3: taps 5 9 9 9 1 7 9 (row 2 replaces), j 0: 5 5 5 5 5 9 5, j 7: 1 7 3 3 3 3 3,
-  // j 6: centre empty, row 5 replaces: 7 1 7 7 3 3 3
-  const Want wants[] = {{3, 9, 1}, {0, 5, 0}, {7, 3, 0}, {6, 3, 1}};
+  // j 6: centre empty, row 5 replaces: 7 1 7 7 3 3 3, j 5: 9 7 1 7 7 3 3.
+  // An empty centre row has flag 0 whatever row replaces it.
+  const Want wants[] = {{3, 9, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 1}};
   for (const Want& want : wants) {
     const stage::Field m = stage::median_row(rows, want.j);
     expect(m.value[0] == want.value && m.flag[0] == want.flag,
@@ -118,11 +147,12 @@ void case_fusion() {
   ml.value = {0, 0, 0, 0, 3, 3, 3, 3};
   ml.flag = {1, 1, 1, 1, 1, 1, 1, 0};
   mr.value = {0, 0, 0, 0, 3, 3, 3, 3};
-  mr.flag = {1, 1, 1, 0, 1, 1, 1, 1};
-  // right pixels 0..3 land on 0..3, 4..7 all on 7, so 4..6 take the hit at 3
+  mr.flag = {1, 1, 1, 1, 1, 1, 1, 1};
+  // right pixels 0..3 land on 0..3, 4..7 all on 7, so 4..6 take the hit at 3,
+  // and only 4 keeps its flag
   const stage::Fused f = stage::fuse_row(ml, mr, 0);
   expect_eq(f.r, std::vector<int>{0, 1, 2, 3, 3, 3, 3, 4}, "fused r");
-  expect_eq(f.flag, std::vector<uint8_t>{1, 1, 1, 1, 0, 0, 0, 0}, "fused flags");
+  expect_eq(f.flag, std::vector<uint8_t>{1, 1, 1, 1, 1, 0, 0, 0}, "fused flags");
 
   // offset moves both projections
   ml.value.assign(8, 1);

@@ -7,6 +7,8 @@ import random
 
 D_MAX = 63
 W_MAX = 256
+FILL_EDGE = 4
+FILL_SPAN = 16
 
 
 def recip(m):
@@ -35,10 +37,11 @@ def fill(samples, width):
             value[x], flag[x] = last_v, 1
     for (pa, va), (pb, vb) in zip(kept, kept[1:]):
         m = (pb - pa) // 4
+        edge = abs(vb - va) > FILL_EDGE or m > FILL_SPAN
         for x in range(pa, pb):
             f = va + (((vb - va) * recip(m) * (x - pa) + (1 << 19)) >> 20)
             value[x] = clamp(f, 0, D_MAX)
-            flag[x] = 1
+            flag[x] = 0 if edge and x != pa else 1
     return value, flag
 
 
@@ -55,7 +58,7 @@ def median_field(filled, j, rows, width):
     for x in range(width):
         vals = sorted(filled[r][0][x] for r in rows_used)
         value.append(vals[3])
-        flag.append(filled[rows_used[3]][1][x])
+        flag.append(0 if filled[taps[3]] is None else filled[taps[3]][1][x])
     return value, flag
 
 
@@ -67,14 +70,16 @@ def fuse(ml, fl, mr, fr, width, offset):
             hit[xl] = (xp, fr[xp])
     out = []
     held = None
+    held_at = None
     prev = None
     for x in range(width):
         rl = clamp(x - ml[x] - offset, 0, width - 1)
         if hit[x] is not None:
             cand, flag = rl, fl[x]
             held = hit[x]
+            held_at = x
         elif held is not None:
-            cand, flag = held
+            cand, flag = held[0], held[1] if x == held_at + 1 else 0
         else:
             cand, flag = rl, fl[x]
         r = cand if x == 0 else max(prev, cand)

@@ -13,13 +13,12 @@ The reference model is a C++17 transaction model of Clarkston-SDE written from `
 
 A harness builds the four `.cpp` files with `-O2 -std=c++17`, reads a scene with `read_scene`, and calls `run_frame(regs, frame, ctl)` for each frame. `Regs` holds the register fields, MARGIN_G and MARGIN_L included, and `GresTx.amb` is the ambiguity bit of the global row. `Stats` holds the event counts of a frame. They stay far below the 20-bit saturation of the STAT registers, because a full-size frame has 172,800 local blocks. `FrameCtl` carries what only the testbench knows: the first bad line for `tuser[1]`, prior rows that arrive late or with a read error, and a failed prior write. A 256 by 128 frame takes a few tens of milliseconds. The specification rules out a right-to-left search without a legal position, so `judge_pair` throws on one.
 
-`make accuracy` runs every scene of `dv/tests/cases/scenes.json` at 128x64 and 256x128 on the test build, at 640x128 on the layout build and at 1920x128 on the full-size build (D_MAX 255, 128 global cells). It prints kept disparities within one pixel and valid textured pixels per scene with the targets each one misses, and it fails only when a scene cannot be generated or run. A frame without any texture must keep nothing, so there every kept disparity counts as wrong. Scenes that miss a target at a size are listed under `accuracy_known` in `scenes.json` with the reason, and `make test-model` fails both on an unlisted miss and on a listed scene that meets the targets.
+`make accuracy` runs every scene of `dv/tests/cases/scenes.json` at 128x64, 256x64 and 256x128 on the test build, at 640x128 on the layout build and at 1920x128 on the full-size build (D_MAX 255, 128 global cells). It prints, per scene, the share of valid disparity beats within one pixel and of textured unoccluded pixels valid, both over every line of the depth build's disparity stream, the share of kept sparse samples within one pixel, and the targets each scene misses, and it fails only when a scene cannot be generated or run. A frame without any texture must keep nothing, so there every kept disparity counts as wrong. Scenes that miss a target at a size are listed under `accuracy_known` in `scenes.json` with the reason, and `make test-model` fails both on an unlisted miss and on a listed scene that meets the targets.
 
 ## Readings of the specification
 
 The model takes these readings where the specification leaves a choice. The RTL should agree with them or the specification should say otherwise.
 
-- A kept sample that is alone in its row, or the first or last of the row, has its flag set at its own pixel. Pixels strictly before the first and after the last sample have flag 0.
 - An invalid dense sample still carries the median value in `d`.
 - `PeakTx.textured` is the class after cleanup.
 - A frame writes its prior only while its own prior enable is set, and a bad frame still writes it.
