@@ -70,6 +70,12 @@ int test_flat(Env& env) { return scene_run(env, "scene_flat", "flat"); }
 
 int test_tiled_wall(Env& env) { return scene_run(env, "scene_tiled_wall", "tiled_wall"); }
 
+int test_box(Env& env) { return scene_run(env, "scene_box", "box"); }
+
+int test_box_aligned(Env& env) { return scene_run(env, "scene_box_aligned", "box_aligned"); }
+
+int test_tiles(Env& env) { return scene_run(env, "scene_tiles", "tiles"); }
+
 const TestRegistrar kScenes[] = {
     {"scene_repeated_texture", test_repeated_texture, "stripes of period 8 and a box, accuracy enforced"},
     {"scene_mask_mixed", test_mask_mixed, "half flat, half textured with the mask, accuracy enforced"},
@@ -79,6 +85,9 @@ const TestRegistrar kScenes[] = {
     {"scene_offset_neg", test_offset_neg, "OFFSET -20 on a slanted plane, accuracy enforced"},
     {"scene_flat", test_flat, "no texture at d 20, nothing may be kept"},
     {"scene_tiled_wall", test_tiled_wall, "brick-bond tiles of period 16 on noise, accuracy enforced"},
+    {"scene_box", test_box, "box at d 28 over d 6 with camera noise, accuracy enforced"},
+    {"scene_box_aligned", test_box_aligned, "the box on the block grid, accuracy enforced"},
+    {"scene_tiles", test_tiles, "wall of 16 by 8 tiles at d 26 over d 8, accuracy enforced"},
 };
 
 }  // namespace

@@ -9,7 +9,7 @@ TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long e
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
 TOP_NAMES += scene_repeated_texture scene_mask_mixed scene_occluding_box scene_depth_edge_wide \
-  scene_offset_pos scene_offset_neg scene_flat scene_tiled_wall
+  scene_offset_pos scene_offset_neg scene_flat scene_tiled_wall scene_box scene_box_aligned scene_tiles
 TOP_SEED ?= 1
 TOP_TESTS += $(addprefix top-,$(TOP_NAMES))
 
