@@ -382,7 +382,6 @@ module csd_dense
   logic       [RING_W-1:0] tap_slot_q     [  TAPS];
   logic       [RING_W-1:0] tap_pick_q     [FIELDS] [TAPS];
   logic       [FIELDS-1:0] tap_zero_q;
-  logic       [FIELDS-1:0] centre_empty_q;
   logic                    med_start_d;
   logic                    med_last_d;
   logic                    med_fuse_ready;
@@ -404,10 +403,9 @@ module csd_dense
   end
 
   // Tap rows clamped to the frame, then empty rows replaced from the centre out
-  logic [RING_W-1:0] tap_slot_d[TAPS];
-  logic [RING_W-1:0] tap_pick_d[FIELDS][TAPS];
+  logic [RING_W-1:0] tap_slot_d [  TAPS];
+  logic [RING_W-1:0] tap_pick_d [FIELDS] [TAPS];
   logic [FIELDS-1:0] tap_zero_d;
-  logic [FIELDS-1:0] centre_empty_d;
 
   always_comb begin
     for (int t = 0; t < TAPS; t++) begin
@@ -438,7 +436,6 @@ module csd_dense
         end
       end
       tap_zero_d[f] = !found;
-      centre_empty_d[f] = ring_empty_q[f][tap_slot_q[CENTRE]];
       for (int t = 0; t < TAPS; t++) begin
         tap_pick_d[f][t] = ring_empty_q[f][tap_slot_q[t]] ? fallback : tap_slot_q[t];
       end
@@ -451,7 +448,6 @@ module csd_dense
       med_x_q <= '0;
       med_next_q <= '0;
       tap_zero_q <= '0;
-      centre_empty_q <= '0;
       for (int t = 0; t < TAPS; t++) begin
         tap_slot_q[t] <= '0;
         tap_pick_q[0][t] <= '0;
@@ -471,7 +467,6 @@ module csd_dense
         MED_PICK: begin
           tap_pick_q <= tap_pick_d;
           tap_zero_q <= tap_zero_d;
-          centre_empty_q <= centre_empty_d;
           med_x_q <= '0;
           med_state_q <= MED_RUN;
         end
@@ -548,9 +543,8 @@ module csd_dense
         for (int t = 0; t < TAPS; t++) begin
           tap_d_s2[f][t] <= tap_zero_q[f] ? '0 : ring_rdata[tap_pick_q[f][t]][f][med_x_s1[1:0]].d;
         end
-        // A centre row without kept samples borrows its values but not its flags
-        tap_flag_s2[f] <= !centre_empty_q[f]
-                          && ring_rdata[tap_pick_q[f][CENTRE]][f][med_x_s1[1:0]].flag;
+        // An empty centre row borrows the values of a neighbour but keeps its own flags, all 0
+        tap_flag_s2[f] <= !tap_zero_q[f] && ring_rdata[tap_slot_q[CENTRE]][f][med_x_s1[1:0]].flag;
       end
     end
   end

@@ -127,9 +127,6 @@ module csd_dense_fill
   logic                      edge_s2;
   logic        [RECIP_W-1:0] recip_s2;
   logic        [ QTAB_W-1:0] span_s2;
-  logic                      edge_d;
-
-  assign edge_d = diff_s1 > EDGE_STEP || diff_s1 < -EDGE_STEP || span_s1 > EDGE_SPAN;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,7 +146,7 @@ module csd_dense_fill
       has_prev_s2 <= has_prev_s1;
       prev_d_s2 <= prev_d_s1;
       diff_s2 <= diff_s1;
-      edge_s2 <= edge_d;
+      edge_s2 <= diff_s1 > EDGE_STEP || diff_s1 < -EDGE_STEP || span_s1 > EDGE_SPAN;
       recip_s2 <= RECIP_TAB[span_s1];
       span_s2 <= SPAN_TAB[span_s1];
     end
