@@ -15,7 +15,11 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - The test fails on the valid target alone, with 95.2% of kept disparities within one pixel and 13.5% of textured pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entry below).
+     - The test fails on the valid target alone, with 98.5% of valid disparities within one pixel and 11.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+   * - ``top-scene_tiled_wall``
+     - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-scene_box_aligned``
+     - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-rst_axi_prior_sweep``
      - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
    * - ``top-rst_axi_prior_sof``
@@ -33,9 +37,19 @@ Targets
    * - target
      - state
    * - accuracy on every generated scene
-     - ``repeated_texture`` meets the within-one-pixel target and misses the valid target at every size, with 13.5% valid at 128x64, 12.1% at 256x128, 16.6% at 640x128 and 17.5% at 1920x128 (``make accuracy``). The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too.
-   * - accuracy of ``tiled_wall`` at 128x64
-     - The target is met by 0.4 points, with 95.4% of kept disparities within one pixel (26 of 561 kept wrong) and 84.2% valid (``make accuracy``). Most wrong keeps lie on the wall's first fine row, whose window holds two background rows above flat tile faces and is matched at the background's disparity, because the block-row below is matched too late for that row (``design.rst``, local matching). On nine other seeds of the scene (113 to 121, set in a local copy of ``dv/tests/cases/scenes.json``) the figure at 128x64 lies between 92.5% and 96.8%, and 5 of the 10 seeds miss the 95% target.
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 10.0% to 11.6% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. ``tiled_wall`` misses both targets at 128x64 (92.8% within one pixel, 70.2% valid) and 256x64 (94.5%, 66.2%) and the valid target at 256x128 (78.7%). Much of the wall keeps no sample, and the last fine row of the wall, whose window holds background rows, is matched at the background. ``slanted_planes`` misses both at 128x64 (92.5%, 75.9%) and the first at 256x64 (94.3%). ``box_aligned`` misses the valid target at 128x64 (70.7%) and 256x64 (79.2%).
+   * - accuracy across horizontal depth edges
+     - A line between fine rows *j* and *j* + 1 takes a path interpolated between their base paths and the flags of both rows (``design.rst``, paths). Where row *j* lies on one surface and row *j* + 1 on the other, the three lines between them are valid and ramp from one disparity to the other, so most of their pixels are wrong. The dense fields see one fine row at a time and cannot clear these lines without clearing rows *j* or *j* + 1 as well, which costs more valid pixels than the wrong ones it removes. On the frames of ``make accuracy`` these lines hold 738 of the 978 wrong disparities of ``box`` at 256x64, 1,026 of 1,526 of ``slanted_planes`` at 256x64 and 385 of 709 of ``tiled_wall`` at 128x64, counted on the model's disparity beats with a local program. A rule in the path interpolator that clears the flag where the two bases differ by more than a few pixels would remove them, and has not been built.
+   * - accuracy on other seeds
+     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Every seed of ``box``, ``box_aligned``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos`` at 256x64 and 256x128, of ``slanted_planes`` and ``tiles`` at 256x128 and of ``box`` and ``occluding_box`` at 128x64 meets both targets. The misses are spread as follows.
+
+       - ``box_aligned`` at 128x64 meets on no seed, with 99.4% to 100.0% within one pixel and 70.4% to 78.7% valid.
+       - ``tiles`` meets on 1 of 8 seeds at 128x64 (95.4% to 100.0%, 70.4% to 80.5%) and 4 of 8 at 256x64 (75.3% to 82.5% valid). ``top-scene_tiles`` passes on the seed of ``scenes.json`` with 95.5% and 80.6%, so it sits near both targets.
+       - ``tiled_wall`` meets on no seed at any of the three sizes, with 94.0% to 98.1% within one pixel and 43.6% to 83.3% valid.
+       - ``slanted_planes`` meets on no seed at 128x64 (90.9% to 95.8%, 65.8% to 81.1%) and on 5 of 8 at 256x64.
+       - ``depth_edge_wide`` at 128x64 meets on 4 of 8 (86.7% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
+   * - valid share on small frames
+     - The fill, median and fusion flags of ``design.rst`` (dense fields, fusion) clear the flag across depth edges, over gaps of more than 16 blocks, on empty fine rows and in left occlusions. Each of these costs valid pixels, most on frames 64 lines high, where the rows around an object's top and bottom are a large share of the frame. For example, ``box_aligned`` at 128x64 keeps 100.0% of its valid disparities within one pixel but only 70.7% of its textured pixels valid (``make accuracy``), and marking the gaps valid would bring back the ramps and borrowed rows that these rules remove.
    * - CI time
      - One run of ``bash .ci/run`` on a fresh clone at 14b12f8 took 67.8 minutes on the 8-core machine, beside layout runs at low priority, against the half hour that CI aims at. ``make test`` took 54.7 minutes, because the top-level tests run on the coverage builds, and ``make formal`` 58.6 minutes beside it, most of it in the AXI proof of ``csd_tstore``. The run failed on ``make mutants``, because comment edits had moved 15 of the table's lines. The table was corrected and ``make mutants`` was run again alone (``implementation.rst``).
    * - 425 MHz on ASAP7 in synthesis

@@ -67,7 +67,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make elab`, `make formal` | Yosys structural checks, SymbiYosys proofs |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, against its unit test |
 | `make test-<unit>`, `make top-<name>` | one unit test (`dv/unit/*/test.mk`) or top-level test (`dv/tests/top.mk`) |
-| `make accuracy` | the reference model's accuracy on every scene at four sizes |
+| `make accuracy` | the reference model's accuracy on every scene at five sizes |
 | `make top-full`, `make top-layout`, `make top-depth-layout` | top-level runs at full and layout size, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
 | `make hold-<unit>` | fast-corner hold at the RAM macro pins of a unit's layout-size netlist |
@@ -84,25 +84,25 @@ Simulation runs use the test build unless the row says otherwise, and the target
 
 | target | measured | make target | RTL |
 |---|---|---|---|
-| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, P = 3,148, four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.38 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P | `make top-full` | current |
-| first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
-| the same at full size | 46.00 line periods, 0 cycles of spread | `make top-full` | current |
-| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | met on every scene at every size except `repeated_texture` (13.5% valid at 128x64). `tiled_wall` at 128x64 meets it by 0.4 points (table below) | `make accuracy` | current |
+| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, P = 3,148, four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.38 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P | `make top-full` | 294d88a and earlier |
+| first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | 294d88a and earlier |
+| the same at full size | 46.00 line periods, 0 cycles of spread | `make top-full` | 294d88a and earlier |
+| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (92.5% within one pixel, 75.9% valid), `tiled_wall` (92.8%, 70.2%) and `box_aligned` (70.7% valid), at 256x64 by `slanted_planes` (94.3% within one pixel), `tiled_wall` (94.5%, 66.2%) and `box_aligned` (79.2% valid), at 256x128 by `tiled_wall` (78.7% valid) and at every size by `repeated_texture` (10.0% to 11.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036 | `make test-gmatch-full` | 2c1fc1e |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +322.0 ps at full size (`csd_dense`) and +481.5 ps at the layout size (`csd_tstore`). `csd_synth` at full size was measured before its last change (+855.8 ps at 04b9d3a) | `make synth`, `make synth SYN_SIZE=layout` | current |
-| the same for the tops whole | +465.2 ps (`csd_top`), +765.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | current |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +322.0 ps at full size (`csd_dense`) and +481.5 ps at the layout size (`csd_tstore`). `csd_synth` at full size was measured before its last change (+855.8 ps at 04b9d3a), and every unit before the last change of `csd_dense`, whose flags of the dense fields changed after these runs | `make synth`, `make synth SYN_SIZE=layout` | 294d88a and earlier |
+| the same for the tops whole | +465.2 ps (`csd_top`), +765.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 294d88a and earlier |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
-| line and branch coverage at least 90% | 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | current |
-| every cover point of the test plan hit | 72 of 75 in `dv/tests/cover_plan.tsv`. The three corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | current |
+| line and branch coverage at least 90% | 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | 294d88a and earlier |
+| every cover point of the test plan hit | 72 of 75 in `dv/tests/cover_plan.tsv`. The three corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | 294d88a and earlier |
 | netlist leaves reset with every control output known | all 11 units | `make gls-reset` | 9c0bc49 and earlier |
 | the synthesized netlist passes one top-level test | not met for the whole top. Six of the ten units as netlists (`csd_in`, `csd_interest`, `csd_dense`, `csd_path`, `csd_tstore`, `csd_csr`) pass two layout-size frames and seven (with `csd_lbuf`) one frame, and a build with all ten did not finish | `make gls-top` | 10c158b |
 | proofs | interpolator, three of seven frame-end groups of `csd_path`, `csd_tstore` AXI channels and its register file queue, unbounded | `make formal` | current |
-| mutation testing | 29 of 30 faults killed, one waived with its reason, in a run of `make mutants` alone after the table's rows were moved to their new lines | `make mutants` | current |
+| mutation testing | 29 of 30 faults killed, one waived with its reason, in a run of `make mutants` alone after the table's rows were moved to their new lines | `make mutants` | 294d88a and earlier |
 | one CI run within half an hour | not met, 67.8 minutes on 8 cores beside layout runs at low priority (54.7 of them in `make test`). The run failed on `make mutants`, whose table had 15 rows on moved lines and was corrected after it (`doc/implementation.rst`) | `bash .ci/run` | 14b12f8 |
 
-Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run: 04b9d3a differs from the current RTL in `csd_in` (one output added), `csd_csr`, `csd_path` and `csd_synth`, and the other units are unchanged.
+Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run: 04b9d3a differs from the current RTL in `csd_in` (one output added), `csd_csr`, `csd_path`, `csd_synth` and `csd_dense`, and 294d88a in `csd_dense` (flags of the dense fields), and the other units are unchanged.
 
 | block | cells | macros | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | route DRC | state | RTL |
 |---|---|---|---|---|---|---|---|---|---|
@@ -117,27 +117,30 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
 | csd_gmatch | 61,031 | 34 | | 52.1% | +390.0 | +25.4 | | global routing passed, not routed, above the 40,000-cell aim | current |
-| csd_dense | 47,475 | 32 | | 64.7% | +243.1 | +35.8 | | global routing passed, not routed, above the 40,000-cell aim | current |
+| csd_dense | 47,475 | 32 | | 64.7% | +243.1 | +35.8 | | global routing passed, not routed, above the 40,000-cell aim | 294d88a |
 | csd_lmatch_lane | | | | | | | | global routing running when the runs were stopped | current |
 | csd_synth | | | | | | | | missed in two attempts: the flow's macro placer failed (MPL-0045), then global placement diverged (GPL-0305) with the eyes placed by macro_place.tcl | 04b9d3a |
 | csd_lbuf | | | | | | | | in placement when the runs were stopped, on abstracts of its blocks from clock tree synthesis and global routing | current |
 | csd_lmatch, csd_top | | | | | | | | not run | |
 
-Accuracy of the reference model per scene, kept disparities within one pixel / textured unoccluded pixels valid, in percent (`make accuracy`).
+Accuracy of the reference model per scene, valid disparities within one pixel / textured unoccluded pixels valid, in percent, over every line of the depth build's disparity stream (`make accuracy`). Figures in bold miss the target.
 
-| scene | 128x64 | 256x128 | 640x128 | 1920x128 |
-|---|---|---|---|---|
-| const_plane | 100.0 / 97.4 | 100.0 / 98.8 | 100.0 / 98.7 | 100.0 / 99.8 |
-| slanted_planes | 98.9 / 95.4 | 99.9 / 96.9 | 99.8 / 99.4 | 99.8 / 99.8 |
-| occluding_box | 99.8 / 95.9 | 100.0 / 97.5 | 100.0 / 99.5 | 100.0 / 99.7 |
-| depth_edge_wide | 100.0 / 96.7 | 100.0 / 98.6 | 100.0 / 99.5 | 100.0 / 99.8 |
-| mask_mixed | 100.0 / 98.4 | 100.0 / 99.2 | 100.0 / 99.7 | 100.0 / 99.9 |
-| plane_d0 | 100.0 / 94.5 | 100.0 / 97.3 | 100.0 / 98.9 | 100.0 / 99.6 |
-| plane_dmax | 100.0 / 95.9 | 100.0 / 98.5 | 100.0 / 99.3 | 100.0 / 99.8 |
-| offset_pos | 100.0 / 91.7 | 99.8 / 98.0 | 100.0 / 99.1 | 100.0 / 99.7 |
-| offset_neg | 100.0 / 96.0 | 100.0 / 98.0 | 100.0 / 99.2 | 100.0 / 99.8 |
-| repeated_texture | 95.2 / **13.5** | 98.7 / **12.1** | 97.3 / **16.6** | 97.5 / **17.5** |
-| tiled_wall | 95.4 / 84.2 | 100.0 / 98.4 | 99.9 / 99.5 | 100.0 / 99.8 |
-| flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept |
+| scene | 128x64 | 256x64 | 256x128 | 640x128 | 1920x128 |
+|---|---|---|---|---|---|
+| const_plane | 100.0 / 97.4 | 100.0 / 98.8 | 100.0 / 98.8 | 100.0 / 98.6 | 100.0 / 99.8 |
+| slanted_planes | **92.5** / **75.9** | **94.3** / 88.1 | 99.5 / 88.9 | 99.4 / 94.1 | 99.5 / 96.0 |
+| occluding_box | 96.1 / 88.8 | 99.9 / 88.6 | 100.0 / 90.4 | 100.0 / 95.1 | 100.0 / 96.0 |
+| box | 98.2 / 86.5 | 96.4 / 87.9 | 100.0 / 91.8 | 99.9 / 94.1 | 100.0 / 95.6 |
+| box_aligned | 100.0 / **70.7** | 99.8 / **79.2** | 99.9 / 86.4 | 100.0 / 92.1 | 100.0 / 93.9 |
+| depth_edge_wide | 100.0 / 85.7 | 100.0 / 97.7 | 100.0 / 97.7 | 100.0 / 99.2 | 100.0 / 99.7 |
+| mask_mixed | 100.0 / 98.4 | 100.0 / 99.2 | 100.0 / 99.2 | 100.0 / 99.7 | 100.0 / 99.9 |
+| plane_d0 | 100.0 / 94.5 | 100.0 / 97.3 | 100.0 / 97.3 | 100.0 / 98.9 | 100.0 / 99.6 |
+| plane_dmax | 100.0 / 94.9 | 100.0 / 98.2 | 100.0 / 98.2 | 100.0 / 99.3 | 100.0 / 99.8 |
+| offset_pos | 99.2 / 87.5 | 99.8 / 83.0 | 99.2 / 93.5 | 100.0 / 94.4 | 100.0 / 95.9 |
+| offset_neg | 100.0 / 96.0 | 100.0 / 98.0 | 100.0 / 98.0 | 100.0 / 99.2 | 100.0 / 99.8 |
+| repeated_texture | 98.5 / **11.0** | 96.6 / **10.0** | 99.1 / **10.6** | 95.7 / **11.6** | 96.3 / **11.4** |
+| tiled_wall | **92.8** / **70.2** | **94.5** / **66.2** | 99.0 / **78.7** | 99.2 / 86.1 | 99.1 / 88.2 |
+| tiles | 95.5 / 80.6 | 95.6 / 81.4 | 99.2 / 84.8 | 98.7 / 89.5 | 98.6 / 91.2 |
+| flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept | nothing kept |
 
 Open items are in `doc/known_issues.rst`.
