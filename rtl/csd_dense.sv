@@ -543,8 +543,8 @@ module csd_dense
         for (int t = 0; t < TAPS; t++) begin
           tap_d_s2[f][t] <= tap_zero_q[f] ? '0 : ring_rdata[tap_pick_q[f][t]][f][med_x_s1[1:0]].d;
         end
-        tap_flag_s2[f] <= !tap_zero_q[f]
-                          && ring_rdata[tap_pick_q[f][CENTRE]][f][med_x_s1[1:0]].flag;
+        // An empty centre row borrows the values of a neighbour but keeps its own flags, all 0
+        tap_flag_s2[f] <= !tap_zero_q[f] && ring_rdata[tap_slot_q[CENTRE]][f][med_x_s1[1:0]].flag;
       end
     end
   end
