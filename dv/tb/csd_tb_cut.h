@@ -1,7 +1,8 @@
-// Frames cut short by missing lines, shared by top-cut_short and top-depth_cut_short
+// Frames cut short or closed early, shared by the cut tests of both tops
 #pragma once
 
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <string>
 #include <utility>
@@ -93,6 +94,187 @@ inline std::vector<std::pair<int, int>> check_cut_lines(Env& env, const char* st
     }
   }
   return late;
+}
+
+// Frames closed early at short spacing, at H 32 and OUT_DELAY 47 P with the
+// prior off. A whole frame is followed by the least frame period.
+inline TestCfg close_cfg(int width, int period) {
+  TestCfg cfg;
+  cfg.width = width;
+  cfg.height = 32;
+  cfg.period = period;
+  cfg.out_delay = 47 * period;
+  cfg.gap_lines = 47 + 4;
+  return cfg;
+}
+
+// How one frame ends. A frame with pixels of -1 stops after its lines, and
+// the next frame comes at once (in the slot of the next line) or one least
+// frame period after its start. Otherwise its last line ends after that many
+// pixels without tlast and the next frame's tuser[0] comes on the next beat.
+// A width or height of 0 keeps the test's own.
+struct CloseStep {
+  int lines = 0;
+  int pixels = -1;
+  bool at_once = false;
+  int width = 0;
+  int height = 0;
+};
+
+inline CloseStep whole_frame() { return CloseStep(); }
+inline CloseStep missing_lines(int lines, bool at_once) { return {lines, -1, at_once}; }
+inline CloseStep sof_mid_line(int lines, int pixels) { return {lines, pixels, true}; }
+inline CloseStep sized(CloseStep step, int width, int height) {
+  step.width = width;
+  step.height = height;
+  return step;
+}
+
+inline int close_width(const Env& env, const CloseStep& step) {
+  return step.width ? step.width : env.cfg.width;
+}
+inline int close_height(const Env& env, const CloseStep& step) {
+  return step.height ? step.height : env.cfg.height;
+}
+inline int close_lines(const Env& env, const CloseStep& step) {
+  return step.lines ? step.lines : close_height(env, step);
+}
+
+// Plans the steps in order, slanted_planes at each frame's size, and returns
+// the lines of each frame closed early by plan index. Only frames without a
+// complete block-row may have late lines.
+inline std::map<int, int> plan_closes(Env& env, const std::vector<CloseStep>& steps) {
+  const TestCfg base = env.cfg;
+  std::map<int, int> closed;
+  int image = 0;
+  for (const CloseStep& step : steps) {
+    env.cfg.width = close_width(env, step);
+    env.cfg.height = close_height(env, step);
+    const int lines = close_lines(env, step);
+    const csd::Scene* scene = nullptr;
+    for (const auto& loaded : env.scenes) {
+      if (loaded->width == env.cfg.width && loaded->height == env.cfg.height) {
+        scene = loaded.get();
+      }
+    }
+    if (!scene) {
+      scene = env.load_scene("slanted_planes", env.cfg.width, env.cfg.height);
+    }
+    if (!scene) {
+      break;
+    }
+    FramePlan plan;
+    plan.image = &scene->frames[image++ % scene->frames.size()];
+    plan.lines_sent = lines;
+    plan.late_lines_ok = lines < 16;
+    if (step.pixels >= 0) {
+      plan.faults[lines - 1] = {Fault::short_line, step.pixels};
+      plan.open_lines.insert(lines - 1);
+      plan.restart_after = step.pixels;
+    } else if (step.at_once) {
+      plan.gap_lines = 0;
+    } else {
+      plan.gap_lines = env.cfg.height + base.gap_lines - lines;
+    }
+    const int index = env.plan_frame(plan);
+    if (lines < env.cfg.height || step.pixels >= 0) {
+      closed[index] = lines;
+    }
+    std::string how;
+    if (step.pixels >= 0) {
+      how = ", the last cut after " + std::to_string(step.pixels) + " pixels by the next tuser[0]";
+    } else if (lines < env.cfg.height) {
+      how = step.at_once ? ", the next frame at once" : ", the next frame a frame period after";
+    }
+    std::printf("frame %d: %d x %d, %d lines%s, first line at cycle %llu\n", index, env.cfg.width,
+                env.cfg.height, lines, how.c_str(),
+                static_cast<unsigned long long>(env.plans[index].start));
+  }
+  env.cfg.width = base.width;
+  env.cfg.height = base.height;
+  return closed;
+}
+
+// Writes the size and set of each frame that changes them while the frame
+// before comes in, 200 cycles after its first line and so away from both
+// starts of frame. advance runs the harness to a cycle.
+inline void write_close_sizes(Env& env, const std::vector<CloseStep>& steps,
+                              const std::function<void(uint64_t)>& advance) {
+  int width = env.cfg.width, height = env.cfg.height;
+  for (size_t f = 1; f < steps.size() && f < env.plans.size() && !env.stopped; ++f) {
+    const int next_width = close_width(env, steps[f]);
+    const int next_height = close_height(env, steps[f]);
+    if (next_width == width && next_height == height) {
+      continue;
+    }
+    advance(env.plans[f - 1].start + 200);
+    for (const auto& loaded : env.scenes) {
+      if (loaded->width != next_width || loaded->height != next_height) {
+        continue;
+      }
+      const csd::Regs& r = loaded->regs;
+      env.apb_write(REG_FRAME_W, static_cast<uint32_t>(next_width));
+      env.apb_write(REG_FRAME_H, static_cast<uint32_t>(next_height));
+      env.apb_write(REG_OFFSET, static_cast<uint32_t>(r.offset) & 0x1FF);
+      env.apb_write(REG_EYE_X, static_cast<uint32_t>(r.eye_x) & 0xFFFF);
+      env.apb_write(REG_EYE_DIST, static_cast<uint32_t>(r.eye_dist));
+      env.apb_write(REG_DMAX, static_cast<uint32_t>(r.dmax));
+    }
+    std::printf("cycle %llu: FRAME_W %d and FRAME_H %d written for frame %zu\n",
+                static_cast<unsigned long long>(env.cycle), next_width, next_height, f);
+    width = next_width;
+    height = next_height;
+  }
+}
+
+// Late lines of both streams after frames closed early, which must be the same
+inline size_t check_close_lines(Env& env, const char* const names[2],
+                                const std::vector<EyeLineRec>* const lines[2],
+                                const std::map<int, int>& closed,
+                                bool (*is_late)(const EyeLineRec&)) {
+  const auto late0 = check_cut_lines(env, names[0], *lines[0], closed, is_late);
+  const auto late1 = check_cut_lines(env, names[1], *lines[1], closed, is_late);
+  if (late0 != late1) {
+    env.fail("%s and %s have different late lines (%zu and %zu)", names[0], names[1],
+             late0.size(), late1.size());
+  }
+  return late0.size();
+}
+
+// Counters after frames closed early. A frame closed by missing lines counts
+// one line error. A tuser[0] in mid-line counts one per camera, and
+// interface.rst leaves open whether the missing lines after it count one more.
+inline void check_close_counters(Env& env, const std::vector<CloseStep>& steps, size_t late_lines) {
+  uint32_t line_err_low = 0, line_err_high = 0;
+  for (const CloseStep& step : steps) {
+    const bool short_frame = close_lines(env, step) < close_height(env, step);
+    if (step.pixels >= 0) {
+      line_err_low += 2;
+      line_err_high += short_frame ? 3 : 2;
+    } else if (short_frame) {
+      ++line_err_low;
+      ++line_err_high;
+    }
+  }
+  const uint32_t line_err = env.apb_read(REG_CNT_LINE_ERR);
+  const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
+  const uint32_t late_count = env.apb_read(REG_CNT_LATE_LINE);
+  const uint32_t late_prior = env.apb_read(REG_CNT_LATE_PRIOR);
+  const uint32_t dram_err = env.apb_read(REG_CNT_DRAM_ERR);
+  std::printf("CNT_LINE_ERR %u (%u to %u expected), CNT_OVERRUN %u, CNT_LATE_LINE %u (%zu late "
+              "lines per stream), CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u\n",
+              line_err, line_err_low, line_err_high, overrun, late_count, late_lines, late_prior,
+              dram_err);
+  if (line_err < line_err_low || line_err > line_err_high) {
+    env.fail("CNT_LINE_ERR reads %u, expected %u to %u", line_err, line_err_low, line_err_high);
+  }
+  if (overrun || late_prior || dram_err) {
+    env.fail("CNT_OVERRUN %u, CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u, expected 0", overrun, late_prior,
+             dram_err);
+  }
+  if (late_count != late_lines) {
+    env.fail("CNT_LATE_LINE reads %u with %zu late lines", late_count, late_lines);
+  }
 }
 
 // Error counters after a run of cut frames: one line error per cut, one late

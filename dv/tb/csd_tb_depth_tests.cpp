@@ -18,7 +18,13 @@
 
 namespace tb {
 
-int test_depth_cut_short(Env& env, Depth& depth);  // csd_tb_depth_cut.cpp
+// csd_tb_depth_cut.cpp
+int test_depth_cut_short(Env& env, Depth& depth);
+int test_depth_cut_min_period(Env& env, Depth& depth);
+int test_depth_cut_twice(Env& env, Depth& depth);
+int test_depth_cut_twice_sizes(Env& env, Depth& depth);
+int test_depth_cut_stop(Env& env, Depth& depth);
+int test_depth_cut_mid_line(Env& env, Depth& depth);
 int test_depth_map_overrun(Env& env, Depth& depth);  // csd_tb_depth_overrun.cpp
 int test_depth_late_path(Env& env, Depth& depth);    // csd_tb_depth_late.cpp
 int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cpp
@@ -1042,6 +1048,11 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_input_errors", test_input_errors, "a line short on both cameras in mid-frame"},
       {"depth_cut_frame", test_cut_frame, "frames cut short by missing lines, the next frame at once or at the usual cadence"},
       {"depth_cut_short", test_depth_cut_short, "frames cut after 16, 17, 31, 5 and 15 lines, each followed by a whole frame"},
+      {"depth_cut_min_period", test_depth_cut_min_period, "W 64 at P 206: cut after 17 lines and by a mid-line tuser[0] after 19, 23, 27 and 31 lines, each followed at once by a whole frame"},
+      {"depth_cut_twice", test_depth_cut_twice, "two frames closed by missing lines in a row (30 and 4, 20 and 2, 20 and 18 lines), then a whole frame, all at once"},
+      {"depth_cut_twice_sizes", test_depth_cut_twice_sizes, "64 x 48 closed after 46 lines, 64 x 32 cut by a mid-line tuser[0] in line 17, then 32 x 16 and 64 x 32 whole, the first three at once"},
+      {"depth_cut_stop", test_depth_cut_stop, "frames that stop after 17, 24 and 31 lines, the next frame at its usual time"},
+      {"depth_cut_mid_line", test_depth_cut_mid_line, "W 96 at P 310: tuser[0] in mid-line of lines 17, 23 and 30, the next frame whole"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_axi_sweep", test_rst_axi_sweep, "aresetn released at twelve points of the map stream at W 256, from 100 cycles before a line's first map word to past its last"},

@@ -6,6 +6,7 @@ TOP_NAMES := smoke planes backpressure input_errors rst_pipe rst_apb rst_axi dra
   in_cut_line_early in_sof_mid_line axi_order reg_map apb_after_reset rst_axi_idle frame_done
 TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long eye_ring_overrun frame_sizes min_frame \
   random_regs_1 random_regs_2 random_regs_3 random_regs_4 reg_access reg_measured
+TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
 TOP_NAMES += scene_repeated_texture scene_mask_mixed scene_occluding_box scene_depth_edge_wide \
@@ -62,6 +63,8 @@ TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_stall
   depth_stall_short depth_stall_hold depth_input_errors depth_cut_frame depth_cut_short \
   depth_rst_pipe depth_rst_pipe_sweep depth_rst_axi depth_rst_axi_sweep depth_rst_apb depth_dram_latency depth_offset depth_map \
   depth_map_overrun depth_late_path depth_over_max depth_over_max_band depth_axi_order
+TOP_DEPTH_NAMES += depth_cut_min_period depth_cut_twice depth_cut_twice_sizes depth_cut_stop \
+  depth_cut_mid_line
 TOP_DEPTH_NAMES += depth_stress_period depth_stress_small depth_stress_dram depth_stress_backpressure \
   depth_stress_regs
 TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_random_b depth_random_small \
