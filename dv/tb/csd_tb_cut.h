@@ -241,32 +241,24 @@ inline size_t check_close_lines(Env& env, const char* const names[2],
   return late0.size();
 }
 
-// Counters after frames closed early. A frame closed by missing lines counts
-// one line error. A tuser[0] in mid-line counts one per camera, and
-// interface.rst leaves open whether the missing lines after it count one more.
+// Counters after frames closed early. A tuser[0] in mid-line counts one line
+// error per camera, and a frame closed by missing lines one more.
 inline void check_close_counters(Env& env, const std::vector<CloseStep>& steps, size_t late_lines) {
-  uint32_t line_err_low = 0, line_err_high = 0;
+  uint32_t line_err_want = 0;
   for (const CloseStep& step : steps) {
-    const bool short_frame = close_lines(env, step) < close_height(env, step);
-    if (step.pixels >= 0) {
-      line_err_low += 2;
-      line_err_high += short_frame ? 3 : 2;
-    } else if (short_frame) {
-      ++line_err_low;
-      ++line_err_high;
-    }
+    line_err_want += step.pixels >= 0 ? 2 : 0;
+    line_err_want += close_lines(env, step) < close_height(env, step) ? 1 : 0;
   }
   const uint32_t line_err = env.apb_read(REG_CNT_LINE_ERR);
   const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
   const uint32_t late_count = env.apb_read(REG_CNT_LATE_LINE);
   const uint32_t late_prior = env.apb_read(REG_CNT_LATE_PRIOR);
   const uint32_t dram_err = env.apb_read(REG_CNT_DRAM_ERR);
-  std::printf("CNT_LINE_ERR %u (%u to %u expected), CNT_OVERRUN %u, CNT_LATE_LINE %u (%zu late "
-              "lines per stream), CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u\n",
-              line_err, line_err_low, line_err_high, overrun, late_count, late_lines, late_prior,
-              dram_err);
-  if (line_err < line_err_low || line_err > line_err_high) {
-    env.fail("CNT_LINE_ERR reads %u, expected %u to %u", line_err, line_err_low, line_err_high);
+  std::printf("CNT_LINE_ERR %u (%u expected), CNT_OVERRUN %u, CNT_LATE_LINE %u (%zu late lines "
+              "per stream), CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u\n",
+              line_err, line_err_want, overrun, late_count, late_lines, late_prior, dram_err);
+  if (line_err != line_err_want) {
+    env.fail("CNT_LINE_ERR reads %u, expected %u", line_err, line_err_want);
   }
   if (overrun || late_prior || dram_err) {
     env.fail("CNT_OVERRUN %u, CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u, expected 0", overrun, late_prior,

@@ -141,7 +141,12 @@ int run_close(Env& env, const char* name, int width, int period,
   check_exact_delay(env);
   const char* const names[2] = {"eye0", "eye1"};
   const std::vector<EyeLineRec>* const lines[2] = {&env.sinks[0].lines, &env.sinks[1].lines};
-  check_close_counters(env, steps, check_close_lines(env, names, lines, closed, is_late));
+  const size_t late = check_close_lines(env, names, lines, closed, is_late);
+  if (env.stopped) {
+    std::printf("counters not checked, because the run stopped early\n");
+  } else {
+    check_close_counters(env, steps, late);
+  }
   env.compare_frames();
   return env.finish(name);
 }

@@ -127,7 +127,12 @@ int run_close(Env& env, Depth& depth, const char* name, int width, int period,
   const char* const names[2] = {"disp", "cmd"};
   const std::vector<EyeLineRec>* const lines[2] = {&depth.sinks[DS_DISP].lines,
                                                    &depth.sinks[DS_CMD].lines};
-  check_close_counters(env, steps, check_close_lines(env, names, lines, closed, is_late));
+  const size_t late = check_close_lines(env, names, lines, closed, is_late);
+  if (env.stopped) {
+    std::printf("counters not checked, because the run stopped early\n");
+  } else {
+    check_close_counters(env, steps, late);
+  }
   env.compare_frames();
   depth.compare();
   return env.finish(name);
