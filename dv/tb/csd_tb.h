@@ -254,6 +254,8 @@ class Dram {
   uint64_t hold_b_addr = ~uint64_t{0};
   uint64_t last_ar_addr = 0;  // address and cycle of the last AR handshake
   uint64_t last_ar_cycle = 0;
+  uint64_t last_b_addr = 0;  // burst address and cycle of the last B handshake
+  uint64_t last_b_cycle = 0;
 
   uint64_t reads = 0, writes = 0, read_beats = 0, write_beats = 0;
   uint64_t early_beats = 0;  // W beats accepted before their burst's AW
@@ -268,6 +270,10 @@ class Dram {
   int prior_row(uint64_t addr, int* buffer) const;
   uint8_t peek(uint64_t addr) const;
   bool response_next(uint64_t addr) const { return !bresp_.empty() && bresp_.front().addr == addr; }
+  // The next response is that of the burst at addr, and the slave may give it in this cycle
+  bool response_due(uint64_t addr, uint64_t cycle) const {
+    return response_next(addr) && bresp_.front().ready_at <= cycle;
+  }
   // Every queued read answered from this cycle on at the latest, in order
   void answer_reads_by(uint64_t when);
 

@@ -468,6 +468,8 @@ void Dram::sample(Env& env) {
 
   // Write response
   if (dut->axi_bvalid && dut->axi_bready) {
+    last_b_addr = bresp_.front().addr;
+    last_b_cycle = env.cycle;
     bresp_.pop_front();
   }
 

@@ -215,7 +215,9 @@ int test_rst_axi_prior_sweep(Env& env) {
     }
     const uint64_t addr = row_addr(env, env.frames[k].parity, last_row);
     env.dram.hold_b_addr = addr;
-    if (!env.run_until([&]() { return env.dram.response_next(addr); },
+    // The slave gives a response no earlier than its own latency after WLAST,
+    // so the hold must reach that time before the answer can be placed
+    if (!env.run_until([&]() { return env.dram.response_due(addr, env.cycle); },
                        static_cast<uint64_t>(cfg.height + 40) * cfg.period,
                        "the write response of the last prior row")) {
       break;
@@ -232,8 +234,12 @@ int test_rst_axi_prior_sweep(Env& env) {
       }
       env.tick();
     }
-    const bool answered = offset > 0 && !env.dram.response_next(addr);
-    if (offset > 0 && !answered) {
+    const bool answered = env.dram.last_b_addr == addr && env.dram.last_b_cycle >= env.frames[k].sof_cycle;
+    if (offset <= 0 && answered) {
+      env.fail("frame %d: the last prior row was answered in cycle %llu, before aresetn fell", k,
+               static_cast<unsigned long long>(env.dram.last_b_cycle));
+    }
+    if (offset > 0 && (!answered || env.dram.last_b_cycle != answer)) {
       env.fail("frame %d: the last prior row was not answered in cycle %llu", k,
                static_cast<unsigned long long>(answer));
     }
