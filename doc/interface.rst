@@ -387,13 +387,15 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - Camera ``tready`` and eye ``tvalid`` are low, and every unit and both parameter sets are reset. An eye line cut in mid-line is not completed. The AXI port starts no new request and drops every queued prior and map word. A write burst already shown on AW or W is finished on both channels, its remaining beats with ``WSTRB`` zero, and every outstanding response is taken without being used (see below). Registers and counters keep their values, apart from ``FRAME_COUNT`` and ``STATUS`` bit 1 (see `Registers`_).
      - Camera pixels are dropped until ``tuser[0]`` on both cameras. The first eye line carries ``tuser[0]``, and the first frame uses no prior and its mask is off.
    * - ``aresetn``
-     - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer counts as failed, and the rows involved have no prior. A frame whose prior is still being written (from its start of frame to the answer to its last prior row) at any time between the cut and the AXI side leaving reset, both described below, is not used as a prior, and a prior row cut by the reset is dropped to its end. A frame whose last prior row was answered before the cut is used normally. In the depth build the map lines around the reset are lost (see below).
-     - The next frame's prior rows are read and written normally, and map writes start again at the first burst that begins after the release.
+     - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer is lost and counts neither in ``CNT_DRAM_ERR`` nor in ``CNT_LATE_PRIOR``, and the prior rows it belonged to have no prior. A prior row that falls due between the cut and the AXI side leaving reset, both described below, is not read and has no prior either, without a count. A frame's prior is open from 4 cycles after the cycle in which its ``tuser[0]`` has been accepted on both cameras until the answer to its last prior row. A frame whose prior is open at any time between the cut and the AXI side leaving reset is not used as a prior, and a prior row cut by the reset is dropped to its end. A frame whose last prior row was answered before the cut is used normally, also by a frame that starts while ``aresetn`` is low. In the depth build the map lines around the reset are lost (see below).
+     - Prior rows that fall due from then on are read normally, a prior row whose column 0 comes later is written normally, and map writes start again at the first burst that begins after the release.
    * - ``presetn``
      - ``pready`` is low, and the interrupt and every register return to their reset values, counters, statistics and measured values included. The frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set.
      - ``pready`` stays low in the first 7 cycles after the release, the 6 cycles until the register block leaves reset and one more, and is high in the access phase from then on. An access whose setup phase is in cycle *n* after the release (the first cycle is 1) therefore gets 7 - *n* wait states, so one that starts in the first cycle gets 6 and one that starts in cycle 7 or later gets none. Each completes normally with its data. A release that is not aligned to ``clk`` can add one cycle. The next start of frame takes the reset values unless software has written new ones.
 
 The AXI port stays out of reset under ``rst_n`` alone, and its write queues may still hold words of a prior row or map line whose burst had not yet been shown on AW or W. These words are dropped, and every burst already shown on either channel is finished on both, its remaining beats with ``WSTRB`` zero, so the first burst of either writer after the release is written in full at its own address, whatever the length of the reset. The port works off what is left at one word a cycle, also after the release, and responses to requests made before the reset are taken and never used. A row or line being written at the reset keeps in DRAM the beats sent before it, and the rest of it is left unchanged.
+
+For the prior, ``aresetn`` alone costs the frames whose prior is open between the cut and the AXI side leaving reset, and the prior rows that fall due in that time. Row 0 of a frame falls due 5 cycles after its ``tuser[0]``, and row *j* from 1 on when line 4j - 4 has entered (``design.rst``, prior storage). For example, with ``aresetn`` low in cycles 100 to 115, the cut is in cycle 103 and the AXI side is out of reset from cycle 122. A frame whose ``tuser[0]`` comes in cycle 110 opens its prior in cycle 114, so it is no prior for the next frame, and its row 0, due in cycle 115, has no prior. Its later rows are read normally from the frame before, when that frame's last prior row was answered by cycle 102. A frame whose ``tuser[0]`` comes in cycle 118 opens its prior in cycle 122 and reads its row 0 in cycle 123, so it loses nothing.
 
 In the depth build, ``aresetn`` alone costs the DRAM map a few lines and the frame its MAP_DONE, and nothing more. The reset takes effect at the cut, 3 cycles after ``aresetn`` falls, and the AXI side is out of reset again 6 cycles after ``aresetn`` rises. The map bursts of `Depth build`_ sit at fixed places in the line. A burst answered before the cut is written. A burst still unanswered at the cut is lost, and so is a burst with any word that reaches csd_tstore between the cut and the AXI side leaving reset. Map words are timed here where csd_tstore takes them, which is one cycle after the disparity walker sends them, because they pass csd_depth_out's output register. For example, a word that the walker sends in the last cycle of the quiesce reaches csd_tstore in the first cycle out of reset and is written. Every burst whose first word comes later is written normally. Because the DRAM slave is reset with ``aresetn``, in practice every burst unanswered when ``aresetn`` falls is lost. A line with a lost burst is a lost line, and its bytes in DRAM are undefined, so they may still hold the previous frame of that parity, the new data, or a mix of both. The other lines of the frame are written whole. For example, at *W* = 256 a line is two bursts, and a release in the middle of its first burst loses the first 128 pixels and writes the second 128.
 

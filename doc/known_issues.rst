@@ -16,10 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``
      - The test fails on the valid target alone, with 95.2% of kept disparities within one pixel and 13.5% of textured pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entry below).
-   * - ``top-rst_axi_prior_sweep``
-     - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
-   * - ``top-rst_axi_prior_sof``
-     - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
    * - ``top-rst_axi_prior_row``
      - The test does not yet place its cut. It times the fall of ``aresetn`` from the time prior row 0 came in the frame before, row 0 of the cut frame comes more than 600 cycles earlier than that, and the test stops before any DRAM check.
 
@@ -159,9 +155,9 @@ Weaknesses
    * - ``csd_tstore`` under ``rst_n``
      - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
-     - ``top-rst_axi_prior_sweep`` and ``top-rst_axi_prior_sof`` fail (failing tests above). A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. ``interface.rst`` does not say whether the rows fetched while the AXI side is in reset have a prior or count a late prior or ``CNT_DRAM_ERR``, which cycle counts as the start of frame for the open-prior window, or whether the rows after a cut prior row are written, which ``design.rst`` says they are.
+     - ``top-rst_axi_prior_sweep`` answers a frame's last prior row from 2 cycles after to 4 cycles before the fall of ``aresetn``, and ``top-rst_axi_prior_sof`` starts frames 4 and 14 cycles after the fall, inside the reset, and one frame 8 cycles after the AXI side leaves reset, each on one seed. A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. The sof test accepts a frame started inside the reset with no prior in row 0 or in rows 0 and 1, and it does not read ``CNT_LATE_PRIOR``. The start of the open-prior window, 4 cycles after ``tuser[0]``, was read off a run of ``top-rst_axi_prior_sof`` with prints added to csd_tstore for that run only, with the cameras not skewed, and no test checks it.
    * - ``csd_tstore`` reads across ``rst_n``
-     - ``top-rst_pipe_late_read`` answers a read across ``rst_n`` just before the new pipeline's first read, on one seed, and the late answer is dropped as ``interface.rst`` gives. A late answer that arrives while the new pipeline has a read of the same slot outstanding is not tested, and ``interface.rst`` does not say whether the first frame after ``rst_n`` fetches prior rows.
+     - ``top-rst_pipe_late_read`` answers a read across ``rst_n`` just before the new pipeline's first read, on one seed, and the late answer is dropped as ``interface.rst`` gives. A late answer that arrives while the new pipeline has a read of the same slot outstanding is not tested.
    * - map words at the AXI release
      - ``top-depth_rst_axi_sweep`` releases ``aresetn`` 5, 6 and 7 cycles before the first map word of a line reaches csd_tstore. The line is written at 6 and 7 and lost at 5, as ``interface.rst`` says, but the test checks only the lines clear of the pulse and prints the others. ``top-depth_rst_axi_frame`` releases ``aresetn`` 7 to -17 cycles around the first map word of a frame's line 0 on one seed, and MAP_DONE is raised at 7 and 6 and not from 5 down, as ``interface.rst`` gives.
    * - map under ``aresetn``

@@ -231,7 +231,7 @@ module csd_tstore
       prior_use_q <= '0;
     end else if (sof_seen_q) begin
       prior_use_q[in_frame_q] <= in_params.prior_en && prev_valid_q && prev_prior_en_q &&
-                                 complete_q[~in_frame_q] && same_geometry && !axi_quiesce;
+                                 complete_q[~in_frame_q] && same_geometry;
       prev_valid_q <= 1'b1;
       prev_width_q <= in_params.width;
       prev_height_q <= in_params.height;
