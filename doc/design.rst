@@ -266,14 +266,16 @@ The checker follows every stream register and RAM word back to the fill that wro
 Prior
 -----
 
-Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames.
+Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. This includes a row whose write in the frame before has not been answered when the row is fetched. Such a row is not read at all, and it counts one ``late_prior`` when a matcher asks for it. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames.
 
 Prior storage
 -------------
 
 csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
 
-Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is late as `Prior`_ describes, and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. A read with an error response counts one ``dram_err`` and makes the row unusable in the same way. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set.
+Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is late as `Prior`_ describes, and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. When DRAM answers so slowly that the queue is still full at the next row's fetch, the row's remaining bursts are never queued, so the row is read no further and counts one ``late_prior`` when a matcher asks for it. A read burst answered with an error counts one ``dram_err``, and its row counts one ``late_prior`` as well when a matcher asks for it. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set. The first frame after ``rst_n`` has no prior, so it issues no prior read and counts no ``late_prior``.
+
+At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows of a frame without a prior, the rows whose frame before has a failed prior write, and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
 
 A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
 

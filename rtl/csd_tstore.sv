@@ -103,7 +103,8 @@ module csd_tstore
     SLOT_FILLING,
     SLOT_READY,
     SLOT_DEAD,
-    SLOT_ERROR
+    SLOT_ERROR,
+    SLOT_SKIPPED
   } slot_state_e;
 
   typedef struct packed {
@@ -267,6 +268,7 @@ module csd_tstore
   logic  [BEAT_W-1:0] fetch_beats_q;
   logic  [ADDR_W-1:0] fetch_row_addr_q;
   logic               fetch_start_q;
+  logic               fetch_usable;
   logic               fetch_ok;
   logic  [BEAT_W-1:0] fetch_left;
   logic               fetch_last_burst;
@@ -274,8 +276,8 @@ module csd_tstore
   logic  [SLOT_W-1:0] fetch_slot;
 
   assign fetch_slot = fetch_row_q[SLOT_W-1:0];
-  assign fetch_ok = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] &&
-                    written_q[~fetch_frame_q][ROWIDX_W'(fetch_row_q)] && !axi_quiesce;
+  assign fetch_usable = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] && !axi_quiesce;
+  assign fetch_ok = fetch_usable && written_q[~fetch_frame_q][ROWIDX_W'(fetch_row_q)];
   assign fetch_left = fetch_beats_q - fetch_beat_q;
   assign fetch_last_burst = (fetch_left <= BEAT_W'(BURST_MAX));
 
@@ -589,7 +591,8 @@ module csd_tstore
   // The first request of a row that is not complete kills it for the frame
   assign late_event = (serve_state_q == SERVE_LOOKUP) && prior_use_q[serve_req.frame] &&
                       serve_hit &&
-                      ((serve_slot.state == SLOT_FILLING) || (serve_slot.state == SLOT_ERROR));
+                      ((serve_slot.state == SLOT_FILLING) || (serve_slot.state == SLOT_ERROR) ||
+                       (serve_slot.state == SLOT_SKIPPED));
 
   // Beat out
   logic [15:0] serve_pair;
@@ -662,9 +665,11 @@ module csd_tstore
         slot_q[serve_req.row[SLOT_W-1:0]].state <= SLOT_DEAD;
       end
 
+      // A row whose write of the frame before is still unanswered is skipped, so
+      // that its first request counts it late
       if (fetch_start_q) begin
         slot_q[fetch_slot] <= '{
-            state: fetch_ok ? SLOT_FILLING : SLOT_EMPTY,
+            state: fetch_ok ? SLOT_FILLING : fetch_usable ? SLOT_SKIPPED : SLOT_EMPTY,
             frame: fetch_frame_q,
             row: fetch_row_q,
             err: 1'b0,

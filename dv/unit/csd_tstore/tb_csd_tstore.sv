@@ -427,6 +427,7 @@ module tb_csd_tstore;
   // A frame cut short after some lines matches and writes its complete
   // block-rows only.
   localparam int unsigned LINE = 200;
+  int skip_write_row = -1;
 
   task automatic run_frame(input bit frame, input bit write_dense, output bit had [ROWS],
                            input int lines = H);
@@ -466,7 +467,7 @@ module tb_csd_tstore;
           ask(1'b1, frame, j - 2, got_again);
           if (got_again != had[j-2]) fail($sformatf("row %0d answered differently the second time", j - 2));
         end
-        if (write_dense) dense_row(frame, j);
+        if (write_dense && j != skip_write_row) dense_row(frame, j);
       end
       tick(LINE / 2);
     end
@@ -682,6 +683,24 @@ module tb_csd_tstore;
     late_latency = LATE_LATENCY;
     run_frame(1'b0, 1'b1, had);
     if (count(had) != ROWS) fail("prior not back after the rows late past their slots");
+
+    // A row whose write in the frame before has no answer when it is fetched
+    // is not read, and its first request counts one late prior. Leaving out
+    // the write of row 5 keeps its answer from ever coming.
+    skip_write_row = 5;
+    run_frame(1'b1, 1'b1, had);
+    skip_write_row = -1;
+    late_count = 0;
+    reads_before = ar_count;
+    run_frame(1'b0, 1'b1, had);
+    if (had[5] || count(had) != ROWS - 1) fail("row with an unanswered write not dropped alone");
+    if (late_count != 1) begin
+      fail($sformatf("row with an unanswered write counted %0d late, expected 1", late_count));
+    end
+    if (ar_count - reads_before != ROWS - 1) begin
+      fail($sformatf("%0d row reads with one row unwritten, expected %0d", ar_count - reads_before,
+                     ROWS - 1));
+    end
 
     // A change of width drops the prior for one frame
     set_params(1'b1, W - 32);
