@@ -827,7 +827,7 @@ The checker also keeps its own copies of the data queues, of the write bursts in
 Unit interfaces
 ---------------
 
-Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later.
+Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later. DRAM errors cannot be spread out like this, because read bursts of one beat can err in consecutive cycles, and so can write responses. csd_tstore therefore sends read errors on ``EVT_TSTORE`` and write response errors, of the prior and of the map, on a second source, ``EVT_TSTORE_W``.
 
 .. list-table::
    :header-rows: 1

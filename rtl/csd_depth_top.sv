@@ -467,7 +467,8 @@ module csd_depth_top
       .axi_rdata                (axi_rdata),
       .axi_rresp                (axi_rresp),
       .axi_rlast                (axi_rlast),
-      .tstore_csr_evt           (unit_csr_evt[EVT_TSTORE])
+      .tstore_csr_evt           (unit_csr_evt[EVT_TSTORE]),
+      .tstore_csr_evt_w         (unit_csr_evt[EVT_TSTORE_W])
   );
 
   csd_csr #(

@@ -339,7 +339,9 @@ package csd_pkg;
   localparam int unsigned EVT_TSTORE = 8;
   // csd_in's right camera line errors, so that both cameras' can count in one cycle
   localparam int unsigned EVT_IN_R = 9;
-  localparam int unsigned EVT_SRC = 10;
+  // csd_tstore's write response errors, so that a read and a write error can count in one cycle
+  localparam int unsigned EVT_TSTORE_W = 10;
+  localparam int unsigned EVT_SRC = 11;
 
   // Register map, byte addresses
   localparam logic [11:0] REG_ID = 12'h000;

@@ -77,7 +77,8 @@ module csd_tstore
     input  logic [             1:0] axi_rresp,
     input  logic                    axi_rlast,
 
-    output csd_evt_t tstore_csr_evt
+    output csd_evt_t tstore_csr_evt,
+    output csd_evt_t tstore_csr_evt_w
 );
 
   // Sizes
@@ -892,9 +893,16 @@ module csd_tstore
                            map_done ? map_done_frame : dense_tstore_prior.frame;
     tstore_csr_evt.late_prior = late_event;
     tstore_csr_evt.overrun = woverflow || moverflow || moverflow_late_q;
-    tstore_csr_evt.dram_err = (rbeat_valid && rbeat_last && rbeat_err)
-        || (bdone_valid && bdone_err);
+    tstore_csr_evt.dram_err = rbeat_valid && rbeat_last && rbeat_err;
     tstore_csr_evt.map_done = map_done;
+  end
+
+  // Write responses on a source of their own, so that a read error and a
+  // write error of one cycle count two
+  always_comb begin
+    tstore_csr_evt_w = '0;
+    tstore_csr_evt_w.frame = bdone_tag[TAG_W-1];
+    tstore_csr_evt_w.dram_err = bdone_valid && bdone_err;
   end
 
   // Unused struct fields

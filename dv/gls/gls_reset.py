@@ -48,7 +48,7 @@ CONTROL = {
     "eye0_tvalid", "eye1_tvalid", "disp_tvalid", "cmd_tvalid", "depth_tstore_map_valid",
     # Event pulses, whose frame tag is a payload below
     "interest_csr_evt", "path_csr_evt", "depth_csr_evt", "in_csr_evt", "in_csr_evt_r",
-    "dense_csr_evt", "synth_csr_evt", "tstore_csr_evt", "gmatch_csr_evt",
+    "dense_csr_evt", "synth_csr_evt", "tstore_csr_evt", "tstore_csr_evt_w", "gmatch_csr_evt",
     "lmatch_csr_evt", "lbuf_csr_evt",
 }
 
@@ -139,6 +139,7 @@ PAYLOAD = [
     ("dense_csr_evt", "14", "|dense_csr_evt[13:0]", EVENT_FRAME),
     ("synth_csr_evt", "14", "|synth_csr_evt[13:0]", EVENT_FRAME),
     ("tstore_csr_evt", "14", "|tstore_csr_evt[13:0]", EVENT_FRAME),
+    ("tstore_csr_evt_w", "14", "|tstore_csr_evt_w[13:0]", EVENT_FRAME),
     ("gmatch_csr_evt", "14", "|gmatch_csr_evt[13:0]", EVENT_FRAME),
     ("lmatch_csr_evt", "14", "|lmatch_csr_evt[13:0]", EVENT_FRAME),
     ("lbuf_csr_evt", "14", "|lbuf_csr_evt[13:0]", EVENT_FRAME),

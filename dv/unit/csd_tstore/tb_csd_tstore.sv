@@ -49,6 +49,7 @@ module tb_csd_tstore;
   logic            g_valid, l_valid;
   csd_prior_beat_t g_beat, l_beat;
   csd_evt_t        evt;
+  csd_evt_t        evt_w;
 
   logic awvalid, awready, wvalid, wready, wlast, bvalid, bready, arvalid, arready;
   logic rvalid, rready, rlast;
@@ -95,7 +96,8 @@ module tb_csd_tstore;
     .axi_arburst (arburst), .axi_arcache (arcache), .axi_arprot (arprot),
     .axi_rvalid (rvalid), .axi_rready (rready), .axi_rid (rid), .axi_rdata (rdata),
     .axi_rresp (rresp), .axi_rlast (rlast),
-    .tstore_csr_evt            (evt)
+    .tstore_csr_evt            (evt),
+    .tstore_csr_evt_w          (evt_w)
   );
 
   // Error bookkeeping
@@ -194,14 +196,22 @@ module tb_csd_tstore;
               (slave_mode != SLAVE_W_AFTER_AW || aw_in > w_bursts_in);
   end
 
+  // With b_with_rlast a response is shown only in a cycle with a last R beat,
+  // which is safe because BREADY is always high
+  logic bvalid_q = 1'b0;
+  bit error_writes = 1'b0;
+  bit b_with_rlast = 1'b0;
+
+  assign bvalid = bvalid_q && (!b_with_rlast || (rvalid && rlast));
+
   always_ff @(posedge clk) begin
     if (!axi_raw_n) begin
-      bvalid <= 1'b0;
+      bvalid_q <= 1'b0;
     end else if (bvalid && bready) begin
-      bvalid <= 1'b0;
-    end else if (!bvalid && b_pending > 0) begin
-      bvalid <= 1'b1;
-      bresp <= 2'b00;
+      bvalid_q <= 1'b0;
+    end else if (!bvalid_q && b_pending > 0) begin
+      bvalid_q <= 1'b1;
+      bresp <= error_writes ? 2'b10 : 2'b00;
       b_pending--;
     end
   end
@@ -295,6 +305,7 @@ module tb_csd_tstore;
   // Answers seen by the matchers
   int g_beats = 0, l_beats = 0, g_none = 0, l_none = 0, late_count = 0, dram_errs = 0;
   int map_dones = 0;
+  int pin_errs = 0, both_errs = 0;
   int overruns = 0;
   bit line0_fall = 1'b0;
   bit line0_quiesce = 1'b0;
@@ -329,7 +340,10 @@ module tb_csd_tstore;
     if (g_valid) g_got.push_back(g_beat);
     if (l_valid) l_got.push_back(l_beat);
     if (evt.late_prior) late_count++;
-    if (evt.dram_err) dram_errs++;
+    if (rvalid && rready && rlast && rresp != 2'b00) pin_errs++;
+    if (bvalid && bready && bresp != 2'b00) pin_errs++;
+    if (rvalid && rready && rlast && rresp != 2'b00 && bvalid && bready && bresp != 2'b00) both_errs++;
+    dram_errs += int'(evt.dram_err) + int'(evt_w.dram_err);
     if (evt.map_done) map_dones++;
     if (evt.overrun) overruns++;
     quiesce_before <= axi_quiesce;
@@ -728,6 +742,28 @@ module tb_csd_tstore;
     error_reads = 1'b0;
     if (count(had) != 0) fail("row with a read error was used");
     if (dram_errs == 0 || late_count == 0) fail("read errors not counted");
+
+    // A read error and a write error in one cycle count two. Write responses
+    // come only with the last beat of a read burst, and both are errors.
+    error_reads = 1'b1;
+    error_writes = 1'b1;
+    b_with_rlast = 1'b1;
+    dram_errs = 0;
+    pin_errs = 0;
+    both_errs = 0;
+    run_frame(1'b1, 1'b1, had);
+    b_with_rlast = 1'b0;
+    tick(100);
+    error_reads = 1'b0;
+    error_writes = 1'b0;
+    $display("read and write errors: %0d at the pins, %0d cycles with both, %0d counted", pin_errs,
+             both_errs, dram_errs);
+    if (both_errs == 0) fail("no read error met a write error");
+    if (dram_errs != pin_errs) begin
+      fail($sformatf("%0d DRAM errors counted, %0d at the pins", dram_errs, pin_errs));
+    end
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != 0) fail("frame with failed writes used as a prior");
 
     // Pipeline reset alone in the middle of write bursts
     slow_w = 1'b1;
