@@ -21,6 +21,9 @@ struct StallStream {
   int lead = 0;            // cycles from a line's deadline to its release time
   int check_ahead = 0;     // cycles from the window check to the deadline, W + 64
   uint32_t lost_beat = 0;  // black on an eye, zero on a depth stream
+  // Judge a check even when a line ends or starts within a few cycles of it,
+  // for tests that place an event at the check on purpose
+  bool judge_close = false;
 };
 
 // Checks every line the stream sent, and every frame it ended early, against
@@ -70,9 +73,10 @@ OverrunReading read_overruns(Env& env, const char* when);
 void check_overrun_readings(Env& env, const std::vector<OverrunReading>& readings,
                             const std::vector<StallLoss>& losses);
 
-// Error counters at the end: CNT_OVERRUN from the losses, CNT_LINE_ERR as given,
-// the others 0
-void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors);
+// Error counters at the end: CNT_OVERRUN from the losses, CNT_LINE_ERR and
+// CNT_LATE_LINE as given, the others 0
+void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors,
+                          uint32_t late_lines = 0);
 
 // IRQ_STATUS.FRAME_DONE and, with map_done 0 or 1, MAP_DONE, then both cleared
 void expect_irq(Env& env, const char* when, bool frame_done, int map_done);
