@@ -24,10 +24,6 @@ Failing tests
      - A frame closed early by a skid overflow, whose last line leaves before the next frame starts, raises no FRAME_DONE on ``csd_top``. ``top-depth_frame_done_cut`` passes on the same stimulus.
    * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
      - A next ``tuser[0]`` 60 to 64 pixels before the end of a line without ``tlast`` overflows the skids and drops the next frame whole with one overrun, where ``interface.rst`` (Input errors) allows up to 64 missing pixels. At 50 missing the next frame starts.
-   * - ``top-dram_err_same_cycle``, ``top-depth_dram_err_same_cycle``
-     - A DRAM read error and an error write response in the same cycle count one ``CNT_DRAM_ERR``. One cycle apart both count. On ``csd_depth_top`` the write responses tested are those of map lines.
-   * - ``top-prior_late_write``
-     - Prior rows that a frame does not read, because the frame before's write of the row is still unanswered at the fetch, have no prior in either matcher but count no ``CNT_LATE_PRIOR``. The stages match the model with those rows without prior.
 
 Targets
 -------
