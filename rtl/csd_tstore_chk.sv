@@ -70,6 +70,7 @@ module csd_tstore_chk
     input logic            [      FROW_W-1:0]             serve_req_row,
     input logic            [      BEAT_W-1:0]             serve_row_words,
     input logic                                           late_event,
+    input logic                                           late_skipped,
     input logic                                           bdone_valid,
     input logic                                           bdone_err,
     input logic                                           map_overrun
@@ -359,6 +360,11 @@ module csd_tstore_chk
   cover property (@(posedge clk) disable iff (!rst_n) rbeat_valid && rbeat_last && rbeat_err);
   cov_tstore_write_err :
   cover property (@(posedge clk) disable iff (!rst_n) bdone_valid && bdone_err);
+  cov_tstore_read_write_err :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rbeat_valid && rbeat_last && rbeat_err && bdone_valid && bdone_err);
+  cov_tstore_late_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) late_event && late_skipped);
   cov_tstore_map_overrun :
   cover property (@(posedge clk) disable iff (!rst_n) map_overrun);
   cov_tstore_awready_low :
@@ -438,6 +444,7 @@ bind csd_tstore csd_tstore_chk #(
     .serve_req_row            (serve_req.row),
     .serve_row_words          (BEAT_W'(csr_all_params[serve_req.frame].width >> 5)),
     .late_event               (late_event),
+    .late_skipped             (serve_slot.state == SLOT_SKIPPED),
     .bdone_valid              (bdone_valid),
     .bdone_err                (bdone_err),
     .map_overrun              (moverflow)
