@@ -20,10 +20,6 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-rst_axi_prior_sweep``
-     - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
-   * - ``top-rst_axi_prior_sof``
-     - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
    * - ``top-depth_window_start``
      - A depth stream whose held line 13 ends one cycle after the check of line 18 still sends line 14, which it presents two cycles after the check, where ``interface.rst`` (Output backpressure) drops lines 14 to 31. Two and three cycles after the check the lines are dropped as specified. W = 64 at the least line period, one seed.
    * - ``top-depth_window_second``
@@ -32,11 +28,6 @@ Failing tests
      - A frame closed early by a skid overflow, whose last line leaves before the next frame starts, raises no FRAME_DONE on ``csd_top``. ``top-depth_frame_done_cut`` passes on the same stimulus.
    * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
      - A next ``tuser[0]`` 60 to 64 pixels before the end of a line without ``tlast`` overflows the skids and drops the next frame whole with one overrun, where ``interface.rst`` (Input errors) allows up to 64 missing pixels. At 50 missing the next frame starts.
-   * - ``top-dram_err_same_cycle``, ``top-depth_dram_err_same_cycle``
-     - A DRAM read error and an error write response in the same cycle count one ``CNT_DRAM_ERR``. One cycle apart both count. On ``csd_depth_top`` the write responses tested are those of map lines.
-   * - ``top-prior_late_write``
-     - Prior rows that a frame does not read, because the frame before's write of the row is still unanswered at the fetch, have no prior in either matcher but count no ``CNT_LATE_PRIOR``. The stages match the model with those rows without prior.
-
    * - ``top-cut_min_period``, ``top-depth_cut_min_period``
      - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build.
    * - ``top-cut_mid_line``
@@ -196,9 +187,11 @@ Weaknesses
    * - ``csd_tstore`` under ``rst_n``
      - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
-     - ``top-rst_axi_prior_sweep`` and ``top-rst_axi_prior_sof`` fail (failing tests above). A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. ``interface.rst`` does not say whether the rows fetched while the AXI side is in reset have a prior or count a late prior or ``CNT_DRAM_ERR``, which cycle counts as the start of frame for the open-prior window, or whether the rows after a cut prior row are written, which ``design.rst`` says they are.
+     - ``top-rst_axi_prior_sweep`` answers a frame's last prior row from 2 cycles after to 4 cycles before the fall of ``aresetn``, and ``top-rst_axi_prior_sof`` starts frames 4 and 14 cycles after the fall, inside the reset, and one frame 8 cycles after the AXI side leaves reset, each on one seed. A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. The sof test accepts a frame started inside the reset with no prior in no row, in row 0 or in rows 0 and 1 (the RTL gives row 0), and it does not read ``CNT_LATE_PRIOR``. The start of the open-prior window, 4 cycles after ``tuser[0]``, was read off a run of ``top-rst_axi_prior_sof`` with prints added to csd_tstore for that run only, with the cameras not skewed, and no test checks it.
+   * - ``csd_tstore`` prior write failing late
+     - The prior decision at the start of frame checks only that the frame before reached its last line, and each row fetch checks that the frame before's prior write has not failed so far. When DRAM answers the frame before's writes so late that an error response, or an ``aresetn`` cut while that write is still open, comes after the next frame has started, only the rows fetched from then on lose their prior, without a count. The rows fetched earlier are used, or counted late when their own write was still unanswered, although ``design.rst`` (Prior) and ``interface.rst`` (Resets) give that frame no prior at all. No test drives this (found by reading ``csd_tstore``).
    * - ``csd_tstore`` reads across ``rst_n``
-     - ``top-rst_pipe_late_read`` answers a read across ``rst_n`` just before the new pipeline's first read, on one seed, and the late answer is dropped as ``interface.rst`` gives. A late answer that arrives while the new pipeline has a read of the same slot outstanding is not tested, and ``interface.rst`` does not say whether the first frame after ``rst_n`` fetches prior rows.
+     - ``top-rst_pipe_late_read`` answers a read across ``rst_n`` just before the new pipeline's first read, on one seed, and the late answer is dropped as ``interface.rst`` gives. A late answer that arrives while the new pipeline has a read of the same slot outstanding is not tested.
    * - map words at the AXI release
      - ``top-depth_rst_axi_sweep`` releases ``aresetn`` 5, 6 and 7 cycles before the first map word of a line reaches csd_tstore. The line is written at 6 and 7 and lost at 5, as ``interface.rst`` says, but the test checks only the lines clear of the pulse and prints the others. ``top-depth_rst_axi_frame`` releases ``aresetn`` 7 to -17 cycles around the first map word of a frame's line 0 on one seed, and MAP_DONE is raised at 7 and 6 and not from 5 down, as ``interface.rst`` gives.
    * - map under ``aresetn``

@@ -77,7 +77,8 @@ module csd_tstore
     input  logic [             1:0] axi_rresp,
     input  logic                    axi_rlast,
 
-    output csd_evt_t tstore_csr_evt
+    output csd_evt_t tstore_csr_evt,
+    output csd_evt_t tstore_csr_evt_w
 );
 
   // Sizes
@@ -103,7 +104,8 @@ module csd_tstore
     SLOT_FILLING,
     SLOT_READY,
     SLOT_DEAD,
-    SLOT_ERROR
+    SLOT_ERROR,
+    SLOT_SKIPPED
   } slot_state_e;
 
   typedef struct packed {
@@ -231,7 +233,7 @@ module csd_tstore
       prior_use_q <= '0;
     end else if (sof_seen_q) begin
       prior_use_q[in_frame_q] <= in_params.prior_en && prev_valid_q && prev_prior_en_q &&
-                                 complete_q[~in_frame_q] && same_geometry && !axi_quiesce;
+                                 complete_q[~in_frame_q] && same_geometry;
       prev_valid_q <= 1'b1;
       prev_width_q <= in_params.width;
       prev_height_q <= in_params.height;
@@ -267,6 +269,7 @@ module csd_tstore
   logic  [BEAT_W-1:0] fetch_beats_q;
   logic  [ADDR_W-1:0] fetch_row_addr_q;
   logic               fetch_start_q;
+  logic               fetch_usable;
   logic               fetch_ok;
   logic  [BEAT_W-1:0] fetch_left;
   logic               fetch_last_burst;
@@ -274,8 +277,8 @@ module csd_tstore
   logic  [SLOT_W-1:0] fetch_slot;
 
   assign fetch_slot = fetch_row_q[SLOT_W-1:0];
-  assign fetch_ok = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] &&
-                    written_q[~fetch_frame_q][ROWIDX_W'(fetch_row_q)] && !axi_quiesce;
+  assign fetch_usable = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] && !axi_quiesce;
+  assign fetch_ok = fetch_usable && written_q[~fetch_frame_q][ROWIDX_W'(fetch_row_q)];
   assign fetch_left = fetch_beats_q - fetch_beat_q;
   assign fetch_last_burst = (fetch_left <= BEAT_W'(BURST_MAX));
 
@@ -589,7 +592,8 @@ module csd_tstore
   // The first request of a row that is not complete kills it for the frame
   assign late_event = (serve_state_q == SERVE_LOOKUP) && prior_use_q[serve_req.frame] &&
                       serve_hit &&
-                      ((serve_slot.state == SLOT_FILLING) || (serve_slot.state == SLOT_ERROR));
+                      ((serve_slot.state == SLOT_FILLING) || (serve_slot.state == SLOT_ERROR) ||
+                       (serve_slot.state == SLOT_SKIPPED));
 
   // Beat out
   logic [15:0] serve_pair;
@@ -662,9 +666,11 @@ module csd_tstore
         slot_q[serve_req.row[SLOT_W-1:0]].state <= SLOT_DEAD;
       end
 
+      // A row whose write of the frame before is still unanswered is skipped, so
+      // that its first request counts it late
       if (fetch_start_q) begin
         slot_q[fetch_slot] <= '{
-            state: fetch_ok ? SLOT_FILLING : SLOT_EMPTY,
+            state: fetch_ok ? SLOT_FILLING : fetch_usable ? SLOT_SKIPPED : SLOT_EMPTY,
             frame: fetch_frame_q,
             row: fetch_row_q,
             err: 1'b0,
@@ -887,9 +893,16 @@ module csd_tstore
                            map_done ? map_done_frame : dense_tstore_prior.frame;
     tstore_csr_evt.late_prior = late_event;
     tstore_csr_evt.overrun = woverflow || moverflow || moverflow_late_q;
-    tstore_csr_evt.dram_err = (rbeat_valid && rbeat_last && rbeat_err)
-        || (bdone_valid && bdone_err);
+    tstore_csr_evt.dram_err = rbeat_valid && rbeat_last && rbeat_err;
     tstore_csr_evt.map_done = map_done;
+  end
+
+  // Write responses on a source of their own, so that a read error and a
+  // write error of one cycle count two
+  always_comb begin
+    tstore_csr_evt_w = '0;
+    tstore_csr_evt_w.frame = bdone_tag[TAG_W-1];
+    tstore_csr_evt_w.dram_err = bdone_valid && bdone_err;
   end
 
   // Unused struct fields

@@ -493,6 +493,8 @@ void Dram::sample(Env& env) {
 
   // Write response
   if (dut->axi_bvalid && dut->axi_bready) {
+    last_b_addr = bresp_.front().addr;
+    last_b_cycle = env.cycle;
     const Burst& answered = bresp_.front();
     for (size_t i = 0; i < answered.beats.size(); ++i) {
       write_beat(answered, answered.beats[i].first, answered.beats[i].second, answered.strbs[i]);
