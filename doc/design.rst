@@ -769,11 +769,9 @@ The bound checker asserts these frame-end rules in every simulation:
      - the interval slots and the available lines against the renderer's hold
      - open
 
-csd_in never sends part of a line. Each camera front pushes its beats into a skid FIFO of 65 entries, and the aligner pops both skids together, one pair a cycle. A line that is cut short is completed with black pairs up to x = W - 1, one pair a cycle, in three cases: a ``tlast`` before *W* pixels, a ``tuser[0]`` in mid-line, and a pause. csd_in counts the cycles in which neither camera front has taken a beat, and at 32 it pulses a pause to both fronts. A front whose line has had no ``tlast`` then pushes a stop entry, which carries no pixel, and its next beat starts a new line with its own timestamp. The aligner takes a stop entry in mid-line as the end of that camera's line, and while it discards the rest of a long line it takes the entry as that line's ``tlast``. The pause is 32 cycles so that the completion is over before the next line's pixels are needed. For a line cut after *k* pixels, the pause ends 32 cycles after the later camera's last pixel, the stop entry reaches the aligner within four more, and the black pairs take *W* - *k* cycles. That is less than the *W* - *k* + 64 cycles from the later camera's last pixel to its next line at the least line period, so the skids hold no more than the skew between the cameras, at any skew up to 64.
+csd_in never sends part of a line. Each camera front pushes its beats into a skid FIFO, and the aligner pops both skids together, one pair a cycle. A camera line that is cut short is completed with black up to x = W - 1, one pair a cycle, while the other camera's pixels are kept, in three cases: a ``tlast`` before *W* pixels, a ``tuser[0]`` in mid-line, and a pause. The first black pixel goes into the pair formed in the cycle in which the aligner finds the ``tuser[0]`` or the stop entry at the head of the skid. csd_in counts the cycles in which neither camera front has taken a beat, and at 32 it pulses a pause to both fronts. A front whose line has had no ``tlast`` then pushes a stop entry, which carries no pixel, and its next beat starts a new line with its own timestamp. The aligner takes a stop entry in mid-line as the end of that camera's line, and while it discards the rest of a long line it takes the entry as that line's ``tlast``. The pause is 32 cycles so that the completion is over before the next line's pixels are needed. For a line cut after *k* pixels, the pause ends 32 cycles after the later camera's last pixel, the stop entry reaches the aligner within four more, and the black pairs take *W* - *k* cycles. That is less than the *W* - *k* + 64 cycles from the later camera's last pixel to its next line at the least line period, so the skids hold no more than the skew between the cameras, at any skew up to 64.
 
-A pause in mid-line is different, because the rest of the line may come as soon as the pause has ended it. Its pixels then wait in the skids while the cut line is completed, and the two lines leave csd_in with no idle cycle between them. In the top-level runs of such a pause, csd_interest was the only unit that needed idle cycles after a line. Its operator clamps the right edge by shifting in two more copies of the last column in the two cycles after it, and the next line's columns 0 and 1 can arrive in those cycles. They are parked in a start window of two columns and loaded into the operator's window once the flush is done. Neither column fires a centre, so every centre of both lines is computed, in order, and ``csd_interest_chk`` asserts this on the operator's output.
-
-A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. When it comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
+A push that finds 65 entries in a skid, and no pop in that cycle, overflows it. A skid has three more entries, which only a frame close uses. The start of a frame must reach the other units after the end of the frame before, and the end leaves csd_in four cycles after the last pair while a start leaves one cycle after the first pair. The aligner therefore waits three cycles after it closes a frame (``drain_busy``) before it takes the next frame's first pair, and the skids may go past 65 entries only in those cycles. A line cut by a ``tuser[0]`` closes its frame with its last black pair, without waiting for the next line start. So the ``tuser[0]`` pixel waits in its skid for the *W* - *k* black pairs and the three cycles. When no more than 65 pixels of the new frame (the ``tuser[0]`` pixel and 64 more) have come by the end of the black pairs, they fill at most 68 entries by the time the new frame starts, and a 66th overflows the skid during the black pairs. The skew adds to this, because the earlier camera's skid also holds the pixels by which it leads. This close at the last pair is made only when the left camera has been padded since an earlier cycle and no skid overflows in that cycle, because the missing lines count on the left camera's error lane and a frame closed by an overflow counts none. Otherwise the frame is closed at the next line start, as for a ``tuser[0]`` after a ``tlast``.
 
 csd_in learns that lines are missing only from the next ``tuser[0]``, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. csd_depth_out then takes the line queued just before it as the frame's last. It counts the frame end when that line retires, or at once if it has retired already. While the line is still queued or waiting in the line control, and the new frame has the other parity, it is also marked last, so both readers' path holds move on to the new frame, as in csd_synth. A line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 

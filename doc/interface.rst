@@ -308,7 +308,7 @@ Input errors
      - what csd_in does
      - counted as
    * - short line (``tlast`` before *W* pixels)
-     - completes the line with black
+     - completes the short camera line with black and keeps the other camera's pixels
      - line error
    * - long line (no ``tlast`` at *W* pixels)
      - cuts the line at *W* and drops the rest up to ``tlast``, a pause or ``tuser[0]``
@@ -337,7 +337,11 @@ For example, at *W* = 128 and *P* = 512, both cameras end the last line of a fra
 
 A skid overflow in the middle of a line keeps the pairs formed before it, and every later pair of that line is black. When one camera stalls, the pairs formed are all those of the pixels that the stalled camera sent in that line. For example, at *W* = 128, a right camera that stops for 100 cycles after pixel 40 of line 20 lets the left camera get more than 64 pixels ahead. Line 20 then keeps its first 40 pairs, is black from x = 40 on, carries ``tuser[1]`` and is the last of the frame, which closes with 21 lines. The rest of that frame is dropped, and the next frame starts at its ``tuser[0]``.
 
-Completing a line with black takes one cycle per missing pixel, while the cameras go on at one pixel per cycle. A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, therefore overflows the skids with the new frame's pixels. The cut line is still completed and closes its frame, and the new frame is dropped whole as above. The same holds for a line that lacks ``tlast`` on one camera only when the other camera sends more than 64 further pixels of its line.
+Completing a line with black takes one cycle per missing pixel, while the cameras go on at one pixel per cycle. The skids hold 65 pixels of each camera, which for a ``tuser[0]`` in mid-line are the ``tuser[0]`` pixel and the 64 after it. A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, therefore overflows the skids with the new frame's pixels. With 64 or fewer missing, the new frame starts at that ``tuser[0]`` and is whole. The skids hold the skew between the cameras as well, so a ``tuser[0]`` in mid-line overflows them when the missing pixels and the skew together exceed 64. For example, at *W* = 128 and a right camera 31 cycles behind the left, a ``tuser[0]`` after pixel 94 of a line (33 missing) leaves the new frame whole, and one after pixel 93 overflows the skids.
+
+On such an overflow the cut line still counts its two line errors, one per camera, is completed with black and is the last line of its frame. The overflow closes the frame, which therefore counts no line error for missing lines, and the new frame is dropped whole as above. The rest of a line ended by a pause waits in the skids in the same way while the cut line is completed, and more than 65 of its pixels arriving before the completion is over overflow them.
+
+A line that lacks ``tlast`` on one camera only overflows the skids when the other camera sends more than 65 further pixels of its line, because the pairs wait for the camera that has stopped. At 65 or fewer, the pause after the other camera's line ends the open line, which is completed with black and counts one line error, and the frame keeps its lines. On the overflow the line keeps the pairs formed before it and closes the frame, and a line completed because of the overflow counts no line error.
 
 A skid overflow before both cameras have started a frame drops that frame whole. The frame then has no start of frame and no lines, and the frame parity does not advance. After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
 

@@ -179,7 +179,7 @@ Weaknesses
    * - ``csd_path`` frame marks
      - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so runs of frames shorter than 16 lines are not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - ``csd_in`` early ``tuser[0]``
-     - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). ``make test-csd_in`` drives this case, ``top-in_sof_early`` drives it on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. ``interface.rst`` does not say whether such a frame is closed by missing lines or by the overflow, so that test accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 64 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and both top-level tests pass on one seed with every stage equal to the model.
+     - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line
      - A gap of 32 cycles or more on both cameras inside a line ends the line there, and the rest arrives as a line of its own, so the frame's later lines are numbered one line down and its last line is dropped as an extra line. When the rest comes before the ended line has been completed with black (a pause shorter than about 32 + *W* - pixel cycles), the two lines leave csd_in back to back, and csd_interest parks the first two columns of the second line while it flushes the right edge of the first (``design.rst``, errors and overruns), which ``csd_interest_chk`` checks. ``top-in_pause`` (40 cycles after pixel 99 of line 20) and ``top-in_pause_long`` (120 cycles) see the six line errors of ``interface.rst`` and every stage equal to the model, and so do 17 runs of ``top-in_pause`` on seed 1 outside ``make test``, over ``+pause_pixel`` 80, 100 and 120 with ``+pause_cycles`` 32, 40, 48, 64 and 96 and with the pause on lines 22 and 28 (``+pause_line``). Lines also leave csd_in back to back when short lines come faster than the line period, or when the skew between the cameras falls from 64 pixels to none between two lines at the least line period, and no top-level test drives either case, while ``make test-csd_interest`` sends lines with no idle cycle between them.
    * - ``csd_in``, ``csd_csr`` line period

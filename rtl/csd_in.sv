@@ -123,6 +123,7 @@ module csd_in
   logic                                cut_q;
   logic           [    CAMS-1:0]       pad_q;
   logic           [    CAMS-1:0]       disc_q;
+  logic                                sof_cut_q;
   logic           [    TS_W-1:0]       line_ts_q;
   logic           [      XW-1:0]       width_m2_q;
   logic           [  LINE_W-1:0]       height_m1_q;
@@ -130,7 +131,10 @@ module csd_in
   // Aligner decision
   logic           [    CAMS-1:0]       pop;
   logic           [    CAMS-1:0]       pad_d;
+  logic           [    CAMS-1:0]       pad_now;
   logic           [    CAMS-1:0]       disc_d;
+  logic                                sof_cut_d;
+  logic                                cut_close;
   logic           [    CAMS-1:0]       err_cam;
   logic                                err_missing;
   logic           [    CAMS-1:0]       err_lane;
@@ -198,6 +202,7 @@ module csd_in
         .align_cam_line_room(line_room[cam]),
         .align_cam_pop      (pop[cam]),
         .align_cam_pause    (pause),
+        .align_cam_spare    (drain_busy),
         .cam_align_valid    (head_valid[cam]),
         .cam_align_tag      (head_tag[cam]),
         .cam_align_sof      (head_sof[cam]),
@@ -314,8 +319,10 @@ module csd_in
   always_comb begin
     pop = '0;
     pad_d = pad_q;
+    pad_now = pad_q;
     disc_d = disc_q;
     cut_d = cut_q;
+    sof_cut_d = sof_cut_q;
     err_cam = '0;
     err_missing = 1'b0;
     err_new = '0;
@@ -380,25 +387,28 @@ module csd_in
           emit = (&head_live) && !(|disc_q);
         end
       end else begin
-        // Mid-line end
+        // Mid-line end, padded from this pair on
         for (int cam = 0; cam < CAMS; cam++) begin
           if (!pad_q[cam] && head_live[cam] && (head_sof[cam] || head_stop[cam])) begin
-            pad_d[cam] = 1'b1;
+            pad_d[cam]   = 1'b1;
+            pad_now[cam] = 1'b1;
             if (head_stop[cam]) begin
               pop[cam] = 1'b1;
+            end else begin
+              sof_cut_d = 1'b1;
             end
             err_cam[cam] = 1'b1;
             err_new = err_new + 3'd1;
           end
         end
-        emit = (&(pad_q | (head_live & ~head_sof & ~head_stop)));
+        emit = (&(pad_now | (head_live & ~head_sof & ~head_stop)));
       end
     end
 
     // Pair
     if (emit) begin
       for (int cam = 0; cam < CAMS; cam++) begin
-        if (!pad_q[cam]) begin
+        if (!pad_now[cam]) begin
           pop[cam] = 1'b1;
           if (head_last[cam] && !x_last_q) begin
             pad_d[cam] = 1'b1;
@@ -416,10 +426,21 @@ module csd_in
         pad_d = '0;
       end
     end
+
+    // A line cut by tuser[0] closes its frame at its last pair, so the new
+    // frame waits no longer than the black completion. This is only done when
+    // the left camera has been padded since an earlier cycle, because its lane
+    // carries the error for the missing lines. An overflow in that cycle
+    // closes the frame instead, without that error.
+    cut_close = emit && x_last_q && sof_cut_q && pad_q[CAM_L] && !cut_q && (cam_overflow == '0);
+    if (cut_close && !line_last_q) begin
+      err_missing = 1'b1;
+      err_new = err_new + 3'd1;
+    end
   end
 
   assign line_done = emit && x_last_q;
-  assign frame_done = line_done && (line_last_q || cut_q);
+  assign frame_done = line_done && (line_last_q || cut_q || cut_close);
 
   // Line error lanes
   assign err_lane[CAM_L] = err_cam[CAM_L] || err_missing;
@@ -439,13 +460,15 @@ module csd_in
       next_frame_q <= 1'b0;
       bad_q <= 1'b0;
       cut_q <= 1'b0;
+      sof_cut_q <= 1'b0;
       pad_q <= '0;
       disc_q <= '0;
       line_ts_q <= '0;
     end else begin
-      pad_q  <= pad_d;
-      disc_q <= disc_d;
-      cut_q  <= cut_d;
+      pad_q     <= pad_d;
+      disc_q    <= disc_d;
+      cut_q     <= cut_d;
+      sof_cut_q <= sof_cut_d;
 
       if (in_frame_q) begin
         bad_q <= bad_d;
@@ -464,6 +487,7 @@ module csd_in
       if (close_early || frame_done) begin
         in_frame_q <= 1'b0;
         cut_q <= 1'b0;
+        sof_cut_q <= 1'b0;
         line_start_q <= 1'b0;
         x_q <= '0;
         x_last_q <= 1'b0;
@@ -531,8 +555,8 @@ module csd_in
           line: line_q,
           x: x_q,
           eol: x_last_q,
-          left: pad_q[CAM_L] ? BLACK_YC : head_yc[CAM_L],
-          right: pad_q[CAM_R] ? BLACK_YC : head_yc[CAM_R]
+          left: pad_now[CAM_L] ? BLACK_YC : head_yc[CAM_L],
+          right: pad_now[CAM_R] ? BLACK_YC : head_yc[CAM_R]
       };
     end
     if (pix_valid_s1) begin

@@ -30,6 +30,7 @@ module csd_in_cam
     input logic align_cam_line_room,
     input logic align_cam_pop,
     input logic align_cam_pause,
+    input logic align_cam_spare,
 
     // Skid head, show-ahead
     output logic    cam_align_valid,
@@ -48,8 +49,12 @@ module csd_in_cam
 
   // The lagging camera's pixel spends one cycle in its FIFO before the
   // aligner can pop the pair, so one entry is added to hold SKID_DEPTH pixels
-  // of skew at full rate.
-  localparam int unsigned FIFO_DEPTH = SKID_DEPTH + 1;
+  // of skew at full rate. A push past that limit overflows, except in the
+  // three cycles in which the aligner waits for a frame close to leave its
+  // pipeline, which the spare entries cover.
+  localparam int unsigned SKID_LIMIT = SKID_DEPTH + 1;
+  localparam int unsigned SPARE_ENTRIES = 3;
+  localparam int unsigned FIFO_DEPTH = SKID_LIMIT + SPARE_ENTRIES;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
   typedef struct packed {
@@ -79,10 +84,8 @@ module csd_in_cam
   skid_entry_t                  skid_rdata;
   logic                         skid_empty;
   logic                         skid_full;
-  // Fill level read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic        [FIFO_CNT_W-1:0] skid_count;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         skid_over;
 
   assign cam_tready = rst_n;
 
@@ -109,7 +112,8 @@ module csd_in_cam
   assign stop_attempt = align_cam_pause && !beat_valid_s1 && locked_q && line_open_q
       && !align_cam_drop;
   assign push_attempt = beat_attempt || stop_attempt;
-  assign push_room = (!skid_full || align_cam_pop)
+  assign skid_over = (skid_count >= FIFO_CNT_W'(SKID_LIMIT)) && !align_cam_spare;
+  assign push_room = (!(skid_full || skid_over) || align_cam_pop)
       && (!(beat_attempt && beat_first) || align_cam_line_room);
   assign skid_push = push_attempt && push_room;
 

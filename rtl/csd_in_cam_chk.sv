@@ -6,6 +6,7 @@
 module csd_in_cam_chk
   import csd_pkg::*;
 #(
+    parameter  int unsigned SKID_LIMIT = SKID_DEPTH + 1,
     parameter  int unsigned FIFO_DEPTH = SKID_DEPTH + 1,
     localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1)
 ) (
@@ -18,6 +19,7 @@ module csd_in_cam_chk
     input logic                  line_open_q,
     input logic                  align_cam_pause,
     input logic                  align_cam_drop,
+    input logic                  align_cam_spare,
     input logic                  skid_push,
     input logic                  skid_full,
     input logic                  align_cam_pop,
@@ -44,6 +46,10 @@ module csd_in_cam_chk
   assert property (@(posedge clk) disable iff (!rst_n) skid_push && skid_full |-> align_cam_pop)
   else $error("csd_in_cam: push into a full skid");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+    skid_push && (skid_count >= FIFO_CNT_W'(SKID_LIMIT)) |-> align_cam_pop || align_cam_spare)
+  else $error("csd_in_cam: push past the skid limit outside a frame close");
+
   assert property (@(posedge clk) disable iff (!rst_n) skid_count <= FIFO_CNT_W'(FIFO_DEPTH))
   else $error("csd_in_cam: skid count past depth");
 
@@ -54,6 +60,7 @@ module csd_in_cam_chk
 endmodule
 
 bind csd_in_cam csd_in_cam_chk #(
+    .SKID_LIMIT(SKID_LIMIT),
     .FIFO_DEPTH(FIFO_DEPTH)
 ) u_csd_in_cam_chk (
     .clk               (clk),
@@ -65,6 +72,7 @@ bind csd_in_cam csd_in_cam_chk #(
     .line_open_q       (line_open_q),
     .align_cam_pause   (align_cam_pause),
     .align_cam_drop    (align_cam_drop),
+    .align_cam_spare   (align_cam_spare),
     .skid_push         (skid_push),
     .skid_full         (skid_full),
     .align_cam_pop     (align_cam_pop),

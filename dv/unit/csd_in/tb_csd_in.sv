@@ -75,6 +75,9 @@ module tb_csd_in;
   longint                    tcur;
   int                        cfg_w;
   int                        cfg_h;
+  int                        cfg_delay;
+  bit                        open_left_only;
+  bit                        open_tail_now;
   int                        cfg_queue_t        [$];
   int                        cfg_queue_w        [$];
   int                        cfg_queue_h        [$];
@@ -135,10 +138,12 @@ module tb_csd_in;
         csr_all_params[p] <= '0;
         csr_all_params[p].width <= XW'(W_MAX);
         csr_all_params[p].height <= LINE_W'(H_MAX);
+        csr_all_params[p].out_delay <= OUT_DELAY_RESET;
       end
     end else if (in_all_sof_valid) begin
-      csr_all_params[in_all_sof_frame].width  <= XW'(cfg_w);
+      csr_all_params[in_all_sof_frame].width <= XW'(cfg_w);
       csr_all_params[in_all_sof_frame].height <= LINE_W'(cfg_h);
+      csr_all_params[in_all_sof_frame].out_delay <= DLY_W'(cfg_delay);
     end
   end
 
@@ -433,7 +438,7 @@ module tb_csd_in;
         end
         beat.data = pixel();
         beat.user = (i == 0 && j == 0);
-        beat.last = (j == len_r[i] - 1) && (i != open_line);
+        beat.last = (j == len_r[i] - 1) && (i != open_line || open_left_only);
         beat.after_pause = 1'b0;
         beat.line_id = -1;
         cam_queue[1].push_back(beat);
@@ -441,7 +446,8 @@ module tb_csd_in;
           line.right[j] = beat.data[19:0];
         end
       end
-      errs = int'(len_l[i] != w || i == open_line) + int'(len_r[i] != w || i == open_line);
+      errs = int'(len_l[i] != w || i == open_line)
+          + int'(len_r[i] != w || (i == open_line && !open_left_only));
       if (i < h) begin
         bad = bad || (errs != 0);
         line.err = bad;
@@ -459,7 +465,7 @@ module tb_csd_in;
         tcur += offs[max_len-1] + 1 + blank_min + $urandom % (blank_max - blank_min + 1);
         // A line without tlast keeps the line period of a whole line, but
         // after the last line the frame blanking decides
-        if (i == open_line && i < n - 1 && max_len < w) begin
+        if (i == open_line && i < n - 1 && max_len < w && !open_tail_now) begin
           tcur += w - max_len;
         end
       end
@@ -594,6 +600,7 @@ module tb_csd_in;
     camr_tlast = 1'b0;
     cfg_w = W_MAX;
     cfg_h = H_MAX;
+    cfg_delay = int'(OUT_DELAY_RESET);
     next_line_id = 0;
     do_reset(5);
     tcur  = gcyc + 10;
@@ -747,6 +754,116 @@ module tb_csd_in;
     full_lines(64, 16, len_l, len_r);
     add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
     check_scenario("tuser[0] far before a line end");
+
+    // A tuser[0] right after a line without tlast, with the missing pixels
+    // and the skew together at 64 and at 65. The skids hold the tuser[0] pixel
+    // and 64 more, so at 64 the next frame is whole, and at 65 it overflows
+    // them and is dropped. Each case runs after a reset, so that a dropped
+    // frame leaves no parity behind.
+    foreach (skews[k]) begin
+      if (skews[k] == 0 || skews[k] == 31 || skews[k] == -40 || skews[k] == -64) begin
+        for (int d = 0; d < 2; d++) begin
+          int sk;
+          int m;
+          sk = skews[k];
+          m  = 64 - ((sk < 0) ? -sk : sk) + d;
+          do_reset(5);
+          tcur = gcyc + 10;
+          full_lines(128, 16, len_l, len_r);
+          len_l[15] = 128 - m;
+          len_r[15] = 128 - m;
+          add_frame(128, 16, len_l, len_r, sk, 0, 0, 0, (sk < 0) ? sk : -sk, 1'b1, -1, 0, 0, -1,
+                    15);
+          full_lines(128, 16, len_l, len_r);
+          add_frame(128, 16, len_l, len_r, sk, 0, 30, 30, 100, d == 0);
+          if (d == 1) begin
+            exp_overrun += 1;
+            full_lines(64, 16, len_l, len_r);
+            add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+          end
+          check_scenario($sformatf("tuser[0] %0d pixels early, skew %0d", m, sk));
+        end
+      end
+    end
+
+    // The same in mid-frame, where the cut line closes a frame of 10 lines
+    // with one more error for the missing lines. When the skids overflow, the
+    // overflow closes the frame instead, and that error is not counted.
+    for (int d = 0; d < 2; d++) begin
+      do_reset(5);
+      tcur = gcyc + 10;
+      full_lines(128, 10, len_l, len_r);
+      len_l[9] = 64 - d;
+      len_r[9] = 64 - d;
+      add_frame(128, 16, len_l, len_r, 0, 0, 0, 0, 0, 1'b1, -1, 0, 0, -1, 9);
+      full_lines(128, 16, len_l, len_r);
+      add_frame(128, 16, len_l, len_r, 0, 0, 30, 30, 100, d == 0);
+      if (d == 1) begin
+        exp_overrun += 1;
+        exp_line_err -= 1;
+        full_lines(64, 16, len_l, len_r);
+        add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+      end
+      check_scenario($sformatf("tuser[0] %0d pixels early in line 9", 64 + d));
+    end
+
+    // A pause after pixel 127 - m of line 5, and the rest of the line right
+    // after it. Its first 65 pixels wait in the skids while line 5 is
+    // completed. At m = 66 they overflow: line 5 keeps its two errors and
+    // closes the frame, which counts no missing lines, and the rest of the
+    // frame is dropped.
+    for (int m = 65; m <= 66; m++) begin
+      do_reset(5);
+      tcur = gcyc + 10;
+      open_tail_now = 1'b1;
+      full_lines(128, 17, len_l, len_r);
+      len_l[5] = 128 - m;
+      len_r[5] = 128 - m;
+      len_l[6] = 100;
+      len_r[6] = 100;
+      add_frame(128, 16, len_l, len_r, 0, 0, 32, 32, 100, 1'b1, -1, 0, 0, -1, 5);
+      open_tail_now = 1'b0;
+      if (m == 66) begin
+        while (exp_frames[0].lines.size() > 6) begin
+          void'(exp_frames[0].lines.pop_back());
+        end
+        exp_frames[0].eof_lines = 6;
+        exp_line_err -= 4;
+        exp_overrun += 1;
+        full_lines(64, 16, len_l, len_r);
+        add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+      end
+      check_scenario($sformatf("rest of a paused line, %0d missing", m));
+    end
+
+    // Only the left camera lacks tlast on line 5, and the right camera sends
+    // f further pixels of that line. At 65 the pause ends the left line, with
+    // one line error. At 66 the right skid overflows: line 5 keeps its pairs
+    // before the overflow, is black after them on both cameras and closes
+    // the frame, with no line error.
+    for (int f = 65; f <= 66; f++) begin
+      do_reset(5);
+      tcur = gcyc + 10;
+      open_left_only = 1'b1;
+      full_lines(128, 16, len_l, len_r);
+      len_l[5] = 128 - f;
+      add_frame(128, 16, len_l, len_r, 0, 0, 64, 64, 100, 1'b1, -1, 0, 0, -1, 5);
+      open_left_only = 1'b0;
+      if (f == 66) begin
+        while (exp_frames[0].lines.size() > 6) begin
+          void'(exp_frames[0].lines.pop_back());
+        end
+        for (int x = 128 - f; x < 128; x++) begin
+          exp_frames[0].lines[5].right[x] = BLACK;
+        end
+        exp_frames[0].eof_lines = 6;
+        exp_line_err = 0;
+        exp_overrun += 1;
+        full_lines(64, 16, len_l, len_r);
+        add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+      end
+      check_scenario($sformatf("open left line, %0d further pixels", f));
+    end
 
     // Skew past 64 at a frame start. The left skid overflows before the
     // right tuser[0] arrives; the right camera then locks on that tuser[0]
