@@ -730,7 +730,7 @@ A frame cut short by missing lines is estimated over its complete block-rows onl
 
 csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count of the frame being built from the oldest of them, or from the parameter set until it has come. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
 
-Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its bases, come only with the next start of frame. By then the renderer has left the cut frame's lines late and waits on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
+Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
 
 Since the marks carry only the parity, csd_path numbers the frames that have lines, modulo 4, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. The release of an interval buffer slot, the end of a frame and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to one frame ahead, after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Both are taken relative to the frame being built, where numbers modulo 4 are enough. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still publishes its empty mark.
 
@@ -773,7 +773,13 @@ csd_in never sends part of a line. Each camera front pushes its beats into a ski
 
 A push that finds 65 entries in a skid, and no pop in that cycle, overflows it. A skid has three more entries, which only a frame close uses. The start of a frame must reach the other units after the end of the frame before, and the end leaves csd_in four cycles after the last pair while a start leaves one cycle after the first pair. The aligner therefore waits three cycles after it closes a frame (``drain_busy``) before it takes the next frame's first pair, and the skids may go past 65 entries only in those cycles. A line cut by a ``tuser[0]`` closes its frame with its last black pair, without waiting for the next line start. So the ``tuser[0]`` pixel waits in its skid for the *W* - *k* black pairs and the three cycles. When no more than 65 pixels of the new frame (the ``tuser[0]`` pixel and 64 more) have come by the end of the black pairs, they fill at most 68 entries by the time the new frame starts, and a 66th overflows the skid during the black pairs. The skew adds to this, because the earlier camera's skid also holds the pixels by which it leads. This close at the last pair is made only when the left camera has been padded since an earlier cycle and no skid overflows in that cycle, because the missing lines count on the left camera's error lane and a frame closed by an overflow counts none. Otherwise the frame is closed at the next line start, as for a ``tuser[0]`` after a ``tlast``.
 
-csd_in learns that lines are missing only from the next ``tuser[0]``, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. csd_depth_out then takes the line queued just before it as the frame's last. It counts the frame end when that line retires, or at once if it has retired already. While the line is still queued or waiting in the line control, and the new frame has the other parity, it is also marked last, so both readers' path holds move on to the new frame, as in csd_synth. A line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
+csd_in also closes a frame that stops before *H* lines. It counts the cycles since the last left line start, and when they reach ``OUT_DELAY`` / 16 of the frame's parameter set (a shift, no divide) while the frame is open, the aligner closes the frame between lines with the error of missing lines, as at a ``tuser[0]``. A left line that started before that point has been taken whole by then, because the wait is far longer than a line. The rule of ``interface.rst`` follows from the schedule above. A frame that stops after 16 *G'* + *k* lines, with *k* from 0 to 15, is then closed at most 16 *G'* + 15 + 3.125 line periods after its line 0 started. The sparse rows of its last complete block-row, *G'* - 1, are done by 16 *G'* + 21 in the worst case of the schedule, so the dense rows that wait for the end (those whose sparse row 12 lines below lies past the complete block-rows) can start once their own sparse rows are there, no later than in a whole frame. The first line that needs one of these bases, line 16 *G'* - 14, is due at 16 *G'* + 28.
+
+A pause in mid-line is different, because the rest of the line may come as soon as the pause has ended it. Its pixels then wait in the skids while the cut line is completed, and the two lines leave csd_in with no idle cycle between them. In the top-level runs of such a pause, csd_interest was the only unit that needed idle cycles after a line. Its operator clamps the right edge by shifting in two more copies of the last column in the two cycles after it, and the next line's columns 0 and 1 can arrive in those cycles. They are parked in a start window of two columns and loaded into the operator's window once the flush is done. Neither column fires a centre, so every centre of both lines is computed, in order, and ``csd_interest_chk`` asserts this on the operator's output.
+
+A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. When it comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
+
+csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. csd_depth_out then takes the line queued just before it as the frame's last. It counts the frame end when that line retires, or at once if it has retired already. While the line is still queued or waiting in the line control, and the new frame has the other parity, it is also marked last, so both readers' path holds move on to the new frame, as in csd_synth. A line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 

@@ -3,7 +3,8 @@
 // Each camera feeds a skid FIFO through csd_in_cam, and the aligner pops both
 // skids together, one pair a cycle. It pads short lines with black, cuts long
 // ones at W, drops lines outside a frame and closes a frame early at a tuser[0]
-// before H lines or at a skid overflow, so every line leaves with W pairs. Line
+// before H lines, at a skid overflow or when the left camera has started no
+// line for OUT_DELAY/16 cycles, so every line leaves with W pairs. Line
 // errors leave as pulses without a queue, one event source per camera, because
 // a camera errs at most once a cycle and a frame closed by missing lines never
 // shares a cycle with a camera error.
@@ -109,6 +110,11 @@ module csd_in
   // Camera pause
   logic           [ PAUSE_W-1:0]       quiet_q;
   logic                                pause;
+
+  // Frame end without tuser[0]
+  logic           [   DLY_W-5:0]       line_wait_q;
+  logic           [   DLY_W-5:0]       wait_limit_q;
+  logic                                stop_q;
 
   // Aligner state
   logic                                in_frame_q;
@@ -299,6 +305,29 @@ module csd_in
 
   assign pause = (cam_beat == '0) && (quiet_q == PAUSE_W'(PAUSE_CYCLES - 1));
 
+  // Frame end without tuser[0]
+  // The wait restarts at 1 so that a line whose first pixel comes OUT_DELAY/16
+  // cycles after the last one still belongs to the frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wait_q <= '0;
+      wait_limit_q <= '0;
+      stop_q <= 1'b0;
+    end else begin
+      wait_limit_q <= csr_all_params[frame_q].out_delay[DLY_W-1:4];
+      if (cam_start[CAM_L]) begin
+        line_wait_q <= (DLY_W - 4)'(1);
+      end else if (!(&line_wait_q)) begin
+        line_wait_q <= line_wait_q + 1'b1;
+      end
+      if (start_frame || close_early || frame_done) begin
+        stop_q <= 1'b0;
+      end else if (in_frame_q && !cam_start[CAM_L] && (line_wait_q >= wait_limit_q)) begin
+        stop_q <= 1'b1;
+      end
+    end
+  end
+
   // Frame size of the current frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,7 +408,7 @@ module csd_in
             missing = 1'b1;
           end
         end
-        if (missing) begin
+        if (missing || stop_q) begin
           close_early = 1'b1;
           err_missing = 1'b1;
           err_new = err_new + 3'd1;

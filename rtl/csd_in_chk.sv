@@ -46,7 +46,9 @@ module csd_in_chk
     input logic           [CAMS-1:0] disc_q,
     input logic                      x_last_q,
     input logic                      line_done,
-    input logic                      cut_q
+    input logic                      cut_q,
+    input logic                      stop_q,
+    input logic                      close_early
 );
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -205,6 +207,11 @@ module csd_in_chk
     cut_wait_q |-> !in_all_sof_valid && cut_cycles_q <= (XW + 2)'(W_MAX + 8))
   else $error("csd_in: frame cut by an overflow still open after %0d cycles", cut_cycles_q);
 
+  // Frame ended by the wait for a left line
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stop_q && in_frame_q && line_start_q && !overflow_q |-> close_early && err_missing)
+  else $error("csd_in: frame not closed after the wait for a left line");
+
   // Stop entries
   assert property (@(posedge clk) disable iff (!rst_n)
     !overflow_q && head_live[0] && head_stop[0]
@@ -347,5 +354,7 @@ bind csd_in csd_in_chk u_csd_in_chk (
     .disc_q            (disc_q),
     .x_last_q          (x_last_q),
     .line_done         (line_done),
-    .cut_q             (cut_q)
+    .cut_q             (cut_q),
+    .stop_q            (stop_q),
+    .close_early       (close_early)
 );

@@ -21,11 +21,10 @@ inline const std::vector<int>& cut_lengths() {
 
 // Late lines of one output stream, as (input frame index, line)
 //
-// The next frame starts at the usual cadence, so a cut is known only long
-// after most of the cut frame's lines are due, and which of them still get
-// their path in time depends on the schedule. A cut frame may therefore have
-// late lines, a frame without a complete block-row has only late lines, and a
-// whole frame has none. tuser[1] stays set from the first late line on.
+// The next frame starts at the usual cadence, and csd_in closes a cut frame
+// once no left line has started for OUT_DELAY / 16 cycles. A cut frame may
+// have late lines, a frame without a complete block-row has only late lines,
+// and a whole frame has none. tuser[1] stays set from the first late line on.
 inline std::vector<std::pair<int, int>> check_cut_lines(Env& env, const char* stream,
                                                         const std::vector<EyeLineRec>& lines,
                                                         const std::map<int, int>& cut_of_plan,

@@ -207,9 +207,9 @@ int test_input_errors(Env& env) {
   plan = frame_of(cfg, scene, 0);
   plan.faults[20] = {Fault::long_line, cfg.width + 17};
   env.plan_frame(plan);
-  // csd_in learns that lines are missing only from the next tuser[0], so the
-  // bottom rows of this frame are matched late and its lower eye lines may
-  // leave black as late lines.
+  // This frame stops after 40 lines, and csd_in closes it once no left line
+  // has started for OUT_DELAY / 16 cycles. Its lower eye lines are still
+  // accepted as late lines.
   plan = frame_of(cfg, scene, 1);
   plan.lines_sent = 40;
   plan.gap_lines = cfg.gap_lines + cfg.height - plan.lines_sent;

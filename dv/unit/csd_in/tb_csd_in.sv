@@ -515,6 +515,28 @@ module tb_csd_in;
     end
   endfunction
 
+  // Whole lines on both cameras with no tuser[0], after a frame has ended.
+  // Each is an extra line, dropped with one line error per camera.
+  task automatic add_loose_lines(input int w, input int n, input int blank, input int frame_blank);
+    for (int i = 0; i < n; i++) begin
+      for (int cam = 0; cam < 2; cam++) begin
+        for (int j = 0; j < w; j++) begin
+          beat_t beat;
+          beat.t = tcur + j;
+          beat.data = pixel();
+          beat.user = 1'b0;
+          beat.last = (j == w - 1);
+          beat.after_pause = 1'b0;
+          beat.line_id = -1;
+          cam_queue[cam].push_back(beat);
+        end
+      end
+      exp_line_err += 2;
+      tcur += w + blank;
+    end
+    tcur += frame_blank;
+  endtask
+
   task automatic run_until_idle();
     while (cam_queue[0].size() > 0 || cam_queue[1].size() > 0) begin
       @(posedge clk);
@@ -864,6 +886,35 @@ module tb_csd_in;
       end
       check_scenario($sformatf("open left line, %0d further pixels", f));
     end
+
+    // Frames that stop without tuser[0]. OUT_DELAY is 6400, so csd_in takes a
+    // frame as ended once no left line has started for 400 cycles. A frame
+    // whose lines come every 400 cycles keeps all 16. A frame that stops after
+    // 10 lines closes with 10 and one line error long before the next
+    // tuser[0]. In a frame whose line 6 starts 401 cycles after line 5, the
+    // frame closes with 6 lines, and lines 6 to 15 are extra lines.
+    do_reset(5);
+    tcur = gcyc + 10;
+    cfg_delay = 6400;
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 0, 336, 336, 400);
+    full_lines(64, 10, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 20, 10, 4, 30, 3000);
+    while (gcyc < tcur - 2000) begin
+      @(posedge clk);
+    end
+    if (cur != null || exp_frames.size() != 0) begin
+      fail("frame of 10 lines still open 1000 cycles after its last line");
+    end
+    full_lines(64, 6, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, -20, 0, 336, 336, 1);
+    add_loose_lines(64, 10, 336, 400);
+    full_lines(64, 16, len_l, len_r);
+    add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
+    check_scenario("frames that stop");
+    cfg_delay = int'(OUT_DELAY_RESET);
+    do_reset(5);
+    tcur = gcyc + 10;
 
     // Skew past 64 at a frame start. The left skid overflows before the
     // right tuser[0] arrives; the right camera then locks on that tuser[0]
