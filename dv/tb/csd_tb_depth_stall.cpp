@@ -4,6 +4,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <exception>
+#include <functional>
 #include <iterator>
 #include <map>
 #include <set>
@@ -39,7 +40,7 @@ int lead_of(const Env& env) { return env.cfg.width / 2 + 64; }
 // so check_stall_exact places every line, the map snapshots of Depth are not
 // taken, and the watchdog is pushed out past the longest hold.
 bool start(Env& env, Depth& depth, TestCfg& cfg, const std::vector<int>& lengths,
-           std::vector<int>* plans) {
+           std::vector<int>* plans, const std::function<void(int, FramePlan&)>& adjust = nullptr) {
   env.cfg = cfg;
   env.reset_all(kResetCycles);
   const csd::Scene* scene = env.load_scene("slanted_planes", cfg.width, cfg.height);
@@ -61,6 +62,9 @@ bool start(Env& env, Depth& depth, TestCfg& cfg, const std::vector<int>& lengths
     plan.truth = f % n < scene->truth.size() ? &scene->truth[f % n] : nullptr;
     plan.lines_sent = lengths[f];
     plan.gap_lines = lengths[f] ? 0 : cfg.gap_lines;
+    if (adjust) {
+      adjust(static_cast<int>(f), plan);
+    }
     plans->push_back(env.plan_frame(plan));
   }
   env.sinks[DS_DISP].ready_always = false;
@@ -128,8 +132,10 @@ void check_map_lines(Env& env, const Depth& depth, const StallLoss& disp) {
 }
 
 // Both streams line by line, then the counters
-void check_streams(Env& env, Depth& depth, const std::vector<OverrunReading>& readings,
-                   uint32_t line_errors) {
+std::vector<StallLoss> check_streams(Env& env, Depth& depth,
+                                     const std::vector<OverrunReading>& readings,
+                                     uint32_t line_errors, bool judge_close = false,
+                                     uint32_t late_lines = 0) {
   env.compare_frames();
   csd::Build build;
   build.w_max = kBuildW;
@@ -166,14 +172,47 @@ void check_streams(Env& env, Depth& depth, const std::vector<OverrunReading>& re
     stream.lead = lead_of(env);
     stream.check_ahead = env.cfg.width + 64;
     stream.lost_beat = 0;
+    stream.judge_close = judge_close;
     losses.push_back(check_stall_exact(
         env, stream, [&, s](int f, int y, std::vector<uint32_t>* beats, bool* err) {
           return line_of(s, f, y, beats, err);
         }));
   }
   check_overrun_readings(env, readings, losses);
-  check_stall_counters(env, losses, line_errors);
+  check_stall_counters(env, losses, line_errors, late_lines);
   check_map_lines(env, depth, losses[DS_DISP]);
+  return losses;
+}
+
+
+// Least line period of the build at width W, max(W + 64, ceil(90 W / (7 LANES)))
+int least_period(int width) {
+  return std::max(width + 64, (90 * width + 7 * kBuildLanes - 1) / (7 * kBuildLanes));
+}
+
+// Check of line y of an input frame, from the line's own timestamp
+int64_t check_at(const Env& env, int frame, int y) {
+  const InFrame& in = env.frames[frame];
+  return static_cast<int64_t>(in.line_ts[y]) + in.out_delay - lead_of(env) - (env.cfg.width + 64);
+}
+
+const EyeLineRec* sent_line(const Depth& depth, int stream, int ordinal, int y) {
+  for (const EyeLineRec& rec : depth.sinks[stream].lines) {
+    if (rec.epoch == 0 && rec.frame == ordinal && rec.line == y) {
+      return &rec;
+    }
+  }
+  return nullptr;
+}
+
+std::vector<int> lines_sent(const Depth& depth, int stream, int ordinal) {
+  std::vector<int> ys;
+  for (const EyeLineRec& rec : depth.sinks[stream].lines) {
+    if (rec.epoch == 0 && rec.frame == ordinal) {
+      ys.push_back(rec.line);
+    }
+  }
+  return ys;
 }
 
 }  // namespace
@@ -315,6 +354,174 @@ int test_depth_stall_hold(Env& env, Depth& depth) {
   run_steps(env, steps);
   check_streams(env, depth, readings, 0);
   return env.finish("depth_stall_hold");
+}
+
+// The command sink stops at the first beat of line 13 of frames 1 to 6 and
+// takes beats again so that the last of the line's four beats is transferred
+// d cycles after the check of line 18, which needs line 13, with d from -2
+// to 3. At d <= 0 line 13 is finished at the check, and the frame leaves
+// whole with lines 13 to 17 late. From d = 1 on the stream is outside its
+// window, finishes line 13 and drops lines 14 to 31, even the line it could
+// start just after the check. The disparity sink is always ready. The case
+// needs the least line period, so that the check of line 18 falls in the
+// stream's catch-up.
+int test_depth_window_start(Env& env, Depth& depth) {
+  TestCfg cfg;
+  cfg.width = 64;
+  cfg.height = 32;
+  cfg.period = least_period(cfg.width);
+  cfg.out_delay = 48 * cfg.period;
+  cfg.gap_lines = cfg.out_delay / cfg.period + 4;
+  const std::vector<int> offsets = {-2, -1, 0, 1, 2, 3};
+  std::vector<int> plans;
+  if (!start(env, depth, cfg, std::vector<int>(offsets.size() + 2, 0), &plans)) {
+    env.compare_frames();
+    return env.finish("depth_window_start");
+  }
+  // Prior reads well within the short line period
+  env.dram.max_latency = 200;
+  const int beats = (2 * cfg.width - 2 + 31) / 32;
+  std::printf("W %d, H %d, P %d, OUT_DELAY %d, command line of %d beats\n", cfg.width, cfg.height,
+              cfg.period, cfg.out_delay, beats);
+  std::vector<OverrunReading> readings;
+  std::vector<StallStep> steps;
+  for (size_t k = 0; k < offsets.size(); ++k) {
+    const int plan = plans[k + 1];
+    steps.push_back(hold(env, DS_CMD, release_of(env, plan, 13), false));
+    steps.push_back(hold(env, DS_CMD, check_of(env, plan, 18) + offsets[k] - (beats - 1), true));
+  }
+  steps.push_back(overruns(env, &readings,
+                           release_of(env, plans.back(), cfg.height - 1) + 4 * cfg.period,
+                           "at the end"));
+  run_steps(env, steps);
+  check_streams(env, depth, readings, 0, true);
+
+  // Each frame of the sweep on its own
+  int hit = 0;
+  for (size_t k = 0; k < offsets.size(); ++k) {
+    const int frame = static_cast<int>(k) + 1;
+    if (frame >= static_cast<int>(env.frames.size()) ||
+        env.frames[frame].line_ts.size() < static_cast<size_t>(cfg.height)) {
+      env.fail("frame %d did not enter whole", frame);
+      continue;
+    }
+    const EyeLineRec* held = sent_line(depth, DS_CMD, frame, 13);
+    const std::vector<int> ys = lines_sent(depth, DS_CMD, frame);
+    if (!held) {
+      env.fail("cmd frame %d: line 13 was not sent", frame);
+      continue;
+    }
+    const int64_t after = static_cast<int64_t>(held->done) - check_at(env, frame, 18);
+    const int last_want = after > 0 ? 13 : cfg.height - 1;
+    const int last_got = ys.empty() ? -1 : ys.back();
+    hit += after == 1;
+    std::printf("cmd frame %d: line 13 ended %lld cycles after the check of line 18, lines sent "
+                "%s, up to line %d expected\n",
+                frame, static_cast<long long>(after), line_ranges(ys).c_str(), last_want);
+    if (last_got != last_want) {
+      env.fail("cmd frame %d: line 13 ended %lld cycles after the check of line 18 and the "
+               "stream sent up to line %d, expected up to line %d",
+               frame, static_cast<long long>(after), last_got, last_want);
+    }
+  }
+  if (!hit) {
+    env.fail("no frame had line 13 end one cycle after the check of line 18");
+  }
+  return env.finish("depth_window_start");
+}
+
+// Frames 1, 3, 5, 7 and 9 are cut after 8 lines by the next frame's tuser[0]
+// at pixel 32 of their line 7, so every line of theirs is late. The command
+// sink stops at the first beat of a cut frame's line 1 and takes beats again
+// so that the line ends k cycles after the check of line 0 of the frame
+// after, with k of 1, 2, 5, 10 and 20. The check of the cut frame's line 6
+// drops its lines 2 to 7, and the check of line 0 of the frame after, which
+// still finds line 1 unsent, drops that frame whole. The frame after it
+// leaves whole. The disparity sink is always ready.
+int test_depth_window_second(Env& env, Depth& depth) {
+  TestCfg cfg;
+  cfg.width = 64;
+  cfg.height = 32;
+  cfg.period = 300;
+  cfg.out_delay = 47 * cfg.period;
+  cfg.gap_lines = cfg.out_delay / cfg.period + 4;
+  constexpr int kCutLines = 8;
+  constexpr int kCutPixel = 32;
+  const std::vector<int> after_check = {1, 2, 5, 10, 20};
+  std::vector<int> lengths = {0};
+  for (size_t k = 0; k < after_check.size(); ++k) {
+    lengths.push_back(kCutLines);
+    lengths.push_back(0);
+  }
+  lengths.push_back(0);
+  std::vector<int> plans;
+  const bool ok = start(env, depth, cfg, lengths, &plans, [&](int f, FramePlan& plan) {
+    if (plan.lines_sent == kCutLines) {
+      plan.faults[kCutLines - 1] = {Fault::short_line, kCutPixel};
+      plan.open_lines.insert(kCutLines - 1);
+      plan.restart_after = kCutPixel;
+      plan.late_lines_ok = true;
+    }
+    (void)f;
+  });
+  if (!ok) {
+    env.compare_frames();
+    return env.finish("depth_window_second");
+  }
+  env.dram.max_latency = 200;
+  const int beats = (2 * cfg.width - 2 + 31) / 32;
+  std::vector<OverrunReading> readings;
+  std::vector<StallStep> steps;
+  for (size_t k = 0; k < after_check.size(); ++k) {
+    const int cut = plans[2 * k + 1];
+    const int next = plans[2 * k + 2];
+    steps.push_back(hold(env, DS_CMD, release_of(env, cut, 1), false));
+    steps.push_back(hold(env, DS_CMD, check_of(env, next, 0) + after_check[k] - (beats - 1), true));
+  }
+  steps.push_back(overruns(env, &readings,
+                           release_of(env, plans.back(), cfg.height - 1) + 4 * cfg.period,
+                           "at the end"));
+  run_steps(env, steps);
+
+  // Each cut counts its short line on both cameras and the missing lines
+  const uint32_t cuts = static_cast<uint32_t>(after_check.size());
+  check_streams(env, depth, readings, 3 * cuts, true, kCutLines * cuts);
+
+  // The frame after each cut on the command stream
+  int hit = 0;
+  for (size_t k = 0; k < after_check.size(); ++k) {
+    const int cut = plans[2 * k + 1];
+    const int next = plans[2 * k + 2];
+    const int64_t check = static_cast<int64_t>(check_of(env, next, 0));
+    const EyeLineRec* held = nullptr;
+    int sent = 0;
+    for (const EyeLineRec& rec : depth.sinks[DS_CMD].lines) {
+      if (rec.present == release_of(env, cut, 1)) {
+        held = &rec;
+      }
+      if (rec.present >= release_of(env, next, 0) && rec.present < release_of(env, next + 1, 0)) {
+        ++sent;
+      }
+    }
+    if (!held) {
+      env.fail("cmd: line 1 of the frame cut at plan %d was not presented at its release time", cut);
+      continue;
+    }
+    const int64_t after = static_cast<int64_t>(held->done) - check;
+    hit += after > 0;
+    std::printf("cmd: line 1 of cut frame %zu ended %lld cycles after the check of line 0 of the "
+                "frame after, which sent %d lines (0 expected)\n",
+                2 * k + 1, static_cast<long long>(after), sent);
+    if (after > 0 && sent) {
+      env.fail("cmd: the frame after cut frame %zu sent %d lines although line 1 of the cut "
+               "frame ended %lld cycles after the check of its line 0",
+               2 * k + 1, sent, static_cast<long long>(after));
+    }
+  }
+  if (!hit) {
+    env.fail("no cut frame had line 1 end after the check of line 0 of the frame after");
+  }
+  return env.finish("depth_window_second");
 }
 
 }  // namespace tb

@@ -13,7 +13,8 @@ namespace tb {
 namespace {
 
 // A check this close to the event that decides it is not judged, because the
-// design registers its decision. The tests keep every check far from it.
+// design registers its decision. Most tests keep every check far from it, and
+// those that set judge_close hold the design to the cycle.
 constexpr int64_t kCheckSlack = 8;
 
 // Counter events arrive three cycles late, and an APB read samples a few
@@ -138,7 +139,7 @@ StallLoss check_stall_exact(Env& env, const StallStream& stream, const ExpectedL
                             std::llabs(static_cast<int64_t>(sent[taken - 1].done) - check) <= kCheckSlack;
     const bool close_start = out && taken < sent.size() &&
                              static_cast<int64_t>(sent[taken].present) - check <= kCheckSlack;
-    if (close_done || close_start) {
+    if ((close_done || close_start) && !stream.judge_close) {
       env.fail("%s check of frame %s line %d at cycle %lld: a line %s within %lld cycles of it, "
                "too close to judge",
                stream.name, frame_name(env, lines[i].frame).c_str(), lines[i].line,
@@ -314,7 +315,8 @@ void check_overrun_readings(Env& env, const std::vector<OverrunReading>& reading
   }
 }
 
-void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors) {
+void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32_t line_errors,
+                          uint32_t late_lines) {
   uint32_t low = 0, high = 0;
   for (const StallLoss& loss : losses) {
     low += static_cast<uint32_t>(loss.dropped.size());
@@ -331,7 +333,7 @@ void check_stall_counters(Env& env, const std::vector<StallLoss>& losses, uint32
   const Counter counters[] = {{"CNT_OVERRUN", REG_CNT_OVERRUN, low, high},
                               {"CNT_LINE_ERR", REG_CNT_LINE_ERR, line_errors, line_errors},
                               {"CNT_LATE_PRIOR", REG_CNT_LATE_PRIOR, 0, 0},
-                              {"CNT_LATE_LINE", REG_CNT_LATE_LINE, 0, 0},
+                              {"CNT_LATE_LINE", REG_CNT_LATE_LINE, late_lines, late_lines},
                               {"CNT_DRAM_ERR", REG_CNT_DRAM_ERR, 0, 0}};
   std::string text = "counters:";
   for (const Counter& counter : counters) {
