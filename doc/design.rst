@@ -771,7 +771,7 @@ The bound checker asserts these frame-end rules in every simulation:
 
 csd_in never sends part of a line. Each camera front pushes its beats into a skid FIFO, and the aligner pops both skids together, one pair a cycle. A camera line that is cut short is completed with black up to x = W - 1, one pair a cycle, while the other camera's pixels are kept, in three cases: a ``tlast`` before *W* pixels, a ``tuser[0]`` in mid-line, and a pause. The first black pixel goes into the pair formed in the cycle in which the aligner finds the ``tuser[0]`` or the stop entry at the head of the skid. csd_in counts the cycles in which neither camera front has taken a beat, and at 32 it pulses a pause to both fronts. A front whose line has had no ``tlast`` then pushes a stop entry, which carries no pixel, and its next beat starts a new line with its own timestamp. The aligner takes a stop entry in mid-line as the end of that camera's line, and while it discards the rest of a long line it takes the entry as that line's ``tlast``. The pause is 32 cycles so that the completion is over before the next line's pixels are needed. For a line cut after *k* pixels, the pause ends 32 cycles after the later camera's last pixel, the stop entry reaches the aligner within four more, and the black pairs take *W* - *k* cycles. That is less than the *W* - *k* + 64 cycles from the later camera's last pixel to its next line at the least line period, so the skids hold no more than the skew between the cameras, at any skew up to 64.
 
-A push that finds 65 entries in a skid, and no pop in that cycle, overflows it. A skid has three more entries, which only a frame close uses. The start of a frame must reach the other units after the end of the frame before, and the end leaves csd_in four cycles after the last pair while a start leaves one cycle after the first pair. The aligner therefore waits three cycles after it closes a frame (``drain_busy``) before it takes the next frame's first pair, and the skids may go past 65 entries only in those cycles. A line cut by a ``tuser[0]`` closes its frame with its last black pair, without waiting for the next line start. So the ``tuser[0]`` pixel waits in its skid for the *W* - *k* black pairs and the three cycles. When no more than 65 pixels of the new frame (the ``tuser[0]`` pixel and 64 more) have come by the end of the black pairs, they fill at most 68 entries by the time the new frame starts, and a 66th overflows the skid during the black pairs. The skew adds to this, because the earlier camera's skid also holds the pixels by which it leads. This close at the last pair is made only when the left camera has been padded since an earlier cycle and no skid overflows in that cycle, because the missing lines count on the left camera's error lane and a frame closed by an overflow counts none. Otherwise the frame is closed at the next line start, as for a ``tuser[0]`` after a ``tlast``.
+A push that finds 65 entries in a skid, and no pop in that cycle, overflows it. A skid has four more entries, which only a frame close uses. The start of a frame must reach the other units after the end of the frame before, and the end leaves csd_in four cycles after the last pair while a start leaves one cycle after the first pair. A line cut by a ``tuser[0]`` is completed first, the aligner closes the frame at the next line start, and it then waits three cycles (``drain_busy``) before it takes the next frame's first pair. The skids may go past 65 entries only in these four cycles. So the ``tuser[0]`` pixel waits in its skid for the *W* - *k* black pairs and four more cycles. When no more than 65 pixels of the new frame (the ``tuser[0]`` pixel and 64 more) have come by the end of the black pairs, they fill at most 69 entries by the time the new frame starts, and a 66th overflows the skid during the black pairs. The skew adds to this, because the earlier camera's skid also holds the pixels by which it leads. A frame whose new frame overflows the skids during the black pairs is closed by the overflow at that line start, with no error for missing lines.
 
 csd_in also closes a frame that stops before *H* lines. It counts the cycles since the last left line start, and when they reach ``OUT_DELAY`` / 16 of the frame's parameter set (a shift, no divide) while the frame is open, the aligner closes the frame between lines with the error of missing lines, as at a ``tuser[0]``. A left line that started before that point has been taken whole by then, because the wait is far longer than a line. The rule of ``interface.rst`` follows from the schedule above. A frame that stops after 16 *G'* + *k* lines, with *k* from 0 to 15, is then closed at most 16 *G'* + 15 + 3.125 line periods after its line 0 started. The sparse rows of its last complete block-row, *G'* - 1, are done by 16 *G'* + 21 in the worst case of the schedule, so the dense rows that wait for the end (those whose sparse row 12 lines below lies past the complete block-rows) can start once their own sparse rows are there, no later than in a whole frame. The first line that needs one of these bases, line 16 *G'* - 14, is due at 16 *G'* + 28.
 

@@ -129,7 +129,6 @@ module csd_in
   logic                                cut_q;
   logic           [    CAMS-1:0]       pad_q;
   logic           [    CAMS-1:0]       disc_q;
-  logic                                sof_cut_q;
   logic           [    TS_W-1:0]       line_ts_q;
   logic           [      XW-1:0]       width_m2_q;
   logic           [  LINE_W-1:0]       height_m1_q;
@@ -139,8 +138,6 @@ module csd_in
   logic           [    CAMS-1:0]       pad_d;
   logic           [    CAMS-1:0]       pad_now;
   logic           [    CAMS-1:0]       disc_d;
-  logic                                sof_cut_d;
-  logic                                cut_close;
   logic           [    CAMS-1:0]       err_cam;
   logic                                err_missing;
   logic           [    CAMS-1:0]       err_lane;
@@ -155,6 +152,7 @@ module csd_in
   logic                                close_early;
   logic                                missing;
   logic                                drain_busy;
+  logic                                skid_spare;
   logic                                bad_d;
   logic                                cut_d;
 
@@ -208,7 +206,7 @@ module csd_in
         .align_cam_line_room(line_room[cam]),
         .align_cam_pop      (pop[cam]),
         .align_cam_pause    (pause),
-        .align_cam_spare    (drain_busy),
+        .align_cam_spare    (skid_spare),
         .cam_align_valid    (head_valid[cam]),
         .cam_align_tag      (head_tag[cam]),
         .cam_align_sof      (head_sof[cam]),
@@ -344,6 +342,9 @@ module csd_in
   // The next frame waits until the previous close has left the pipeline
   assign drain_busy = eof_valid_s1 || eof_valid_s2 || eof_valid_s3;
 
+  // The skids may hold more than their limit while a close is under way
+  assign skid_spare = close_early || drain_busy;
+
   // Aligner decision
   always_comb begin
     pop = '0;
@@ -351,7 +352,6 @@ module csd_in
     pad_now = pad_q;
     disc_d = disc_q;
     cut_d = cut_q;
-    sof_cut_d = sof_cut_q;
     err_cam = '0;
     err_missing = 1'b0;
     err_new = '0;
@@ -423,8 +423,6 @@ module csd_in
             pad_now[cam] = 1'b1;
             if (head_stop[cam]) begin
               pop[cam] = 1'b1;
-            end else begin
-              sof_cut_d = 1'b1;
             end
             err_cam[cam] = 1'b1;
             err_new = err_new + 3'd1;
@@ -455,21 +453,10 @@ module csd_in
         pad_d = '0;
       end
     end
-
-    // A line cut by tuser[0] closes its frame at its last pair, so the new
-    // frame waits no longer than the black completion. This is only done when
-    // the left camera has been padded since an earlier cycle, because its lane
-    // carries the error for the missing lines. An overflow in that cycle
-    // closes the frame instead, without that error.
-    cut_close = emit && x_last_q && sof_cut_q && pad_q[CAM_L] && !cut_q && (cam_overflow == '0);
-    if (cut_close && !line_last_q) begin
-      err_missing = 1'b1;
-      err_new = err_new + 3'd1;
-    end
   end
 
   assign line_done = emit && x_last_q;
-  assign frame_done = line_done && (line_last_q || cut_q || cut_close);
+  assign frame_done = line_done && (line_last_q || cut_q);
 
   // Line error lanes
   assign err_lane[CAM_L] = err_cam[CAM_L] || err_missing;
@@ -489,15 +476,13 @@ module csd_in
       next_frame_q <= 1'b0;
       bad_q <= 1'b0;
       cut_q <= 1'b0;
-      sof_cut_q <= 1'b0;
       pad_q <= '0;
       disc_q <= '0;
       line_ts_q <= '0;
     end else begin
-      pad_q     <= pad_d;
-      disc_q    <= disc_d;
-      cut_q     <= cut_d;
-      sof_cut_q <= sof_cut_d;
+      pad_q  <= pad_d;
+      disc_q <= disc_d;
+      cut_q  <= cut_d;
 
       if (in_frame_q) begin
         bad_q <= bad_d;
@@ -516,7 +501,6 @@ module csd_in
       if (close_early || frame_done) begin
         in_frame_q <= 1'b0;
         cut_q <= 1'b0;
-        sof_cut_q <= 1'b0;
         line_start_q <= 1'b0;
         x_q <= '0;
         x_last_q <= 1'b0;

@@ -50,10 +50,10 @@ module csd_in_cam
   // The lagging camera's pixel spends one cycle in its FIFO before the
   // aligner can pop the pair, so one entry is added to hold SKID_DEPTH pixels
   // of skew at full rate. A push past that limit overflows, except in the
-  // three cycles in which the aligner waits for a frame close to leave its
-  // pipeline, which the spare entries cover.
+  // cycle in which the aligner closes a frame and the three in which the
+  // close leaves its pipeline, which the spare entries cover.
   localparam int unsigned SKID_LIMIT = SKID_DEPTH + 1;
-  localparam int unsigned SPARE_ENTRIES = 3;
+  localparam int unsigned SPARE_ENTRIES = 4;
   localparam int unsigned FIFO_DEPTH = SKID_LIMIT + SPARE_ENTRIES;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
 
