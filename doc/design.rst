@@ -773,7 +773,7 @@ csd_in never sends part of a line. Each camera front pushes its beats into a ski
 
 A push that finds 65 entries in a skid, and no pop in that cycle, overflows it. A skid has four more entries, which only a frame close uses. The start of a frame must reach the other units after the end of the frame before, and the end leaves csd_in four cycles after the last pair while a start leaves one cycle after the first pair. A line cut by a ``tuser[0]`` is completed first, the aligner closes the frame at the next line start, and it then waits three cycles (``drain_busy``) before it takes the next frame's first pair. The skids may go past 65 entries only in these four cycles. So the ``tuser[0]`` pixel waits in its skid for the *W* - *k* black pairs and four more cycles. When no more than 65 pixels of the new frame (the ``tuser[0]`` pixel and 64 more) have come by the end of the black pairs, they fill at most 69 entries by the time the new frame starts, and a 66th overflows the skid during the black pairs. The skew adds to this, because the earlier camera's skid also holds the pixels by which it leads. A frame whose new frame overflows the skids during the black pairs is closed by the overflow at that line start, with no error for missing lines.
 
-csd_in also closes a frame that stops before *H* lines. It counts the cycles since the last left line start, and when they reach ``OUT_DELAY`` / 16 of the frame's parameter set (a shift, no divide) while the frame is open, the aligner closes the frame between lines with the error of missing lines, as at a ``tuser[0]``. A left line that started before that point has been taken whole by then, because the wait is far longer than a line. The rule of ``interface.rst`` follows from the schedule above. A frame that stops after 16 *G'* + *k* lines, with *k* from 0 to 15, is then closed at most 16 *G'* + 15 + 3.125 line periods after its line 0 started. The sparse rows of its last complete block-row, *G'* - 1, are done by 16 *G'* + 21 in the worst case of the schedule, so the dense rows that wait for the end (those whose sparse row 12 lines below lies past the complete block-rows) can start once their own sparse rows are there, no later than in a whole frame. The first line that needs one of these bases, line 16 *G'* - 14, is due at 16 *G'* + 28.
+csd_in also closes a frame that stops before *H* lines. It counts the cycles since the last left line start, and when they reach ``OUT_DELAY`` / 16 of the frame's parameter set (a shift, no divide) while the frame is open, the aligner closes the frame between lines with the error of missing lines, as at a ``tuser[0]``. A left line that started before that point has been taken whole by then, because the wait is far longer than a line. We chose the wait of ``interface.rst`` against the schedule above. A frame that stops after 16 *G'* + *k* lines, with *k* from 0 to 15, has its last line start at most 16 *G'* + 14 line periods after its line 0, so it is closed by 16 *G'* + 17.2. The sparse rows of its last complete block-row, *G'* - 1, are done by 16 *G'* + 21 in the worst case of the schedule, so the dense rows that wait for the end (those whose sparse row 12 lines below lies past the complete block-rows) can start once their own sparse rows are there, no later than in a whole frame. The first line that needs one of these bases, line 16 *G'* - 14, is due at 16 *G'* + 28. In ``top-cut_stop`` (*W* = 64, *H* = 32, *P* = 300, ``OUT_DELAY`` = 47 *P*) the frames that stop after 17, 24 and 31 lines leave every line equal to the model and none late, and so does ``top-depth_cut_stop`` on both streams.
 
 A pause in mid-line is different, because the rest of the line may come as soon as the pause has ended it. Its pixels then wait in the skids while the cut line is completed, and the two lines leave csd_in with no idle cycle between them. In the top-level runs of such a pause, csd_interest was the only unit that needed idle cycles after a line. Its operator clamps the right edge by shifting in two more copies of the last column in the two cycles after it, and the next line's columns 0 and 1 can arrive in those cycles. They are parked in a start window of two columns and loaded into the operator's window once the flush is done. Neither column fires a centre, so every centre of both lines is computed, in order, and ``csd_interest_chk`` asserts this on the operator's output.
 
