@@ -3,11 +3,10 @@
 // Each camera feeds a skid FIFO through csd_in_cam, and the aligner pops both
 // skids together, one pair a cycle. It pads short lines with black, cuts long
 // ones at W, drops lines outside a frame and closes a frame early at a tuser[0]
-// before H lines, at a skid overflow or when the left camera has started no
-// line for OUT_DELAY/16 cycles, so every line leaves with W pairs. Line
-// errors leave as pulses without a queue, one event source per camera, because
-// a camera errs at most once a cycle and a frame closed by missing lines never
-// shares a cycle with a camera error.
+// before H lines, at a skid overflow or when no left line starts for
+// OUT_DELAY/16 cycles, so every line leaves with W pairs. Line errors leave as
+// pulses without a queue, one source per camera, because a camera errs at most
+// once a cycle and missing lines never share a cycle with a camera error.
 
 module csd_in
   import csd_pkg::*;
@@ -136,6 +135,7 @@ module csd_in
   // Aligner decision
   logic           [    CAMS-1:0]       pop;
   logic           [    CAMS-1:0]       pad_d;
+  // Padding that includes the lines found cut in this cycle
   logic           [    CAMS-1:0]       pad_now;
   logic           [    CAMS-1:0]       disc_d;
   logic           [    CAMS-1:0]       err_cam;
@@ -249,15 +249,6 @@ module csd_in
     end
   end
 
-  // One cycle per new period, with period_q already updated
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      period_valid_q <= 1'b0;
-    end else begin
-      period_valid_q <= cam_start[CAM_L] && start_seen_q;
-    end
-  end
-
   // Timestamp queue
   assign ts_push = cam_start[CAM_L];
   assign ts_pop  = pop[CAM_L] && head_first[CAM_L];
@@ -303,29 +294,6 @@ module csd_in
 
   assign pause = (cam_beat == '0) && (quiet_q == PAUSE_W'(PAUSE_CYCLES - 1));
 
-  // Frame end without tuser[0]
-  // The wait restarts at 1 so that a line whose first pixel comes OUT_DELAY/16
-  // cycles after the last one still belongs to the frame.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_wait_q <= '0;
-      wait_limit_q <= '0;
-      stop_q <= 1'b0;
-    end else begin
-      wait_limit_q <= csr_all_params[frame_q].out_delay[DLY_W-1:4];
-      if (cam_start[CAM_L]) begin
-        line_wait_q <= (DLY_W - 4)'(1);
-      end else if (!(&line_wait_q)) begin
-        line_wait_q <= line_wait_q + 1'b1;
-      end
-      if (start_frame || close_early || frame_done) begin
-        stop_q <= 1'b0;
-      end else if (in_frame_q && !cam_start[CAM_L] && (line_wait_q >= wait_limit_q)) begin
-        stop_q <= 1'b1;
-      end
-    end
-  end
-
   // Frame size of the current frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,14 +310,10 @@ module csd_in
   // The next frame waits until the previous close has left the pipeline
   assign drain_busy = eof_valid_s1 || eof_valid_s2 || eof_valid_s3;
 
-  // The skids may hold more than their limit while a close is under way
-  assign skid_spare = close_early || drain_busy;
-
   // Aligner decision
   always_comb begin
     pop = '0;
     pad_d = pad_q;
-    pad_now = pad_q;
     disc_d = disc_q;
     cut_d = cut_q;
     err_cam = '0;
@@ -416,11 +380,10 @@ module csd_in
           emit = (&head_live) && !(|disc_q);
         end
       end else begin
-        // Mid-line end, padded from this pair on
+        // Mid-line end
         for (int cam = 0; cam < CAMS; cam++) begin
           if (!pad_q[cam] && head_live[cam] && (head_sof[cam] || head_stop[cam])) begin
-            pad_d[cam]   = 1'b1;
-            pad_now[cam] = 1'b1;
+            pad_d[cam] = 1'b1;
             if (head_stop[cam]) begin
               pop[cam] = 1'b1;
             end
@@ -559,6 +522,45 @@ module csd_in
       evt_r_s1 <= '{frame: frame_q, line_err: err_lane[CAM_R], default: 1'b0};
     end
   end
+
+  // Frame end without tuser[0]
+  // The wait restarts at 1 so that a line whose first pixel comes OUT_DELAY/16
+  // cycles after the last one still belongs to the frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wait_q <= '0;
+      wait_limit_q <= '0;
+      stop_q <= 1'b0;
+    end else begin
+      wait_limit_q <= csr_all_params[frame_q].out_delay[DLY_W-1:4];
+      if (cam_start[CAM_L]) begin
+        line_wait_q <= (DLY_W - 4)'(1);
+      end else if (!(&line_wait_q)) begin
+        line_wait_q <= line_wait_q + 1'b1;
+      end
+      if (start_frame || close_early || frame_done) begin
+        stop_q <= 1'b0;
+      end else if (in_frame_q && !cam_start[CAM_L] && (line_wait_q >= wait_limit_q)) begin
+        stop_q <= 1'b1;
+      end
+    end
+  end
+
+  // One cycle per new period, with period_q already updated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_valid_q <= 1'b0;
+    end else begin
+      period_valid_q <= cam_start[CAM_L] && start_seen_q;
+    end
+  end
+
+  // A camera is padded from the pair of the cycle in which its line is found cut
+  assign pad_now = pad_q | ({CAMS{in_frame_q && !line_start_q && !overflow_q}}
+      & head_live & (head_sof | head_stop));
+
+  // The skids may hold more than their limit while a close is under way
+  assign skid_spare = close_early || drain_busy;
 
   // Output pipeline, data
   always_ff @(posedge clk) begin
