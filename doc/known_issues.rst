@@ -20,8 +20,18 @@ Failing tests
      - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
    * - ``top-rst_axi_prior_sof``
      - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
-   * - ``top-rst_axi_prior_row``
-     - The test does not yet place its cut. It times the fall of ``aresetn`` from the time prior row 0 came in the frame before, row 0 of the cut frame comes more than 600 cycles earlier than that, and the test stops before any DRAM check.
+   * - ``top-depth_window_start``
+     - A depth stream whose held line 13 ends one cycle after the check of line 18 still sends line 14, which it presents two cycles after the check, where ``interface.rst`` (Output backpressure) drops lines 14 to 31. Two and three cycles after the check the lines are dropped as specified. W = 64 at the least line period, one seed.
+   * - ``top-depth_window_second``
+     - A command stream that is still finishing line 1 of a frame cut after 8 lines at the check of line 0 of the next frame sends that frame whole instead of dropping it, 1 to 20 cycles after the check.
+   * - ``top-frame_done_cut``
+     - A frame closed early by a skid overflow, whose last line leaves before the next frame starts, raises no FRAME_DONE on ``csd_top``. ``top-depth_frame_done_cut`` passes on the same stimulus.
+   * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
+     - csd_in starts the next frame after each cut 50, 64, 62 and 60 pixels short with no overrun. The tests still fail further down, as ``top-cut_mid_line`` and ``top-depth_cut_mid_line`` do: on ``csd_top`` the cut in line 22 loses that line and the next frame on both eyes, and on ``csd_depth_top`` line 0 of the frame after each cut leaves late.
+   * - ``top-dram_err_same_cycle``, ``top-depth_dram_err_same_cycle``
+     - A DRAM read error and an error write response in the same cycle count one ``CNT_DRAM_ERR``. One cycle apart both count. On ``csd_depth_top`` the write responses tested are those of map lines.
+   * - ``top-prior_late_write``
+     - Prior rows that a frame does not read, because the frame before's write of the row is still unanswered at the fetch, have no prior in either matcher but count no ``CNT_LATE_PRIOR``. The stages match the model with those rows without prior.
 
    * - ``top-cut_min_period``, ``top-depth_cut_min_period``
      - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build.
