@@ -337,7 +337,7 @@ For example, at *W* = 128 and *P* = 512, both cameras end the last line of a fra
 
 A frame that stops before *H* lines is taken as ended when the left camera starts no line for ``OUT_DELAY`` / 16 cycles, rounded down. The time runs from the cycle in which the first pixel of the last left line was transferred, so a left line whose first pixel comes exactly ``OUT_DELAY`` / 16 cycles after the one before still belongs to the frame, and one that comes a cycle later does not. csd_in closes the frame at its last complete line, as for a ``tuser[0]`` before *H* lines, and counts the one line error of missing lines. Every line that comes after that point and before the next ``tuser[0]`` is an extra line, dropped with one line error per camera line, and the next frame starts at its ``tuser[0]``. For example, at *W* = 64, *H* = 32, *P* = 300 and ``OUT_DELAY`` = 47 *P* = 14,100, csd_in waits 881 cycles. A frame whose cameras stop after line 23 closes with 24 lines about 881 cycles after the first pixel of line 23, and lines 0 to 23 leave at their release times with their paths (``top-cut_stop``).
 
-Within the ``OUT_DELAY`` limits the wait lies between 2.875 *P* and 3.125 *P*. A normal frame ends at its *H*-th line, so its blanking is never taken for a stop. The wait is longer than two line periods, so a line whose last pixel runs on into the next line, and so takes away that line's start, does not end the frame. It is short enough for the lines of the frame to get their paths in time, because the end is known before the sparse rows of the last complete block-row are due (see ``design.rst``, Errors and overruns).
+Within the ``OUT_DELAY`` limits the wait lies between 2.875 *P* and 3.125 *P*. The wait follows ``OUT_DELAY``, so a setting below 32 *P*, outside the limits, would let a line that runs on into the next one end the frame, and one below 16 *P* would end every frame after its first line. A normal frame ends at its *H*-th line, so its blanking is never taken for a stop. The wait is longer than two line periods, so a line whose last pixel runs on into the next line, and so takes away that line's start, does not end the frame. It is short enough for the lines of the frame to get their paths in time, because the end is known before the sparse rows of the last complete block-row are due (see ``design.rst``, Errors and overruns).
 
 A skid overflow in the middle of a line keeps the pairs formed before it, and every later pair of that line is black. When one camera stalls, the pairs formed are all those of the pixels that the stalled camera sent in that line. For example, at *W* = 128, a right camera that stops for 100 cycles after pixel 40 of line 20 lets the left camera get more than 64 pixels ahead. Line 20 then keeps its first 40 pairs, is black from x = 40 on, carries ``tuser[1]`` and is the last of the frame, which closes with 21 lines. The rest of that frame is dropped, and the next frame starts at its ``tuser[0]``.
 
