@@ -310,7 +310,7 @@ Input errors
      - what csd_in does
      - counted as
    * - short line (``tlast`` before *W* pixels)
-     - completes the line with black
+     - completes the short camera line with black and keeps the other camera's pixels
      - line error
    * - long line (no ``tlast`` at *W* pixels)
      - cuts the line at *W* and drops the rest up to ``tlast``, a pause or ``tuser[0]``
@@ -321,8 +321,8 @@ Input errors
    * - ``tuser[0]`` in the middle of a line
      - completes the line with black, then takes the ``tuser[0]`` as at a line start (missing lines when the frame has fewer than *H* lines)
      - line error
-   * - missing lines (``tuser[0]`` before *H* lines)
-     - closes the frame at its last complete line, which every unit treats as the bottom edge, then starts the new frame
+   * - missing lines (``tuser[0]`` before *H* lines, or no left line started for ``OUT_DELAY`` / 16 cycles)
+     - closes the frame at its last complete line, which every unit treats as the bottom edge, then starts the new frame at its ``tuser[0]``
      - line error
    * - extra lines (more than *H* lines, and any other line a camera sends after its frame ended with *H* lines or was closed by missing lines and before its next ``tuser[0]``)
      - drops them
@@ -337,9 +337,17 @@ A camera line normally ends at ``tlast``. When neither camera sends a pixel for 
 
 For example, at *W* = 128 and *P* = 512, both cameras end the last line of a frame after 40 pixels without ``tlast``. 32 cycles later the line is ended, completed with black from x = 40 and counted as two line errors, one per camera. The frame closes with all its lines, and the next frame is not affected.
 
+A frame that stops before *H* lines is taken as ended when the left camera starts no line for ``OUT_DELAY`` / 16 cycles, rounded down. The time runs from the cycle in which the first pixel of the last left line was transferred, so a left line whose first pixel comes exactly ``OUT_DELAY`` / 16 cycles after the one before still belongs to the frame, and one that comes a cycle later does not. csd_in closes the frame at its last complete line, as for a ``tuser[0]`` before *H* lines, and counts the one line error of missing lines. Every line that comes after that point and before the next ``tuser[0]`` is an extra line, dropped with one line error per camera line, and the next frame starts at its ``tuser[0]``. For example, at *W* = 64, *H* = 32, *P* = 300 and ``OUT_DELAY`` = 47 *P* = 14,100, csd_in waits 881 cycles. A frame whose cameras stop after line 23 closes with 24 lines about 881 cycles after the first pixel of line 23, and lines 0 to 23 leave at their release times with their paths (``top-cut_stop``).
+
+Within the ``OUT_DELAY`` limits the wait lies between 2.875 *P* and 3.125 *P*. The wait follows ``OUT_DELAY``, so a setting below 32 *P*, outside the limits, would let a line that runs on into the next one end the frame, and one below 16 *P* would end every frame after its first line. A normal frame ends at its *H*-th line, so its blanking is never taken for a stop. The wait is longer than two line periods, so a line whose last pixel runs on into the next line, and so takes away that line's start, does not end the frame. It is short enough for the lines of the frame to get their paths in time, because the end is known before the sparse rows of the last complete block-row are due (see ``design.rst``, Errors and overruns).
+
 A skid overflow in the middle of a line keeps the pairs formed before it, and every later pair of that line is black. When one camera stalls, the pairs formed are all those of the pixels that the stalled camera sent in that line. For example, at *W* = 128, a right camera that stops for 100 cycles after pixel 40 of line 20 lets the left camera get more than 64 pixels ahead. Line 20 then keeps its first 40 pairs, is black from x = 40 on, carries ``tuser[1]`` and is the last of the frame, which closes with 21 lines. The rest of that frame is dropped, and the next frame starts at its ``tuser[0]``.
 
-Completing a line with black takes one cycle per missing pixel, while the cameras go on at one pixel per cycle. A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, therefore overflows the skids with the new frame's pixels. The cut line is still completed and closes its frame, and the new frame is dropped whole as above. The same holds for a line that lacks ``tlast`` on one camera only when the other camera sends more than 64 further pixels of its line.
+Completing a line with black takes one cycle per missing pixel, while the cameras go on at one pixel per cycle. The skids hold 65 pixels of each camera, which for a ``tuser[0]`` in mid-line are the ``tuser[0]`` pixel and the 64 after it. A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, therefore overflows the skids with the new frame's pixels. With 64 or fewer missing, the new frame starts at that ``tuser[0]`` and is whole. The skids hold the skew between the cameras as well, so a ``tuser[0]`` in mid-line overflows them when the missing pixels and the skew together exceed 64. For example, at *W* = 128 and a right camera 31 cycles behind the left, a ``tuser[0]`` after pixel 94 of a line (33 missing) leaves the new frame whole, and one after pixel 93 overflows the skids.
+
+On such an overflow the cut line still counts its two line errors, one per camera, is completed with black and is the last line of its frame. The overflow closes the frame, which therefore counts no line error for missing lines, and the new frame is dropped whole as above. The rest of a line ended by a pause waits in the skids in the same way while the cut line is completed, and more than 65 of its pixels arriving before the completion is over overflow them.
+
+A line that lacks ``tlast`` on one camera only overflows the skids when the other camera sends more than 65 further pixels of its line, because the pairs wait for the camera that has stopped. At 65 or fewer, the pause after the other camera's line ends the open line, which is completed with black and counts one line error, and the frame keeps its lines. On the overflow the line keeps the pairs formed before it and closes the frame, and a line completed because of the overflow counts no line error.
 
 A skid overflow before both cameras have started a frame drops that frame whole. The frame then has no start of frame and no lines, and the frame parity does not advance. After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
 

@@ -27,7 +27,7 @@ Failing tests
    * - ``top-frame_done_cut``
      - A frame closed early by a skid overflow, whose last line leaves before the next frame starts, raises no FRAME_DONE on ``csd_top``. ``top-depth_frame_done_cut`` passes on the same stimulus.
    * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
-     - A next ``tuser[0]`` 60 to 64 pixels before the end of a line without ``tlast`` overflows the skids and drops the next frame whole with one overrun, where ``interface.rst`` (Input errors) allows up to 64 missing pixels. At 50 missing the next frame starts.
+     - csd_in starts the next frame after each cut 50, 64, 62 and 60 pixels short with no overrun. The tests still fail further down, as ``top-cut_mid_line`` and ``top-depth_cut_mid_line`` do: on ``csd_top`` the cut in line 22 loses that line and the next frame on both eyes, and on ``csd_depth_top`` line 0 of the frame after each cut leaves late.
    * - ``top-cut_min_period``, ``top-depth_cut_min_period``
      - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build.
    * - ``top-cut_mid_line``
@@ -38,8 +38,6 @@ Failing tests
      - Two frames closed by missing lines in a row, each followed at once by the next, corrupt the frame in front. After frames of 30 and 4 lines, lines 18 to 24 of the first (14 to 24 in the depth build) and every line of the whole frame after them leave late. After 20 and 2 lines, lines 10 to 12 of the first (6 to 12 in the depth build) and every line of the whole frame after them leave late, and on ``csd_top`` line 13 differs from the model without being late. After 20 and 18 lines the eye lines of ``csd_top`` equal the model, while the depth build sends lines 18 and 19 of the first frame, lines 0 to 8 of the second and the whole frame after them late. In both builds the path stage of the 20-line frame and of the whole frame after it differs from the model. Note that these runs put three frames in flight, which the frame-period rule of ``interface.rst`` (line period and output delay) does not yet exempt for frames closed early.
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, give lines of the first frame at the width of the third (32 pixels, 2 command words), leave the 18 lines of the second and the whole 64 x 32 frame after the third late, and fire the ``csd_path`` checker's assertions that a lane's path leaves the *W* by *W* square and does not end at (*W* - 1, *W* - 1). The depth build also asserts that path flags were not fetched in time. The frame-period rule is not kept here either.
-   * - ``top-cut_stop``, ``top-depth_cut_stop``
-     - Frames that stop after 17, 24 and 31 lines, with the next frame at its usual time, send every line from line 2 on as a late line (66 per stream), where ``design.rst`` (errors and overruns) has every line equal to the model.
 
 Targets
 -------
@@ -209,7 +207,7 @@ Weaknesses
    * - ``csd_path`` frame marks
      - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so runs of frames shorter than 16 lines are not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - ``csd_in`` early ``tuser[0]``
-     - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). ``make test-csd_in`` drives this case, ``top-in_sof_early`` drives it on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. ``interface.rst`` does not say whether such a frame is closed by missing lines or by the overflow, so that test accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 64 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and both top-level tests pass on one seed with every stage equal to the model.
+     - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line
      - A gap of 32 cycles or more on both cameras inside a line ends the line there, and the rest arrives as a line of its own, so the frame's later lines are numbered one line down and its last line is dropped as an extra line. When the rest comes before the ended line has been completed with black (a pause shorter than about 32 + *W* - pixel cycles), the two lines leave csd_in back to back, and csd_interest parks the first two columns of the second line while it flushes the right edge of the first (``design.rst``, errors and overruns), which ``csd_interest_chk`` checks. ``top-in_pause`` (40 cycles after pixel 99 of line 20) and ``top-in_pause_long`` (120 cycles) see the six line errors of ``interface.rst`` and every stage equal to the model, and so do 17 runs of ``top-in_pause`` on seed 1 outside ``make test``, over ``+pause_pixel`` 80, 100 and 120 with ``+pause_cycles`` 32, 40, 48, 64 and 96 and with the pause on lines 22 and 28 (``+pause_line``). Lines also leave csd_in back to back when short lines come faster than the line period, or when the skew between the cameras falls from 64 pixels to none between two lines at the least line period, and no top-level test drives either case, while ``make test-csd_interest`` sends lines with no idle cycle between them.
    * - ``csd_in``, ``csd_csr`` line period

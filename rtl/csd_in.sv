@@ -3,10 +3,10 @@
 // Each camera feeds a skid FIFO through csd_in_cam, and the aligner pops both
 // skids together, one pair a cycle. It pads short lines with black, cuts long
 // ones at W, drops lines outside a frame and closes a frame early at a tuser[0]
-// before H lines or at a skid overflow, so every line leaves with W pairs. Line
-// errors leave as pulses without a queue, one event source per camera, because
-// a camera errs at most once a cycle and a frame closed by missing lines never
-// shares a cycle with a camera error.
+// before H lines, at a skid overflow or when no left line starts for
+// OUT_DELAY/16 cycles, so every line leaves with W pairs. Line errors leave as
+// pulses without a queue, one source per camera, because a camera errs at most
+// once a cycle and missing lines never share a cycle with a camera error.
 
 module csd_in
   import csd_pkg::*;
@@ -110,6 +110,11 @@ module csd_in
   logic           [ PAUSE_W-1:0]       quiet_q;
   logic                                pause;
 
+  // Frame end without tuser[0]
+  logic           [   DLY_W-5:0]       line_wait_q;
+  logic           [   DLY_W-5:0]       wait_limit_q;
+  logic                                stop_q;
+
   // Aligner state
   logic                                in_frame_q;
   logic                                line_start_q;
@@ -130,6 +135,8 @@ module csd_in
   // Aligner decision
   logic           [    CAMS-1:0]       pop;
   logic           [    CAMS-1:0]       pad_d;
+  // Padding that includes the lines found cut in this cycle
+  logic           [    CAMS-1:0]       pad_now;
   logic           [    CAMS-1:0]       disc_d;
   logic           [    CAMS-1:0]       err_cam;
   logic                                err_missing;
@@ -145,6 +152,7 @@ module csd_in
   logic                                close_early;
   logic                                missing;
   logic                                drain_busy;
+  logic                                skid_spare;
   logic                                bad_d;
   logic                                cut_d;
 
@@ -198,6 +206,7 @@ module csd_in
         .align_cam_line_room(line_room[cam]),
         .align_cam_pop      (pop[cam]),
         .align_cam_pause    (pause),
+        .align_cam_spare    (skid_spare),
         .cam_align_valid    (head_valid[cam]),
         .cam_align_tag      (head_tag[cam]),
         .cam_align_sof      (head_sof[cam]),
@@ -237,15 +246,6 @@ module csd_in
       if (start_seen_q) begin
         period_q <= now_s1 - last_start_q;
       end
-    end
-  end
-
-  // One cycle per new period, with period_q already updated
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      period_valid_q <= 1'b0;
-    end else begin
-      period_valid_q <= cam_start[CAM_L] && start_seen_q;
     end
   end
 
@@ -372,7 +372,7 @@ module csd_in
             missing = 1'b1;
           end
         end
-        if (missing) begin
+        if (missing || stop_q) begin
           close_early = 1'b1;
           err_missing = 1'b1;
           err_new = err_new + 3'd1;
@@ -391,14 +391,14 @@ module csd_in
             err_new = err_new + 3'd1;
           end
         end
-        emit = (&(pad_q | (head_live & ~head_sof & ~head_stop)));
+        emit = (&(pad_now | (head_live & ~head_sof & ~head_stop)));
       end
     end
 
     // Pair
     if (emit) begin
       for (int cam = 0; cam < CAMS; cam++) begin
-        if (!pad_q[cam]) begin
+        if (!pad_now[cam]) begin
           pop[cam] = 1'b1;
           if (head_last[cam] && !x_last_q) begin
             pad_d[cam] = 1'b1;
@@ -523,6 +523,45 @@ module csd_in
     end
   end
 
+  // Frame end without tuser[0]
+  // The wait restarts at 1 so that a line whose first pixel comes OUT_DELAY/16
+  // cycles after the last one still belongs to the frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_wait_q <= '0;
+      wait_limit_q <= '0;
+      stop_q <= 1'b0;
+    end else begin
+      wait_limit_q <= csr_all_params[frame_q].out_delay[DLY_W-1:4];
+      if (cam_start[CAM_L]) begin
+        line_wait_q <= (DLY_W - 4)'(1);
+      end else if (!(&line_wait_q)) begin
+        line_wait_q <= line_wait_q + 1'b1;
+      end
+      if (start_frame || close_early || frame_done) begin
+        stop_q <= 1'b0;
+      end else if (in_frame_q && !cam_start[CAM_L] && (line_wait_q >= wait_limit_q)) begin
+        stop_q <= 1'b1;
+      end
+    end
+  end
+
+  // One cycle per new period, with period_q already updated
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_valid_q <= 1'b0;
+    end else begin
+      period_valid_q <= cam_start[CAM_L] && start_seen_q;
+    end
+  end
+
+  // A camera is padded from the pair of the cycle in which its line is found cut
+  assign pad_now = pad_q | ({CAMS{in_frame_q && !line_start_q && !overflow_q}}
+      & head_live & (head_sof | head_stop));
+
+  // The skids may hold more than their limit while a close is under way
+  assign skid_spare = close_early || drain_busy;
+
   // Output pipeline, data
   always_ff @(posedge clk) begin
     if (emit) begin
@@ -531,8 +570,8 @@ module csd_in
           line: line_q,
           x: x_q,
           eol: x_last_q,
-          left: pad_q[CAM_L] ? BLACK_YC : head_yc[CAM_L],
-          right: pad_q[CAM_R] ? BLACK_YC : head_yc[CAM_R]
+          left: pad_now[CAM_L] ? BLACK_YC : head_yc[CAM_L],
+          right: pad_now[CAM_R] ? BLACK_YC : head_yc[CAM_R]
       };
     end
     if (pix_valid_s1) begin
