@@ -78,7 +78,7 @@ The eye streams add ``tuser[1]``, which is set on every line of a frame from the
 Line period and output delay
 ----------------------------
 
-The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two frames are in flight. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_). Far above the maximum csd_path can also find its ring of base paths full in either build, and then sends the lines of one interval as late lines (the last row of the table in that section).
+The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period of a whole frame must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two whole frames are in flight. The rule binds whole frames only. A frame closed early (see `Input errors`_) is followed at once by the next frame, and the frames after it are covered in `Frames closed early in a row`_. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_). Far above the maximum csd_path can also find its ring of base paths full in either build, and then sends the lines of one interval as late lines (the last row of the table in that section).
 
 Registers
 ---------
@@ -340,6 +340,13 @@ A skid overflow in the middle of a line keeps the pairs formed before it, and ev
 Completing a line with black takes one cycle per missing pixel, while the cameras go on at one pixel per cycle. A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, therefore overflows the skids with the new frame's pixels. The cut line is still completed and closes its frame, and the new frame is dropped whole as above. The same holds for a line that lacks ``tlast`` on one camera only when the other camera sends more than 64 further pixels of its line.
 
 A skid overflow before both cameras have started a frame drops that frame whole. The frame then has no start of frame and no lines, and the frame parity does not advance. After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
+
+Frames closed early in a row
+----------------------------
+
+A frame closed early is not followed by the vertical blanking of a whole frame, so a second frame closed early can start the frame after it while the lines of the first are still waiting for their release times. Three or more frames are then in flight. This is allowed, and every frame leaves as it would alone. Each line that entered leaves at its own release time with the pixels of the reference model, a frame of fewer than 16 lines leaves all its lines as late lines (black on the eyes, zero on the depth streams, ``tuser[1]`` set, one ``CNT_LATE_LINE`` each), and the first frame without an error after them is whole and equal to the model. For example, at *W* = 64, *H* = 32 and *P* = 300, a frame of which 30 lines are sent, followed at once by one of 4 lines and then by a whole frame, leaves its 30 lines equal to the model (lines 14 to 29 copy base 3), the 4 lines late, and the whole frame equal to the model.
+
+Two limits apply. A frame must start at least ``OUT_DELAY + 2 P`` cycles after the start of the frame three before it, because csd_path keeps the ends of at most four frames that have not left. And each unit takes the parameter set of a frame's parity (see `Registers`_), which the frame two on overwrites at its start. The frames in flight together must therefore have the same configuration, and software must not change the configuration registers between frames closed early in a row. Only csd_path keeps the width of each frame on its own, taken at the frame's end.
 
 Simultaneous requests
 ---------------------

@@ -177,7 +177,7 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so runs of frames shorter than 16 lines are not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so a frame must start at least ``OUT_DELAY + 2 P`` after the frame three before it (``interface.rst``, Frames closed early in a row), and longer runs of frames shorter than 16 lines are not supported. The frame two on overwrites the parameter set of a frame closed early while that frame's lines still leave, and only csd_path keeps the frame's own width, so the other units use the newer set for the rest of the frame, and ``interface.rst`` asks software not to change the registers between such frames. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it, as with the parity entries before. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). ``make test-csd_in`` drives this case, ``top-in_sof_early`` drives it on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. ``interface.rst`` does not say whether such a frame is closed by missing lines or by the overflow, so that test accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 64 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and both top-level tests pass on one seed with every stage equal to the model.
    * - ``csd_in`` pause in a line

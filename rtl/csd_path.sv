@@ -7,7 +7,8 @@
 // whose bases the ring may overwrite during the build is not built, and its lines
 // are made available only once the renderer has passed them. Frames are finished
 // in input order, and a frame cut before its first block-row was complete is
-// finished with an empty mark.
+// finished with an empty mark. Frames closed early can put more than two frames
+// in flight, so the bases are kept per frame, not per parity.
 
 module csd_path
   import csd_pkg::*;
@@ -51,9 +52,12 @@ module csd_path
   // base.
   localparam int unsigned FRAME_ENDS = 4;
 
+  // The width is taken at the frame end, because a frame closed early can be
+  // built after the frame two on has taken over its parameter set.
   typedef struct packed {
     logic              frame;
     logic [LINE_W-1:0] lines;
+    logic [XW-1:0]     width;
   } frame_end_t;
 
   frame_end_t                            frame_end_in;
@@ -69,7 +73,11 @@ module csd_path
   logic                                  frame_finish_d;
   logic                                  build_frame_q;
 
-  assign frame_end_in = '{frame: in_all_eof.frame, lines: in_all_eof.lines};
+  assign frame_end_in = '{
+          frame: in_all_eof.frame,
+          lines: in_all_eof.lines,
+          width: csr_all_params[in_all_eof.frame].width
+      };
   assign frame_end_known = !frame_end_empty;
   assign frame_end_frame = frame_end_head.frame;
 
@@ -94,7 +102,10 @@ module csd_path
   logic [  FROW_W-1:0] start_row;
   logic [  SLOT_W-1:0] start_slot;
   logic                done_valid;
+  // Read by the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
   logic                done_frame;
+  // verilator lint_on UNUSEDSIGNAL
   logic [  FROW_W-1:0] done_row;
   logic                ring_rd_en;
   logic [  SLOT_W-1:0] ring_slot_a;
@@ -138,48 +149,74 @@ module csd_path
       .base_chk_word         (base_word)
   );
 
-  // Bases per frame parity
-  // Bases are also numbered in start order, over two frames at most, so that the
-  // ring's fill can be counted from any base of the frame being built.
+  // Bases per frame
+  // A frame's entry is pushed with its row 0 and popped when the frame is
+  // finished. Two frames closed early in a row can bring the bases of the frame
+  // two on while the oldest one is still being built, so the entries are queued
+  // rather than kept per parity. Bases are also numbered in start order, so that
+  // the ring's fill can be counted from any base of the frame being built.
   localparam int unsigned SEQ_W = FROW_W + 2;
+  localparam int unsigned BASE_FRAMES = 4;
+  localparam int unsigned BF_W = $clog2(BASE_FRAMES);
 
-  logic [      1:0]             active_q;
-  logic [      1:0][SLOT_W-1:0] first_slot_q;
-  logic [      1:0][ROWC_W-1:0] bases_done_q;
-  logic [      1:0][ SEQ_W-1:0] first_seq_q;
-  logic [SEQ_W-1:0]             base_seq_q;
+  typedef struct packed {
+    logic              frame;
+    logic [SLOT_W-1:0] first_slot;
+    logic [SEQ_W-1:0]  first_seq;
+    logic [ROWC_W-1:0] bases_done;
+  } base_frame_t;
+
+  base_frame_t [BASE_FRAMES-1:0] base_frame_q;
+  logic        [         BF_W:0] base_wr_q;
+  logic        [         BF_W:0] base_rd_q;
+  logic        [         BF_W:0] base_count;
+  logic        [       BF_W-1:0] base_newest;
+  base_frame_t                   base_head;
+  logic                          base_push;
+  logic                          base_pop;
+  logic                          frame_bases;
+  logic                          later_bases;
+  logic        [      SEQ_W-1:0] base_seq_q;
+
+  assign base_count  = base_wr_q - base_rd_q;
+  assign base_newest = BF_W'(base_wr_q) - 1'b1;
+  assign base_head   = base_frame_q[BF_W'(base_rd_q)];
+  assign base_push   = start_valid && start_row == '0;
+  assign frame_bases = base_count != '0 && base_head.frame == build_frame_q;
+  assign later_bases = base_count > (BF_W + 1)'(frame_bases);
+  assign base_pop    = frame_finish_d && frame_bases;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q   <= '0;
+      base_frame_q <= '0;
+      base_wr_q <= '0;
+      base_rd_q <= '0;
       base_seq_q <= '0;
-      for (int f = 0; f < 2; f++) begin
-        first_slot_q[f] <= '0;
-        bases_done_q[f] <= '0;
-        first_seq_q[f]  <= '0;
-      end
     end else begin
       if (start_valid) begin
         base_seq_q <= base_seq_q + 1'b1;
       end
-      for (int f = 0; f < 2; f++) begin
-        if (start_valid && start_frame == 1'(f) && start_row == '0) begin
-          active_q[f] <= 1'b1;
-          first_slot_q[f] <= start_slot;
-          first_seq_q[f] <= base_seq_q;
-          bases_done_q[f] <= '0;
-        end else if (frame_finish_d && build_frame_q == 1'(f)) begin
-          active_q[f] <= 1'b0;
-        end
-        if (done_valid && done_frame == 1'(f)) begin
-          bases_done_q[f] <= ROWC_W'(done_row) + 1'b1;
-        end
+      if (done_valid) begin
+        base_frame_q[base_newest].bases_done <= ROWC_W'(done_row) + 1'b1;
+      end
+      if (base_push) begin
+        base_frame_q[BF_W'(base_wr_q)] <= '{
+            frame: start_frame,
+            first_slot: start_slot,
+            first_seq: base_seq_q,
+            bases_done: '0
+        };
+        base_wr_q <= base_wr_q + 1'b1;
+      end
+      if (base_pop) begin
+        base_rd_q <= base_rd_q + 1'b1;
       end
     end
   end
 
   // Interval selection
   csd_params_t                build_params;
+  logic        [      XW-1:0] build_width;
   logic        [  LINE_W-1:0] build_lines;
   logic        [  FROW_W-1:0] build_rows;
   logic        [INT_ID_W-1:0] int_id_q;
@@ -201,13 +238,15 @@ module csd_path
 
   assign build_params  = build_frame_q ? csr_all_params[1] : csr_all_params[0];
   assign unused_inputs = ^{in_all_eof.bad, build_params};
-  assign build_words   = PWORD_W'(build_params.width >> 4);
+  assign build_words   = PWORD_W'(build_width >> 4);
 
   always_comb begin
     if (frame_end_known) begin
+      build_width = frame_end_head.width;
       build_lines = frame_end_head.lines;
       build_rows  = FROW_W'({frame_end_head.lines >> 4, 2'b00});
     end else begin
+      build_width = build_params.width;
       build_lines = build_params.height;
       build_rows  = FROW_W'(build_params.height >> 2);
     end
@@ -238,7 +277,7 @@ module csd_path
   logic             ring_full_q;
   logic             ring_stable_q;
 
-  assign ring_span = base_seq_q - first_seq_q[build_frame_q];
+  assign ring_span = base_seq_q - base_head.first_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,18 +406,17 @@ module csd_path
   // next frame's did) is finished once its end is known, with no line built.
   // It waits for the renderer like any frame. A frame without lines is never
   // held, so it does not wait and takes no number.
-  assign frame_without_bases = !active_q[build_frame_q]
-                               && (build_rows == '0 || active_q[!build_frame_q]);
+  assign frame_without_bases = !frame_bases && (build_rows == '0 || later_bases);
   assign frame_without_lines = frame_without_bases && build_lines == '0;
 
-  assign build_ready = !build_busy_q && !skip_q && ring_stable_q && active_q[build_frame_q]
+  assign build_ready = !build_busy_q && !skip_q && ring_stable_q && frame_bases
                        && int_id_q <= int_last && build_rows != '0
-                       && bases_done_q[build_frame_q] > ROWC_W'(row_b) && slot_free;
+                       && base_head.bases_done > ROWC_W'(row_b) && slot_free;
   assign build_start_d = build_ready && !ring_full_q;
   assign skip_d = build_ready && ring_full_q;
   assign int_step_d = build_done_d || skip_q;
   assign frame_finish_d = !build_busy_q && !skip_q && !skip_pending_q && frame_end_known
-                          && ((active_q[build_frame_q] && (int_id_q > int_last || build_rows == '0)
+                          && ((frame_bases && (int_id_q > int_last || build_rows == '0)
                                && renderer_caught_up)
                               || (frame_without_bases && renderer_caught_up)
                               || frame_without_lines);
@@ -434,8 +472,8 @@ module csd_path
       if (build_start_d) begin
         build_busy_q <= 1'b1;
         cnt_q <= '0;
-        slot_a_q <= first_slot_q[build_frame_q] + SLOT_W'(row_a);
-        slot_b_q <= first_slot_q[build_frame_q] + SLOT_W'(row_b);
+        slot_a_q <= base_head.first_slot + SLOT_W'(row_a);
+        slot_b_q <= base_head.first_slot + SLOT_W'(row_b);
         interp_q <= int_interp;
         words_q <= build_words;
       end else if (build_busy_q) begin

@@ -12,9 +12,10 @@ module csd_path_chk
     input logic        rst_n,
     input csd_params_t csr_all_params[2],
 
-    // Line path words
+    // Line path words, at the width the frame had at its end
     input logic           [LANES_I-1:0] line_valid,
     input csd_path_word_t [LANES_I-1:0] line_word,
+    input logic           [PWORD_W-1:0] line_words,
 
     // Base builder writes
     input logic                base_start_valid,
@@ -22,6 +23,8 @@ module csd_path_chk
     input logic [  FROW_W-1:0] base_start_row,
     input logic [         3:0] base_start_slot,
     input logic                base_done_valid,
+    input logic                base_done_frame,
+    input logic                base_newest_frame,
     input logic                base_word_valid,
     input logic [CMD_WORD-1:0] base_word,
 
@@ -63,6 +66,8 @@ module csd_path_chk
     input logic                          frame_finish,
     input logic                          frame_active,
     input logic                          frame_without_lines,
+    input logic                          base_push,
+    input logic           [         2:0] base_count,
     input logic           [FROW_W+1-1:0] int_id_q,
     input logic           [FROW_W+1-1:0] int_last,
     input logic           [  FROW_W-1:0] build_rows,
@@ -91,8 +96,8 @@ module csd_path_chk
     csd_path_word_t                word;
 
     assign word  = line_word[a];
-    assign width = csr_all_params[word.frame].width;
-    assign words = PWORD_W'(width >> 4);
+    assign width = XW'({line_words, 4'b0000});
+    assign words = line_words;
 
     always_comb begin
       int live;
@@ -410,6 +415,13 @@ module csd_path_chk
         path_synth_avail.line
     );
 
+  // Bases of at most four frames are kept, and a base ends in the newest frame
+  assert property (@(posedge clk) disable iff (!rst_n)
+    base_done_valid |-> base_count != '0 && base_done_frame == base_newest_frame)
+  else $error("csd_path: base done outside the newest frame with bases");
+  assert property (@(posedge clk) disable iff (!rst_n) base_push |-> base_count < 3'd4)
+  else $error("csd_path: bases of a fifth frame while four are kept");
+
   // Ring slots against the rows they hold
   // A build reads its two bases only from slots that still hold them, and no
   // base starts in either slot until the build is done.
@@ -485,11 +497,14 @@ bind csd_path csd_path_chk #(
     .csr_all_params     (csr_all_params),
     .line_valid         (line_obs_valid),
     .line_word          (line_obs_word),
+    .line_words         (words_q),
     .base_start_valid   (start_valid),
     .base_start_frame   (start_frame),
     .base_start_row     (start_row),
     .base_start_slot    (start_slot),
     .base_done_valid    (done_valid),
+    .base_done_frame    (done_frame),
+    .base_newest_frame  (base_frame_q[base_newest].frame),
     .base_word_valid    (base_word_valid),
     .base_word          (base_word),
     .step_valid         (step_d),
@@ -505,8 +520,8 @@ bind csd_path csd_path_chk #(
     .build_done         (build_done_d),
     .build_busy         (build_busy_q),
     .skip               (skip_q),
-    .slot_a_d           (first_slot_q[build_frame_q] + SLOT_W'(row_a)),
-    .slot_b_d           (first_slot_q[build_frame_q] + SLOT_W'(row_b)),
+    .slot_a_d           (base_head.first_slot + SLOT_W'(row_a)),
+    .slot_b_d           (base_head.first_slot + SLOT_W'(row_b)),
     .slot_a_q           (slot_a_q),
     .slot_b_q           (slot_b_q),
     .path_synth_avail   (path_synth_avail),
@@ -520,8 +535,10 @@ bind csd_path csd_path_chk #(
     .hold_q             (hold_q),
     .built_q            (built_q),
     .frame_finish       (frame_finish_d),
-    .frame_active       (active_q[build_frame_q]),
+    .frame_active       (frame_bases),
     .frame_without_lines(frame_without_lines),
+    .base_push          (base_push),
+    .base_count         (base_count),
     .int_id_q           (int_id_q),
     .int_last           (int_last),
     .build_rows         (build_rows),

@@ -109,7 +109,8 @@ module csd_path_frame_props
     input logic                          build_frame_q,
     input logic           [         1:0] build_num_q,
     input logic           [         1:0] hold_num_q,
-    input logic           [         1:0] active_q,
+    input logic                          frame_bases,
+    input logic                          later_bases,
     input logic                          start_valid,
     input logic                          build_busy_q,
     input logic           [FROW_W+1-1:0] int_id_q,
@@ -296,20 +297,20 @@ module csd_path_frame_props
       // renderer groups
 `ifdef FV_BASES_ON
       `FV_BASES_CHECK(idx_t'(row_idx_q - build_idx_q) <= idx_t'(4));
-      if (!active_q[build_frame_q]) begin
+      if (!frame_bases) begin
         `FV_BASES_CHECK(int_id_q == '0 && !build_busy_q);
       end
-      if (active_q[!build_frame_q]) begin
+      if (later_bases) begin
         `FV_BASES_CHECK(row_idx_q != build_idx_q);
       end
       if (row_idx_q == build_idx_q && row_next_q != '0) begin
-        `FV_BASES_CHECK(active_q[build_frame_q]);
+        `FV_BASES_CHECK(frame_bases);
       end
       if (row_idx_q == build_idx_q && in_row_q) begin
-        `FV_BASES_CHECK(active_q[build_frame_q] || start_valid);
+        `FV_BASES_CHECK(frame_bases || start_valid);
       end
       if (row_idx_q != build_idx_q && frame_lines_q[build_idx_q] >= LINE_W'(16)) begin
-        `FV_BASES_CHECK(active_q[build_frame_q]);
+        `FV_BASES_CHECK(frame_bases);
       end
 `endif
 
@@ -339,7 +340,7 @@ module csd_path_frame_props
 `ifdef FV_FINISH
       // A frame with bases is finished after its last interval, with all of
       // its lines available
-      if (frame_finish && active_q[build_frame_q]) begin
+      if (frame_finish && frame_bases) begin
         assert (int_id_q == int_last + 1'b1);
         assert (built_q.valid && built_q.frame == build_frame_q && built_q.line == build_lines);
       end
@@ -348,7 +349,7 @@ module csd_path_frame_props
 `ifdef FV_NO_BASES
       // A frame finished without bases is shorter than a block-row and built
       // nothing
-      if (frame_finish && !active_q[build_frame_q]) begin
+      if (frame_finish && !frame_bases) begin
         assert (frame_without_bases);
         assert (frame_lines_q[build_idx_q] < LINE_W'(16));
         assert (int_id_q == '0);
@@ -395,7 +396,8 @@ bind csd_path csd_path_frame_props u_frame_props (
     .build_frame_q      (build_frame_q),
     .build_num_q        (build_num_q),
     .hold_num_q         (hold_num_q),
-    .active_q           (active_q),
+    .frame_bases        (frame_bases),
+    .later_bases        (later_bases),
     .start_valid        (start_valid),
     .build_busy_q       (build_busy_q),
     .int_id_q           (int_id_q),

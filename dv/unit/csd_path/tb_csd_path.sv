@@ -397,9 +397,9 @@ module tb_csd_path;
     $display(
         "ERROR: watchdog after %0d cycles, %0d frames rendered, line %0d, %0d rows sent, %0d line path words",
         WATCHDOG, frames_rendered, render_line, rows_sent, mon_seen);
-    $display("dut: build frame %0d interval %0d busy %0d active %b bases %0d/%0d avail %p ends %0d",
-             u_dut.build_frame_q, u_dut.int_id_q, u_dut.build_busy_q, u_dut.active_q,
-             u_dut.bases_done_q[0], u_dut.bases_done_q[1], avail, u_dut.frame_end_count);
+    $display("dut: build frame %0d interval %0d busy %0d bases %0d head %p avail %p ends %0d",
+             u_dut.build_frame_q, u_dut.int_id_q, u_dut.build_busy_q, u_dut.frame_bases,
+             u_dut.base_head, avail, u_dut.frame_end_count);
     $display("hold %p built %p finished %p free %0d", hold, u_dut.built_q,
              u_dut.finished_q, u_dut.slot_free);
     $display("FAIL test-csd_path");
