@@ -25,6 +25,7 @@ module csd_depth_out
     output csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
     input  csd_path_data_t [EYES-1:0] path_synth_rd_data,
     input  csd_path_mark_t            path_synth_avail,
+    input  csd_path_mark_t            path_synth_next,
     output csd_path_mark_t            synth_path_hold,
 
     // Disparity stream
@@ -376,8 +377,10 @@ module csd_depth_out
       avail_q <= 1'b0;
       dead_q  <= 1'b0;
     end else begin
-      avail_q <= path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
-              && (line_q.line < path_synth_avail.line);
+      avail_q <= (path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
+                  && (line_q.line < path_synth_avail.line))
+              || (path_synth_next.valid && (path_synth_next.frame == line_q.frame)
+                  && (line_q.line < path_synth_next.line));
       dead_q <= !dead_diff[TS_W-1];
     end
   end

@@ -169,6 +169,7 @@ module csd_depth_top
   csd_path_addr_t  [  EYES-1:0]           synth_path_rd_addr;
   csd_path_data_t  [  EYES-1:0]           path_synth_rd_data;
   csd_path_mark_t                         path_synth_avail;
+  csd_path_mark_t                         path_synth_next;
   csd_path_mark_t                         synth_path_hold;
   logic                                   depth_tstore_map_valid;
   csd_map_word_t                          depth_tstore_map;
@@ -371,6 +372,7 @@ module csd_depth_top
       .synth_path_rd_addr    (synth_path_rd_addr),
       .path_synth_rd_data    (path_synth_rd_data),
       .path_synth_avail      (path_synth_avail),
+      .path_synth_next       (path_synth_next),
       .synth_path_hold       (synth_path_hold),
       .path_csr_evt          (unit_csr_evt[EVT_PATH])
   );
@@ -393,6 +395,7 @@ module csd_depth_top
       .synth_path_rd_addr    (synth_path_rd_addr),
       .path_synth_rd_data    (path_synth_rd_data),
       .path_synth_avail      (path_synth_avail),
+      .path_synth_next       (path_synth_next),
       .synth_path_hold       (synth_path_hold),
       .disp_tvalid           (disp_tvalid),
       .disp_tready           (disp_tready),

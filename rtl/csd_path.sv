@@ -28,6 +28,7 @@ module csd_path
     input  csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
     output csd_path_data_t [EYES-1:0] path_synth_rd_data,
     output csd_path_mark_t            path_synth_avail,
+    output csd_path_mark_t            path_synth_next,
     input  csd_path_mark_t            synth_path_hold,
     output csd_evt_t                  path_csr_evt
 );
@@ -319,6 +320,20 @@ module csd_path
     end
   end
 
+  // Interval buffer slots
+  // Intervals take the two slots in turn across frames, so the first interval of
+  // a frame does not wait for the renderer to leave the last interval of the frame
+  // before. Read addresses carry the line only. The buffer is therefore told the
+  // slot of interval 0, which the frame before has left by the time it is built,
+  // and the placement of the later intervals, which changes when interval 1 is
+  // built, after every reader has left the frame before.
+  logic slot_flip_q;
+  logic build_slot;
+  logic ibuf_first_q;
+  logic ibuf_flip_q;
+
+  assign build_slot = int_id_q[0] ^ slot_flip_q;
+
   // Renderer hold on the buffer slots
   typedef struct packed {
     logic              valid;
@@ -348,7 +363,7 @@ module csd_path
   logic           [ NUM_W-1:0] finished_num_q;
   logic           [LINE_W-1:0] finished_end_q;
 
-  assign target_tag    = ibuf_tag_q[int_id_q[0]];
+  assign target_tag    = ibuf_tag_q[build_slot];
   assign tag_older     = target_tag.num != build_num_q;
   assign hold_ahead    = hold_num_q - build_num_q;
   assign hold_past_tag = {hold_ahead[NUM_W-1], hold_ahead} + (NUM_W + 1)'(tag_older);
@@ -462,8 +477,17 @@ module csd_path
       num_q <= '0;
       lines_q <= '0;
       skip_q <= 1'b0;
+      slot_flip_q <= 1'b0;
+      ibuf_first_q <= 1'b0;
+      ibuf_flip_q <= 1'b0;
     end else begin
       skip_q <= skip_d;
+      if (int_step_d && int_id_q == '0) begin
+        ibuf_first_q <= build_slot;
+      end
+      if (int_step_d && int_id_q == INT_ID_W'(1)) begin
+        ibuf_flip_q <= slot_flip_q;
+      end
       if (build_start_d || skip_d) begin
         frame_q <= build_frame_q;
         num_q   <= build_num_q;
@@ -488,6 +512,7 @@ module csd_path
       if (frame_finish_d) begin
         build_frame_q <= !build_frame_q;
         int_id_q <= '0;
+        slot_flip_q <= build_slot;
       end
       if (frame_finish_d && !frame_without_lines) begin
         build_num_q <= build_num_q + 1'b1;
@@ -597,12 +622,19 @@ module csd_path
   // frame's start.
   csd_path_mark_t              built_q;
   csd_path_mark_t              held_mark_q;
+  csd_path_mark_t              next_mark;
   logic                        finished_held;
   logic           [LINE_W-1:0] finished_avail;
 
   assign finished_held = finished_q.valid && hold_q.valid && hold_num_q == finished_num_q
                          && hold_q.line < finished_q.line;
   assign finished_avail = frame_without_bases ? '0 : build_lines;
+
+  // While a finished frame is held, the frame after it is reported beside it.
+  // Its line 0 can be due before the renderer has read the last line of a frame
+  // closed by a mid-line tuser[0]. A mark with the parity of the held frame is
+  // never passed on, which happens when a frame without lines lies between.
+  assign next_mark = skip_pending_q ? held_mark_q : built_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -616,16 +648,17 @@ module csd_path
       finished_num_q <= '0;
       finished_end_q <= '0;
       path_synth_avail <= '0;
+      path_synth_next <= '0;
     end else begin
       if (int_step_d) begin
-        ibuf_tag_q[int_id_q[0]] <= '{valid: 1'b1, num: num_q, last_line: avail_line_d - 1'b1};
+        ibuf_tag_q[build_slot] <= '{valid: 1'b1, num: num_q, last_line: avail_line_d - 1'b1};
         built_q <= '{valid: 1'b1, frame: frame_q, line: avail_line_d};
       end
 
       // Skip
       if (skip_q) begin
         skip_pending_q <= 1'b1;
-        skip_slot_q <= int_id_q[0];
+        skip_slot_q <= build_slot;
         if (!skip_pending_q) begin
           held_mark_q <= built_q;
         end
@@ -655,6 +688,11 @@ module csd_path
       end else begin
         path_synth_avail <= built_q;
       end
+      if (finished_held && next_mark.valid && next_mark.frame != finished_q.frame) begin
+        path_synth_next <= next_mark;
+      end else begin
+        path_synth_next <= '0;
+      end
     end
   end
 
@@ -663,7 +701,9 @@ module csd_path
   ) u_ibuf (
       .clk               (clk),
       .ctrl_ibuf_we      (lane_word_valid[0]),
-      .ctrl_ibuf_slot    (int_id_q[0]),
+      .ctrl_ibuf_slot    (build_slot),
+      .ctrl_ibuf_first   (ibuf_first_q),
+      .ctrl_ibuf_flip    (ibuf_flip_q),
       .ctrl_ibuf_index   (out_word_q),
       .ctrl_ibuf_cmds    (ibuf_cmds),
       .ctrl_ibuf_flags_a (flags_a_out_q),

@@ -43,12 +43,14 @@ module csd_path_chk
     input logic           [PWORD_W-1:0] build_words,
     input logic                         build_done,
     input logic                         build_busy,
+    input logic                         build_slot,
     input logic                         skip,
     input logic           [        3:0] slot_a_d,
     input logic           [        3:0] slot_b_d,
     input logic           [        3:0] slot_a_q,
     input logic           [        3:0] slot_b_q,
     input csd_path_mark_t               path_synth_avail,
+    input csd_path_mark_t               path_synth_next,
 
     // Frame ends
     input logic frame_end_known,
@@ -364,7 +366,7 @@ module csd_path_chk
   assign hold_next = hold.valid && hold_q.valid
                      && (hold.frame != hold_q.frame || hold.line < hold_q.line);
   assign build_ahead = $signed(build_count_q - hold_count_q);
-  assign target_slot = int_id_q[0];
+  assign target_slot = build_slot;
   assign target_behind = $signed(hold_count_q - slot_count_q[target_slot]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -414,6 +416,13 @@ module csd_path_chk
         "csd_path: line %0d reported available to the renderer's frame before it was built",
         path_synth_avail.line
     );
+
+  // Mark of the frame after a held one
+  assert property (@(posedge clk) disable iff (!rst_n)
+    path_synth_next.valid
+    |-> path_synth_avail.valid && path_synth_next.frame != path_synth_avail.frame
+        && path_synth_next.line <= built_lines_q[build_count_q])
+  else $error("csd_path: next frame's line %0d reported before it was built", path_synth_next.line);
 
   // Bases of at most four frames are kept, and a base ends in the newest frame
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -519,12 +528,14 @@ bind csd_path csd_path_chk #(
     .build_words        (build_words),
     .build_done         (build_done_d),
     .build_busy         (build_busy_q),
+    .build_slot         (build_slot),
     .skip               (skip_q),
     .slot_a_d           (base_head.first_slot + SLOT_W'(row_a)),
     .slot_b_d           (base_head.first_slot + SLOT_W'(row_b)),
     .slot_a_q           (slot_a_q),
     .slot_b_q           (slot_b_q),
     .path_synth_avail   (path_synth_avail),
+    .path_synth_next    (path_synth_next),
     .frame_end_known    (frame_end_known),
     .frame_end_frame    (frame_end_frame),
     .build_frame        (build_frame_q),

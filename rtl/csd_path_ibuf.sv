@@ -18,6 +18,8 @@ module csd_path_ibuf
     // Interpolator writes, one word per lane
     input logic                              ctrl_ibuf_we,
     input logic                              ctrl_ibuf_slot,
+    input logic                              ctrl_ibuf_first,
+    input logic                              ctrl_ibuf_flip,
     input logic [ PWORD_W-1:0]               ctrl_ibuf_index,
     input logic [ LANES_I-1:0][CMD_WORD-1:0] ctrl_ibuf_cmds,
     input logic [CMD_WORD-1:0]               ctrl_ibuf_flags_a,
@@ -40,7 +42,8 @@ module csd_path_ibuf
   assign wdata = {ctrl_ibuf_flags_ab, ctrl_ibuf_flags_a, ctrl_ibuf_cmds};
   assign unused_bits = ^{ctrl_ibuf_index, synth_path_rd_addr};
 
-  // Line y sits in slot ((y + 2) >> 2) & 1, lane (y + 2) & 3
+  // Line y sits in lane (y + 2) & 3. Lines 0 and 1 are in the slot of interval 0,
+  // and any later line y in slot ((y + 2) >> 2) & 1, flipped as the writer says.
   for (genvar e = 0; e < EYES; e++) begin : g_eye
     logic [ LINE_W-1:0]            shifted_line;
     logic                          rd_slot;
@@ -50,7 +53,8 @@ module csd_path_ibuf
     logic [  RAM_W-1:0]            rdata;
 
     assign shifted_line = synth_path_rd_addr[e].line + LINE_W'(2);
-    assign rd_slot = shifted_line[LANE_W];
+    assign rd_slot = (synth_path_rd_addr[e].line[LINE_W-1:1] == '0) ? ctrl_ibuf_first
+                                                                    : shifted_line[LANE_W] ^ ctrl_ibuf_flip;
 
     always_ff @(posedge clk) begin
       if (synth_path_rd_en[e]) begin

@@ -111,6 +111,7 @@ module csd_path_frame_props
     input logic           [         1:0] hold_num_q,
     input logic                          frame_bases,
     input logic                          later_bases,
+    input logic                          build_slot,
     input logic                          start_valid,
     input logic                          build_busy_q,
     input logic           [FROW_W+1-1:0] int_id_q,
@@ -218,9 +219,9 @@ module csd_path_frame_props
       ren_line_q  <= hold.line;
 
       if (build_done) begin
-        slot_valid_q[int_id_q[0]] <= 1'b1;
-        slot_idx_q[int_id_q[0]] <= build_idx_q;
-        slot_last_q[int_id_q[0]] <= avail_line_d - 1'b1;
+        slot_valid_q[build_slot] <= 1'b1;
+        slot_idx_q[build_slot] <= build_idx_q;
+        slot_last_q[build_slot] <= avail_line_d - 1'b1;
         built_lines_q[build_idx_q] <= avail_line_d;
       end
       if (frame_finish) begin
@@ -359,9 +360,9 @@ module csd_path_frame_props
 
 `ifdef FV_RENDER
       // An interval slot is rebuilt only after the renderer has left its lines
-      if (build_start && slot_valid_q[int_id_q[0]]) begin
-        assert (ahead(ren_idx_q, slot_idx_q[int_id_q[0]]) > 0 ||
-                (ren_idx_q == slot_idx_q[int_id_q[0]] && hold_q.line > slot_last_q[int_id_q[0]]));
+      if (build_start && slot_valid_q[build_slot]) begin
+        assert (ahead(ren_idx_q, slot_idx_q[build_slot]) > 0 ||
+                (ren_idx_q == slot_idx_q[build_slot] && hold_q.line > slot_last_q[build_slot]));
       end
 
       // The lines reported available to the renderer's frame have been built
@@ -398,6 +399,7 @@ bind csd_path csd_path_frame_props u_frame_props (
     .hold_num_q         (hold_num_q),
     .frame_bases        (frame_bases),
     .later_bases        (later_bases),
+    .build_slot         (build_slot),
     .start_valid        (start_valid),
     .build_busy_q       (build_busy_q),
     .int_id_q           (int_id_q),

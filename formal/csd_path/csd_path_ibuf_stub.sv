@@ -9,6 +9,8 @@ module csd_path_ibuf
 
     input logic                              ctrl_ibuf_we,
     input logic                              ctrl_ibuf_slot,
+    input logic                              ctrl_ibuf_first,
+    input logic                              ctrl_ibuf_flip,
     input logic [ PWORD_W-1:0]               ctrl_ibuf_index,
     input logic [ LANES_I-1:0][CMD_WORD-1:0] ctrl_ibuf_cmds,
     input logic [CMD_WORD-1:0]               ctrl_ibuf_flags_a,

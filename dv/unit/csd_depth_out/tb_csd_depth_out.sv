@@ -120,6 +120,7 @@ module tb_csd_depth_out;
       .synth_path_rd_addr    (path_rd_addr),
       .path_synth_rd_data    (path_rd_data),
       .path_synth_avail      (path_avail),
+      .path_synth_next       ('0),
       .synth_path_hold       (path_hold),
       .disp_tvalid           (disp_tvalid),
       .disp_tready           (disp_tready),

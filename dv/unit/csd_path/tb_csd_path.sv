@@ -34,6 +34,7 @@ module tb_csd_path;
       .synth_path_rd_addr    (rd_addr),
       .path_synth_rd_data    (rd_data),
       .path_synth_avail      (avail),
+      .path_synth_next       (),
       .synth_path_hold       (hold),
       .path_csr_evt          (evt)
   );
