@@ -46,6 +46,7 @@ module csd_path_ibuf
   // and any later line y in slot ((y + 2) >> 2) & 1, flipped as the writer says.
   for (genvar e = 0; e < EYES; e++) begin : g_eye
     logic [ LINE_W-1:0]            shifted_line;
+    logic                          first_lines;
     logic                          rd_slot;
     logic                          rd_slot_q;
     logic [ LANE_W-1:0]            rd_lane_q;
@@ -53,8 +54,8 @@ module csd_path_ibuf
     logic [  RAM_W-1:0]            rdata;
 
     assign shifted_line = synth_path_rd_addr[e].line + LINE_W'(2);
-    assign rd_slot = (synth_path_rd_addr[e].line[LINE_W-1:1] == '0) ? ctrl_ibuf_first
-                                                                    : shifted_line[LANE_W] ^ ctrl_ibuf_flip;
+    assign first_lines = synth_path_rd_addr[e].line[LINE_W-1:1] == '0;
+    assign rd_slot = first_lines ? ctrl_ibuf_first : shifted_line[LANE_W] ^ ctrl_ibuf_flip;
 
     always_ff @(posedge clk) begin
       if (synth_path_rd_en[e]) begin
