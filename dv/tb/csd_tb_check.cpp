@@ -131,14 +131,38 @@ bool Env::compare_frames() {
   }
 
   // Stage records by input frame
+  //
+  // Line paths of a frame closed early can still be built after the frame two
+  // on, which has the same parity, has started. They come in frame order and
+  // from line 0 up, so a path record stays with the frame of the record before
+  // it while its parity is the same and its line does not go back, and a new
+  // frame is the next one of its parity with a complete block-row.
   std::vector<std::vector<Tx>> seen[ST_COUNT];
   for (int stage = 0; stage < ST_COUNT; ++stage) {
     seen[stage].resize(frames.size());
+    InFrame* path_frame = nullptr;
+    int path_line = 0;
     for (const Tx& tx : stage_tx[stage]) {
       InFrame* frame = frame_for(tx.parity, tx.cycle);
       if (!frame) {
         ++unmapped_tx;
         continue;
+      }
+      if (stage == ST_PATH && path_frame && path_frame->epoch == frame->epoch) {
+        if (path_frame->parity == tx.parity && tx.row >= path_line) {
+          frame = path_frame;
+        } else {
+          for (InFrame* next = path_frame + 1; next < frame; ++next) {
+            if (next->parity == tx.parity && next->repaired.lines >= 16) {
+              frame = next;
+              break;
+            }
+          }
+        }
+      }
+      if (stage == ST_PATH) {
+        path_frame = frame;
+        path_line = tx.row;
       }
       seen[stage][frame - frames.data()].push_back(tx);
     }
