@@ -24,15 +24,11 @@ Failing tests
      - The test does not yet place its cut. It times the fall of ``aresetn`` from the time prior row 0 came in the frame before, row 0 of the cut frame comes more than 600 cycles earlier than that, and the test stops before any DRAM check.
 
    * - ``top-cut_min_period``, ``top-depth_cut_min_period``
-     - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build.
+     - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build. ``csd_depth_top`` stops the same way at *W* = 96 and *P* = 310 on a frame cut by ``tuser[0]`` in its line 18 (19 lines), with disp line 18 never sent, in runs outside the make targets, after 42 pixels both before and after the interval slots of csd_path alternated across frames, and after 43 pixels after it.
    * - ``top-cut_mid_line``
      - At *W* = 96 and *P* = 310, the least line period for that width in the test build, a frame cut by ``tuser[0]`` after 94 pixels of its line 30 loses that line and the whole next frame on both eyes (``CNT_OVERRUN`` 68). The cuts in lines 17 and 23 pass.
-   * - ``top-depth_cut_mid_line``
-     - The same three cuts on ``csd_depth_top`` lose no line, but line 0 of the whole frame after each cut leaves as a late line, and ``tuser[1]`` stays set on the rest of that frame.
-   * - ``top-cut_twice``, ``top-depth_cut_twice``
-     - Two frames closed by missing lines in a row, each followed at once by the next, corrupt the frame in front. After frames of 30 and 4 lines, lines 18 to 24 of the first (14 to 24 in the depth build) and every line of the whole frame after them leave late. After 20 and 2 lines, lines 10 to 12 of the first leave late and, on ``csd_top``, line 13 differs from the model without being late. After 20 and 18 lines the output lines are right on ``csd_top``, but the path stage of the 20-line frame and of the whole frame after it differs from the model.
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
-     - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, give lines of the first frame at the width of the third (32 pixels, 2 command words), leave the 18 lines of the second and the whole 64 x 32 frame after the third late, and fire the ``csd_path`` checker's assertions that a lane's path leaves the *W* by *W* square and does not end at (*W* - 1, *W* - 1). The depth build also asserts that path flags were not fetched in time.
+     - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
    * - ``top-cut_stop``, ``top-depth_cut_stop``
      - Frames that stop after 17, 24 and 31 lines, with the next frame at its usual time, send every line from line 2 on as a late line (66 per stream), where ``design.rst`` (errors and overruns) has every line equal to the model.
 
