@@ -747,6 +747,8 @@ The bound checker asserts these frame-end rules in every simulation:
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
 - An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame.
+- ``path_synth_next`` names only built lines of the frame being built, whose parity differs from the held mark's.
+- No row 0 starts while four frames keep their bases, and every base ends in the newest of them.
 
 ``make formal`` proves part of them without a bound on csd_path at *W* = 32 and *H* of 16 or 32 lines. The proof keeps csd_path whole but reduces the base builder to its row events and the interval buffer to nothing, since the path words do not steer the frame-end logic. Its harness follows every frame by a true number modulo 8 at the input, in the base rows, in the builder and in the renderer's hold, and splits the rules into groups, each proved by PDR in a task of its own. ``make formal`` runs the proved groups, and the open ones are in ``known_issues.rst``. Each group assumes the groups listed before it in the table below, which is sound because no group assumes one after it, and a group counts as proved only when the groups before it are proved too. The harness lets the inputs do most of what the rest of the chip can do. Frame ends alternate in parity, carry the lines that entered and never find four frame ends waiting. A frame's rows come in order from row 0, row *j* only once block-row *j*/4 has entered, and no row of a frame comes before the frame two back is finished. The last rule keeps out the third frame in flight after two frames closed early in a row, which only the bound checker and the top-level tests see. The hold is valid from reset, moves forward within a frame, enters a frame only once the frame has started, and never runs more than one frame ahead of the builder, as the schedule above keeps it. Every frame has at least one line, because a frame without lines right after a frame of one line is not seen by the hold (see ``known_issues.rst``).
 
@@ -861,7 +863,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``dense_lmatch_free``
      - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which ``valid`` is set, ``frame`` is *f* and *j* is below ``row``, and the beat reaches csd_dense from a register in the next cycle. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
-     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
+     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds, and only csd_depth_out reads it. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
    * - ``csr_all_params[p]``
      - the parameter set of the latest frame of parity *p*.
 
@@ -949,7 +951,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
      - csd_path, csd_synth or csd_depth_out
      - logic (slot and lane select after the macros)
      - flops, and one mask gate in csd_depth_out's command stream
-   * - ``path_synth_avail``, ``synth_path_hold``
+   * - ``path_synth_avail``, ``path_synth_next``, ``synth_path_hold``
      - csd_path and the renderer, both ways
      - flops
      - flops in csd_synth for ``path_synth_avail``, logic otherwise
