@@ -418,9 +418,7 @@ The interpolators write the four lanes of a word in one access to the interval b
 
 The ring's written-word bitmap, one bit per slot and command word (1,920 bits at full size, 640 at the layout size), stays in flops. It sets one bit per written word, clears a slot's row at the start of a base and is read for two slots per fetch, which needs a masked write and two read ports, and it is below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
 
-An interval is built as soon as both its bases are in and its buffer slot is free. The intervals take the two slots in turn, also from one frame to the next, so interval 0 of a frame goes into the slot after the one of the last interval of the frame before. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7, and interval 0 waits for the interval before the last of the frame before.
-
-The read port carries only the line, so csd_path tells the buffer where the frame being read keeps its intervals. Lines 0 and 1 are read from the slot that interval 0 of the newest frame went into. Interval 0 is built only after every reader has let go of the slot, and the frame before has more than 15 lines when it has paths at all, so its own lines 0 and 1 are no longer read. Any later line *y* is read from slot ((y + 2) >> 2) mod 2, flipped when interval 0 of its frame went into slot 1. The flip is taken over for the new frame when its interval 1 is built, which happens only after every reader has let go of the last interval of the frame before. For example, after a frame of 18 lines whose last interval 4 (lines 14 to 17) is in slot 0, interval 0 of the next frame goes into slot 1 as soon as the readers have passed line 13, and the next frame's lines from 2 on are read with the flip set. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
+An interval is built as soon as both its bases are in and its buffer slot is free. The intervals take the two slots in turn, also from one frame to the next, so interval 0 of a frame goes into the slot after the one of the last interval of the frame before. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7, and interval 0 waits for the interval before the last of the frame before. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
 
 .. list-table::
    :header-rows: 1
@@ -439,6 +437,8 @@ The read port carries only the line, so csd_path tells the buffer where the fram
      - 75
 
 Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
+
+The read port carries only the line, so csd_path tells the buffer where the frame being read keeps its intervals. Lines 0 and 1 are read from the slot that interval 0 of the newest frame went into. Interval 0 is built only after every reader has let go of the slot, and the frame before has more than 15 lines when it has paths at all, so its own lines 0 and 1 are no longer read. Any later line *y* is read from slot ((y + 2) >> 2) mod 2, flipped when interval 0 of its frame went into slot 1. The flip is taken over for the new frame when its interval 1 is built, which happens only after every reader has let go of the last interval of the frame before. For example, after a frame of 18 lines whose last interval 4 (lines 14 to 17) is in slot 0, interval 0 of the next frame goes into slot 1 as soon as the readers have passed line 13, and the next frame's lines from 2 on are read with the flip set.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
@@ -730,9 +730,9 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count and width of the frame being built from the oldest of them, or from the parameter set until it has come. The width is taken from the parameter set when the frame ends, because after two frames closed early in a row the frame two on can overwrite the set of the frame's parity while the frame is still being built.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count and width of the frame being built from the oldest of them, or from the parameter set until it has come. The width is taken from the parameter set when the frame ends, because after two frames closed early in a row the frame two on can overwrite the set of the frame's parity while the frame is still being built. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
 
-The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Two parity entries would not do. After a frame of 30 lines and one of 4, both closed early, the third frame has the first one's parity, and its row 0 can start while the first one's last intervals still wait for their buffer slots. Frames that can have bases in flight together have at least 16 lines each, and with ``OUT_DELAY`` within its limits a frame is finished before the row 0 of the frame four on starts, so four entries are enough. The bound checker asserts that no row 0 starts while four entries are kept. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
+The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. One entry per parity would not do. After a frame of 30 lines and one of 4, both closed early, the third frame has the first one's parity, and its row 0 can start while the first one's last intervals still wait for their buffer slots. Frames that can have bases in flight together have at least 16 lines each, and with ``OUT_DELAY`` within its limits a frame is finished before the row 0 of the frame four on starts, so four entries are enough. The bound checker asserts that no row 0 starts while four entries are kept.
 
 While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
 
