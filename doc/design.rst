@@ -427,7 +427,7 @@ The interpolators write the four lanes of a word in one access to the interval b
 
 The ring's written-word bitmap, one bit per slot and command word (1,920 bits at full size, 640 at the layout size), stays in flops. It sets one bit per written word, clears a slot's row at the start of a base and is read for two slots per fetch, which needs a masked write and two read ports, and it is below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
 
-An interval is built as soon as both its bases are in and its buffer slot is free. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
+An interval is built as soon as both its bases are in and its buffer slot is free. The intervals take the two slots in turn, also from one frame to the next, so interval 0 of a frame goes into the slot after the one of the last interval of the frame before. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7, and interval 0 waits for the interval before the last of the frame before. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
 
 .. list-table::
    :header-rows: 1
@@ -447,9 +447,11 @@ An interval is built as soon as both its bases are in and its buffer slot is fre
 
 Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
 
+The read port carries only the line, so csd_path tells the buffer where the frame being read keeps its intervals. Lines 0 and 1 are read from the slot that interval 0 of the newest frame went into. Interval 0 is built only after every reader has let go of the slot, and the frame before has more than 15 lines when it has paths at all, so its own lines 0 and 1 are no longer read. Any later line *y* is read from slot ((y + 2) >> 2) mod 2, flipped when interval 0 of its frame went into slot 1. The flip is taken over for the new frame when its interval 1 is built, which happens only after every reader has let go of the last interval of the frame before. For example, after a frame of 18 lines whose last interval 4 (lines 14 to 17) is in slot 0, interval 0 of the next frame goes into slot 1 as soon as the readers have passed line 13, and the next frame's lines from 2 on are read with the flip set.
+
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
-We therefore number the bases in start order, over ``FROW_W`` + 2 bits, which covers the two frames whose bases can be in the ring, and keep the number of each frame's first base. An interval whose bases are in and whose buffer slot is free is built only while fewer than 16 bases from its first base on have started. Otherwise the ring is full, and the next base would take the slot of the interval's first base, possibly in the middle of the build. The interval is then skipped. csd_path counts one overrun, writes the interval's tag into its buffer slot as if it had been built, and goes on to the next interval. Bases start at least W cycles apart, one fused row each, and a build takes W/2 + 3 cycles, so a base that starts during a build always lands on a slot older than both of its bases. The fill compare is registered, and the decision waits for a cycle after one in which neither the base count, the interval, the frame being built nor the frame-end queue changed.
+We therefore number the bases in start order, over ``FROW_W`` + 2 bits, which covers the frames whose bases can be in the ring, and keep the number of each frame's first base. An interval whose bases are in and whose buffer slot is free is built only while fewer than 16 bases from its first base on have started. Otherwise the ring is full, and the next base would take the slot of the interval's first base, possibly in the middle of the build. The interval is then skipped. csd_path counts one overrun, writes the interval's tag into its buffer slot as if it had been built, and goes on to the next interval. Bases start at least W cycles apart, one fused row each, and a build takes W/2 + 3 cycles, so a base that starts during a build always lands on a slot older than both of its bases. The fill compare is registered, and the decision waits for a cycle after one in which neither the base count, the interval, the frame being built nor the frame-end queue changed.
 
 A skipped interval's lines are never reported available. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
 
@@ -514,7 +516,7 @@ The last three columns are measured by the ``seams`` phase of ``make test-depth_
 Frame parameter sets
 --------------------
 
-At each input start of frame, csd_csr copies the software registers into the parameter set of that frame's parity. Every unit uses the set of the frame it is working on, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values.
+At each input start of frame, csd_csr copies the software registers into the parameter set of that frame's parity. Every unit uses the set of the frame it is working on, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values. Two sets are enough while at most two frames are in flight. After two frames closed early in a row, the frame two on overwrites the set of a frame whose last lines are still to leave. csd_path keeps that frame's width from its frame end (see `Errors and overruns`_), and the other units take the newer set, so ``interface.rst`` asks software to keep the registers unchanged between such frames.
 
 The measured registers live on the register side too. csd_csr copies csd_in's line period when csd_in flags a new measurement and the pipeline is not quiescing, and it computes ``OUT_DELAY_MAX`` and ``DELAY_OVER`` from that copy, so they survive ``rst_n`` alone and return to 0 with ``presetn``. ``FRAME_COUNT`` is kept there as well and restarts while the pipeline quiesces. ``CTRL`` map enable exists only where the top sets csd_csr's ``HAS_MAP`` parameter, which ``csd_depth_top`` does and ``csd_top`` does not.
 
@@ -737,7 +739,11 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count of the frame being built from the oldest of them, or from the parameter set until it has come. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count and width of the frame being built from the oldest of them, or from the parameter set until it has come. The width is taken from the parameter set when the frame ends, because after two frames closed early in a row the frame two on can overwrite the set of the frame's parity while the frame is still being built. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
+
+The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. One entry per parity would not do. After a frame of 30 lines and one of 4, both closed early, the third frame has the first one's parity, and its row 0 can start while the first one's last intervals still wait for their buffer slots. Frames that can have bases in flight together have at least 16 lines each, and with ``OUT_DELAY`` within its limits a frame is finished before the row 0 of the frame four on starts, so four entries are enough. The bound checker asserts that no row 0 starts while four entries are kept.
+
+While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
 
 Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
 
@@ -750,8 +756,10 @@ The bound checker asserts these frame-end rules in every simulation:
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
 - An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame.
+- ``path_synth_next`` names only built lines of the frame being built, whose parity differs from the held mark's.
+- No row 0 starts while four frames keep their bases, and every base ends in the newest of them.
 
-``make formal`` proves part of them without a bound on csd_path at *W* = 32 and *H* of 16 or 32 lines. The proof keeps csd_path whole but reduces the base builder to its row events and the interval buffer to nothing, since the path words do not steer the frame-end logic. Its harness follows every frame by a true number modulo 8 at the input, in the base rows, in the builder and in the renderer's hold, and splits the rules into groups, each proved by PDR in a task of its own. ``make formal`` runs the proved groups, and the open ones are in ``known_issues.rst``. Each group assumes the groups listed before it in the table below, which is sound because no group assumes one after it, and a group counts as proved only when the groups before it are proved too. The harness lets the inputs do what the rest of the chip can do. Frame ends alternate in parity, carry the lines that entered and never find four frame ends waiting. A frame's rows come in order from row 0, row *j* only once block-row *j*/4 has entered, and no row of a frame comes before the frame two back is finished. The hold is valid from reset, moves forward within a frame, enters a frame only once the frame has started, and never runs more than one frame ahead of the builder, as the schedule above keeps it. Every frame has at least one line, because a frame without lines right after a frame of one line is not seen by the hold (see ``known_issues.rst``).
+``make formal`` proves part of them without a bound on csd_path at *W* = 32 and *H* of 16 or 32 lines. The proof keeps csd_path whole but reduces the base builder to its row events and the interval buffer to nothing, since the path words do not steer the frame-end logic. Its harness follows every frame by a true number modulo 8 at the input, in the base rows, in the builder and in the renderer's hold, and splits the rules into groups, each proved by PDR in a task of its own. ``make formal`` runs the proved groups, and the open ones are in ``known_issues.rst``. Each group assumes the groups listed before it in the table below, which is sound because no group assumes one after it, and a group counts as proved only when the groups before it are proved too. The harness lets the inputs do most of what the rest of the chip can do. Frame ends alternate in parity, carry the lines that entered and never find four frame ends waiting. A frame's rows come in order from row 0, row *j* only once block-row *j*/4 has entered, and no row of a frame comes before the frame two back is finished. The last rule keeps out the third frame in flight after two frames closed early in a row, which only the bound checker and the top-level tests see. The hold is valid from reset, moves forward within a frame, enters a frame only once the frame has started, and never runs more than one frame ahead of the builder, as the schedule above keeps it. Every frame has at least one line, because a frame without lines right after a frame of one line is not seen by the hold (see ``known_issues.rst``).
 
 .. list-table::
    :header-rows: 1
@@ -868,7 +876,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``dense_lmatch_free``
      - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which ``valid`` is set, ``frame`` is *f* and *j* is below ``row``, and the beat reaches csd_dense from a register in the next cycle. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
-     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
+     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds, and only csd_depth_out reads it. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
    * - ``csr_all_params[p]``
      - the parameter set of the latest frame of parity *p*.
 
@@ -956,7 +964,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
      - csd_path, csd_synth or csd_depth_out
      - logic (slot and lane select after the macros)
      - flops, and one mask gate in csd_depth_out's command stream
-   * - ``path_synth_avail``, ``synth_path_hold``
+   * - ``path_synth_avail``, ``path_synth_next``, ``synth_path_hold``
      - csd_path and the renderer, both ways
      - flops
      - flops in csd_synth for ``path_synth_avail``, logic otherwise

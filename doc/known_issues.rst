@@ -29,15 +29,11 @@ Failing tests
    * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
      - csd_in starts the next frame after each cut 50, 64, 62 and 60 pixels short with no overrun. The tests still fail further down, as ``top-cut_mid_line`` and ``top-depth_cut_mid_line`` do: on ``csd_top`` the cut in line 22 loses that line and the next frame on both eyes, and on ``csd_depth_top`` line 0 of the frame after each cut leaves late.
    * - ``top-cut_min_period``, ``top-depth_cut_min_period``
-     - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build.
+     - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build. ``csd_depth_top`` stops the same way at *W* = 96 and *P* = 310 on a frame cut by ``tuser[0]`` in its line 18 (19 lines), with disp line 18 never sent, in runs outside the make targets, after 42 pixels both before and after the interval slots of csd_path alternated across frames, and after 43 pixels after it.
    * - ``top-cut_mid_line``
      - At *W* = 96 and *P* = 310, the least line period for that width in the test build, a frame cut by ``tuser[0]`` after 94 pixels of its line 30 loses that line and the whole next frame on both eyes (``CNT_OVERRUN`` 68). The cuts in lines 17 and 23 pass.
-   * - ``top-depth_cut_mid_line``
-     - The same three cuts on ``csd_depth_top`` lose no line, but line 0 of the whole frame after each cut leaves as a late line, and ``tuser[1]`` stays set on the rest of that frame.
-   * - ``top-cut_twice``, ``top-depth_cut_twice``
-     - Two frames closed by missing lines in a row, each followed at once by the next, corrupt the frame in front. After frames of 30 and 4 lines, lines 18 to 24 of the first (14 to 24 in the depth build) and every line of the whole frame after them leave late. After 20 and 2 lines, lines 10 to 12 of the first (6 to 12 in the depth build) and every line of the whole frame after them leave late, and on ``csd_top`` line 13 differs from the model without being late. After 20 and 18 lines the eye lines of ``csd_top`` equal the model, while the depth build sends lines 18 and 19 of the first frame, lines 0 to 8 of the second and the whole frame after them late. In both builds the path stage of the 20-line frame and of the whole frame after it differs from the model. Note that these runs put three frames in flight, which the frame-period rule of ``interface.rst`` (line period and output delay) does not yet exempt for frames closed early.
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
-     - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, give lines of the first frame at the width of the third (32 pixels, 2 command words), leave the 18 lines of the second and the whole 64 x 32 frame after the third late, and fire the ``csd_path`` checker's assertions that a lane's path leaves the *W* by *W* square and does not end at (*W* - 1, *W* - 1). The depth build also asserts that path flags were not fetched in time. The frame-period rule is not kept here either.
+     - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
 
 Targets
 -------
@@ -205,7 +201,7 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so runs of frames shorter than 16 lines are not supported. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so a frame must start at least ``OUT_DELAY + 2 P`` after the frame three before it (``interface.rst``, Frames closed early in a row), and longer runs of frames shorter than 16 lines are not supported. The frame two on overwrites the parameter set of a frame closed early while that frame's lines still leave, and only csd_path keeps the frame's own width, so the other units use the newer set for the rest of the frame, and ``interface.rst`` asks software not to change the registers between such frames. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it, as with the parity entries before. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line

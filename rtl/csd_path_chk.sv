@@ -12,9 +12,10 @@ module csd_path_chk
     input logic        rst_n,
     input csd_params_t csr_all_params[2],
 
-    // Line path words
+    // Line path words, at the width the frame had at its end
     input logic           [LANES_I-1:0] line_valid,
     input csd_path_word_t [LANES_I-1:0] line_word,
+    input logic           [PWORD_W-1:0] line_words,
 
     // Base builder writes
     input logic                base_start_valid,
@@ -22,6 +23,8 @@ module csd_path_chk
     input logic [  FROW_W-1:0] base_start_row,
     input logic [         3:0] base_start_slot,
     input logic                base_done_valid,
+    input logic                base_done_frame,
+    input logic                base_newest_frame,
     input logic                base_word_valid,
     input logic [CMD_WORD-1:0] base_word,
 
@@ -40,12 +43,14 @@ module csd_path_chk
     input logic           [PWORD_W-1:0] build_words,
     input logic                         build_done,
     input logic                         build_busy,
+    input logic                         build_slot,
     input logic                         skip,
     input logic           [        3:0] slot_a_d,
     input logic           [        3:0] slot_b_d,
     input logic           [        3:0] slot_a_q,
     input logic           [        3:0] slot_b_q,
     input csd_path_mark_t               path_synth_avail,
+    input csd_path_mark_t               path_synth_next,
 
     // Frame ends
     input logic frame_end_known,
@@ -63,6 +68,8 @@ module csd_path_chk
     input logic                          frame_finish,
     input logic                          frame_active,
     input logic                          frame_without_lines,
+    input logic                          base_push,
+    input logic           [         2:0] base_count,
     input logic           [FROW_W+1-1:0] int_id_q,
     input logic           [FROW_W+1-1:0] int_last,
     input logic           [  FROW_W-1:0] build_rows,
@@ -91,8 +98,8 @@ module csd_path_chk
     csd_path_word_t                word;
 
     assign word  = line_word[a];
-    assign width = csr_all_params[word.frame].width;
-    assign words = PWORD_W'(width >> 4);
+    assign width = XW'({line_words, 4'b0000});
+    assign words = line_words;
 
     always_comb begin
       int live;
@@ -359,7 +366,7 @@ module csd_path_chk
   assign hold_next = hold.valid && hold_q.valid
                      && (hold.frame != hold_q.frame || hold.line < hold_q.line);
   assign build_ahead = $signed(build_count_q - hold_count_q);
-  assign target_slot = int_id_q[0];
+  assign target_slot = build_slot;
   assign target_behind = $signed(hold_count_q - slot_count_q[target_slot]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -409,6 +416,20 @@ module csd_path_chk
         "csd_path: line %0d reported available to the renderer's frame before it was built",
         path_synth_avail.line
     );
+
+  // Mark of the frame after a held one
+  assert property (@(posedge clk) disable iff (!rst_n)
+    path_synth_next.valid
+    |-> path_synth_avail.valid && path_synth_next.frame != path_synth_avail.frame
+        && path_synth_next.line <= built_lines_q[build_count_q])
+  else $error("csd_path: next frame's line %0d reported before it was built", path_synth_next.line);
+
+  // Bases of at most four frames are kept, and a base ends in the newest frame
+  assert property (@(posedge clk) disable iff (!rst_n)
+    base_done_valid |-> base_count != '0 && base_done_frame == base_newest_frame)
+  else $error("csd_path: base done outside the newest frame with bases");
+  assert property (@(posedge clk) disable iff (!rst_n) base_push |-> base_count < 3'd4)
+  else $error("csd_path: bases of a fifth frame while four are kept");
 
   // Ring slots against the rows they hold
   // A build reads its two bases only from slots that still hold them, and no
@@ -485,11 +506,14 @@ bind csd_path csd_path_chk #(
     .csr_all_params     (csr_all_params),
     .line_valid         (line_obs_valid),
     .line_word          (line_obs_word),
+    .line_words         (words_q),
     .base_start_valid   (start_valid),
     .base_start_frame   (start_frame),
     .base_start_row     (start_row),
     .base_start_slot    (start_slot),
     .base_done_valid    (done_valid),
+    .base_done_frame    (done_frame),
+    .base_newest_frame  (base_frame_q[base_newest].frame),
     .base_word_valid    (base_word_valid),
     .base_word          (base_word),
     .step_valid         (step_d),
@@ -504,12 +528,14 @@ bind csd_path csd_path_chk #(
     .build_words        (build_words),
     .build_done         (build_done_d),
     .build_busy         (build_busy_q),
+    .build_slot         (build_slot),
     .skip               (skip_q),
-    .slot_a_d           (first_slot_q[build_frame_q] + SLOT_W'(row_a)),
-    .slot_b_d           (first_slot_q[build_frame_q] + SLOT_W'(row_b)),
+    .slot_a_d           (base_head.first_slot + SLOT_W'(row_a)),
+    .slot_b_d           (base_head.first_slot + SLOT_W'(row_b)),
     .slot_a_q           (slot_a_q),
     .slot_b_q           (slot_b_q),
     .path_synth_avail   (path_synth_avail),
+    .path_synth_next    (path_synth_next),
     .frame_end_known    (frame_end_known),
     .frame_end_frame    (frame_end_frame),
     .build_frame        (build_frame_q),
@@ -520,8 +546,10 @@ bind csd_path csd_path_chk #(
     .hold_q             (hold_q),
     .built_q            (built_q),
     .frame_finish       (frame_finish_d),
-    .frame_active       (active_q[build_frame_q]),
+    .frame_active       (frame_bases),
     .frame_without_lines(frame_without_lines),
+    .base_push          (base_push),
+    .base_count         (base_count),
     .int_id_q           (int_id_q),
     .int_last           (int_last),
     .build_rows         (build_rows),

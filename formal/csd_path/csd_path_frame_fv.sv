@@ -109,7 +109,9 @@ module csd_path_frame_props
     input logic                          build_frame_q,
     input logic           [         1:0] build_num_q,
     input logic           [         1:0] hold_num_q,
-    input logic           [         1:0] active_q,
+    input logic                          frame_bases,
+    input logic                          later_bases,
+    input logic                          build_slot,
     input logic                          start_valid,
     input logic                          build_busy_q,
     input logic           [FROW_W+1-1:0] int_id_q,
@@ -217,9 +219,9 @@ module csd_path_frame_props
       ren_line_q  <= hold.line;
 
       if (build_done) begin
-        slot_valid_q[int_id_q[0]] <= 1'b1;
-        slot_idx_q[int_id_q[0]] <= build_idx_q;
-        slot_last_q[int_id_q[0]] <= avail_line_d - 1'b1;
+        slot_valid_q[build_slot] <= 1'b1;
+        slot_idx_q[build_slot] <= build_idx_q;
+        slot_last_q[build_slot] <= avail_line_d - 1'b1;
         built_lines_q[build_idx_q] <= avail_line_d;
       end
       if (frame_finish) begin
@@ -296,20 +298,20 @@ module csd_path_frame_props
       // renderer groups
 `ifdef FV_BASES_ON
       `FV_BASES_CHECK(idx_t'(row_idx_q - build_idx_q) <= idx_t'(4));
-      if (!active_q[build_frame_q]) begin
+      if (!frame_bases) begin
         `FV_BASES_CHECK(int_id_q == '0 && !build_busy_q);
       end
-      if (active_q[!build_frame_q]) begin
+      if (later_bases) begin
         `FV_BASES_CHECK(row_idx_q != build_idx_q);
       end
       if (row_idx_q == build_idx_q && row_next_q != '0) begin
-        `FV_BASES_CHECK(active_q[build_frame_q]);
+        `FV_BASES_CHECK(frame_bases);
       end
       if (row_idx_q == build_idx_q && in_row_q) begin
-        `FV_BASES_CHECK(active_q[build_frame_q] || start_valid);
+        `FV_BASES_CHECK(frame_bases || start_valid);
       end
       if (row_idx_q != build_idx_q && frame_lines_q[build_idx_q] >= LINE_W'(16)) begin
-        `FV_BASES_CHECK(active_q[build_frame_q]);
+        `FV_BASES_CHECK(frame_bases);
       end
 `endif
 
@@ -339,7 +341,7 @@ module csd_path_frame_props
 `ifdef FV_FINISH
       // A frame with bases is finished after its last interval, with all of
       // its lines available
-      if (frame_finish && active_q[build_frame_q]) begin
+      if (frame_finish && frame_bases) begin
         assert (int_id_q == int_last + 1'b1);
         assert (built_q.valid && built_q.frame == build_frame_q && built_q.line == build_lines);
       end
@@ -348,7 +350,7 @@ module csd_path_frame_props
 `ifdef FV_NO_BASES
       // A frame finished without bases is shorter than a block-row and built
       // nothing
-      if (frame_finish && !active_q[build_frame_q]) begin
+      if (frame_finish && !frame_bases) begin
         assert (frame_without_bases);
         assert (frame_lines_q[build_idx_q] < LINE_W'(16));
         assert (int_id_q == '0);
@@ -358,9 +360,9 @@ module csd_path_frame_props
 
 `ifdef FV_RENDER
       // An interval slot is rebuilt only after the renderer has left its lines
-      if (build_start && slot_valid_q[int_id_q[0]]) begin
-        assert (ahead(ren_idx_q, slot_idx_q[int_id_q[0]]) > 0 ||
-                (ren_idx_q == slot_idx_q[int_id_q[0]] && hold_q.line > slot_last_q[int_id_q[0]]));
+      if (build_start && slot_valid_q[build_slot]) begin
+        assert (ahead(ren_idx_q, slot_idx_q[build_slot]) > 0 ||
+                (ren_idx_q == slot_idx_q[build_slot] && hold_q.line > slot_last_q[build_slot]));
       end
 
       // The lines reported available to the renderer's frame have been built
@@ -395,7 +397,9 @@ bind csd_path csd_path_frame_props u_frame_props (
     .build_frame_q      (build_frame_q),
     .build_num_q        (build_num_q),
     .hold_num_q         (hold_num_q),
-    .active_q           (active_q),
+    .frame_bases        (frame_bases),
+    .later_bases        (later_bases),
+    .build_slot         (build_slot),
     .start_valid        (start_valid),
     .build_busy_q       (build_busy_q),
     .int_id_q           (int_id_q),
