@@ -204,23 +204,47 @@ module csd_synth
     end
   end
 
-  // A frame closed by missing lines has no line marked last, because csd_in
-  // learns of the missing lines only from the next start of frame. When the
-  // next frame's first line is queued behind it, we mark the line before it
-  // as last, so both eyes move their path hold on to the new frame.
-  logic [QA_W-1:0] prev_slot;
-  logic            prev_queued;
+  // A frame closed early has no line marked last, because csd_in learns of the
+  // cut only from the next start of frame. The line queued before the next
+  // frame's line 0 then ends the frame, and frame_done comes when it retires, or
+  // at once when it has retired already. While it is still queued and the next
+  // frame has the other parity, we also mark it last, so both eyes move their
+  // path hold on to the new frame.
+  logic [LINEQ_DEPTH-1:0] queue_cut_q;
+  logic [       QA_W-1:0] prev_slot;
+  logic                   prev_live;
+  logic                   cut;
+  logic                   cut_mark;
+  logic                   cut_done_now;
+  logic                   rt_cut;
 
-  assign prev_slot   = wr_ptr_q[QA_W-1:0] - 1'b1;
-  assign prev_queued = (wr_ptr_q != rt_ptr_q);
+  assign prev_slot = wr_ptr_q[QA_W-1:0] - 1'b1;
+  assign prev_live = (wr_ptr_q != rt_ptr_q) && !(retire && (rt_ptr_q + 1'b1 == wr_ptr_q));
+  assign cut = push && seen_q && (lbuf_synth_meta.line == '0) && !queue_meta_q[prev_slot].last;
+  assign cut_mark = cut && prev_live && (queue_meta_q[prev_slot].frame != lbuf_synth_meta.frame);
+  assign cut_done_now = cut && !prev_live;
+  assign rt_cut = queue_cut_q[rt_ptr_q[QA_W-1:0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_cut_q <= '0;
+    end else begin
+      if (push) begin
+        queue_cut_q[wr_ptr_q[QA_W-1:0]] <= 1'b0;
+      end
+      if (cut && prev_live) begin
+        queue_cut_q[prev_slot] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
-      if (prev_queued && (queue_meta_q[prev_slot].frame != lbuf_synth_meta.frame)) begin
-        queue_meta_q[prev_slot].last <= 1'b1;
-      end
+    end
+    if (cut_mark) begin
+      queue_meta_q[prev_slot].last <= 1'b1;
     end
   end
 
@@ -546,10 +570,14 @@ module csd_synth
     end else begin
       evt_q <= '0;
       evt_q.overrun <= |owed_pay;
+      if (cut_done_now) begin
+        evt_q.frame <= queue_meta_q[prev_slot].frame;
+        evt_q.frame_done <= 1'b1;
+      end
       if (retire) begin
         evt_q.frame <= rt_frame;
         evt_q.late_line <= queue_late_q[rt_ptr_q[QA_W-1:0]];
-        evt_q.frame_done <= rt_last;
+        evt_q.frame_done <= rt_last || rt_cut || cut_done_now;
       end
     end
   end
