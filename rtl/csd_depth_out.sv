@@ -180,6 +180,8 @@ module csd_depth_out
   // Window check
   logic            [                   QP_W-1:0]             chk_ptr;
   logic            [                   QA_W-1:0]             chk_slot;
+  logic            [                   QP_W-1:0]             chk_need_ptr;
+  logic            [                   QA_W-1:0]             chk_need_slot;
 
   // Drops
   logic            [                STREAMS-1:0]             drop_q;
@@ -643,28 +645,32 @@ module csd_depth_out
 
   // Window check
   assign chk_slot = chk_ptr[QA_W-1:0];
+  assign chk_need_slot = chk_need_ptr[QA_W-1:0];
 
   csd_depth_out_window #(
       .QP_W   (QP_W),
       .STREAMS(STREAMS)
   ) u_window (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_all_params    (csr_all_params),
-      .in_all_now        (in_all_now),
-      .queue_win_wr_ptr  (wr_ptr_q),
-      .queue_win_rt_ptr  (rt_ptr_q),
-      .queue_win_retire  (retire),
-      .win_queue_ptr     (chk_ptr),
-      .queue_win_frame   (queue_meta_q[chk_slot].frame),
-      .queue_win_seq     (queue_meta_q[chk_slot].seq),
-      .queue_win_ts      (queue_meta_q[chk_slot].ts),
-      .queue_win_back    (queue_back_q[chk_slot]),
-      .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
-      .top_win_tail      (rel_tail),
-      .top_win_tail_seq  (tail_seq_q),
-      .top_win_drop      (drop_q),
-      .win_top_drop_start(drop_start)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_all_params      (csr_all_params),
+      .in_all_now          (in_all_now),
+      .queue_win_wr_ptr    (wr_ptr_q),
+      .queue_win_rt_ptr    (rt_ptr_q),
+      .queue_win_retire    (retire),
+      .win_queue_ptr       (chk_ptr),
+      .queue_win_frame     (queue_meta_q[chk_slot].frame),
+      .queue_win_seq       (queue_meta_q[chk_slot].seq),
+      .queue_win_ts        (queue_meta_q[chk_slot].ts),
+      .queue_win_back      (queue_back_q[chk_slot]),
+      .win_queue_need_ptr  (chk_need_ptr),
+      .queue_win_need_frame(queue_meta_q[chk_need_slot].frame),
+      .queue_win_need_ts   (queue_meta_q[chk_need_slot].ts),
+      .top_win_done_ptr    ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
+      .top_win_tail        (rel_tail),
+      .top_win_tail_seq    (tail_seq_q),
+      .top_win_drop        (drop_q),
+      .win_top_drop_start  (drop_start)
   );
 
   // Drops
@@ -846,6 +852,6 @@ module csd_depth_out
   assign depth_csr_evt = evt_q;
 
   assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
-                       cmd_top_done_desc, need_old.seq, need_old.valid};
+                       cmd_top_done_desc, need_old.seq, need_old.valid, chk_need_ptr[QA_W]};
 
 endmodule

@@ -1,10 +1,11 @@
 // Output window check of csd_depth_out.
 // A pointer walks the line queue in order. For the first line of each path
 // interval it forms the check time from the timestamp and the frame's OUT_DELAY,
-// less the lead W / 2 + LEAD_BASE and W + 64 cycles, and waits for it. A stream
-// is then outside its window when too many lines before the line are unfinished,
-// or when a line it is still finishing from an earlier drop lies at or before
-// the last line that must be done.
+// less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the last
+// line that must be done can have left on a ready sink, and waits for it. A
+// stream is then outside its window when too many lines before the line are
+// unfinished, or when a line it is still finishing from an earlier drop lies at
+// or before the last line that must be done.
 
 module csd_depth_out_window
   import csd_pkg::*;
@@ -28,6 +29,11 @@ module csd_depth_out_window
     input  logic [  TS_W-1:0] queue_win_ts,
     input  logic [BACK_W-1:0] queue_win_back,
 
+    // Last line that must be finished
+    output logic [QP_W-1:0] win_queue_need_ptr,
+    input  logic            queue_win_need_frame,
+    input  logic [TS_W-1:0] queue_win_need_ts,
+
     // Streams
     input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
     input  logic [STREAMS-1:0]             top_win_tail,
@@ -40,6 +46,9 @@ module csd_depth_out_window
     CHK_IDLE,
     CHK_RELEASE,
     CHK_DEADLINE,
+    CHK_NEED,
+    CHK_DUE,
+    CHK_PICK,
     CHK_SETTLE,
     CHK_WAIT
   } chk_state_e;
@@ -54,6 +63,16 @@ module csd_depth_out_window
   logic       [  TS_W-1:0] lead_q;
   logic       [  TS_W-1:0] release_q;
   logic       [  TS_W-1:0] deadline_q;
+  logic       [  QP_W-1:0] need_ptr_q;
+  logic       [  QP_W-1:0] need_age;
+  logic                    need_live_q;
+  logic       [  TS_W-1:0] need_ts_q;
+  logic       [ DLY_W-1:0] need_delay_q;
+  logic       [  TS_W-1:0] need_span_q;
+  logic       [  TS_W-1:0] need_release_q;
+  logic       [  TS_W-1:0] need_due_q;
+  logic       [  TS_W-1:0] due_diff;
+  logic       [  TS_W-1:0] time_q;
   logic       [  TS_W-1:0] diff;
   logic                    dead_q;
   logic                    fire;
@@ -61,20 +80,28 @@ module csd_depth_out_window
   logic       [LSEQ_W-1:0] need_seq;
   logic       [    XW-1:0] width;
   logic       [ DLY_W-1:0] delay;
+  logic       [    XW-1:0] need_width;
+  logic       [ DLY_W-1:0] need_delay;
 
   // A line that retires before its check was dropped on both streams
-  assign skip  = queue_win_retire && (queue_win_rt_ptr == ptr_q);
-  assign fire  = (state_q == CHK_WAIT) && (dead_q || (back_q == '0)) && !skip;
-  assign diff  = in_all_now - deadline_q;
+  assign skip = queue_win_retire && (queue_win_rt_ptr == ptr_q);
+  assign fire = (state_q == CHK_WAIT) && (dead_q || (back_q == '0)) && !skip;
+  assign diff = in_all_now - time_q;
   assign width = queue_win_frame ? csr_all_params[1].width : csr_all_params[0].width;
   assign delay = queue_win_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
+  assign need_width = queue_win_need_frame ? csr_all_params[1].width : csr_all_params[0].width;
+  assign need_delay = queue_win_need_frame ? csr_all_params[1].out_delay
+                                           : csr_all_params[0].out_delay;
 
   always_comb begin
     state_d = state_q;
     case (state_q)
       CHK_IDLE: state_d = (ptr_q != queue_win_wr_ptr) ? CHK_RELEASE : CHK_IDLE;
       CHK_RELEASE: state_d = CHK_DEADLINE;
-      CHK_DEADLINE: state_d = CHK_SETTLE;
+      CHK_DEADLINE: state_d = CHK_NEED;
+      CHK_NEED: state_d = CHK_DUE;
+      CHK_DUE: state_d = CHK_PICK;
+      CHK_PICK: state_d = CHK_SETTLE;
       CHK_SETTLE: state_d = CHK_WAIT;
       CHK_WAIT: state_d = fire ? CHK_IDLE : CHK_WAIT;
       default: state_d = CHK_IDLE;
@@ -109,18 +136,38 @@ module csd_depth_out_window
         lead_q  <= TS_W'(width >> 1) + TS_W'(width) + TS_W'(LEAD_BASE + 64);
       end
       CHK_RELEASE: begin
-        release_q <= ts_q + TS_W'(delay_q);
-        need_seq  <= seq_q - LSEQ_W'(back_q);
+        release_q  <= ts_q + TS_W'(delay_q);
+        need_seq   <= seq_q - LSEQ_W'(back_q);
+        need_ptr_q <= ptr_q - QP_W'(back_q);
       end
       CHK_DEADLINE: begin
-        deadline_q <= release_q - lead_q;
+        deadline_q   <= release_q - lead_q;
+        need_live_q  <= !need_age[QP_W-1];
+        need_ts_q    <= queue_win_need_ts;
+        need_delay_q <= need_delay;
+        need_span_q  <= TS_W'(need_width) - 1'b1;
+      end
+      CHK_NEED: begin
+        need_release_q <= need_ts_q + TS_W'(need_delay_q);
+      end
+      CHK_DUE: begin
+        need_due_q <= need_release_q + need_span_q;
+      end
+      CHK_PICK: begin
+        time_q <= (need_live_q && !due_diff[TS_W-1]) ? need_due_q : deadline_q;
       end
       default: begin
       end
     endcase
   end
 
+  // The check never comes before the last line that must be finished can have
+  // left on a ready sink. A line that has retired is finished on both streams.
+  assign need_age = need_ptr_q - queue_win_rt_ptr;
+  assign due_diff = need_due_q - deadline_q;
+
   assign win_queue_ptr = ptr_q;
+  assign win_queue_need_ptr = need_ptr_q;
 
   // Streams outside their window
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream

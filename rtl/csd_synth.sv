@@ -100,6 +100,9 @@ module csd_synth
     CHK_IDLE,
     CHK_RELEASE,
     CHK_DEADLINE,
+    CHK_NEED,
+    CHK_DUE,
+    CHK_PICK,
     CHK_SETTLE,
     CHK_WAIT
   } chk_state_e;
@@ -114,6 +117,16 @@ module csd_synth
   logic            [  TS_W-1:0] chk_ahead_q;
   logic            [  TS_W-1:0] chk_release_q;
   logic            [  TS_W-1:0] chk_deadline_q;
+  logic            [  QP_W-1:0] chk_need_ptr_q;
+  logic            [  QP_W-1:0] chk_need_age;
+  logic                         chk_need_live_q;
+  logic            [  TS_W-1:0] chk_need_ts_q;
+  logic            [ DLY_W-1:0] chk_need_delay_q;
+  logic            [  TS_W-1:0] chk_need_span_q;
+  logic            [  TS_W-1:0] chk_need_release_q;
+  logic            [  TS_W-1:0] chk_need_due_q;
+  logic            [  TS_W-1:0] chk_due_diff;
+  logic            [  TS_W-1:0] chk_time_q;
   logic            [  TS_W-1:0] chk_diff;
   logic                         chk_dead_q;
   logic                         chk_fire;
@@ -128,15 +141,15 @@ module csd_synth
   logic            [  EYES-1:0] drop_start;
   logic            [  EYES-1:0] abort_q;
   logic            [  EYES-1:0] passed_q;
-  logic            [  QP_W-1:0] drop_ptr_q     [EYES];
+  logic            [  QP_W-1:0] drop_ptr_q         [EYES];
   logic            [  EYES-1:0] skip;
   logic            [  EYES-1:0] skip_end;
-  logic            [  QP_W-1:0] ctl_next       [EYES];
-  logic            [  QP_W-1:0] done_now       [EYES];
+  logic            [  QP_W-1:0] ctl_next           [EYES];
+  logic            [  QP_W-1:0] done_now           [EYES];
   csd_line_meta_t  [  EYES-1:0] ctl_meta;
   csd_synth_need_t [  EYES-1:0] take_need_q;
-  logic            [LSEQ_W-1:0] tail_seq_q     [EYES];
-  logic            [OWED_W-1:0] owed_q         [EYES];
+  logic            [LSEQ_W-1:0] tail_seq_q         [EYES];
+  logic            [OWED_W-1:0] owed_q             [EYES];
   logic            [  EYES-1:0] owed_pay;
 
   // Holds
@@ -337,7 +350,7 @@ module csd_synth
   // before then has been dropped on both eyes and is passed.
   assign chk_skip = retire && (rt_ptr_q == chk_ptr_q);
   assign chk_fire = (chk_state_q == CHK_WAIT) && (chk_dead_q || (chk_back_q == '0)) && !chk_skip;
-  assign chk_diff = in_all_now - chk_deadline_q;
+  assign chk_diff = in_all_now - chk_time_q;
 
   always_comb begin
     chk_state_d = chk_state_q;
@@ -348,7 +361,10 @@ module csd_synth
         end
       end
       CHK_RELEASE: chk_state_d = CHK_DEADLINE;
-      CHK_DEADLINE: chk_state_d = CHK_SETTLE;
+      CHK_DEADLINE: chk_state_d = CHK_NEED;
+      CHK_NEED: chk_state_d = CHK_DUE;
+      CHK_DUE: chk_state_d = CHK_PICK;
+      CHK_PICK: chk_state_d = CHK_SETTLE;
       CHK_SETTLE: chk_state_d = CHK_WAIT;
       CHK_WAIT: begin
         if (chk_fire) begin
@@ -376,7 +392,7 @@ module csd_synth
       chk_state_q <= chk_state_d;
       chk_dead_q <= !chk_diff[TS_W-1];
       chk_now_q   <= ((chk_state_q == CHK_SETTLE) || ((chk_state_q == CHK_WAIT) && !chk_fire))
-                   && (chk_back_q != '0) && (in_all_now + 1'b1 == chk_deadline_q);
+                   && (chk_back_q != '0) && (in_all_now + 1'b1 == chk_time_q);
       chk_next_q <= chk_now_q;
       if (chk_fire || chk_skip) begin
         chk_ptr_q <= chk_ptr_q + 1'b1;
@@ -395,16 +411,39 @@ module csd_synth
                      + TS_W'(csr_all_params[queue_meta_q[chk_ptr_q[QA_W-1:0]].frame].width);
       end
       CHK_RELEASE: begin
-        chk_release_q <= chk_ts_q + TS_W'(chk_delay_q);
-        chk_need_seq  <= chk_seq_q - LSEQ_W'(chk_back_q);
+        chk_release_q  <= chk_ts_q + TS_W'(chk_delay_q);
+        chk_need_seq   <= chk_seq_q - LSEQ_W'(chk_back_q);
+        chk_need_ptr_q <= chk_ptr_q - QP_W'(chk_back_q);
       end
       CHK_DEADLINE: begin
         chk_deadline_q <= chk_release_q - chk_ahead_q;
+        chk_need_live_q <= !chk_need_age[QP_W-1];
+        chk_need_ts_q <= queue_meta_q[chk_need_ptr_q[QA_W-1:0]].ts;
+        chk_need_delay_q <= csr_all_params[queue_meta_q[chk_need_ptr_q[QA_W-1:0]].frame].out_delay;
+        chk_need_span_q <= TS_W'(csr_all_params[queue_meta_q[chk_need_ptr_q[QA_W-1:0]].frame].width)
+                         - 1'b1;
+      end
+      CHK_NEED: begin
+        chk_need_release_q <= chk_need_ts_q + TS_W'(chk_need_delay_q);
+      end
+      CHK_DUE: begin
+        chk_need_due_q <= chk_need_release_q + chk_need_span_q;
+      end
+      CHK_PICK: begin
+        chk_time_q <= (chk_need_live_q && !chk_due_diff[TS_W-1]) ? chk_need_due_q : chk_deadline_q;
       end
       default: begin
       end
     endcase
   end
+
+  // Check time
+  // The check comes W + 64 cycles before the deadline, but never before the last
+  // line that must be finished can have left on a ready sink. After a frame closed
+  // early the next frame follows at once, and that line can still be due then.
+  // A line that has retired is finished on both eyes and sets no limit.
+  assign chk_need_age = chk_need_ptr_q - rt_ptr_q;
+  assign chk_due_diff = chk_need_due_q - chk_deadline_q;
 
   // An eye is outside its window when chk_back_q or more lines before the
   // checked one are unfinished, or when the line it is still finishing after
