@@ -689,7 +689,7 @@ Camera 0's Y/C banks fill the left half of the core and camera 1's the mirror im
 Output backpressure
 -------------------
 
-Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. The walk takes eight cycles a line, and line starts are at least *W* + 64 cycles apart. Other lines are passed at once. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. csd_synth therefore tells both eyes of the check cycle a cycle ahead, with the last line that must be finished. In the check cycle and the next an eye starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. An eye within its window never meets either condition, so its lines keep their times.
+Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. The walk takes eight cycles a line, and line starts are at least *W* + 64 cycles apart. Other lines are passed at once. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
 

@@ -137,7 +137,7 @@ Weaknesses
    * - window checks after a frame closed early
      - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* as late lines. No test holds a stream across such a check. The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
    * - ``csd_synth`` drop case
-     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` has the same check timing, and whether it can start a line after a check in the way that ``csd_synth`` did before its fix was not looked at.
+     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
      - Within its window an eye can still be fetching camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more comes after line *z* + 52 has overwritten it in the Y/C ring, so csd_lbuf counts an overrun and the eye sends the pixels of the missed words black with ``tuser[1]`` from the first of them to the end of the frame (``interface.rst``, output backpressure). Only ``top-eye_ring_overrun`` reaches it, at 49 *P* with a hold of 4.25 *P* from the release time of line 12, on one scene and one seed. It accepts lost pixels in lines 12 to 14 only and 1 to 3 ring overruns, and in its run eye 0 has ``tuser[1]`` from pixel 35 of line 12 and 194 black pixels in lines 12 to 14, the ring counts 2, and eye 1 equals the model. The harness accepts a rise of ``tuser[1]`` inside a line only on eye 0 of this test, and ``make test-synth`` ties the miss flag low, so the eye's handling of a miss is run only here (``make test-csd_lbuf`` checks the flag on every word it reads).
    * - ``csd_synth`` overrun count

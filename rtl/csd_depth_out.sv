@@ -182,6 +182,9 @@ module csd_depth_out
   logic            [                   QA_W-1:0]             chk_slot;
   logic            [                   QP_W-1:0]             chk_need_ptr;
   logic            [                   QA_W-1:0]             chk_need_slot;
+  logic                                                      chk_now;
+  logic                                                      chk_next;
+  logic            [                 LSEQ_W-1:0]             chk_seq;
 
   // Drops
   logic            [                STREAMS-1:0]             drop_q;
@@ -445,6 +448,7 @@ module csd_depth_out
 
   assign disp_rel_d = '{
           release_m2: release_q - TS_W'(2),
+          seq: line_q.seq,
           beats: width_q,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
@@ -452,6 +456,7 @@ module csd_depth_out
 
   assign cmd_rel_d = '{
           release_m2: release_q - TS_W'(2),
+          seq: line_q.seq,
           beats: width_q >> 4,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
@@ -573,6 +578,9 @@ module csd_depth_out
       .in_all_now       (in_all_now),
       .top_rel_abort    (abort_q[S_DISP]),
       .top_rel_hold     (flush[S_DISP]),
+      .top_rel_chk_now  (chk_now),
+      .top_rel_chk_next (chk_next),
+      .top_rel_chk_seq  (chk_seq),
       .src_rel_count    (disp_count),
       .rel_src_flush    (src_flush[S_DISP]),
       .rel_top_busy     (rel_busy[S_DISP]),
@@ -623,6 +631,9 @@ module csd_depth_out
       .in_all_now       (in_all_now),
       .top_rel_abort    (abort_q[S_CMD]),
       .top_rel_hold     (flush[S_CMD]),
+      .top_rel_chk_now  (chk_now),
+      .top_rel_chk_next (chk_next),
+      .top_rel_chk_seq  (chk_seq),
       .src_rel_count    (cmd_count),
       .rel_src_flush    (src_flush[S_CMD]),
       .rel_top_busy     (rel_busy[S_CMD]),
@@ -670,7 +681,10 @@ module csd_depth_out
       .top_win_tail        (rel_tail),
       .top_win_tail_seq    (tail_seq_q),
       .top_win_drop        (drop_q),
-      .win_top_drop_start  (drop_start)
+      .win_top_drop_start  (drop_start),
+      .win_top_chk_now     (chk_now),
+      .win_top_chk_next    (chk_next),
+      .win_top_chk_seq     (chk_seq)
   );
 
   // Drops

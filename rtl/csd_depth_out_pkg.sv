@@ -66,10 +66,11 @@ package csd_depth_out_pkg;
 
   // Release descriptor of one stream
   typedef struct packed {
-    logic [TS_W-1:0] release_m2;
-    logic [XW-1:0]   beats;
-    logic            sof;
-    logic            bad;
+    logic [TS_W-1:0]   release_m2;
+    logic [LSEQ_W-1:0] seq;
+    logic [XW-1:0]     beats;
+    logic              sof;
+    logic              bad;
   } csd_depth_rel_t;
 
   // Walker pipeline line info

@@ -16,13 +16,16 @@ module csd_depth_out_rel
     input logic [TS_W-1:0] in_all_now,
 
     // Drop of the stream
-    input  logic          top_rel_abort,
-    input  logic          top_rel_hold,
-    input  logic [XW-1:0] src_rel_count,
-    output logic          rel_src_flush,
-    output logic          rel_top_busy,
-    output logic          rel_top_tail,
-    output logic          rel_top_lost,
+    input  logic              top_rel_abort,
+    input  logic              top_rel_hold,
+    input  logic              top_rel_chk_now,
+    input  logic              top_rel_chk_next,
+    input  logic [LSEQ_W-1:0] top_rel_chk_seq,
+    input  logic [    XW-1:0] src_rel_count,
+    output logic              rel_src_flush,
+    output logic              rel_top_busy,
+    output logic              rel_top_tail,
+    output logic              rel_top_lost,
 
     // Release descriptors
     input  logic           desc_rel_valid,
@@ -61,6 +64,12 @@ module csd_depth_out_rel
   logic [       1:0] tuser_q;
   logic              tlast_q;
 
+  // Starts held back at a window check
+  logic [LSEQ_W-1:0] head_diff;
+  logic              head_upto_q;
+  logic              head_after_q;
+  logic              chk_hold;
+
   // Line finished after a drop
   logic              tail_q;
   logic              arm_q;
@@ -84,11 +93,28 @@ module csd_depth_out_rel
     end
   end
 
+  // Starts held back at a window check
+  // The drop comes two cycles after the check cycle, and a line whose first beat
+  // is presented after the check must be dropped whole. In the check cycle no
+  // line starts while the head is at or before the last line that must be
+  // finished, and in the next cycle neither does one that follows that line
+  // while its last beat is taken. The head is compared a cycle early, which is
+  // safe because a start needs the head to have been there a cycle.
+  assign head_diff = top_rel_chk_seq - desc_rel.seq;
+
+  always_ff @(posedge clk) begin
+    head_upto_q  <= !head_diff[LSEQ_W-1];
+    head_after_q <= (head_diff == '1);
+  end
+
+  assign chk_hold = (top_rel_chk_now && head_upto_q)
+                 || (top_rel_chk_next && (head_upto_q || (head_after_q && line_end)));
+
   // Line start and beat loads
   // In a line finished after a drop, keep_q beats still come from the source and
   // the rest are zero.
   assign take = !tvalid_q || rel_tready;
-  assign start = !active_q && rel_ready_q && src_rel_valid && take && !rel_top_busy;
+  assign start = !active_q && rel_ready_q && src_rel_valid && take && !rel_top_busy && !chk_hold;
   assign load = active_q && src_rel_valid && take && !tail_q && !top_rel_hold;
   assign tail_load = active_q && tail_q && !arm_q && take && !top_rel_hold
                   && ((keep_q == '0) || src_rel_valid);

@@ -39,7 +39,12 @@ module csd_depth_out_window
     input  logic [STREAMS-1:0]             top_win_tail,
     input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_tail_seq,
     input  logic [STREAMS-1:0]             top_win_drop,
-    output logic [STREAMS-1:0]             win_top_drop_start
+    output logic [STREAMS-1:0]             win_top_drop_start,
+
+    // Check cycle ahead
+    output logic              win_top_chk_now,
+    output logic              win_top_chk_next,
+    output logic [LSEQ_W-1:0] win_top_chk_seq
 );
 
   typedef enum logic [2:0] {
@@ -73,6 +78,8 @@ module csd_depth_out_window
   logic       [  TS_W-1:0] need_due_q;
   logic       [  TS_W-1:0] due_diff;
   logic       [  TS_W-1:0] time_q;
+  logic                    now_q;
+  logic                    next_q;
   logic       [  TS_W-1:0] diff;
   logic                    dead_q;
   logic                    fire;
@@ -111,14 +118,22 @@ module csd_depth_out_window
     end
   end
 
+  // The drop reaches the release stage of a stream two cycles after the check
+  // cycle, so the stream is told of the check cycle a cycle ahead and starts no
+  // line there that the check could drop (csd_depth_out_rel).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CHK_IDLE;
       ptr_q   <= '0;
       dead_q  <= 1'b0;
+      now_q   <= 1'b0;
+      next_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      dead_q  <= !diff[TS_W-1];
+      dead_q <= !diff[TS_W-1];
+      now_q   <= ((state_q == CHK_SETTLE) || ((state_q == CHK_WAIT) && !fire))
+               && (back_q != '0) && (in_all_now + 1'b1 == time_q);
+      next_q <= now_q;
       if (fire || skip) begin
         ptr_q <= ptr_q + 1'b1;
       end
@@ -168,6 +183,9 @@ module csd_depth_out_window
 
   assign win_queue_ptr = ptr_q;
   assign win_queue_need_ptr = need_ptr_q;
+  assign win_top_chk_now = now_q;
+  assign win_top_chk_next = next_q;
+  assign win_top_chk_seq = need_seq;
 
   // Streams outside their window
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
