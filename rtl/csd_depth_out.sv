@@ -189,6 +189,9 @@ module csd_depth_out
   // Drops
   logic            [                STREAMS-1:0]             drop_q;
   logic            [                STREAMS-1:0]             drop_start;
+  logic            [                STREAMS-1:0]             drop_more;
+  logic            [                STREAMS-1:0]             drop_new;
+  logic            [                STREAMS-1:0]             drop_extend;
   logic            [                STREAMS-1:0]             abort_q;
   logic            [                STREAMS-1:0]             passed_q;
   logic            [                   QP_W-1:0]             drop_ptr_q         [    STREAMS];
@@ -682,6 +685,7 @@ module csd_depth_out
       .top_win_tail_seq    (tail_seq_q),
       .top_win_drop        (drop_q),
       .win_top_drop_start  (drop_start),
+      .win_top_drop_more   (drop_more),
       .win_top_chk_now     (chk_now),
       .win_top_chk_next    (chk_next),
       .win_top_chk_seq     (chk_seq)
@@ -689,17 +693,24 @@ module csd_depth_out
 
   // Drops
   // A dropping stream gives up every line it has been handed, finishing only the
-  // one it is sending, and its stages are emptied for ABORT_CYCLES.
+  // one it is sending, and its stages are emptied for ABORT_CYCLES. A stream
+  // found outside again while it still drops the frame before, which the line
+  // control ends only at the next line 0, drops on to the line 0 after the newly
+  // checked line. If that first line 0 is handed in the same cycle, the stream
+  // starts a new drop, which gives it up again. A line still being finished
+  // keeps its seq for the tail test.
   for (genvar s = 0; s < STREAMS; s++) begin : g_drop
     logic [QP_W-1:0] ahead;
 
     assign ahead = ctl_next - chk_ptr;
+    assign drop_new[s] = drop_start[s] || (drop_more[s] && issue && drop_end[s]);
+    assign drop_extend[s] = drop_more[s] && !(issue && drop_end[s]);
     assign flush[s] = abort_q[s] || (abort_cnt_q[s] != '0);
     assign held_off[s] = drop_q[s] || flush[s] || rel_busy[s];
 
     always_comb begin
       done_now[s] = done_ptr_q[s];
-      if (drop_start[s]) begin
+      if (drop_new[s]) begin
         done_now[s] = ctl_next;
       end else if (skip[s] || (line_done[s] && !drop_q[s])) begin
         done_now[s] = done_ptr_q[s] + 1'b1;
@@ -715,17 +726,19 @@ module csd_depth_out
         drop_ptr_q[s] <= '0;
         tail_seq_q[s] <= '0;
       end else begin
-        abort_q[s] <= drop_start[s];
+        abort_q[s] <= drop_new[s];
         if (abort_q[s]) begin
           abort_cnt_q[s] <= ($clog2(ABORT_CYCLES + 1))'(ABORT_CYCLES);
         end else if (abort_cnt_q[s] != '0) begin
           abort_cnt_q[s] <= abort_cnt_q[s] - 1'b1;
         end
-        if (drop_start[s]) begin
+        if (drop_new[s] && !rel_tail[s]) begin
+          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
+        end
+        if (drop_new[s] || drop_extend[s]) begin
           drop_q[s] <= 1'b1;
           drop_ptr_q[s] <= chk_ptr;
           passed_q[s] <= (ahead != '0) && !ahead[QP_W-1];
-          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
         end else if (issue && drop_end[s]) begin
           drop_q[s] <= 1'b0;
         end else if (skip[s] && (ctl_ptr_q == drop_ptr_q[s])) begin

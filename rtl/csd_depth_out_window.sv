@@ -40,6 +40,7 @@ module csd_depth_out_window
     input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_tail_seq,
     input  logic [STREAMS-1:0]             top_win_drop,
     output logic [STREAMS-1:0]             win_top_drop_start,
+    output logic [STREAMS-1:0]             win_top_drop_more,
 
     // Check cycle ahead
     output logic              win_top_chk_now,
@@ -198,6 +199,7 @@ module csd_depth_out_window
     assign outside = (back_q != '0) && ((!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
                   || (top_win_tail[s] && !tail_diff[LSEQ_W-1]));
     assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
+    assign win_top_drop_more[s] = fire && outside && top_win_drop[s];
   end
 
 endmodule
