@@ -22,13 +22,8 @@ Failing tests
      - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
    * - ``top-rst_axi_prior_row``
      - The test does not yet place its cut. It times the fall of ``aresetn`` from the time prior row 0 came in the frame before, row 0 of the cut frame comes more than 600 cycles earlier than that, and the test stops before any DRAM check.
-
-   * - ``top-cut_min_period``, ``top-depth_cut_min_period``
-     - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build.
-   * - ``top-cut_mid_line``
-     - At *W* = 96 and *P* = 310, the least line period for that width in the test build, a frame cut by ``tuser[0]`` after 94 pixels of its line 30 loses that line and the whole next frame on both eyes (``CNT_OVERRUN`` 68). The cuts in lines 17 and 23 pass.
    * - ``top-depth_cut_mid_line``
-     - The same three cuts on ``csd_depth_top`` lose no line, but line 0 of the whole frame after each cut leaves as a late line, and ``tuser[1]`` stays set on the rest of that frame.
+     - At *W* = 96 and *P* = 310, frames cut by ``tuser[0]`` after 43, 70 and 94 pixels of their lines 17, 23 and 30 on ``csd_depth_top`` lose no line, but line 0 of the whole frame after each cut leaves as a late line, and ``tuser[1]`` stays set on the rest of that frame.
    * - ``top-cut_twice``, ``top-depth_cut_twice``
      - Two frames closed by missing lines in a row, each followed at once by the next, corrupt the frame in front. After frames of 30 and 4 lines, lines 18 to 24 of the first (14 to 24 in the depth build) and every line of the whole frame after them leave late. After 20 and 2 lines, lines 10 to 12 of the first leave late and, on ``csd_top``, line 13 differs from the model without being late. After 20 and 18 lines the output lines are right on ``csd_top``, but the path stage of the 20-line frame and of the whole frame after it differs from the model.
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
