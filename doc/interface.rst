@@ -255,7 +255,7 @@ The map shares the write channel with the prior, and a hold of ``AWREADY`` alone
 Output backpressure
 -------------------
 
-Every output stream runs under its own ``tready``. These are the two eyes of ``csd_top`` and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, each as soon as the line before it has left, and the stream catches up by sending its lines back to back. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
+Every output stream runs under its own ``tready``. These are the two eyes of ``csd_top`` and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, and the stream catches up by sending them back to back. A line that waits for the line before it presents its first beat in the cycle after the last beat of that line is transferred, and on the command stream in that cycle or the next. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
 
 The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. Interval *i* is built into the slot of interval *i* - 2 once both streams have finished reading that one, and the build fetches the words of its two base paths in about *W*/2 cycles.
 
@@ -286,7 +286,7 @@ A stream that is outside its window at the check of line *y* drops the rest of t
 - the stream finishes the line it is sending, that is, the line whose first beat has been presented and whose last beat has not been transferred. Beats of that line that had not reached the stream's output buffer when the stream left its window are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
 - no later line of that frame is sent, so on this stream the frame ends early, as a frame closed by missing lines does. When line *y* belongs to the frame after the one being sent, the rest of both frames is dropped.
 - each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines. The overruns of the lines in flight are counted when the stream leaves its window, the overrun of a line that loses beats when its first black or zero beat is loaded, and the overrun of every later line of the frame no later than that line's deadline.
-- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the check of line 0.
+- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the check of line 0. A line 0 with which the stream takes up again therefore never waits for the line finished with a black or zero tail, and it leaves at its release time. The exception is a check of line 0 that comes later than *W* + 64 cycles before its deadline, after a frame closed early, when that line 0 can leave late.
 
 A stream that drops lines lets go of the paths and camera lines of every line it gives up, and its path hold steps through every line it drops, so csd_path still sees every frame that has lines when both streams drop a frame whole. The stream that stays ready is not affected, and a dropped line counts for ``FRAME_DONE`` as a line that has left.
 

@@ -172,6 +172,7 @@ std::vector<StallLoss> check_streams(Env& env, Depth& depth,
     stream.lead = lead_of(env);
     stream.check_ahead = env.cfg.width + 64;
     stream.lost_beat = 0;
+    stream.wait_cycles = s == DS_CMD ? 2 : 1;
     stream.judge_close = judge_close;
     losses.push_back(check_stall_exact(
         env, stream, [&, s](int f, int y, std::vector<uint32_t>* beats, bool* err) {

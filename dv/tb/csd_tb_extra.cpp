@@ -49,8 +49,7 @@ std::string plusarg(Env& env, const char* name, const std::string& fallback) {
 }
 
 void check_exact_delay(Env& env) {
-  // A waiting line may come up to two cycles after the line before has left
-  constexpr int64_t kWaitSlack = 2;
+  // A waiting line comes in the cycle after the line before has left
   for (int eye = 0; eye < 2; ++eye) {
     int exact = 0, waited = 0, wrong = 0;
     const EyeLineRec* previous = nullptr;
@@ -75,7 +74,7 @@ void check_exact_delay(Env& env) {
       const int64_t left = before && before->epoch == line.epoch ? static_cast<int64_t>(before->done) : -1;
       if (present == due && left < due) {
         ++exact;
-      } else if (left >= due - 1 && present > left && present <= std::max(due, left + 1 + kWaitSlack)) {
+      } else if (left >= due - 1 && present == std::max(due, left + 1)) {
         ++waited;
       } else if (wrong++ < 4) {
         env.fail("eye%d frame %d line %d presented %+lld cycles from its release time, the line before "

@@ -21,6 +21,9 @@ struct StallStream {
   int lead = 0;            // cycles from a line's deadline to its release time
   int check_ahead = 0;     // cycles from the window check to the deadline, W + 64
   uint32_t lost_beat = 0;  // black on an eye, zero on a depth stream
+  // A line that waited for the line before it starts up to this many cycles
+  // after that line's last beat, 2 on the command stream (interface.rst)
+  int wait_cycles = 1;
   // Judge a check even when a line ends or starts within a few cycles of it,
   // for tests that place an event at the check on purpose
   bool judge_close = false;

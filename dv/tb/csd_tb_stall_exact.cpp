@@ -21,11 +21,6 @@ constexpr int64_t kCheckSlack = 8;
 // cycles after it starts
 constexpr uint64_t kCountLag = 8;
 
-// interface.rst sends a line that waited as soon as the line before it has
-// left, back to back, without giving the cycle. We allow it to start up to
-// this many cycles after that line's last beat.
-constexpr int64_t kWaitCycles = 2;
-
 constexpr int kShown = 6;
 
 struct Line {
@@ -195,7 +190,7 @@ StallLoss check_stall_exact(Env& env, const StallStream& stream, const ExpectedL
     int64_t earliest = line.release, latest = line.release;
     if (previous && static_cast<int64_t>(previous->done) + 1 > line.release) {
       earliest = static_cast<int64_t>(previous->done) + 1;
-      latest = earliest + kWaitCycles - 1;
+      latest = earliest + stream.wait_cycles - 1;
       ++waited;
       longest_wait = std::max(longest_wait, present - line.release);
       widest_gap = std::max(widest_gap, present - static_cast<int64_t>(previous->done));
