@@ -689,7 +689,7 @@ Camera 0's Y/C banks fill the left half of the core and camera 1's the mirror im
 Output backpressure
 -------------------
 
-Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. The walk takes eight cycles a line, and line starts are at least *W* + 64 cycles apart. Other lines are passed at once. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
+Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes eight cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
 
@@ -715,7 +715,7 @@ A drop of the disparity stream stops the walker in the middle of its line. csd_t
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below), whose deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
 
-From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. The line control also waits while a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), but that never hands a line after its deadline. Lines start at least *W* + 64 cycles apart, so the check of line *y* comes no earlier than the deadline of line *y* - 1. The line control and the window check register their deadline compares alike, so line *y* - 1 is handed in the cycle of the check at the latest, before the emptying starts. The wait can hold back only a line whose path comes during those 13 cycles, line *y* or a later one, whose deadline is at least *W* + 64 cycles after the check.
+From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. The line control also waits while a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), but that never hands a line after its deadline. Lines start at least *W* + 64 cycles apart, so the check of line *y* comes no earlier than the deadline of line *y* - 1. The line control and the window check register their deadline compares alike, so line *y* - 1 is handed in the cycle of the check at the latest, before the emptying starts. The wait can hold back only a line whose path comes during those 13 cycles, line *y* or a later one, whose deadline is at least *W* + 64 cycles after the check. A check that comes later, after a frame closed early (``interface.rst``), is the exception, because line *y* can then be due within those 13 cycles and be handed after its deadline.
 
 A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and is held for 9 cycles, 305 cycles before its deadline (1,969 at full size, where line 6 has 240 words and is padded to the end of its second burst all the same). Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
 
