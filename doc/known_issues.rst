@@ -20,8 +20,6 @@ Failing tests
      - A frame whose last prior row is answered 4 cycles before the cut of ``aresetn`` (1 cycle before the fall) is not used as the next frame's prior, against ``interface.rst`` (Resets). Cuts 2 and 1 cycles before and at the answer behave as specified. One seed.
    * - ``top-rst_axi_prior_sof``
      - Frames that start inside ``aresetn`` use no prior at all, although the prior of the frame before was answered long before the cut, where ``interface.rst`` keeps it. A frame that starts after the reset uses its prior. One seed.
-   * - ``top-rst_axi_prior_row``
-     - The test does not yet place its cut. It times the fall of ``aresetn`` from the time prior row 0 came in the frame before, row 0 of the cut frame comes more than 600 cycles earlier than that, and the test stops before any DRAM check.
    * - ``top-depth_cut_mid_line``
      - At *W* = 96 and *P* = 310, frames cut by ``tuser[0]`` after 43, 70 and 94 pixels of their lines 17, 23 and 30 on ``csd_depth_top`` lose no line, but line 0 of the whole frame after each cut leaves as a late line, and ``tuser[1]`` stays set on the rest of that frame.
    * - ``top-cut_twice``, ``top-depth_cut_twice``
@@ -30,6 +28,12 @@ Failing tests
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, give lines of the first frame at the width of the third (32 pixels, 2 command words), leave the 18 lines of the second and the whole 64 x 32 frame after the third late, and fire the ``csd_path`` checker's assertions that a lane's path leaves the *W* by *W* square and does not end at (*W* - 1, *W* - 1). The depth build also asserts that path flags were not fetched in time. The frame-period rule is not kept here either.
    * - ``top-cut_stop``, ``top-depth_cut_stop``
      - Frames that stop after 17, 24 and 31 lines, with the next frame at its usual time, send every line from line 2 on as a late line (66 per stream), where ``design.rst`` (errors and overruns) has every line equal to the model.
+   * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
+     - A next ``tuser[0]`` 60 to 64 pixels before the end of a line without ``tlast`` overflows the skids and drops the next frame whole with one overrun, where ``interface.rst`` (Input errors) allows up to 64 missing pixels. At 50 missing the next frame starts.
+   * - ``top-dram_err_same_cycle``, ``top-depth_dram_err_same_cycle``
+     - A DRAM read error and an error write response in the same cycle count one ``CNT_DRAM_ERR``. One cycle apart both count. On ``csd_depth_top`` the write responses tested are those of map lines.
+   * - ``top-prior_late_write``
+     - Prior rows that a frame does not read, because the frame before's write of the row is still unanswered at the fetch, have no prior in either matcher but count no ``CNT_LATE_PRIOR``. The stages match the model with those rows without prior.
 
 Targets
 -------
