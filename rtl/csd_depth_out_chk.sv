@@ -50,6 +50,8 @@ module csd_depth_out_chk
     input logic [1:0][           OWED_W-1:0] owed,
     input logic [1:0][                  3:0] lost,
     input logic [1:0]                        drop_start,
+    input logic [1:0]                        drop_more,
+    input logic [1:0]                        start_held,
     input logic                              late_line
 );
 
@@ -200,6 +202,12 @@ module csd_depth_out_chk
   cov_depth_out_late_line :
   cover property (@(posedge clk) disable iff (!rst_n) late_line);
 
+  // Window check edges
+  cov_depth_out_drop_more :
+  cover property (@(posedge clk) disable iff (!rst_n) |drop_more);
+  cov_depth_out_start_held :
+  cover property (@(posedge clk) disable iff (!rst_n) |start_held);
+
 endmodule
 
 bind csd_depth_out csd_depth_out_chk u_csd_depth_out_chk (
@@ -232,5 +240,7 @@ bind csd_depth_out csd_depth_out_chk u_csd_depth_out_chk (
     .owed            ({owed_q[1], owed_q[0]}),
     .lost            (lost),
     .drop_start      (drop_start),
+    .drop_more       (drop_more),
+    .start_held      ({u_cmd_rel.start_held, u_disp_rel.start_held}),
     .late_line       (evt_q.late_line)
 );

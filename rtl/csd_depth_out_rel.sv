@@ -56,6 +56,7 @@ module csd_depth_out_rel
   logic              bad_q;
   logic [    XW-1:0] count_q;
   logic              take;
+  logic              can_start;
   logic              start;
   logic              load;
   logic              load_last;
@@ -69,6 +70,10 @@ module csd_depth_out_rel
   logic              head_upto_q;
   logic              head_after_q;
   logic              chk_hold;
+  // Checker only
+  // verilator lint_off UNUSEDSIGNAL
+  logic              start_held;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Line finished after a drop
   logic              tail_q;
@@ -114,7 +119,9 @@ module csd_depth_out_rel
   // In a line finished after a drop, keep_q beats still come from the source and
   // the rest are zero.
   assign take = !tvalid_q || rel_tready;
-  assign start = !active_q && rel_ready_q && src_rel_valid && take && !rel_top_busy && !chk_hold;
+  assign can_start = !active_q && rel_ready_q && src_rel_valid && take && !rel_top_busy;
+  assign start = can_start && !chk_hold;
+  assign start_held = can_start && chk_hold;
   assign load = active_q && src_rel_valid && take && !tail_q && !top_rel_hold;
   assign tail_load = active_q && tail_q && !arm_q && take && !top_rel_hold
                   && ((keep_q == '0) || src_rel_valid);
