@@ -20,18 +20,8 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-depth_window_start``
-     - A depth stream whose held line 13 ends one cycle after the check of line 18 still sends line 14, which it presents two cycles after the check, where ``interface.rst`` (Output backpressure) drops lines 14 to 31. Two and three cycles after the check the lines are dropped as specified. W = 64 at the least line period, one seed.
-   * - ``top-depth_window_second``
-     - A command stream that is still finishing line 1 of a frame cut after 8 lines at the check of line 0 of the next frame sends that frame whole instead of dropping it, 1 to 20 cycles after the check.
-   * - ``top-frame_done_cut``
-     - A frame closed early by a skid overflow, whose last line leaves before the next frame starts, raises no FRAME_DONE on ``csd_top``. ``top-depth_frame_done_cut`` passes on the same stimulus.
    * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
      - csd_in starts the next frame after each cut 50, 64, 62 and 60 pixels short with no overrun. The tests still fail further down, as ``top-cut_mid_line`` and ``top-depth_cut_mid_line`` do: on ``csd_top`` the cut in line 22 loses that line and the next frame on both eyes, and on ``csd_depth_top`` line 0 of the frame after each cut leaves late.
-   * - ``top-cut_min_period``, ``top-depth_cut_min_period``
-     - At *W* = 64 and the least line period of the test build (*P* = 206), a frame cut by ``tuser[0]`` after 54 pixels of its line 18 loses its last lines and the whole next frame, on both eyes of ``csd_top`` (``CNT_OVERRUN`` 68) and on ``disp`` of ``csd_depth_top`` (``CNT_OVERRUN`` 33), although every sink is ready. The watchdog stops both runs there, so the cuts after 23, 27 and 31 lines have not run. The frame closed by missing lines after 17 lines and followed at once by the next passes at this period in the test build. ``csd_depth_top`` stops the same way at *W* = 96 and *P* = 310 on a frame cut by ``tuser[0]`` in its line 18 (19 lines), with disp line 18 never sent, in runs outside the make targets, after 42 pixels both before and after the interval slots of csd_path alternated across frames, and after 43 pixels after it.
-   * - ``top-cut_mid_line``
-     - At *W* = 96 and *P* = 310, the least line period for that width in the test build, a frame cut by ``tuser[0]`` after 94 pixels of its line 30 loses that line and the whole next frame on both eyes (``CNT_OVERRUN`` 68). The cuts in lines 17 and 23 pass.
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
 
@@ -153,11 +143,13 @@ Weaknesses
    * - late reports of an eye
      - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). No top-level test reaches them, so ``dv/known_failures.txt`` lists the three as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
    * - output backpressure
-     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. ``interface.rst`` sends a line that waited as soon as the line before it has left without giving the cycle, and the checker allows two cycles, which the command stream takes (``top-depth_stall_hold``).
+     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
+   * - window checks after a frame closed early
+     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way. The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
    * - ``csd_synth`` drop case
-     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` has the same check timing, and whether it can start a line after a check in the way that ``csd_synth`` did before its fix was not looked at.
+     - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
      - Within its window an eye can still be fetching camera line *z* at the check of line *z* + 8, which at an ``OUT_DELAY`` of 48 *P* or more comes after line *z* + 52 has overwritten it in the Y/C ring, so csd_lbuf counts an overrun and the eye sends the pixels of the missed words black with ``tuser[1]`` from the first of them to the end of the frame (``interface.rst``, output backpressure). Only ``top-eye_ring_overrun`` reaches it, at 49 *P* with a hold of 4.25 *P* from the release time of line 12, on one scene and one seed. It accepts lost pixels in lines 12 to 14 only and 1 to 3 ring overruns, and in its run eye 0 has ``tuser[1]`` from pixel 35 of line 12 and 194 black pixels in lines 12 to 14, the ring counts 2, and eye 1 equals the model. The harness accepts a rise of ``tuser[1]`` inside a line only on eye 0 of this test, and ``make test-synth`` ties the miss flag low, so the eye's handling of a miss is run only here (``make test-csd_lbuf`` checks the flag on every word it reads).
    * - ``csd_synth`` overrun count

@@ -181,10 +181,18 @@ module csd_depth_out
   // Window check
   logic            [                   QP_W-1:0]             chk_ptr;
   logic            [                   QA_W-1:0]             chk_slot;
+  logic            [                   QP_W-1:0]             chk_need_ptr;
+  logic            [                   QA_W-1:0]             chk_need_slot;
+  logic                                                      chk_now;
+  logic                                                      chk_next;
+  logic            [                 LSEQ_W-1:0]             chk_seq;
 
   // Drops
   logic            [                STREAMS-1:0]             drop_q;
   logic            [                STREAMS-1:0]             drop_start;
+  logic            [                STREAMS-1:0]             drop_more;
+  logic            [                STREAMS-1:0]             drop_new;
+  logic            [                STREAMS-1:0]             drop_extend;
   logic            [                STREAMS-1:0]             abort_q;
   logic            [                STREAMS-1:0]             passed_q;
   logic            [                   QP_W-1:0]             drop_ptr_q         [    STREAMS];
@@ -446,6 +454,7 @@ module csd_depth_out
 
   assign disp_rel_d = '{
           release_m2: release_q - TS_W'(2),
+          seq: line_q.seq,
           beats: width_q,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
@@ -453,6 +462,7 @@ module csd_depth_out
 
   assign cmd_rel_d = '{
           release_m2: release_q - TS_W'(2),
+          seq: line_q.seq,
           beats: width_q >> 4,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
@@ -574,6 +584,9 @@ module csd_depth_out
       .in_all_now       (in_all_now),
       .top_rel_abort    (abort_q[S_DISP]),
       .top_rel_hold     (flush[S_DISP]),
+      .top_rel_chk_now  (chk_now),
+      .top_rel_chk_next (chk_next),
+      .top_rel_chk_seq  (chk_seq),
       .src_rel_count    (disp_count),
       .rel_src_flush    (src_flush[S_DISP]),
       .rel_top_busy     (rel_busy[S_DISP]),
@@ -624,6 +637,9 @@ module csd_depth_out
       .in_all_now       (in_all_now),
       .top_rel_abort    (abort_q[S_CMD]),
       .top_rel_hold     (flush[S_CMD]),
+      .top_rel_chk_now  (chk_now),
+      .top_rel_chk_next (chk_next),
+      .top_rel_chk_seq  (chk_seq),
       .src_rel_count    (cmd_count),
       .rel_src_flush    (src_flush[S_CMD]),
       .rel_top_busy     (rel_busy[S_CMD]),
@@ -646,43 +662,58 @@ module csd_depth_out
 
   // Window check
   assign chk_slot = chk_ptr[QA_W-1:0];
+  assign chk_need_slot = chk_need_ptr[QA_W-1:0];
 
   csd_depth_out_window #(
       .QP_W   (QP_W),
       .STREAMS(STREAMS)
   ) u_window (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_all_params    (csr_all_params),
-      .in_all_now        (in_all_now),
-      .queue_win_wr_ptr  (wr_ptr_q),
-      .queue_win_rt_ptr  (rt_ptr_q),
-      .queue_win_retire  (retire),
-      .win_queue_ptr     (chk_ptr),
-      .queue_win_frame   (queue_meta_q[chk_slot].frame),
-      .queue_win_seq     (queue_meta_q[chk_slot].seq),
-      .queue_win_ts      (queue_meta_q[chk_slot].ts),
-      .queue_win_back    (queue_back_q[chk_slot]),
-      .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
-      .top_win_tail      (rel_tail),
-      .top_win_tail_seq  (tail_seq_q),
-      .top_win_drop      (drop_q),
-      .win_top_drop_start(drop_start)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .csr_all_params      (csr_all_params),
+      .in_all_now          (in_all_now),
+      .queue_win_wr_ptr    (wr_ptr_q),
+      .queue_win_rt_ptr    (rt_ptr_q),
+      .queue_win_retire    (retire),
+      .win_queue_ptr       (chk_ptr),
+      .queue_win_frame     (queue_meta_q[chk_slot].frame),
+      .queue_win_seq       (queue_meta_q[chk_slot].seq),
+      .queue_win_ts        (queue_meta_q[chk_slot].ts),
+      .queue_win_back      (queue_back_q[chk_slot]),
+      .win_queue_need_ptr  (chk_need_ptr),
+      .queue_win_need_frame(queue_meta_q[chk_need_slot].frame),
+      .queue_win_need_ts   (queue_meta_q[chk_need_slot].ts),
+      .top_win_done_ptr    ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
+      .top_win_tail        (rel_tail),
+      .top_win_tail_seq    (tail_seq_q),
+      .top_win_drop        (drop_q),
+      .win_top_drop_start  (drop_start),
+      .win_top_drop_more   (drop_more),
+      .win_top_chk_now     (chk_now),
+      .win_top_chk_next    (chk_next),
+      .win_top_chk_seq     (chk_seq)
   );
 
   // Drops
   // A dropping stream gives up every line it has been handed, finishing only the
-  // one it is sending, and its stages are emptied for ABORT_CYCLES.
+  // one it is sending, and its stages are emptied for ABORT_CYCLES. A stream
+  // found outside again while it still drops the frame before, which the line
+  // control ends only at the next line 0, drops on to the line 0 after the newly
+  // checked line. If that first line 0 is handed in the same cycle, the stream
+  // starts a new drop, which gives it up again. A line still being finished
+  // keeps its seq for the tail test.
   for (genvar s = 0; s < STREAMS; s++) begin : g_drop
     logic [QP_W-1:0] ahead;
 
     assign ahead = ctl_next - chk_ptr;
+    assign drop_new[s] = drop_start[s] || (drop_more[s] && issue && drop_end[s]);
+    assign drop_extend[s] = drop_more[s] && !(issue && drop_end[s]);
     assign flush[s] = abort_q[s] || (abort_cnt_q[s] != '0);
     assign held_off[s] = drop_q[s] || flush[s] || rel_busy[s];
 
     always_comb begin
       done_now[s] = done_ptr_q[s];
-      if (drop_start[s]) begin
+      if (drop_new[s]) begin
         done_now[s] = ctl_next;
       end else if (skip[s] || (line_done[s] && !drop_q[s])) begin
         done_now[s] = done_ptr_q[s] + 1'b1;
@@ -698,17 +729,19 @@ module csd_depth_out
         drop_ptr_q[s] <= '0;
         tail_seq_q[s] <= '0;
       end else begin
-        abort_q[s] <= drop_start[s];
+        abort_q[s] <= drop_new[s];
         if (abort_q[s]) begin
           abort_cnt_q[s] <= ($clog2(ABORT_CYCLES + 1))'(ABORT_CYCLES);
         end else if (abort_cnt_q[s] != '0) begin
           abort_cnt_q[s] <= abort_cnt_q[s] - 1'b1;
         end
-        if (drop_start[s]) begin
+        if (drop_new[s] && !rel_tail[s]) begin
+          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
+        end
+        if (drop_new[s] || drop_extend[s]) begin
           drop_q[s] <= 1'b1;
           drop_ptr_q[s] <= chk_ptr;
           passed_q[s] <= (ahead != '0) && !ahead[QP_W-1];
-          tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
         end else if (issue && drop_end[s]) begin
           drop_q[s] <= 1'b0;
         end else if (skip[s] && (ctl_ptr_q == drop_ptr_q[s])) begin
@@ -849,6 +882,6 @@ module csd_depth_out
   assign depth_csr_evt = evt_q;
 
   assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
-                       cmd_top_done_desc, need_old.seq, need_old.valid};
+                       cmd_top_done_desc, need_old.seq, need_old.valid, chk_need_ptr[QA_W]};
 
 endmodule

@@ -1,10 +1,11 @@
 // Output window check of csd_depth_out.
 // A pointer walks the line queue in order. For the first line of each path
 // interval it forms the check time from the timestamp and the frame's OUT_DELAY,
-// less the lead W / 2 + LEAD_BASE and W + 64 cycles, and waits for it. A stream
-// is then outside its window when too many lines before the line are unfinished,
-// or when a line it is still finishing from an earlier drop lies at or before
-// the last line that must be done.
+// less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the last
+// line that must be done can have left on a ready sink, and waits for it. A
+// stream is then outside its window when too many lines before the line are
+// unfinished, or when a line it is still finishing from an earlier drop lies at
+// or before the last line that must be done.
 
 module csd_depth_out_window
   import csd_pkg::*;
@@ -28,18 +29,32 @@ module csd_depth_out_window
     input  logic [  TS_W-1:0] queue_win_ts,
     input  logic [BACK_W-1:0] queue_win_back,
 
+    // Last line that must be finished
+    output logic [QP_W-1:0] win_queue_need_ptr,
+    input  logic            queue_win_need_frame,
+    input  logic [TS_W-1:0] queue_win_need_ts,
+
     // Streams
     input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
     input  logic [STREAMS-1:0]             top_win_tail,
     input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_tail_seq,
     input  logic [STREAMS-1:0]             top_win_drop,
-    output logic [STREAMS-1:0]             win_top_drop_start
+    output logic [STREAMS-1:0]             win_top_drop_start,
+    output logic [STREAMS-1:0]             win_top_drop_more,
+
+    // Check cycle ahead
+    output logic              win_top_chk_now,
+    output logic              win_top_chk_next,
+    output logic [LSEQ_W-1:0] win_top_chk_seq
 );
 
   typedef enum logic [2:0] {
     CHK_IDLE,
     CHK_RELEASE,
     CHK_DEADLINE,
+    CHK_NEED,
+    CHK_DUE,
+    CHK_PICK,
     CHK_SETTLE,
     CHK_WAIT
   } chk_state_e;
@@ -54,6 +69,18 @@ module csd_depth_out_window
   logic       [  TS_W-1:0] lead_q;
   logic       [  TS_W-1:0] release_q;
   logic       [  TS_W-1:0] deadline_q;
+  logic       [  QP_W-1:0] need_ptr_q;
+  logic       [  QP_W-1:0] need_age;
+  logic                    need_live_q;
+  logic       [  TS_W-1:0] need_ts_q;
+  logic       [ DLY_W-1:0] need_delay_q;
+  logic       [  TS_W-1:0] need_span_q;
+  logic       [  TS_W-1:0] need_release_q;
+  logic       [  TS_W-1:0] need_due_q;
+  logic       [  TS_W-1:0] due_diff;
+  logic       [  TS_W-1:0] time_q;
+  logic                    now_q;
+  logic                    next_q;
   logic       [  TS_W-1:0] diff;
   logic                    dead_q;
   logic                    fire;
@@ -61,20 +88,28 @@ module csd_depth_out_window
   logic       [LSEQ_W-1:0] need_seq;
   logic       [    XW-1:0] width;
   logic       [ DLY_W-1:0] delay;
+  logic       [    XW-1:0] need_width;
+  logic       [ DLY_W-1:0] need_delay;
 
   // A line that retires before its check was dropped on both streams
-  assign skip  = queue_win_retire && (queue_win_rt_ptr == ptr_q);
-  assign fire  = (state_q == CHK_WAIT) && (dead_q || (back_q == '0)) && !skip;
-  assign diff  = in_all_now - deadline_q;
+  assign skip = queue_win_retire && (queue_win_rt_ptr == ptr_q);
+  assign fire = (state_q == CHK_WAIT) && (dead_q || (back_q == '0)) && !skip;
+  assign diff = in_all_now - time_q;
   assign width = queue_win_frame ? csr_all_params[1].width : csr_all_params[0].width;
   assign delay = queue_win_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
+  assign need_width = queue_win_need_frame ? csr_all_params[1].width : csr_all_params[0].width;
+  assign need_delay = queue_win_need_frame ? csr_all_params[1].out_delay
+                                           : csr_all_params[0].out_delay;
 
   always_comb begin
     state_d = state_q;
     case (state_q)
       CHK_IDLE: state_d = (ptr_q != queue_win_wr_ptr) ? CHK_RELEASE : CHK_IDLE;
       CHK_RELEASE: state_d = CHK_DEADLINE;
-      CHK_DEADLINE: state_d = CHK_SETTLE;
+      CHK_DEADLINE: state_d = CHK_NEED;
+      CHK_NEED: state_d = CHK_DUE;
+      CHK_DUE: state_d = CHK_PICK;
+      CHK_PICK: state_d = CHK_SETTLE;
       CHK_SETTLE: state_d = CHK_WAIT;
       CHK_WAIT: state_d = fire ? CHK_IDLE : CHK_WAIT;
       default: state_d = CHK_IDLE;
@@ -84,14 +119,22 @@ module csd_depth_out_window
     end
   end
 
+  // The drop reaches the release stage of a stream two cycles after the check
+  // cycle, so the stream is told of the check cycle a cycle ahead and starts no
+  // line there that the check could drop (csd_depth_out_rel).
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= CHK_IDLE;
       ptr_q   <= '0;
       dead_q  <= 1'b0;
+      now_q   <= 1'b0;
+      next_q  <= 1'b0;
     end else begin
       state_q <= state_d;
-      dead_q  <= !diff[TS_W-1];
+      dead_q <= !diff[TS_W-1];
+      now_q   <= ((state_q == CHK_SETTLE) || ((state_q == CHK_WAIT) && !fire))
+               && (back_q != '0) && (in_all_now + 1'b1 == time_q);
+      next_q <= now_q;
       if (fire || skip) begin
         ptr_q <= ptr_q + 1'b1;
       end
@@ -109,18 +152,41 @@ module csd_depth_out_window
         lead_q  <= TS_W'(width >> 1) + TS_W'(width) + TS_W'(LEAD_BASE + 64);
       end
       CHK_RELEASE: begin
-        release_q <= ts_q + TS_W'(delay_q);
-        need_seq  <= seq_q - LSEQ_W'(back_q);
+        release_q  <= ts_q + TS_W'(delay_q);
+        need_seq   <= seq_q - LSEQ_W'(back_q);
+        need_ptr_q <= ptr_q - QP_W'(back_q);
       end
       CHK_DEADLINE: begin
-        deadline_q <= release_q - lead_q;
+        deadline_q   <= release_q - lead_q;
+        need_live_q  <= !need_age[QP_W-1];
+        need_ts_q    <= queue_win_need_ts;
+        need_delay_q <= need_delay;
+        need_span_q  <= TS_W'(need_width) - 1'b1;
+      end
+      CHK_NEED: begin
+        need_release_q <= need_ts_q + TS_W'(need_delay_q);
+      end
+      CHK_DUE: begin
+        need_due_q <= need_release_q + need_span_q;
+      end
+      CHK_PICK: begin
+        time_q <= (need_live_q && !due_diff[TS_W-1]) ? need_due_q : deadline_q;
       end
       default: begin
       end
     endcase
   end
 
+  // The check never comes before the last line that must be finished can have
+  // left on a ready sink. A line that has retired is finished on both streams.
+  assign need_age = need_ptr_q - queue_win_rt_ptr;
+  assign due_diff = need_due_q - deadline_q;
+
   assign win_queue_ptr = ptr_q;
+  assign win_queue_need_ptr = need_ptr_q;
+  assign win_top_chk_now = now_q;
+  assign win_top_chk_next = next_q;
+  assign win_top_chk_seq = need_seq;
 
   // Streams outside their window
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
@@ -133,6 +199,7 @@ module csd_depth_out_window
     assign outside = (back_q != '0) && ((!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
                   || (top_win_tail[s] && !tail_diff[LSEQ_W-1]));
     assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
+    assign win_top_drop_more[s] = fire && outside && top_win_drop[s];
   end
 
 endmodule
