@@ -426,3 +426,83 @@ Found by tests
      - low
      - csd_csr has a ``HAS_MAP`` parameter, set by each top, and keeps map enable at 0 without the map. The line period is copied into a presetn-domain register when csd_in reports a new measurement outside a pipeline reset, and the delay limit and ``DELAY_OVER`` are computed from that copy. ``FRAME_COUNT`` and the gate of ``STATUS`` bit 1 sit in the presetn domain and restart on the pipeline's quiesce
      - ``top-reg_access``, ``top-reg_measured``, ``top-depth_reg_measured``, ``test-csd_csr`` (both values of ``HAS_MAP``)
+
+Frames closed early, output windows and counters
+------------------------------------------------
+
+The rules for frames closed early, the output window, the prior store and the error counters were reviewed from the documents alone against concrete port-level cases, and each case was then written as a top-level test before the RTL was changed. The failing case is the one the test drives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 32 25
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - a frame cut by ``tuser[0]`` in its line 18 at *W* = 64 and the least line period, followed at once by the next frame, every sink ready. The check of the next frame's line 0 needed line 17, which had not been released yet, so both eyes dropped lines 17 and 18 and the whole next frame (68 overruns)
+     - high
+     - the window check of both output units waits, if that is later, until the last line it needs could have left on a ready sink, and a line that has already retired sets no limit (``interface.rst``, output backpressure)
+     - ``top-cut_min_period``, ``top-cut_mid_line``, ``top-depth_cut_min_period``
+   * - 2
+     - a frame closed after 30 lines, one of 4 lines and a whole frame, each at once after the one before. The third frame took the base state of the first, which had the same parity, so lines of the first frame left late or with paths from the third frame's slots
+     - high
+     - csd_path keeps the base state of up to four frames in a queue in frame order and stores each frame's width with its frame end. ``interface.rst`` (frames closed early in a row) gives the spacing limit and asks for one configuration across such frames, because the output units still take one parameter set per parity
+     - ``top-cut_twice``, ``top-depth_cut_twice``. Frames of different sizes are not handled, and ``top-cut_twice_sizes`` and ``top-depth_cut_twice_sizes`` fail (``known_issues.rst``)
+   * - 3
+     - ``csd_depth_top`` with a frame cut by ``tuser[0]`` after 43 pixels of its line 17 at *W* = 96. The next frame's line 0 reached its deadline before csd_path had let go of the cut frame, so it left as a late line and ``tuser[1]`` stayed set on the whole frame
+     - medium
+     - the interval buffer slots are used in turn across frames, and csd_path reports the next frame's first interval beside the held frame (``path_synth_next``)
+     - ``top-depth_cut_mid_line``
+   * - 4
+     - the cameras stop after line 20 of a 32-line frame and the next ``tuser[0]`` comes a frame period later. The matchers waited for block-row 1 until then, and every line from line 2 on left late
+     - high
+     - csd_in ends a frame when no left line has started for ``OUT_DELAY`` / 16 cycles after the last left line start, and lines that come later are extra lines (``interface.rst``, input errors)
+     - ``top-cut_stop``, ``top-depth_cut_stop``, ``test-csd_in``
+   * - 5
+     - a ``tuser[0]`` 60 to 64 pixels before the end of a line. The new frame's first pixel waited in the skid for the black completion and five more cycles, so the skids overflowed and the new frame was dropped
+     - medium
+     - the aligner forms the first black pair in the cycle in which it finds the ``tuser[0]``, and each skid has spare entries that only the cycles of the frame close may use
+     - ``test-csd_in`` (64 and 65 missing pixels at four skews). ``top-in_sof_skid_limit`` and ``top-depth_in_sof_skid_limit`` still fail (``known_issues.rst``)
+   * - 6
+     - a depth stream held so that its line 13 ends one cycle after the check of line 18. The drop reached the release stage two cycles after the check, so line 14 was sent
+     - medium
+     - the window tells both release stages of the check cycle one cycle ahead, as csd_synth does for its eyes
+     - ``top-depth_window_start``
+   * - 7
+     - a command stream still finishing line 1 of a frame of late lines at the check of the next frame's line 0. A drop already running hid the new finding, and the next frame was sent whole
+     - medium
+     - a check that finds the stream outside while it drops extends the drop to the next line 0 after the checked line
+     - ``top-depth_window_second``
+   * - 8
+     - a frame closed by a skid overflow whose last line had left both eyes before the next frame's line 0 reached the line queue. csd_synth never marked that line as last, so FRAME_DONE did not come
+     - low
+     - csd_synth counts the frame end at once when the cut frame's last line has already retired, as csd_depth_out does
+     - ``top-frame_done_cut``, ``top-depth_frame_done_cut``
+   * - 9
+     - a frame that starts while ``aresetn`` is low, after the frame before had its last prior row answered long before the cut. csd_tstore decided prior use at the start of frame from the AXI quiesce, so the frame used no prior at all
+     - medium
+     - the prior decision no longer looks at the AXI reset. Rows that fall due during the reset are not read and count nothing
+     - ``top-rst_axi_prior_sof``, ``top-rst_axi_prior_sweep``, ``top-rst_axi_prior_row``
+   * - 10
+     - DRAM answers each prior write 46 to 58 line periods after its burst. The rows whose write was still open at their fetch had no prior and counted no ``late_prior``
+     - low
+     - such a row is stored as skipped and counts one ``late_prior`` when a matcher asks for it
+     - ``top-prior_late_write``, ``test-csd_tstore``
+   * - 11
+     - a prior read error and a write error response in the same cycle counted one ``CNT_DRAM_ERR``
+     - low
+     - write response errors, of the prior and of the map, reach csd_csr as an event source of their own
+     - ``top-dram_err_same_cycle``, ``top-depth_dram_err_same_cycle``, ``test-csd_tstore``
+   * - 12
+     - a textured box over a textured background, and a tiled wall. The fill drew a ramp marked valid across the depth edge, and the first fine rows of the box took the background's disparity
+     - medium
+     - the fill, the median and the fusion clear the valid flag across depth edges, long gaps, empty rows and left occlusions (``design.rst``, dense fields). The local matching of an object's first fine rows is unchanged
+     - ``make accuracy``, ``top-scene_box``, ``top-scene_tiles``. ``top-scene_box_aligned`` and ``top-scene_tiled_wall`` still miss the valid target (``known_issues.rst``)
+   * - 13
+     - the full-size throughput and latency figures came from frames of 128 lines, so rows 128 to 1,439 of the product build had never run
+     - medium
+     - a full-size run of four 1,440-line frames at the least blanking
+     - ``make top-full-height``

@@ -20,8 +20,6 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-in_sof_skid_limit``, ``top-depth_in_sof_skid_limit``
-     - csd_in starts the next frame after each cut 50, 64, 62 and 60 pixels short with no overrun. The tests still fail further down, as ``top-cut_mid_line`` and ``top-depth_cut_mid_line`` do: on ``csd_top`` the cut in line 22 loses that line and the next frame on both eyes, and on ``csd_depth_top`` line 0 of the frame after each cut leaves late.
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
 
