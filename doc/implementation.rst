@@ -69,15 +69,15 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - setup WS (ps)
      - RTL
    * - csd_in
-     - 21,226
-     - 4,360
+     - 22,288
+     - 4,598
      - 0
-     - +1136.8
+     - +1136.6
      - current
-     - 21,009
-     - 4,334
+     - 22,199
+     - 4,572
      - 0
-     - +1199.8
+     - +1199.5
      - current
    * - csd_lbuf
      - 111,089
@@ -124,70 +124,70 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - +548.9
      - current
    * - csd_dense
-     - 52,029
-     - 5,976
+     - 52,128
+     - 5,981
      - 1,916,928
-     - +322.0
+     - +396.6
      - current
-     - 30,754
-     - 3,350
+     - 30,681
+     - 3,355
      - 548,864
-     - +503.1
+     - +520.6
      - current
    * - csd_tstore
-     - 24,921
+     - 25,287
      - 4,314
      - 74,368
-     - +377.3
+     - +344.4
      - current
-     - 22,059
+     - 22,192
      - 3,703
      - 74,368
-     - +481.5
+     - +410.5
      - current
    * - csd_path
-     - 23,375
-     - 3,554
+     - 23,561
+     - 3,656
      - 294,912
-     - +731.0
+     - +720.6
      - current
-     - 11,965
-     - 1,780
+     - 12,520
+     - 1,868
      - 114,688
-     - +782.5
+     - +796.7
      - current
    * - csd_synth
-     - 73,959
-     - 12,914
+     - 77,277
+     - 13,241
      - 65,536
-     - +855.8
-     - 04b9d3a
-     - 73,780
-     - 12,765
+     - +740.9
+     - current
+     - 75,867
+     - 12,957
      - 32,768
-     - +712.3
+     - +710.7
      - current
    * - csd_csr
-     - 10,987
-     - 1,933
+     - 11,822
+     - 1,981
      - 0
-     - +585.4
+     - +879.0
      - current
-     - 10,809
-     - 1,923
+     - 11,762
+     - 1,971
      - 0
-     - +575.1
+     - +896.0
      - current
    * - csd_depth_out
-     - 26,446
-     - 4,420
+     - 30,113
+     - 4,859
      - 24,576
-     - +1008.4
+     - +833.4
      - current
-     - 25,553
-     - 4,252
+     - 29,278
+     - 4,690
      - 24,576
-     - +1008.4
+     - +872.2
      - current
    * - ``csd_top`` whole
      - not run

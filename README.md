@@ -91,7 +91,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036 | `make test-gmatch-full` | 2c1fc1e |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +322.0 ps at full size (`csd_dense`) and +481.5 ps at the layout size (`csd_tstore`). `csd_synth` at full size was measured before its last change (+855.8 ps at 04b9d3a), and every unit before the last change of `csd_dense`, whose flags of the dense fields changed after these runs | `make synth`, `make synth SYN_SIZE=layout` | 294d88a and earlier |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +344.4 ps at full size and +410.5 ps at the layout size (both `csd_tstore`) | `make synth`, `make synth SYN_SIZE=layout` | current |
 | the same for the tops whole | +465.2 ps (`csd_top`), +765.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 294d88a and earlier |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
 | line and branch coverage at least 90% | 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | 294d88a and earlier |
