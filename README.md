@@ -102,7 +102,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | mutation testing | 29 of 30 faults killed, one waived with its reason, in a run of `make mutants` alone after the table's rows were moved to their new lines | `make mutants` | 294d88a and earlier |
 | one CI run within half an hour | not met, 67.8 minutes on 8 cores beside layout runs at low priority (54.7 of them in `make test`). The run failed on `make mutants`, whose table had 15 rows on moved lines and was corrected after it (`doc/implementation.rst`) | `bash .ci/run` | 14b12f8 |
 
-Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run: 04b9d3a differs from the current RTL in `csd_in` (one output added), `csd_csr`, `csd_path`, `csd_synth` and `csd_dense`, and 294d88a in `csd_dense` (flags of the dense fields), and the other units are unchanged.
+Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run. 04b9d3a and 294d88a differ from the current RTL in `csd_in`, `csd_csr`, `csd_tstore`, `csd_dense`, `csd_path`, `csd_synth` and `csd_depth_out`, and "current" marks blocks whose RTL has not changed since their run.
 
 | block | cells | macros | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | route DRC | state | RTL |
 |---|---|---|---|---|---|---|---|---|---|
@@ -113,7 +113,7 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_synth_eye | 40,827 | 1 | | 45.4% | +442.7 | +40.0 | | global routing passed, not routed | 04b9d3a |
 | csd_interest | 11,257 | 0 | 1,478 | 43.4% | +698.4 / +1204.9 | +75.1 / +35.8 | 0 | pass | current |
 | csd_csr | 16,595 | 0 | | 50.1% | +586.3 | +40.3 | | global routing passed, not routed | 04b9d3a |
-| csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | current |
+| csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | 294d88a |
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
 | csd_gmatch | 61,031 | 34 | | 52.1% | +390.0 | +25.4 | | global routing passed, not routed, above the 40,000-cell aim | current |
