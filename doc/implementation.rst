@@ -12,7 +12,7 @@ We run every test on the coverage builds because a test there takes two to three
 
 ``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below used this queue on a fresh clone, so it ran the tests in the order of the makefile.
 
-One run at 14b12f8 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while layout runs took what the run left at the lowest priority:
+One run at 972ddc2 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while a synthesis run and ``make top-full-height`` took up to four cores at a lower priority:
 
 .. list-table::
    :header-rows: 1
@@ -21,28 +21,26 @@ One run at 14b12f8 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - wall time
      - result
    * - ``make lint``
-     - 118 s
+     - 52 s
      - pass
    * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, the top-level tests of both tops)
-     - 54.7 min
-     - pass, 113 of 117 passed and the four that failed are listed in ``dv/known_failures.txt``
+     - 17.9 min
+     - pass, 134 passed and the five that failed are listed in ``dv/known_failures.txt``
    * - ``make coverage``
-     - 13 s
-     - pass, 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, and 72 of 75 cover points hit with the other three listed
+     - 5 s
+     - pass, 98.3% of line points (1,182 of 1,203) and 98.3% of branch points (2,000 of 2,034), every unit at 93.2% or more, and 77 of 79 cover points hit with the other two listed
    * - ``make elab``
-     - 108 s
+     - 46 s
      - pass
    * - ``make formal`` (beside the other steps)
-     - 58.6 min
+     - 19.6 min
      - pass
    * - ``make mutants``
-     - 9.1 min
-     - fail, 14 faults killed, one waived, and the lines of 15 rows gone
+     - 5.2 min
+     - pass, 29 faults killed and one waived
    * - ``bash .ci/run``
-     - 67.8 min
-     - fail
-
-The lines of 15 mutant rows had moved, by comment edits in ``csd_lmatch`` and by the changes to ``csd_in`` and ``csd_synth``, so the runner found their old text no longer at the recorded line. Each row was moved to the line where its old text now stands, found from a line-by-line diff of the file against 04b9d3a, where every row's old text stood at its line, and ``make mutants`` was run again alone at ff1f939, where it passed in 11.9 minutes with 29 of 30 faults killed and one waived.
+     - 24.8 min
+     - pass
 
 Constraints
 -----------

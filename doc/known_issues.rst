@@ -46,8 +46,6 @@ Targets
        - ``depth_edge_wide`` at 128x64 meets on 4 of 8 (86.7% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
    * - valid share on small frames
      - The fill, median and fusion flags of ``design.rst`` (dense fields, fusion) clear the flag across depth edges, over gaps of more than 16 blocks, on empty fine rows and in left occlusions. Each of these costs valid pixels, most on frames 64 lines high, where the rows around an object's top and bottom are a large share of the frame. For example, ``box_aligned`` at 128x64 keeps 100.0% of its valid disparities within one pixel but only 70.7% of its textured pixels valid (``make accuracy``), and marking the gaps valid would bring back the ramps and borrowed rows that these rules remove.
-   * - CI time
-     - One run of ``bash .ci/run`` on a fresh clone at 14b12f8 took 67.8 minutes on the 8-core machine, beside layout runs at low priority, against the half hour that CI aims at. ``make test`` took 54.7 minutes, because the top-level tests run on the coverage builds, and ``make formal`` 58.6 minutes beside it, most of it in the AXI proof of ``csd_tstore``. The run failed on ``make mutants``, because comment edits had moved 15 of the table's lines. The table was corrected and ``make mutants`` was run again alone (``implementation.rst``).
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
@@ -139,7 +137,7 @@ Weaknesses
    * - ``csd_synth_eye`` boundary
      - ``eye_tready`` is the only port of the eye generator with logic on both sides, because the sink's ``tready`` passes through ``csd_top`` and ``csd_synth`` to the eye's output stage. A register slice would count a line finished when its last beat enters the slice rather than when it is transferred, and could hold the first beat of the next line at a drop, which breaks the output backpressure rules at the edge of a window check (``design.rst``, registered boundaries). The eye's boundary has not been through placement or timing.
    * - late reports of an eye
-     - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). No top-level test reaches them, so ``dv/known_failures.txt`` lists the three as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
+     - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). In the CI run at 972ddc2 the top-level tests reached ``cov_synth_done_at_check`` but not the other two, so ``dv/known_failures.txt`` lists those two as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
    * - output backpressure
      - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start

@@ -85,7 +85,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | target | measured | make target | RTL |
 |---|---|---|---|
 | full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.25 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | 294d88a |
-| first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | 294d88a and earlier |
+| first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
 | the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | 294d88a |
 | at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (92.5% within one pixel, 75.9% valid), `tiled_wall` (92.8%, 70.2%) and `box_aligned` (70.7% valid), at 256x64 by `slanted_planes` (94.3% within one pixel), `tiled_wall` (94.5%, 66.2%) and `box_aligned` (79.2% valid), at 256x128 by `tiled_wall` (78.7% valid) and at every size by `repeated_texture` (10.0% to 11.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
@@ -94,13 +94,13 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +344.4 ps at full size and +410.5 ps at the layout size (both `csd_tstore`) | `make synth`, `make synth SYN_SIZE=layout` | current |
 | the same for the tops whole | +465.2 ps (`csd_top`), +765.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 294d88a and earlier |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
-| line and branch coverage at least 90% | 98.2% of line points (1,167 of 1,188) and 98.3% of branch points (1,965 of 1,998), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | 294d88a and earlier |
-| every cover point of the test plan hit | 72 of 75 in `dv/tests/cover_plan.tsv`. The three corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | 294d88a and earlier |
+| line and branch coverage at least 90% | 98.3% of line points (1,182 of 1,203) and 98.3% of branch points (2,000 of 2,034), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | current |
+| every cover point of the test plan hit | 77 of 79 in `dv/tests/cover_plan.tsv`. Two corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | current |
 | netlist leaves reset with every control output known | all 11 units | `make gls-reset` | 9c0bc49 and earlier |
 | the synthesized netlist passes one top-level test | not met for the whole top. Six of the ten units as netlists (`csd_in`, `csd_interest`, `csd_dense`, `csd_path`, `csd_tstore`, `csd_csr`) pass two layout-size frames and seven (with `csd_lbuf`) one frame, and a build with all ten did not finish | `make gls-top` | 10c158b |
 | proofs | interpolator, three of seven frame-end groups of `csd_path`, `csd_tstore` AXI channels and its register file queue, unbounded | `make formal` | current |
-| mutation testing | 29 of 30 faults killed, one waived with its reason, in a run of `make mutants` alone after the table's rows were moved to their new lines | `make mutants` | 294d88a and earlier |
-| one CI run within half an hour | not met, 67.8 minutes on 8 cores beside layout runs at low priority (54.7 of them in `make test`). The run failed on `make mutants`, whose table had 15 rows on moved lines and was corrected after it (`doc/implementation.rst`) | `bash .ci/run` | 14b12f8 |
+| mutation testing | 29 of 30 faults killed, one waived with its reason | `make mutants` | current |
+| one CI run within half an hour | 24.8 minutes on 8 cores beside a synthesis run and a full-size simulation (17.9 of them in `make test`, with `make formal` beside it) | `bash .ci/run` | current |
 
 Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run. 04b9d3a and 294d88a differ from the current RTL in `csd_in`, `csd_csr`, `csd_tstore`, `csd_dense`, `csd_path`, `csd_synth` and `csd_depth_out`, and "current" marks blocks whose RTL has not changed since their run.
 
