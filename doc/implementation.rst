@@ -193,10 +193,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      -
      -
      -
-     - 521,866
-     - 78,678
+     - 526,355
+     - 79,413
      - 5,198,464
-     - +465.2
+     - +501.6
      - current
    * - ``csd_depth_top`` whole
      - not run
@@ -204,10 +204,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      -
      -
      -
-     - 466,175
-     - 66,479
+     - 470,587
+     - 67,242
      - 2,114,176
-     - +765.8
+     - +835.8
      - current
 
 The row of ``csd_lmatch`` at the layout size has the lanes' strip words in 64x28 macros, 24 of them. At the layout size the arrays of ``csd_lbuf``, ``csd_tstore``, ``csd_gmatch`` and ``csd_lmatch`` that would fall below the 4,096-bit macro threshold are banked into RAMs that map to macros. The Y/C ring of ``csd_lbuf`` is in five banks per camera, 84 macros in all, 50 of them 2048x39. The arrays of 1 kbit or more that stay in flops are listed in ``known_issues.rst`` with the reason for each.
