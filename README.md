@@ -84,9 +84,9 @@ Simulation runs use the test build unless the row says otherwise, and the target
 
 | target | measured | make target | RTL |
 |---|---|---|---|
-| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.25 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | 294d88a |
+| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.20 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | current |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
-| the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | 294d88a |
+| the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | current |
 | at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (92.5% within one pixel, 75.9% valid), `tiled_wall` (92.8%, 70.2%) and `box_aligned` (70.7% valid), at 256x64 by `slanted_planes` (94.3% within one pixel), `tiled_wall` (94.5%, 66.2%) and `box_aligned` (79.2% valid), at 256x128 by `tiled_wall` (78.7% valid) and at every size by `repeated_texture` (10.0% to 11.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036 | `make test-gmatch-full` | 2c1fc1e |
