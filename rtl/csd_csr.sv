@@ -36,14 +36,15 @@ module csd_csr
     output logic        pslverr,
 
     // Frame events and status
-    input logic                in_all_sof_valid,
-    input logic                in_all_sof_frame,
-    input logic     [TS_W-1:0] in_csr_period,
-    input logic                in_csr_period_valid,
-    input logic                interest_csr_mask_on,
-    input csd_evt_t            unit_csr_evt        [EVT_SRC],
+    input logic                  in_all_sof_valid,
+    input logic                  in_all_sof_frame,
+    input logic     [PSET_W-1:0] in_all_sof_pset,
+    input logic     [  TS_W-1:0] in_csr_period,
+    input logic                  in_csr_period_valid,
+    input logic                  interest_csr_mask_on,
+    input csd_evt_t              unit_csr_evt        [EVT_SRC],
 
-    output csd_params_t csr_all_params[2],
+    output csd_params_t csr_all_params[PSETS],
     output logic        irq
 );
 
@@ -225,7 +226,8 @@ module csd_csr
   logic                                                     mask_known_q;
 
   // Frame side
-  csd_params_t                                              params_q          [      2];
+  csd_params_t                                              params_q          [  PSETS];
+  logic        [    PSET_W-1:0]                             pset_last_q;
 
   // APB access
   // pready rises one cycle after the register reset ends, so an access that started
@@ -545,11 +547,11 @@ module csd_csr
   // A copy while the registers are in reset repeats the previous frame's set.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      params_q[0] <= cfg_to_params(CFG_RESET);
-      params_q[1] <= cfg_to_params(CFG_RESET);
+      params_q <= '{default: cfg_to_params(CFG_RESET)};
+      pset_last_q <= '0;
     end else if (in_all_sof_valid && !pipe_quiesce) begin
-      params_q[in_all_sof_frame] <= reg_quiesce ? params_q[!in_all_sof_frame] :
-          cfg_to_params(cfg_q);
+      params_q[in_all_sof_pset] <= reg_quiesce ? params_q[pset_last_q] : cfg_to_params(cfg_q);
+      pset_last_q <= in_all_sof_pset;
     end
   end
 

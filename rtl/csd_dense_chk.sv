@@ -10,7 +10,7 @@ module csd_dense_chk
 ) (
     input logic        clk,
     input logic        rst_n,
-    input csd_params_t csr_all_params[2],
+    input csd_params_t csr_all_params[PSETS],
 
     // Sparse rows under the free mark
     input logic                         lmatch_dense_sparse_valid,

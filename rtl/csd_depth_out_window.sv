@@ -16,7 +16,7 @@ module csd_depth_out_window
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input csd_params_t            csr_all_params[2],
+    input csd_params_t            csr_all_params[PSETS],
     input logic        [TS_W-1:0] in_all_now,
 
     // Line queue

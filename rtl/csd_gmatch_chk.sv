@@ -6,7 +6,7 @@ module csd_gmatch_chk
 (
     input logic                                clk,
     input logic                                rst_n,
-    input csd_params_t                         csr_all_params            [2],
+    input csd_params_t                         csr_all_params            [PSETS],
     input logic                                interest_gmatch_peak_valid,
     input csd_peak_t                           interest_gmatch_peak,
     input logic                                gmatch_lbuf_tile_req,

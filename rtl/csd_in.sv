@@ -28,7 +28,7 @@ module csd_in
     input  logic        camr_tuser,
     input  logic        camr_tlast,
 
-    input csd_params_t csr_all_params[2],
+    input csd_params_t csr_all_params[PSETS],
 
     // Aligned pixel pairs and line close
     output logic           in_lbuf_pix_valid,
@@ -37,13 +37,14 @@ module csd_in
     output csd_line_meta_t in_lbuf_line,
 
     // Frame events and time
-    output logic                      in_all_sof_valid,
-    output logic                      in_all_sof_frame,
-    output logic                      in_all_eof_valid,
-    output csd_frame_end_t            in_all_eof,
-    output logic           [TS_W-1:0] in_all_now,
-    output logic           [TS_W-1:0] in_csr_period,
-    output logic                      in_csr_period_valid,
+    output logic                        in_all_sof_valid,
+    output logic                        in_all_sof_frame,
+    output logic           [PSET_W-1:0] in_all_sof_pset,
+    output logic                        in_all_eof_valid,
+    output csd_frame_end_t              in_all_eof,
+    output logic           [  TS_W-1:0] in_all_now,
+    output logic           [  TS_W-1:0] in_csr_period,
+    output logic                        in_csr_period_valid,
 
     // Events: overruns, frames closed by missing lines and left camera line
     // errors on the first source, right camera line errors on the second
@@ -124,6 +125,16 @@ module csd_in
   logic                                line_last_q;
   logic                                frame_q;
   logic                                next_frame_q;
+
+  // Parameter set slots
+  logic           [  PSET_W-1:0]       pset_q;
+  logic           [  PSET_W-1:0]       next_pset;
+  logic                                work_end;
+  logic                                work_new_valid_q;
+  logic           [  PSET_W-1:0]       work_new_q;
+  logic                                work_old_valid_q;
+  logic           [  PSET_W-1:0]       work_old_q;
+  csd_line_set_t                       line_set_q;
   logic                                bad_q;
   logic                                cut_q;
   logic           [    CAMS-1:0]       pad_q;
@@ -177,6 +188,7 @@ module csd_in
   csd_frame_end_t                      eof_s4;
   logic                                sof_valid_s1;
   logic                                sof_frame_s1;
+  logic           [  PSET_W-1:0]       sof_pset_s1;
   csd_evt_t                            evt_s1;
   csd_evt_t                            evt_r_s1;
 
@@ -301,8 +313,8 @@ module csd_in
       height_m1_q <= '0;
       line_last_q <= 1'b0;
     end else begin
-      width_m2_q  <= csr_all_params[frame_q].width - XW'(2);
-      height_m1_q <= csr_all_params[frame_q].height - LINE_W'(1);
+      width_m2_q  <= csr_all_params[pset_q].width - XW'(2);
+      height_m1_q <= csr_all_params[pset_q].height - LINE_W'(1);
       line_last_q <= (line_q == height_m1_q);
     end
   end
@@ -427,6 +439,65 @@ module csd_in
 
   assign bad_d = bad_q || (in_frame_q && ((err_lane != '0) || overflow_q));
 
+  // Parameter set slots
+  // A new frame takes the first slot after the previous frame's that neither the
+  // previous frame nor the last two frames with a complete block-row hold. The
+  // matching units work on a frame for some line periods after its end, and a
+  // frame of fewer than 16 lines gives them nothing, so its slot is free once the
+  // next frame has ended.
+  assign work_end = (frame_done || close_early)
+                 && ((frame_done ? line_q + 1'b1 : line_q) >= LINE_W'(16));
+
+  always_comb begin
+    next_pset = pset_q + PSET_W'(3);
+    for (int step = 2; step >= 1; step--) begin
+      if (!(work_new_valid_q && (work_new_q == pset_q + PSET_W'(step)))
+          && !(work_old_valid_q && (work_old_q == pset_q + PSET_W'(step)))) begin
+        next_pset = pset_q + PSET_W'(step);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pset_q <= '0;
+      work_new_valid_q <= 1'b0;
+      work_new_q <= '0;
+      work_old_valid_q <= 1'b0;
+      work_old_q <= '0;
+    end else begin
+      if (start_frame) begin
+        pset_q <= next_pset;
+      end
+      if (work_end) begin
+        work_new_valid_q <= 1'b1;
+        work_new_q <= pset_q;
+        work_old_valid_q <= work_new_valid_q;
+        work_old_q <= work_new_q;
+      end
+    end
+  end
+
+  // Output settings of the current frame
+  always_ff @(posedge clk) begin
+    line_set_q <= '{
+        width: csr_all_params[pset_q].width,
+        height: csr_all_params[pset_q].height,
+        out_delay: csr_all_params[pset_q].out_delay,
+        dmax: csr_all_params[pset_q].dmax,
+        offset: csr_all_params[pset_q].offset,
+        eye_x: csr_all_params[pset_q].eye_x,
+        eye_dist: csr_all_params[pset_q].eye_dist,
+        map_en: csr_all_params[pset_q].map_en,
+        map_page:
+        frame_q
+        ?
+        csr_all_params[pset_q].map_base1[ADDR_W-1:12]
+        :
+        csr_all_params[pset_q].map_base0[ADDR_W-1:12]
+    };
+  end
+
   // Aligner state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -502,6 +573,7 @@ module csd_in
       eof_valid_s4 <= 1'b0;
       sof_valid_s1 <= 1'b0;
       sof_frame_s1 <= 1'b0;
+      sof_pset_s1 <= '0;
       evt_s1 <= '0;
       evt_r_s1 <= '0;
     end else begin
@@ -517,6 +589,7 @@ module csd_in
       sof_valid_s1  <= start_frame;
       if (start_frame) begin
         sof_frame_s1 <= next_frame_q;
+        sof_pset_s1  <= next_pset;
       end
       evt_s1   <= '{frame: frame_q, overrun: overflow_q, line_err: err_lane[CAM_L], default: 1'b0};
       evt_r_s1 <= '{frame: frame_q, line_err: err_lane[CAM_R], default: 1'b0};
@@ -532,7 +605,7 @@ module csd_in
       wait_limit_q <= '0;
       stop_q <= 1'b0;
     end else begin
-      wait_limit_q <= csr_all_params[frame_q].out_delay[DLY_W-1:4];
+      wait_limit_q <= csr_all_params[pset_q].out_delay[DLY_W-1:4];
       if (cam_start[CAM_L]) begin
         line_wait_q <= (DLY_W - 4)'(1);
       end else if (!(&line_wait_q)) begin
@@ -567,6 +640,7 @@ module csd_in
     if (emit) begin
       pix_s1 <= '{
           frame: start_frame ? next_frame_q : frame_q,
+          pset: start_frame ? next_pset : pset_q,
           line: line_q,
           x: x_q,
           eol: x_last_q,
@@ -580,6 +654,8 @@ module csd_in
     if (line_done) begin
       meta_s1 <= '{
           frame: frame_q,
+          pset: pset_q,
+          set: line_set_q,
           line: line_q,
           seq: '0,
           ts: line_ts_q,
@@ -596,6 +672,7 @@ module csd_in
     if (frame_done || close_early) begin
       eof_s1 <= '{
           frame: frame_q,
+          pset: pset_q,
           lines: frame_done ? line_q + 1'b1 : line_q,
           bad: frame_done ? bad_d : 1'b1
       };
@@ -617,6 +694,7 @@ module csd_in
   assign in_lbuf_line = meta_s3;
   assign in_all_sof_valid = sof_valid_s1;
   assign in_all_sof_frame = sof_frame_s1;
+  assign in_all_sof_pset = sof_pset_s1;
   assign in_all_eof_valid = eof_valid_s4;
   assign in_all_eof = eof_s4;
   assign in_all_now = now_q;

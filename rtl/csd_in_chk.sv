@@ -13,7 +13,7 @@ module csd_in_chk
     input logic                      rst_n,
     input logic                      caml_tready,
     input logic                      camr_tready,
-    input csd_params_t               csr_all_params    [2],
+    input csd_params_t               csr_all_params    [PSETS],
     input logic                      in_lbuf_pix_valid,
     input csd_pix_pair_t             in_lbuf_pix,
     input logic                      in_lbuf_line_valid,
@@ -139,7 +139,7 @@ module csd_in_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       in_lbuf_pix_valid
-      |-> in_lbuf_pix.eol == (in_lbuf_pix.x == csr_all_params[in_lbuf_pix.frame].width - 1'b1))
+      |-> in_lbuf_pix.eol == (in_lbuf_pix.x == csr_all_params[in_lbuf_pix.pset].width - 1'b1))
   else $error("csd_in: eol not at W - 1");
 
   // Start of frame timing
@@ -180,7 +180,7 @@ module csd_in_chk
   else $error("csd_in: eof line count");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_all_eof_valid |-> in_all_eof.lines <= csr_all_params[in_all_eof.frame].height)
+    in_all_eof_valid |-> in_all_eof.lines <= csr_all_params[in_all_eof.pset].height)
   else $error("csd_in: eof past H");
 
   // Overflow is never silent

@@ -11,7 +11,7 @@ module csd_interest
 (
     input  logic           clk,
     input  logic           rst_n,
-    input  csd_params_t    csr_all_params            [2],
+    input  csd_params_t    csr_all_params            [PSETS],
     input  logic           in_all_sof_valid,
     input  logic           in_all_sof_frame,
     input  logic           in_all_eof_valid,

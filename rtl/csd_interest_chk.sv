@@ -7,7 +7,7 @@ module csd_interest_chk
 (
     input logic                     clk,
     input logic                     rst_n,
-    input csd_params_t              csr_all_params            [2],
+    input csd_params_t              csr_all_params            [PSETS],
     input logic                     lbuf_interest_col_valid,
     input csd_dcol_t                lbuf_interest_col,
     input logic                     interest_gmatch_peak_valid,

@@ -14,7 +14,7 @@ module csd_lbuf
 ) (
     input logic        clk,
     input logic        rst_n,
-    input csd_params_t csr_all_params[2],
+    input csd_params_t csr_all_params[PSETS],
 
     // Writer
     input  logic           in_lbuf_pix_valid,
@@ -337,6 +337,7 @@ module csd_lbuf
   always_ff @(posedge clk) begin
     if (dec_pix_valid) begin
       col_q.frame <= pix_s1.frame;
+      col_q.pset <= pix_s1.pset;
       col_q.line <= pix_s1.line;
       col_q.x <= dec_x;
       col_q.eol <= pix_s1.eol;
@@ -569,7 +570,7 @@ module csd_lbuf
 
   assign lbuf_synth_meta_valid = meta_out_valid_q;
   assign lbuf_synth_meta = meta_out_q;
-  assign unused_inputs = ^{csr_all_params[0], csr_all_params[1], in_all_sof_frame};
+  assign unused_inputs = ^{csr_all_params[0], in_all_sof_frame};
 
   logic          line_valid_q;
   csd_line_seq_t line_q;
@@ -585,6 +586,7 @@ module csd_lbuf
   always_ff @(posedge clk) begin
     if (meta_valid_s1) begin
       line_q.frame <= meta_full_s1.frame;
+      line_q.pset  <= meta_full_s1.pset;
       line_q.line  <= meta_full_s1.line;
       line_q.seq   <= meta_full_s1.seq;
     end

@@ -13,7 +13,7 @@ module csd_lbuf_chk
 ) (
     input logic        clk,
     input logic        rst_n,
-    input csd_params_t csr_all_params[2],
+    input csd_params_t csr_all_params[PSETS],
 
     // Writer side
     input logic          in_lbuf_pix_valid,
@@ -471,7 +471,7 @@ module csd_lbuf_chk
   else $error("csd_lbuf: pixel pair out of order");
   assert property (@(posedge clk) disable iff (!rst_n)
       in_lbuf_pix_valid && in_lbuf_pix.eol
-      |-> in_lbuf_pix.x == csr_all_params[in_lbuf_pix.frame].width - 1'b1)
+      |-> in_lbuf_pix.x == csr_all_params[in_lbuf_pix.pset].width - 1'b1)
   else $error("csd_lbuf: line does not end at W - 1");
   assert property (@(posedge clk) disable iff (!rst_n)
       lbuf_all_line_valid |-> lbuf_all_line.seq == next_seq_q)

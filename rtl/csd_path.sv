@@ -15,7 +15,7 @@ module csd_path
 (
     input logic           clk,
     input logic           rst_n,
-    input csd_params_t    csr_all_params  [2],
+    input csd_params_t    csr_all_params  [PSETS],
     input logic           in_all_eof_valid,
     input csd_frame_end_t in_all_eof,
 

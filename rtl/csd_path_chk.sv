@@ -10,7 +10,7 @@ module csd_path_chk
 ) (
     input logic        clk,
     input logic        rst_n,
-    input csd_params_t csr_all_params[2],
+    input csd_params_t csr_all_params[PSETS],
 
     // Line path words, at the width the frame had at its end
     input logic           [LANES_I-1:0] line_valid,

@@ -51,6 +51,9 @@ package csd_pkg;
   localparam int unsigned LBUF_RD_LAT = 2;
   localparam int unsigned PATH_RD_LAT = 1;
   localparam int unsigned PATH_WORDS_MAX = (2 * W_MAX - 2 + CMD_WORD - 1) / CMD_WORD;
+  // Parameter set slots, one per frame that the matching units may still need
+  localparam int unsigned PSETS = 4;
+  localparam int unsigned PSET_W = $clog2(PSETS);
 
   // Field widths
   localparam int unsigned PIX_W = 10;
@@ -99,6 +102,7 @@ package csd_pkg;
   // Aligned camera pixel pair
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [LINE_W-1:0] line;
     logic [XW-1:0]     x;
     logic              eol;
@@ -106,9 +110,25 @@ package csd_pkg;
     csd_yc_t           right;
   } csd_pix_pair_t;
 
+  // Output settings of a line, taken from its frame's parameter set when the
+  // line enters, so that they hold however many frames are in flight
+  typedef struct packed {
+    logic [XW-1:0]              width;
+    logic [LINE_W-1:0]          height;
+    logic [DLY_W-1:0]           out_delay;
+    logic [D_W-1:0]             dmax;
+    logic signed [OFFSET_W-1:0] offset;
+    logic signed [EYEPOS_W-1:0] eye_x;
+    logic [EYEPOS_W-1:0]        eye_dist;
+    logic                       map_en;
+    logic [ADDR_W-13:0]         map_page;
+  } csd_line_set_t;
+
   // Line metadata
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
+    csd_line_set_t     set;
     logic [LINE_W-1:0] line;
     logic [LSEQ_W-1:0] seq;
     logic [TS_W-1:0]   ts;
@@ -119,6 +139,7 @@ package csd_pkg;
   // Line written to the rings
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [LINE_W-1:0] line;
     logic [LSEQ_W-1:0] seq;
   } csd_line_seq_t;
@@ -132,6 +153,7 @@ package csd_pkg;
   // Frame close
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [LINE_W-1:0] lines;
     logic              bad;
   } csd_frame_end_t;
@@ -139,6 +161,7 @@ package csd_pkg;
   // Interest column, rows line-4 (index 0) to line (index 4)
   typedef struct packed {
     logic                   frame;
+    logic [PSET_W-1:0]      pset;
     logic [LINE_W-1:0]      line;
     logic [DXW-1:0]         x;
     logic                   eol;
@@ -148,6 +171,7 @@ package csd_pkg;
   // Block peak and mask
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [BROW_W-1:0] brow;
     logic [GB_W-1:0]   block;
     logic              last;
@@ -192,6 +216,7 @@ package csd_pkg;
   // amb marks a searched left block with a direction that is not unique.
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [BROW_W-1:0] brow;
     logic [GB_W-1:0]   block;
     logic              last;
@@ -207,6 +232,7 @@ package csd_pkg;
 
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [FROW_W-1:0] row;
     logic [FB_W-1:0]   col;
     logic              last;
@@ -222,6 +248,7 @@ package csd_pkg;
 
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [FROW_W-1:0] row;
     logic [FB_W-1:0]   col;
     logic              last;
@@ -233,6 +260,7 @@ package csd_pkg;
   // Fused row sample
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [FROW_W-1:0] row;
     logic [XW-1:0]     x;
     logic              last;
@@ -279,6 +307,7 @@ package csd_pkg;
 
   typedef struct packed {
     logic                  frame;
+    csd_line_set_t         set;
     logic [LINE_W-1:0]     line;
     logic [YCW_W-1:0]      index;
     logic                  last;

@@ -11,7 +11,7 @@ module csd_synth
 (
     input logic                   clk,
     input logic                   rst_n,
-    input csd_params_t            csr_all_params[2],
+    input csd_params_t            csr_all_params[PSETS],
     input logic        [TS_W-1:0] in_all_now,
 
     // Line metadata

@@ -99,13 +99,14 @@ module csd_top
   logic                                   reg_quiesce;
 
   // Input side
-  csd_params_t                            csr_all_params             [      2];
+  csd_params_t                            csr_all_params             [  PSETS];
   logic                                   in_lbuf_pix_valid;
   csd_pix_pair_t                          in_lbuf_pix;
   logic                                   in_lbuf_line_valid;
   csd_line_meta_t                         in_lbuf_line;
   logic                                   in_all_sof_valid;
   logic                                   in_all_sof_frame;
+  logic            [PSET_W-1:0]           in_all_sof_pset;
   logic                                   in_all_eof_valid;
   csd_frame_end_t                         in_all_eof;
   logic            [  TS_W-1:0]           in_all_now;
@@ -219,6 +220,7 @@ module csd_top
       .in_lbuf_line       (in_lbuf_line),
       .in_all_sof_valid   (in_all_sof_valid),
       .in_all_sof_frame   (in_all_sof_frame),
+      .in_all_sof_pset    (in_all_sof_pset),
       .in_all_eof_valid   (in_all_eof_valid),
       .in_all_eof         (in_all_eof),
       .in_all_now         (in_all_now),
@@ -486,6 +488,7 @@ module csd_top
       .pslverr             (pslverr),
       .in_all_sof_valid    (in_all_sof_valid),
       .in_all_sof_frame    (in_all_sof_frame),
+      .in_all_sof_pset     (in_all_sof_pset),
       .in_csr_period       (in_csr_period),
       .in_csr_period_valid (in_csr_period_valid),
       .interest_csr_mask_on(interest_csr_mask_on),

@@ -16,7 +16,7 @@ module csd_tstore
     input logic          pipe_quiesce,
     input logic          aresetn,
     input logic          axi_quiesce,
-    input csd_params_t   csr_all_params     [2],
+    input csd_params_t   csr_all_params     [PSETS],
     input logic          in_all_sof_valid,
     input logic          in_all_sof_frame,
     input logic          lbuf_all_line_valid,

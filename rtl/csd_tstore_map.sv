@@ -15,7 +15,7 @@ module csd_tstore_map
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       axi_quiesce,
-    input  csd_params_t                csr_all_params        [2],
+    input  csd_params_t                csr_all_params        [PSETS],
     input  logic                       depth_tstore_map_valid,
     input  csd_map_word_t              depth_tstore_map,
     input  logic          [       5:0] axi_map_data_count,
