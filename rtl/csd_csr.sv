@@ -37,7 +37,6 @@ module csd_csr
 
     // Frame events and status
     input logic                  in_all_sof_valid,
-    input logic                  in_all_sof_frame,
     input logic     [PSET_W-1:0] in_all_sof_pset,
     input logic     [  TS_W-1:0] in_csr_period,
     input logic                  in_csr_period_valid,
@@ -189,20 +188,23 @@ module csd_csr
   // Events
   csd_evt_t                                                 evt_s1            [EVT_SRC];
   logic                                                     sof_valid_s1;
-  logic                                                     sof_frame_s1;
+  logic        [    PSET_W-1:0]                             sof_pset_s1;
   logic        [ CNT_KINDS-1:0][     POP_W-1:0]             cnt_pop;
   logic        [ CNT_KINDS-1:0][     POP_W-1:0]             cnt_pop_s2;
-  logic        [           1:0][STAT_KINDS-1:0][ POP_W-1:0] stat_pop;
-  logic        [           1:0][STAT_KINDS-1:0][ POP_W-1:0] stat_pop_s2;
+  logic        [     PSETS-1:0][STAT_KINDS-1:0][ POP_W-1:0] stat_pop;
+  logic        [     PSETS-1:0][STAT_KINDS-1:0][ POP_W-1:0] stat_pop_s2;
   logic                                                     frame_done_s2;
   logic                                                     map_done_s2;
   logic                                                     sof_valid_s2;
-  logic                                                     sof_frame_s2;
+  logic        [    PSET_W-1:0]                             sof_pset_s2;
+  logic        [    PSET_W-1:0]                             stat_prev_q;
+  logic        [    PSET_W-1:0]                             stat_prev2_q;
+  logic        [           1:0]                             stat_seen_q;
 
   // Counters and statistics
   logic        [ CNT_KINDS-1:0][     CNT_W-1:0]             cnt_q;
   logic        [ CNT_KINDS-1:0]                             cnt_clear;
-  logic        [           1:0][STAT_KINDS-1:0][STAT_W-1:0] stat_acc_q;
+  logic        [     PSETS-1:0][STAT_KINDS-1:0][STAT_W-1:0] stat_acc_q;
   logic        [STAT_KINDS-1:0][    STAT_W-1:0]             stat_q;
 
   // Delay limit
@@ -370,13 +372,13 @@ module csd_csr
         evt_s1[source] <= '0;
       end
       sof_valid_s1 <= 1'b0;
-      sof_frame_s1 <= 1'b0;
+      sof_pset_s1  <= '0;
     end else begin
       for (int source = 0; source < EVT_SRC; source++) begin
         evt_s1[source] <= pipe_quiesce ? '0 : unit_csr_evt[source];
       end
       sof_valid_s1 <= in_all_sof_valid && !pipe_quiesce;
-      sof_frame_s1 <= in_all_sof_frame;
+      sof_pset_s1  <= in_all_sof_pset;
     end
   end
 
@@ -390,13 +392,13 @@ module csd_csr
       cnt_pop[CNT_LATE_PRIOR] += POP_W'(evt_s1[source].late_prior);
       cnt_pop[CNT_LATE_LINE] += POP_W'(evt_s1[source].late_line);
       cnt_pop[CNT_DRAM_ERR] += POP_W'(evt_s1[source].dram_err);
-      stat_pop[evt_s1[source].frame][STAT_G_SEARCH] += POP_W'(evt_s1[source].g_search);
-      stat_pop[evt_s1[source].frame][STAT_G_KEEP] += POP_W'(evt_s1[source].g_keep);
-      stat_pop[evt_s1[source].frame][STAT_G_REJECT] += POP_W'(evt_s1[source].g_reject);
-      stat_pop[evt_s1[source].frame][STAT_L_SEARCH] += POP_W'(evt_s1[source].l_search);
-      stat_pop[evt_s1[source].frame][STAT_L_KEEP] += POP_W'(evt_s1[source].l_keep);
-      stat_pop[evt_s1[source].frame][STAT_L_REJECT] += POP_W'(evt_s1[source].l_reject);
-      stat_pop[evt_s1[source].frame][STAT_TEXTURED] += POP_W'(evt_s1[source].textured);
+      stat_pop[evt_s1[source].pset][STAT_G_SEARCH] += POP_W'(evt_s1[source].g_search);
+      stat_pop[evt_s1[source].pset][STAT_G_KEEP] += POP_W'(evt_s1[source].g_keep);
+      stat_pop[evt_s1[source].pset][STAT_G_REJECT] += POP_W'(evt_s1[source].g_reject);
+      stat_pop[evt_s1[source].pset][STAT_L_SEARCH] += POP_W'(evt_s1[source].l_search);
+      stat_pop[evt_s1[source].pset][STAT_L_KEEP] += POP_W'(evt_s1[source].l_keep);
+      stat_pop[evt_s1[source].pset][STAT_L_REJECT] += POP_W'(evt_s1[source].l_reject);
+      stat_pop[evt_s1[source].pset][STAT_TEXTURED] += POP_W'(evt_s1[source].textured);
     end
   end
 
@@ -407,7 +409,7 @@ module csd_csr
       frame_done_s2 <= 1'b0;
       map_done_s2 <= 1'b0;
       sof_valid_s2 <= 1'b0;
-      sof_frame_s2 <= 1'b0;
+      sof_pset_s2 <= '0;
     end else begin
       cnt_pop_s2 <= cnt_pop;
       stat_pop_s2 <= stat_pop;
@@ -422,7 +424,7 @@ module csd_csr
         end
       end
       sof_valid_s2 <= sof_valid_s1;
-      sof_frame_s2 <= sof_frame_s1;
+      sof_pset_s2  <= sof_pset_s1;
     end
   end
 
@@ -443,24 +445,38 @@ module csd_csr
   end
 
   // Statistics
-  // Frame n is latched at the start of frame n + 2, which has its parity. The
-  // accumulators are cleared with the pipeline, whose frames are lost.
-  for (genvar parity = 0; parity < 2; parity++) begin : g_stat_parity
+  // Each frame counts in the accumulator of its parameter set slot, which is
+  // cleared when a new frame takes the slot. Frame n is latched at the start of
+  // frame n + 2. The accumulators are cleared with the pipeline, whose frames are
+  // lost.
+  for (genvar slot = 0; slot < PSETS; slot++) begin : g_stat_slot
     for (genvar kind = 0; kind < STAT_KINDS; kind++) begin : g_stat_kind
-      logic latch;
+      logic take;
 
-      assign latch = sof_valid_s2 && (sof_frame_s2 == 1'(parity));
+      assign take = sof_valid_s2 && (sof_pset_s2 == PSET_W'(slot));
 
       always_ff @(posedge clk or negedge presetn) begin
         if (!presetn) begin
-          stat_acc_q[parity][kind] <= '0;
-        end else if (pipe_quiesce || latch) begin
-          stat_acc_q[parity][kind] <= '0;
-        end else if (stat_pop_s2[parity][kind] != '0) begin
-          stat_acc_q[parity][kind] <=
-              add_saturate_stat(stat_acc_q[parity][kind], stat_pop_s2[parity][kind]);
+          stat_acc_q[slot][kind] <= '0;
+        end else if (pipe_quiesce || take) begin
+          stat_acc_q[slot][kind] <= '0;
+        end else if (stat_pop_s2[slot][kind] != '0) begin
+          stat_acc_q[slot][kind] <=
+              add_saturate_stat(stat_acc_q[slot][kind], stat_pop_s2[slot][kind]);
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_prev_q  <= '0;
+      stat_prev2_q <= '0;
+      stat_seen_q  <= '0;
+    end else if (sof_valid_s2) begin
+      stat_prev_q  <= sof_pset_s2;
+      stat_prev2_q <= stat_prev_q;
+      stat_seen_q  <= {stat_seen_q[0], 1'b1};
     end
   end
 
@@ -469,8 +485,8 @@ module csd_csr
       if (!presetn) begin
         stat_q[kind] <= '0;
       end else if (sof_valid_s2 && !pipe_quiesce) begin
-        stat_q[kind] <=
-            add_saturate_stat(stat_acc_q[sof_frame_s2][kind], stat_pop_s2[sof_frame_s2][kind]);
+        stat_q[kind] <= stat_seen_q[1] ?
+            add_saturate_stat(stat_acc_q[stat_prev2_q][kind], stat_pop_s2[stat_prev2_q][kind]) : '0;
       end
     end
   end

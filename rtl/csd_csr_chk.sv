@@ -19,6 +19,7 @@ module csd_csr_chk
     input logic        [         31:0]            pwdata,
     input logic                                   pready,
     input logic                                   in_all_sof_valid,
+    input logic        [   PSET_W-1:0]            in_all_sof_pset,
     input logic                                   pipe_quiesce,
     input logic        [CNT_KINDS-1:0][CNT_W-1:0] cnt_q,
     input logic        [CNT_KINDS-1:0]            cnt_clear,
@@ -27,8 +28,7 @@ module csd_csr_chk
     input logic        [ IRQ_BITS-1:0]            irq_enable_q,
     input logic        [ IRQ_BITS-1:0]            irq_set,
     input logic                                   irq,
-    input csd_params_t                            params0_q,
-    input csd_params_t                            params1_q
+    input csd_params_t                            params_q        [PSETS]
 );
 
   logic                                   running_q;
@@ -37,8 +37,9 @@ module csd_csr_chk
   logic        [CNT_KINDS-1:0]            clear_prev_q;
   logic        [CNT_KINDS-1:0][POP_W-1:0] pop_prev_q;
   logic                                   copy_prev_q;
-  csd_params_t                            params0_prev_q;
-  csd_params_t                            params1_prev_q;
+  logic                                   params_known_q;
+  logic        [   PSET_W-1:0]            copy_pset_q;
+  csd_params_t                            params_prev_q  [PSETS];
 
   // Previous-cycle copies for the properties below
   always_ff @(posedge clk or negedge presetn) begin
@@ -59,13 +60,15 @@ module csd_csr_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      copy_prev_q <= 1'b1;
-      params0_prev_q <= '0;
-      params1_prev_q <= '0;
+      copy_prev_q <= 1'b0;
+      params_known_q <= 1'b0;
+      copy_pset_q <= '0;
+      params_prev_q <= '{default: '0};
     end else begin
       copy_prev_q <= in_all_sof_valid && !pipe_quiesce;
-      params0_prev_q <= params0_q;
-      params1_prev_q <= params1_q;
+      params_known_q <= 1'b1;
+      copy_pset_q <= in_all_sof_pset;
+      params_prev_q <= params_q;
     end
   end
 
@@ -117,9 +120,12 @@ module csd_csr_chk
   else $error("csd_csr: irq does not follow the enabled status");
 
   // Parameter sets at frame start
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !copy_prev_q |-> params0_q == params0_prev_q && params1_q == params1_prev_q)
-  else $error("csd_csr: parameter set changed outside a start of frame");
+  for (genvar slot = 0; slot < PSETS; slot++) begin : g_params
+    assert property (@(posedge clk) disable iff (!rst_n)
+        params_known_q && !(copy_prev_q && copy_pset_q == PSET_W'(slot))
+        |-> params_q[slot] == params_prev_q[slot])
+    else $error("csd_csr: parameter set %0d changed outside its start of frame", slot);
+  end
 
   // Cover points
   logic cnt_saturated_event;
@@ -162,6 +168,7 @@ bind csd_csr csd_csr_chk #(
     .pwdata          (pwdata),
     .pready          (pready),
     .in_all_sof_valid(in_all_sof_valid),
+    .in_all_sof_pset (in_all_sof_pset),
     .pipe_quiesce    (pipe_quiesce),
     .cnt_q           (cnt_q),
     .cnt_clear       (cnt_clear),
@@ -170,6 +177,5 @@ bind csd_csr csd_csr_chk #(
     .irq_enable_q    (irq_enable_q),
     .irq_set         (irq_set),
     .irq             (irq),
-    .params0_q       (params_q[0]),
-    .params1_q       (params_q[1])
+    .params_q        (params_q)
 );

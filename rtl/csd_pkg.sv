@@ -340,21 +340,22 @@ package csd_pkg;
 
   // Counter and statistics events
   typedef struct packed {
-    logic frame;
-    logic overrun;
-    logic line_err;
-    logic late_prior;
-    logic late_line;
-    logic dram_err;
-    logic g_search;
-    logic g_keep;
-    logic g_reject;
-    logic l_search;
-    logic l_keep;
-    logic l_reject;
-    logic textured;
-    logic frame_done;
-    logic map_done;
+    logic              frame;
+    logic [PSET_W-1:0] pset;
+    logic              overrun;
+    logic              line_err;
+    logic              late_prior;
+    logic              late_line;
+    logic              dram_err;
+    logic              g_search;
+    logic              g_keep;
+    logic              g_reject;
+    logic              l_search;
+    logic              l_keep;
+    logic              l_reject;
+    logic              textured;
+    logic              frame_done;
+    logic              map_done;
   } csd_evt_t;
 
   localparam int unsigned EVT_IN = 0;

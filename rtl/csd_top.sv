@@ -487,7 +487,6 @@ module csd_top
       .pready              (pready),
       .pslverr             (pslverr),
       .in_all_sof_valid    (in_all_sof_valid),
-      .in_all_sof_frame    (in_all_sof_frame),
       .in_all_sof_pset     (in_all_sof_pset),
       .in_csr_period       (in_csr_period),
       .in_csr_period_valid (in_csr_period_valid),

@@ -38,12 +38,12 @@ module tb_csd_csr
   logic                   pready;
   logic                   pslverr;
   logic                   in_all_sof_valid;
-  logic                   in_all_sof_frame;
+  logic        [PSET_W-1:0] in_all_sof_pset;
   logic        [TS_W-1:0] in_csr_period;
   logic                   in_csr_period_valid;
   logic                   interest_csr_mask_on;
   csd_evt_t               unit_csr_evt         [EVT_SRC];
-  csd_params_t            csr_all_params       [      2];
+  csd_params_t            csr_all_params       [  PSETS];
   logic                   irq;
 
   reg_t                   regs                 [      $];
@@ -53,7 +53,7 @@ module tb_csd_csr
 
   // Actions applied in the access phase of the next APB transfer
   bit                     hook_sof;
-  bit                     hook_sof_frame;
+  int                     hook_sof_pset;
   int                     hook_overrun_sources;
   bit                     hook_frame_done;
   bit                     hook_early;
@@ -83,7 +83,7 @@ module tb_csd_csr
       .pready              (pready),
       .pslverr             (pslverr),
       .in_all_sof_valid    (in_all_sof_valid),
-      .in_all_sof_frame    (in_all_sof_frame),
+      .in_all_sof_pset     (in_all_sof_pset),
       .in_csr_period       (in_csr_period),
       .in_csr_period_valid (in_csr_period_valid),
       .interest_csr_mask_on(interest_csr_mask_on),
@@ -187,7 +187,7 @@ module tb_csd_csr
   task automatic apply_hooks();
     if (hook_sof) begin
       in_all_sof_valid = 1'b1;
-      in_all_sof_frame = hook_sof_frame;
+      in_all_sof_pset = PSET_W'(hook_sof_pset);
     end
     for (int source = 0; source < hook_overrun_sources; source++) begin
       unit_csr_evt[source].overrun = 1'b1;
@@ -276,10 +276,10 @@ module tb_csd_csr
     end
   endtask
 
-  task automatic sof(input bit frame);
+  task automatic sof(input int slot);
     @(negedge clk);
     in_all_sof_valid = 1'b1;
-    in_all_sof_frame = frame;
+    in_all_sof_pset = PSET_W'(slot);
     @(negedge clk);
     in_all_sof_valid = 1'b0;
   endtask
@@ -392,7 +392,7 @@ module tb_csd_csr
     pstrb = '0;
     pprot = '0;
     in_all_sof_valid = 1'b0;
-    in_all_sof_frame = 1'b0;
+    in_all_sof_pset = '0;
     in_csr_period = '0;
     in_csr_period_valid = 1'b0;
     interest_csr_mask_on = 1'b0;
@@ -512,7 +512,7 @@ module tb_csd_csr
 
     // A write in the copy cycle takes effect at the next frame
     hook_sof = 1'b1;
-    hook_sof_frame = 1'b1;
+    hook_sof_pset = 1;
     apb_write(addr_of("FRAME_W"), 32'd64);
     check_params(1, set_a, "write in the copy cycle");
     value[12'h010] = 32'd64;
@@ -770,12 +770,13 @@ module tb_csd_csr
     expect_read("STATUS", 0);
     expect_read("FRAME_COUNT", 0);
 
-    // Statistics per parity, latched at the start of frame n + 2
+    // Statistics per parameter set slot, latched at the start of frame n + 2
     sof(1'b0);
     evt = '{default: '0};
     for (int source = 0; source < EVT_SRC; source++) begin
       evt[source].g_search = 1'b1;
       evt[source].frame = 1'b0;
+      evt[source].pset = PSET_W'(0);
     end
     evt[EVT_GMATCH].g_keep = 1'b1;
     evt[EVT_LMATCH].l_search = 1'b1;
@@ -785,13 +786,16 @@ module tb_csd_csr
     sof(1'b1);
     evt = '{default: '0};
     evt[EVT_GMATCH].frame = 1'b1;
+    evt[EVT_GMATCH].pset = PSET_W'(1);
     evt[EVT_GMATCH].g_reject = 1'b1;
     evt[EVT_LMATCH].frame = 1'b1;
+    evt[EVT_LMATCH].pset = PSET_W'(1);
     evt[EVT_LMATCH].l_keep = 1'b1;
     evt[EVT_LMATCH].l_reject = 1'b1;
     pulse_events(evt);
     evt = '{default: '0};
     evt[EVT_LMATCH].frame = 1'b0;
+    evt[EVT_LMATCH].pset = PSET_W'(0);
     evt[EVT_LMATCH].l_search = 1'b1;
     pulse_events(evt);
     repeat (4) @(negedge clk);
@@ -826,6 +830,7 @@ module tb_csd_csr
     for (int source = 0; source < EVT_SRC; source++) begin
       unit_csr_evt[source] = '0;
       unit_csr_evt[source].frame = 1'b1;
+      unit_csr_evt[source].pset = PSET_W'(1);
       unit_csr_evt[source].g_search = 1'b1;
     end
     unit_csr_evt[EVT_LMATCH].l_search = 1'b1;
