@@ -49,13 +49,14 @@ module tb_csd_in;
   logic           [    23:0] camr_tdata;
   logic                      camr_tuser;
   logic                      camr_tlast;
-  csd_params_t               csr_all_params     [2];
+  csd_params_t               csr_all_params     [PSETS];
   logic                      in_lbuf_pix_valid;
   csd_pix_pair_t             in_lbuf_pix;
   logic                      in_lbuf_line_valid;
   csd_line_meta_t            in_lbuf_line;
   logic                      in_all_sof_valid;
   logic                      in_all_sof_frame;
+  logic           [PSET_W-1:0] in_all_sof_pset;
   logic                      in_all_eof_valid;
   csd_frame_end_t            in_all_eof;
   logic           [TS_W-1:0] in_all_now;
@@ -116,6 +117,7 @@ module tb_csd_in;
       .in_lbuf_line      (in_lbuf_line),
       .in_all_sof_valid  (in_all_sof_valid),
       .in_all_sof_frame  (in_all_sof_frame),
+      .in_all_sof_pset   (in_all_sof_pset),
       .in_all_eof_valid  (in_all_eof_valid),
       .in_all_eof        (in_all_eof),
       .in_all_now        (in_all_now),
@@ -134,16 +136,16 @@ module tb_csd_in;
   // Register side: the set of a frame's parity is copied at its sof
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < 2; p++) begin
+      for (int p = 0; p < PSETS; p++) begin
         csr_all_params[p] <= '0;
         csr_all_params[p].width <= XW'(W_MAX);
         csr_all_params[p].height <= LINE_W'(H_MAX);
         csr_all_params[p].out_delay <= OUT_DELAY_RESET;
       end
     end else if (in_all_sof_valid) begin
-      csr_all_params[in_all_sof_frame].width <= XW'(cfg_w);
-      csr_all_params[in_all_sof_frame].height <= LINE_W'(cfg_h);
-      csr_all_params[in_all_sof_frame].out_delay <= DLY_W'(cfg_delay);
+      csr_all_params[in_all_sof_pset].width <= XW'(cfg_w);
+      csr_all_params[in_all_sof_pset].height <= LINE_W'(cfg_h);
+      csr_all_params[in_all_sof_pset].out_delay <= DLY_W'(cfg_delay);
     end
   end
 
@@ -216,8 +218,28 @@ module tb_csd_in;
   // The first pair of a frame follows in_all_sof_valid by one cycle.
   bit sof_prev = 1'b0;
 
+  // Slot model: the first slot after the previous frame's that neither the
+  // previous frame nor the last two frames of 16 or more lines hold
+  int pset_cur = 0;
+  int pset_work[$];
+
+  function automatic int next_slot();
+    for (int step = 1; step < PSETS; step++) begin
+      int slot;
+      slot = (pset_cur + step) % PSETS;
+      if (!(slot inside {pset_work})) begin
+        return slot;
+      end
+    end
+    return -1;
+  endfunction
+
   always @(posedge clk) begin
     sof_prev <= rst_n && in_all_sof_valid;
+    if (!rst_n) begin
+      pset_cur = 0;
+      pset_work.delete();
+    end
     if (rst_n) begin
       if (in_all_now != TS_W'(cyc)) begin
         fail($sformatf("in_all_now %0d, expected %0d", in_all_now, cyc));
@@ -248,6 +270,10 @@ module tb_csd_in;
           if (in_all_sof_frame != cur.parity) begin
             fail($sformatf("sof parity %0d, expected %0d", in_all_sof_frame, cur.parity));
           end
+          if (int'(in_all_sof_pset) != next_slot()) begin
+            fail($sformatf("sof slot %0d, expected %0d", in_all_sof_pset, next_slot()));
+          end
+          pset_cur = int'(in_all_sof_pset);
         end
       end
 
@@ -286,8 +312,8 @@ module tb_csd_in;
           if ((x == 0 && in_lbuf_pix.line == 0) != sof_prev) begin
             fail($sformatf("line %0d x %0d after sof %0d", in_lbuf_pix.line, x, sof_prev));
           end
-          if (in_lbuf_pix.frame != cur.parity) begin
-            fail("pair parity");
+          if (in_lbuf_pix.frame != cur.parity || int'(in_lbuf_pix.pset) != pset_cur) begin
+            fail("pair parity or slot");
           end
           line.pairs_seen++;
         end
@@ -321,8 +347,14 @@ module tb_csd_in;
                  line.last
                  ));
           end
-          if (in_lbuf_line.frame != cur.parity || in_lbuf_line.seq != '0) begin
-            fail("line meta frame or seq");
+          if (in_lbuf_line.frame != cur.parity || in_lbuf_line.seq != '0
+              || int'(in_lbuf_line.pset) != pset_cur) begin
+            fail("line meta frame, slot or seq");
+          end
+          if (in_lbuf_line.set.width != csr_all_params[pset_cur].width
+              || in_lbuf_line.set.height != csr_all_params[pset_cur].height
+              || in_lbuf_line.set.out_delay != csr_all_params[pset_cur].out_delay) begin
+            fail($sformatf("line %0d settings differ from its frame's set", cur.metas_seen));
           end
           if (cur.metas_seen == 0 && first_ts < 0) begin
             first_ts = line.ts;
@@ -351,6 +383,15 @@ module tb_csd_in;
           if (cur.metas_seen != cur.eof_lines) begin
             fail($sformatf("eof after %0d line metas, expected %0d", cur.metas_seen, cur.eof_lines
                  ));
+          end
+          if (int'(in_all_eof.pset) != pset_cur) begin
+            fail($sformatf("eof slot %0d, expected %0d", in_all_eof.pset, pset_cur));
+          end
+          if (cur.eof_lines >= 16) begin
+            pset_work.push_front(pset_cur);
+            if (pset_work.size() > 2) begin
+              void'(pset_work.pop_back());
+            end
           end
           frames_checked++;
           cur = null;

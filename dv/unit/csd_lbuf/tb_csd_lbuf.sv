@@ -33,7 +33,7 @@ module tb_csd_lbuf #(
   always #5 clk = !clk;
 
   // DUT ports
-  csd_params_t                          csr_all_params            [2];
+  csd_params_t                          csr_all_params            [PSETS];
   logic                                 in_lbuf_pix_valid = 1'b0;
   csd_pix_pair_t                        in_lbuf_pix = '0;
   logic                                 in_lbuf_line_valid = 1'b0;
@@ -823,7 +823,7 @@ module tb_csd_lbuf #(
     int frame = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PSETS; p++) begin
       csr_all_params[p] = '0;
       csr_all_params[p].width = XW'(W);
       csr_all_params[p].height = LINE_W'(H_MAX);
