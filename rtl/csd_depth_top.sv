@@ -147,6 +147,7 @@ module csd_depth_top
   logic                                   interest_csr_mask_on;
   logic                                   gmatch_tstore_prior_req;
   logic                                   gmatch_tstore_prior_frame;
+  logic            [PSET_W-1:0]           gmatch_tstore_prior_pset;
   logic            [FROW_W-1:0]           gmatch_tstore_prior_row;
   logic                                   tstore_gmatch_prior_valid;
   csd_prior_beat_t                        tstore_gmatch_prior;
@@ -280,7 +281,7 @@ module csd_depth_top
       .rst_n                     (pipe_rst_n),
       .csr_all_params            (csr_all_params),
       .in_all_sof_valid          (in_all_sof_valid),
-      .in_all_sof_frame          (in_all_sof_frame),
+      .in_all_sof_pset           (in_all_sof_pset),
       .in_all_eof_valid          (in_all_eof_valid),
       .in_all_eof                (in_all_eof),
       .lbuf_interest_col_valid   (lbuf_interest_col_valid),
@@ -296,7 +297,7 @@ module csd_depth_top
       .rst_n                     (pipe_rst_n),
       .csr_all_params            (csr_all_params),
       .in_all_sof_valid          (in_all_sof_valid),
-      .in_all_sof_frame          (in_all_sof_frame),
+      .in_all_sof_pset           (in_all_sof_pset),
       .lbuf_all_line_valid       (lbuf_all_line_valid),
       .lbuf_all_line             (lbuf_all_line),
       .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
@@ -309,6 +310,7 @@ module csd_depth_top
       .gmatch_lbuf_hold          (gmatch_lbuf_hold),
       .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
       .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
+      .gmatch_tstore_prior_pset  (gmatch_tstore_prior_pset),
       .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
       .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
       .tstore_gmatch_prior       (tstore_gmatch_prior),

@@ -11,13 +11,13 @@ module csd_gmatch
   import csd_pkg::*;
   import csd_gmatch_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input csd_params_t   csr_all_params     [PSETS],
-    input logic          in_all_sof_valid,
-    input logic          in_all_sof_frame,
-    input logic          lbuf_all_line_valid,
-    input csd_line_seq_t lbuf_all_line,
+    input logic                       clk,
+    input logic                       rst_n,
+    input csd_params_t                csr_all_params     [PSETS],
+    input logic                       in_all_sof_valid,
+    input logic          [PSET_W-1:0] in_all_sof_pset,
+    input logic                       lbuf_all_line_valid,
+    input csd_line_seq_t              lbuf_all_line,
 
     // Block peaks
     input logic      interest_gmatch_peak_valid,
@@ -34,6 +34,7 @@ module csd_gmatch
     // Prior rows
     output logic                         gmatch_tstore_prior_req,
     output logic                         gmatch_tstore_prior_frame,
+    output logic            [PSET_W-1:0] gmatch_tstore_prior_pset,
     output logic            [FROW_W-1:0] gmatch_tstore_prior_row,
     input  logic                         tstore_gmatch_prior_valid,
     input  csd_prior_beat_t              tstore_gmatch_prior,
@@ -76,6 +77,7 @@ module csd_gmatch
     logic              lost;
     logic              bank;
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [BROW_W-1:0] brow;
   } row_entry_t;
 
@@ -105,6 +107,7 @@ module csd_gmatch
   logic        [        BANKS-1:0] bank_complete_q;
   logic        [        BANKS-1:0] bank_gen_q;
   logic        [        BANKS-1:0] bank_frame_q;
+  logic        [       PSET_W-1:0] bank_pset_q        [     BANKS];
   logic        [       BROW_W-1:0] bank_brow_q        [     BANKS];
   logic        [       LSEQ_W-1:0] bank_seq_q         [     BANKS];
   logic        [       LSEQ_W-1:0] bank_seq_diff;
@@ -140,6 +143,7 @@ module csd_gmatch
   logic                            prior_gen_q;
   logic                            prior_req_q;
   logic                            prior_frame_q;
+  logic        [       PSET_W-1:0] prior_pset_q;
   logic        [       FROW_W-1:0] prior_row_q;
   logic                            prior_issue;
   logic                            prior_pick;
@@ -154,6 +158,7 @@ module csd_gmatch
   seq_state_e                      seq_state_q;
   logic        [         GB_W-1:0] blk_q;
   logic                            row_frame_q;
+  logic        [       PSET_W-1:0] row_pset_q;
   logic        [       BROW_W-1:0] row_brow_q;
   logic        [       LSEQ_W-1:0] row_seq_q;
   logic        [         GB_W-1:0] row_blocks_q;
@@ -167,6 +172,7 @@ module csd_gmatch
   logic                            row_start;
   logic                            result_release;
   logic                            result_frame;
+  logic        [       PSET_W-1:0] result_pset;
   logic        [         GB_W-1:0] result_blocks;
   logic        [       BROW_W-1:0] result_brow;
   csd_params_t                     row_params;
@@ -257,6 +263,8 @@ module csd_gmatch
       bank_complete_q <= '0;
       bank_gen_q <= '0;
       bank_frame_q <= '0;
+      bank_pset_q[0] <= '0;
+      bank_pset_q[1] <= '0;
       bank_brow_q[0] <= '0;
       bank_brow_q[1] <= '0;
       bank_seq_q[0] <= '0;
@@ -274,6 +282,7 @@ module csd_gmatch
         bank_complete_q[alloc_bank] <= 1'b0;
         bank_gen_q[alloc_bank] <= !bank_gen_q[alloc_bank];
         bank_frame_q[alloc_bank] <= interest_gmatch_peak.frame;
+        bank_pset_q[alloc_bank] <= interest_gmatch_peak.pset;
         bank_brow_q[alloc_bank] <= interest_gmatch_peak.brow;
         bank_seq_q[alloc_bank] <= frame_seq0_q[interest_gmatch_peak.frame]
             + LSEQ_W'({interest_gmatch_peak.brow, 4'b0000});
@@ -296,6 +305,7 @@ module csd_gmatch
   assign rowq_new.lost = !alloc_ok;
   assign rowq_new.bank = alloc_bank;
   assign rowq_new.frame = interest_gmatch_peak.frame;
+  assign rowq_new.pset = interest_gmatch_peak.pset;
   assign rowq_new.brow = interest_gmatch_peak.brow;
   assign rowq_head = rowq_q[rowq_rd_q];
 
@@ -340,6 +350,7 @@ module csd_gmatch
       prior_gen_q   <= 1'b0;
       prior_req_q   <= 1'b0;
       prior_frame_q <= 1'b0;
+      prior_pset_q  <= '0;
       prior_row_q   <= '0;
     end else begin
       prior_req_q <= prior_issue;
@@ -349,6 +360,7 @@ module csd_gmatch
         prior_bank_q <= prior_pick;
         prior_gen_q <= bank_gen_q[prior_pick];
         prior_frame_q <= bank_frame_q[prior_pick];
+        prior_pset_q <= bank_pset_q[prior_pick];
         prior_row_q <= FROW_W'({bank_brow_q[prior_pick], 2'b10});
       end
       if (prior_beat && tstore_gmatch_prior.last) begin
@@ -370,6 +382,7 @@ module csd_gmatch
 
   assign gmatch_tstore_prior_req = prior_req_q;
   assign gmatch_tstore_prior_frame = prior_frame_q;
+  assign gmatch_tstore_prior_pset = prior_pset_q;
   assign gmatch_tstore_prior_row = prior_row_q;
 
   // Bank RAMs, written by the peaks and then the prior answer of the filling block-row,
@@ -440,7 +453,7 @@ module csd_gmatch
   assign prior_sample = prior_pair_t'(bank_rdata[work_bank_q][PRIOR_W-1:0]);
 
   // Sequencer arithmetic
-  assign row_params = csr_all_params[bank_frame_q[rowq_head.bank]];
+  assign row_params = csr_all_params[bank_pset_q[rowq_head.bank]];
   assign blk_entry = peak_entry_t'(bank_rdata[work_bank_q][PEAK_W-1:0]);
   assign blk_xp = DXW'({blk_q, blk_entry.col});
   assign lr_result = best_valid && !best.dir;
@@ -560,6 +573,7 @@ module csd_gmatch
   always_ff @(posedge clk) begin
     if (row_start) begin
       row_frame_q <= bank_frame_q[rowq_head.bank];
+      row_pset_q <= bank_pset_q[rowq_head.bank];
       row_brow_q <= bank_brow_q[rowq_head.bank];
       row_seq_q <= bank_seq_q[rowq_head.bank];
       row_blocks_q <= GB_W'(row_params.width >> 5);
@@ -669,11 +683,12 @@ module csd_gmatch
   assign lost_release = (seq_state_q == SEQ_IDLE) && (rowq_count_q != '0) && rowq_head.lost
       && !result_busy;
   assign rowq_pop = row_start || lost_release;
-  assign lost_params = csr_all_params[rowq_head.frame];
+  assign lost_params = csr_all_params[rowq_head.pset];
   assign row_release = (seq_state_q == SEQ_DRAIN) && !rl_ctx_valid_q && !result_busy;
   assign evt_search_only = (seq_state_q == SEQ_LR_WAIT) && lr_result && !best.found;
   assign result_release = row_release || lost_release;
   assign result_frame = lost_release ? rowq_head.frame : row_frame_q;
+  assign result_pset = lost_release ? rowq_head.pset : row_pset_q;
   assign result_blocks = lost_release ? GB_W'(lost_params.width >> 5) : row_blocks_q;
   assign result_brow = lost_release ? rowq_head.brow : row_brow_q;
 
@@ -699,6 +714,7 @@ module csd_gmatch
       .seq_result_block        (rl_ctx_block_q),
       .seq_result_rblock       (rl_ctx_rblock_q),
       .seq_result_frame        (result_frame),
+      .seq_result_pset         (result_pset),
       .seq_result_search_only  (evt_search_only),
       .seq_result_overrun      (peak_overrun),
       .seq_result_overrun_frame(interest_gmatch_peak.frame),
@@ -728,8 +744,8 @@ module csd_gmatch
 
   // Inputs and fields the matcher does not use
   logic unused_fields;
-  assign unused_fields = ^{in_all_sof_valid, in_all_sof_frame,
-      tstore_gmatch_prior.frame, tstore_gmatch_prior.row,
+  assign unused_fields = ^{in_all_sof_valid, in_all_sof_pset, lbuf_all_line.pset,
+      tstore_gmatch_prior.frame, tstore_gmatch_prior.pset, tstore_gmatch_prior.row,
       row_params, lost_params, best.valid, best.cost, best.low_sad, bank_seq_diff};
 
 endmodule

@@ -16,6 +16,7 @@ module csd_gmatch_chk
     input csd_hold_t                           gmatch_lbuf_hold,
     input logic                                gmatch_tstore_prior_req,
     input logic                                gmatch_tstore_prior_frame,
+    input logic            [       PSET_W-1:0] gmatch_tstore_prior_pset,
     input logic            [       FROW_W-1:0] gmatch_tstore_prior_row,
     input logic                                tstore_gmatch_prior_valid,
     input csd_prior_beat_t                     tstore_gmatch_prior,
@@ -58,6 +59,7 @@ module csd_gmatch_chk
 
   logic                     prior_open_q;
   logic                     prior_frame_q;
+  logic        [PSET_W-1:0] prior_pset_q;
   logic        [FROW_W-1:0] prior_row_q;
   logic        [  GB_W-1:0] beat_index_q;
   csd_params_t              gres_params;
@@ -72,12 +74,14 @@ module csd_gmatch_chk
     if (!rst_n) begin
       prior_open_q  <= 1'b0;
       prior_frame_q <= 1'b0;
+      prior_pset_q  <= '0;
       prior_row_q   <= '0;
       beat_index_q  <= '0;
     end else begin
       if (gmatch_tstore_prior_req) begin
         prior_open_q  <= 1'b1;
         prior_frame_q <= gmatch_tstore_prior_frame;
+        prior_pset_q  <= gmatch_tstore_prior_pset;
         prior_row_q   <= gmatch_tstore_prior_row;
       end else if (tstore_gmatch_prior_valid && tstore_gmatch_prior.last) begin
         prior_open_q <= 1'b0;
@@ -88,7 +92,7 @@ module csd_gmatch_chk
     end
   end
 
-  assign gres_params = csr_all_params[gmatch_lmatch_gres.frame];
+  assign gres_params = csr_all_params[gmatch_lmatch_gres.pset];
   assign gres_blocks = int'(gres_params.width) / 32;
   assign gres_wd = int'(gres_params.width) / 2;
   assign gres_offd = int'($signed(gres_params.offset)) >>> 1;
@@ -155,6 +159,7 @@ module csd_gmatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       tstore_gmatch_prior_valid |-> prior_open_q
                                     && (tstore_gmatch_prior.frame == prior_frame_q)
+                                    && (tstore_gmatch_prior.pset == prior_pset_q)
                                     && (tstore_gmatch_prior.row == prior_row_q))
   else $error("csd_gmatch: prior beat without a matching request");
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,6 +178,8 @@ module csd_gmatch_chk
       gmatch_lmatch_gres_valid && !gmatch_lmatch_gres.last |=> gmatch_lmatch_gres_valid
           && $stable(
       gmatch_lmatch_gres.frame
+  ) && $stable(
+      gmatch_lmatch_gres.pset
   ) && $stable(
       gmatch_lmatch_gres.brow
   ))
@@ -272,6 +279,7 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .gmatch_lbuf_hold          (gmatch_lbuf_hold),
     .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
     .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
+    .gmatch_tstore_prior_pset  (gmatch_tstore_prior_pset),
     .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
     .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
     .tstore_gmatch_prior       (tstore_gmatch_prior),
@@ -300,7 +308,7 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .array_advance             (array_advance),
     .desc_push                 (desc_valid && desc_ready),
     .desc                      (desc_q),
-    .row_offset                (csr_all_params[row_frame_q].offset),
+    .row_offset                (csr_all_params[row_pset_q].offset),
     .fin_found                 (u_result.fin_found_s1),
     .fin_lr_unique             (u_result.fin_lr_unique_s1),
     .fin_rl_unique             (u_result.fin_rl_unique),

@@ -14,16 +14,17 @@ module csd_gmatch_result
     input logic rst_n,
 
     // Finished searches
-    input logic            seq_result_rl_valid,
-    input logic            seq_result_rl_found,
-    input logic [GK_W-1:0] seq_result_k1,
-    input logic [GK_W-1:0] seq_result_k2,
-    input logic [GB_W-1:0] seq_result_block,
-    input logic [GB_W-1:0] seq_result_rblock,
-    input logic            seq_result_frame,
-    input logic            seq_result_search_only,
-    input logic            seq_result_overrun,
-    input logic            seq_result_overrun_frame,
+    input logic              seq_result_rl_valid,
+    input logic              seq_result_rl_found,
+    input logic [  GK_W-1:0] seq_result_k1,
+    input logic [  GK_W-1:0] seq_result_k2,
+    input logic [  GB_W-1:0] seq_result_block,
+    input logic [  GB_W-1:0] seq_result_rblock,
+    input logic              seq_result_frame,
+    input logic [PSET_W-1:0] seq_result_pset,
+    input logic              seq_result_search_only,
+    input logic              seq_result_overrun,
+    input logic              seq_result_overrun_frame,
 
     // Uniqueness, the left-to-right verdict, and for the right-to-left result s1 +
     // MARGIN_G and the lowest SAD at least two positions from k2
@@ -73,6 +74,7 @@ module csd_gmatch_result
   logic          [       GB_W-1:0] out_block_q;
   logic          [       GB_W-1:0] out_blocks_q;
   logic                            out_frame_q;
+  logic          [     PSET_W-1:0] out_pset_q;
   logic          [     BROW_W-1:0] out_brow_q;
   logic                            out_last;
   logic                            gres_valid_q;
@@ -173,10 +175,12 @@ module csd_gmatch_result
     if (seq_result_release) begin
       out_blocks_q <= seq_result_blocks;
       out_frame_q  <= seq_result_frame;
+      out_pset_q   <= seq_result_pset;
       out_brow_q   <= seq_result_brow;
     end
     if (out_busy_q) begin
       gres_q.frame <= out_frame_q;
+      gres_q.pset <= out_pset_q;
       gres_q.brow <= out_brow_q;
       gres_q.block <= out_block_q;
       gres_q.last <= out_last;

@@ -9,19 +9,19 @@
 module csd_interest
   import csd_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
-    input  csd_params_t    csr_all_params            [PSETS],
-    input  logic           in_all_sof_valid,
-    input  logic           in_all_sof_frame,
-    input  logic           in_all_eof_valid,
-    input  csd_frame_end_t in_all_eof,
-    input  logic           lbuf_interest_col_valid,
-    input  csd_dcol_t      lbuf_interest_col,
-    output logic           interest_gmatch_peak_valid,
-    output csd_peak_t      interest_gmatch_peak,
-    output logic           interest_csr_mask_on,
-    output csd_evt_t       interest_csr_evt
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  csd_params_t                 csr_all_params            [PSETS],
+    input  logic                        in_all_sof_valid,
+    input  logic           [PSET_W-1:0] in_all_sof_pset,
+    input  logic                        in_all_eof_valid,
+    input  csd_frame_end_t              in_all_eof,
+    input  logic                        lbuf_interest_col_valid,
+    input  csd_dcol_t                   lbuf_interest_col,
+    output logic                        interest_gmatch_peak_valid,
+    output csd_peak_t                   interest_gmatch_peak,
+    output logic                        interest_csr_mask_on,
+    output csd_evt_t                    interest_csr_evt
 );
 
   localparam int unsigned BANKS = 2;
@@ -39,7 +39,7 @@ module csd_interest
 
   // Operator
   logic              op_valid;
-  logic              op_frame;
+  logic [PSET_W-1:0] op_pset;
   logic [LINE_W-1:0] op_line;
   logic [   DXW-1:0] op_x;
   logic [ INT_W-1:0] op_value;
@@ -55,7 +55,7 @@ module csd_interest
       .lbuf_interest_col_valid(lbuf_interest_col_valid),
       .lbuf_interest_col      (lbuf_interest_col),
       .op_valid               (op_valid),
-      .op_frame               (op_frame),
+      .op_pset                (op_pset),
       .op_line                (op_line),
       .op_x                   (op_x),
       .op_value               (op_value),
@@ -89,17 +89,17 @@ module csd_interest
   end
 
   // Merge with stored peak
-  logic             merge_valid_s1;
-  logic             merge_bank_s1;
-  logic             merge_frame_s1;
-  logic [BLK_W-1:0] merge_block_s1;
-  logic [POS_W-1:0] merge_row_s1;
-  logic [POS_W-1:0] merge_col_s1;
-  logic [INT_W-1:0] merge_value_s1;
-  logic [INT_W-1:0] peak_value_q   [BANKS][GBLOCKS_MAX];
-  pos_t             peak_pos_q     [BANKS][GBLOCKS_MAX];
-  logic [INT_W-1:0] stored_value;
-  logic             merge_take;
+  logic              merge_valid_s1;
+  logic              merge_bank_s1;
+  logic [PSET_W-1:0] merge_pset_s1;
+  logic [ BLK_W-1:0] merge_block_s1;
+  logic [ POS_W-1:0] merge_row_s1;
+  logic [ POS_W-1:0] merge_col_s1;
+  logic [ INT_W-1:0] merge_value_s1;
+  logic [ INT_W-1:0] peak_value_q   [BANKS][GBLOCKS_MAX];
+  pos_t              peak_pos_q     [BANKS][GBLOCKS_MAX];
+  logic [ INT_W-1:0] stored_value;
+  logic              merge_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +112,7 @@ module csd_interest
   always_ff @(posedge clk) begin
     if (seg_end) begin
       merge_bank_s1  <= op_line[POS_W];
-      merge_frame_s1 <= op_frame;
+      merge_pset_s1  <= op_pset;
       merge_block_s1 <= BLK_W'(op_x >> POS_W);
       merge_row_s1   <= op_row;
       merge_col_s1   <= seg_better ? op_col : seg_col_q;
@@ -125,11 +125,11 @@ module csd_interest
   assign merge_take   = (merge_row_s1 == ROW_FIRST) || (merge_value_s1 > stored_value);
 
   // Peak write and raw class
-  logic             class_valid_s2;
-  logic             class_bank_s2;
-  logic             class_frame_s2;
-  logic [BLK_W-1:0] class_block_s2;
-  logic [INT_W-1:0] class_value_s2;
+  logic              class_valid_s2;
+  logic              class_bank_s2;
+  logic [PSET_W-1:0] class_pset_s2;
+  logic [ BLK_W-1:0] class_block_s2;
+  logic [ INT_W-1:0] class_value_s2;
 
   always_ff @(posedge clk) begin
     if (merge_valid_s1 && merge_take) begin
@@ -149,7 +149,7 @@ module csd_interest
   always_ff @(posedge clk) begin
     if (merge_valid_s1 && (merge_row_s1 == ROW_LAST)) begin
       class_bank_s2  <= merge_bank_s1;
-      class_frame_s2 <= merge_frame_s1;
+      class_pset_s2  <= merge_pset_s1;
       class_block_s2 <= merge_block_s1;
       class_value_s2 <= merge_take ? merge_value_s1 : stored_value;
     end
@@ -158,7 +158,7 @@ module csd_interest
   logic [BANKS-1:0][GBLOCKS_MAX-1:0] raw_q;
   logic [INT_W-1:0]                  class_thresh;
 
-  assign class_thresh = csr_all_params[class_frame_s2].tex_thresh;
+  assign class_thresh = csr_all_params[class_pset_s2].tex_thresh;
 
   always_ff @(posedge clk) begin
     if (class_valid_s2) begin
@@ -173,6 +173,7 @@ module csd_interest
   logic [       GB_W-1:0] walk_start_last;
   logic                   walk_busy_q;
   logic                   walk_frame_q;
+  logic [     PSET_W-1:0] walk_pset_q;
   logic                   walk_bank_q;
   logic [     BROW_W-1:0] walk_brow_q;
   logic [       GB_W-1:0] walk_block_q;
@@ -187,7 +188,7 @@ module csd_interest
       && (lbuf_interest_col.line[POS_W-1:0] == POS_LAST);
   assign walk_start_brow = BROW_W'(lbuf_interest_col.line >> POS_W);
   assign walk_start_bank = lbuf_interest_col.line[POS_W];
-  assign walk_start_last = GB_W'(csr_all_params[lbuf_interest_col.frame].width >> 5) - 1'b1;
+  assign walk_start_last = GB_W'(csr_all_params[lbuf_interest_col.pset].width >> 5) - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,6 +207,7 @@ module csd_interest
   always_ff @(posedge clk) begin
     if (walk_start) begin
       walk_frame_q <= lbuf_interest_col.frame;
+      walk_pset_q <= lbuf_interest_col.pset;
       walk_bank_q <= walk_start_bank;
       walk_brow_q <= walk_start_brow;
       walk_last_q <= walk_start_last;
@@ -225,6 +227,7 @@ module csd_interest
   // Clean, neighbourhood
   logic              clean_valid_s1;
   logic              clean_frame_s1;
+  logic [PSET_W-1:0] clean_pset_s1;
   logic [BROW_W-1:0] clean_brow_s1;
   logic [  GB_W-1:0] clean_block_s1;
   logic              clean_last_s1;
@@ -247,6 +250,7 @@ module csd_interest
   always_ff @(posedge clk) begin
     if (walk_busy_q) begin
       clean_frame_s1 <= walk_frame_q;
+      clean_pset_s1 <= walk_pset_q;
       clean_brow_s1 <= walk_brow_q;
       clean_block_s1 <= walk_block_q;
       clean_last_s1 <= walk_block_q == walk_last_q;
@@ -301,6 +305,7 @@ module csd_interest
   always_ff @(posedge clk) begin
     if (clean_valid_s1) begin
       peak_s2.frame <= clean_frame_s1;
+      peak_s2.pset <= clean_pset_s1;
       peak_s2.brow <= clean_brow_s1;
       peak_s2.block <= clean_block_s1;
       peak_s2.last <= clean_last_s1;
@@ -325,7 +330,7 @@ module csd_interest
   logic [ CNT_W-1:0] prev_count_q;
   logic              prev_valid_q;
   logic              decide_pend_q;
-  logic              decide_frame_q;
+  logic [PSET_W-1:0] decide_pset_q;
   logic              decide;
   logic [ CNT_W-1:0] decide_min;
   logic [ CNT_W-1:0] decide_max;
@@ -333,11 +338,12 @@ module csd_interest
 
   assign frame_final = eof_pend_q && (brows_done_q == eof_brows_q);
   assign decide = decide_pend_q && !eof_pend_q;
-  assign decide_min = csr_all_params[decide_frame_q].mask_min;
-  assign decide_max = csr_all_params[decide_frame_q].mask_max;
+  assign decide_min = csr_all_params[decide_pset_q].mask_min;
+  assign decide_max = csr_all_params[decide_pset_q].mask_max;
 
-  // The frame end is counted in whole block-rows, whatever its parity or flag
-  assign unused_eof = ^{in_all_eof.frame, in_all_eof.bad, in_all_eof.lines[POS_W-1:0]};
+  // The frame end is counted in whole block-rows, whatever its frame or flag
+  assign unused_eof = ^{in_all_eof.frame, in_all_eof.pset, in_all_eof.bad,
+      in_all_eof.lines[POS_W-1:0]};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,7 +354,7 @@ module csd_interest
       prev_count_q <= '0;
       prev_valid_q <= 1'b0;
       decide_pend_q <= 1'b0;
-      decide_frame_q <= 1'b0;
+      decide_pset_q <= '0;
       mask_on_q <= 1'b0;
     end else begin
       if (frame_final) begin
@@ -366,8 +372,8 @@ module csd_interest
         eof_brows_q <= BROW_W'(in_all_eof.lines >> POS_W);
       end
       if (in_all_sof_valid) begin
-        decide_pend_q  <= 1'b1;
-        decide_frame_q <= in_all_sof_frame;
+        decide_pend_q <= 1'b1;
+        decide_pset_q <= in_all_sof_pset;
       end else if (decide) begin
         decide_pend_q <= 1'b0;
         mask_on_q <= prev_valid_q && (prev_count_q >= decide_min) && (prev_count_q <= decide_max);

@@ -17,7 +17,7 @@ module csd_interest_chk
     input logic                     op_flush,
     input logic                     op_park,
     input logic                     op_valid,
-    input logic                     op_frame,
+    input logic        [PSET_W-1:0] op_pset,
     input logic        [LINE_W-1:0] op_line,
     input logic        [   DXW-1:0] op_x,
     input logic                     walk_start,
@@ -43,7 +43,7 @@ module csd_interest_chk
   else $error("csd_interest: column %0d out of order, expected %0d", lbuf_interest_col.x, next_x_q);
   assert property (@(posedge clk) disable iff (!rst_n)
       lbuf_interest_col_valid && lbuf_interest_col.eol
-      |-> lbuf_interest_col.x == DXW'(csr_all_params[lbuf_interest_col.frame].width >> 1) - 1'b1)
+      |-> lbuf_interest_col.x == DXW'(csr_all_params[lbuf_interest_col.pset].width >> 1) - 1'b1)
   else $error("csd_interest: line does not end at Wd - 1");
   assert property (@(posedge clk) disable iff (!rst_n) walk_start |-> !walk_busy_q)
   else $error("csd_interest: block-row started while the previous one is still out");
@@ -55,7 +55,7 @@ module csd_interest_chk
   logic [DXW-1:0] op_next_x_q;
   logic           op_end;
 
-  assign op_end = op_x == DXW'(csr_all_params[op_frame].width >> 1) - 1'b1;
+  assign op_end = op_x == DXW'(csr_all_params[op_pset].width >> 1) - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -90,7 +90,7 @@ module csd_interest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       interest_gmatch_peak_valid
       |-> interest_gmatch_peak.last == (interest_gmatch_peak.block
-          == GB_W'(csr_all_params[interest_gmatch_peak.frame].width >> 5) - 1'b1))
+          == GB_W'(csr_all_params[interest_gmatch_peak.pset].width >> 5) - 1'b1))
   else $error("csd_interest: last not on the final block");
   assert property (@(posedge clk) disable iff (!rst_n)
       interest_gmatch_peak_valid
@@ -153,7 +153,7 @@ bind csd_interest csd_interest_chk u_csd_interest_chk (
     .op_flush                  (op_flush),
     .op_park                   (op_park),
     .op_valid                  (op_valid),
-    .op_frame                  (op_frame),
+    .op_pset                   (op_pset),
     .op_line                   (op_line),
     .op_x                      (op_x),
     .walk_start                (walk_start),

@@ -15,7 +15,7 @@ module csd_interest_op
     input  logic                   lbuf_interest_col_valid,
     input  csd_dcol_t              lbuf_interest_col,
     output logic                   op_valid,
-    output logic                   op_frame,
+    output logic      [PSET_W-1:0] op_pset,
     output logic      [LINE_W-1:0] op_line,
     output logic      [   DXW-1:0] op_x,
     output logic      [ INT_W-1:0] op_value,
@@ -34,7 +34,7 @@ module csd_interest_op
   // Window, column SPAN - 1 newest
   column_t [  SPAN-1:0] win_q;
   logic                 fire_q;
-  logic                 frame_q;
+  logic    [PSET_W-1:0] pset_q;
   logic    [LINE_W-1:0] line_q;
   logic    [   DXW-1:0] centre_q;
   logic    [       1:0] flush_q;
@@ -99,7 +99,7 @@ module csd_interest_op
       centre_q <= centre_q + 1'b1;
       win_q <= {win_q[SPAN-1], win_q[SPAN-1:1]};
     end else if (take) begin
-      frame_q  <= lbuf_interest_col.frame;
+      pset_q   <= lbuf_interest_col.pset;
       line_q   <= lbuf_interest_col.line;
       centre_q <= lbuf_interest_col.x - DXW'(2);
       if (lbuf_interest_col.x == '0) begin
@@ -132,28 +132,28 @@ module csd_interest_op
 
   // Stage 2, absolute differences
   logic                                    valid_s2;
-  logic                                    frame_s2;
+  logic [PSET_W-1:0]                       pset_s2;
   logic [LINE_W-1:0]                       line_s2;
   logic [   DXW-1:0]                       x_s2;
   logic [  DIRS-1:0][TERMS-1:0][ABS_W-1:0] diff_s2;
 
   // Stage 3, direction sums
   logic                                    valid_s3;
-  logic                                    frame_s3;
+  logic [PSET_W-1:0]                       pset_s3;
   logic [LINE_W-1:0]                       line_s3;
   logic [   DXW-1:0]                       x_s3;
   logic [  DIRS-1:0][INT_W-1:0]            sum_s3;
 
   // Stage 4, pairwise maxima
   logic                                    valid_s4;
-  logic                                    frame_s4;
+  logic [PSET_W-1:0]                       pset_s4;
   logic [LINE_W-1:0]                       line_s4;
   logic [   DXW-1:0]                       x_s4;
   logic [       1:0][INT_W-1:0]            max_s4;
 
   // Stage 5, result
   logic                                    valid_s5;
-  logic                                    frame_s5;
+  logic [PSET_W-1:0]                       pset_s5;
   logic [LINE_W-1:0]                       line_s5;
   logic [   DXW-1:0]                       x_s5;
   logic [ INT_W-1:0]                       value_s5;
@@ -174,13 +174,13 @@ module csd_interest_op
 
   always_ff @(posedge clk) begin
     if (fire_q) begin
-      frame_s2 <= frame_q;
+      pset_s2 <= pset_q;
       line_s2 <= line_q;
       x_s2 <= centre_q;
       diff_s2 <= diff_d;
     end
     if (valid_s2) begin
-      frame_s3 <= frame_s2;
+      pset_s3 <= pset_s2;
       line_s3 <= line_s2;
       x_s3 <= x_s2;
       for (int dir = 0; dir < DIRS; dir++) begin
@@ -189,22 +189,26 @@ module csd_interest_op
       end
     end
     if (valid_s3) begin
-      frame_s4 <= frame_s3;
+      pset_s4 <= pset_s3;
       line_s4 <= line_s3;
       x_s4 <= x_s3;
       max_s4[0] <= (sum_s3[0] >= sum_s3[1]) ? sum_s3[0] : sum_s3[1];
       max_s4[1] <= (sum_s3[2] >= sum_s3[3]) ? sum_s3[2] : sum_s3[3];
     end
     if (valid_s4) begin
-      frame_s5 <= frame_s4;
+      pset_s5 <= pset_s4;
       line_s5 <= line_s4;
       x_s5 <= x_s4;
       value_s5 <= (max_s4[0] >= max_s4[1]) ? max_s4[0] : max_s4[1];
     end
   end
 
+  // Only the slot goes on, for the threshold
+  logic unused_frame;
+  assign unused_frame = lbuf_interest_col.frame;
+
   assign op_valid = valid_s5;
-  assign op_frame = frame_s5;
+  assign op_pset = pset_s5;
   assign op_line = line_s5;
   assign op_x = x_s5;
   assign op_value = value_s5;

@@ -72,9 +72,9 @@ module tb_csd_gmatch;
   always #1 clk = ~clk;
 
   // DUT ports
-  csd_params_t                  params             [2];
+  csd_params_t                  params             [PSETS];
   logic                         sof_valid = 1'b0;
-  logic                         sof_frame = 1'b0;
+  logic            [PSET_W-1:0] sof_pset = '0;
   logic                         line_valid = 1'b0;
   csd_line_seq_t                line_meta = '0;
   logic                         peak_valid = 1'b0;
@@ -87,6 +87,7 @@ module tb_csd_gmatch;
   csd_hold_t                    hold;
   logic                         prior_req;
   logic                         prior_frame;
+  logic            [PSET_W-1:0] prior_pset;
   logic            [FROW_W-1:0] prior_row;
   logic                         prior_valid = 1'b0;
   csd_prior_beat_t              prior_beat = '0;
@@ -99,7 +100,7 @@ module tb_csd_gmatch;
       .rst_n                     (rst_n),
       .csr_all_params            (params),
       .in_all_sof_valid          (sof_valid),
-      .in_all_sof_frame          (sof_frame),
+      .in_all_sof_pset           (sof_pset),
       .lbuf_all_line_valid       (line_valid),
       .lbuf_all_line             (line_meta),
       .interest_gmatch_peak_valid(peak_valid),
@@ -112,6 +113,7 @@ module tb_csd_gmatch;
       .gmatch_lbuf_hold          (hold),
       .gmatch_tstore_prior_req   (prior_req),
       .gmatch_tstore_prior_frame (prior_frame),
+      .gmatch_tstore_prior_pset  (prior_pset),
       .gmatch_tstore_prior_row   (prior_row),
       .tstore_gmatch_prior_valid (prior_valid),
       .tstore_gmatch_prior       (prior_beat),
@@ -144,6 +146,7 @@ module tb_csd_gmatch;
   int            frm_kind              [SLOTS];
   bit            frm_rl_none           [SLOTS];
   int            frm_seq0              [SLOTS];
+  int            frm_pset              [SLOTS];
   bit            frm_live              [SLOTS];
   int            pri_kind              [SLOTS] [BROWS_MAX];
   bit            pri_lr_valid          [SLOTS] [BROWS_MAX] [FBLOCKS_MAX];
@@ -443,6 +446,7 @@ module tb_csd_gmatch;
     for (int b = 0; b < nb; b++) begin
       csd_gres_row_t beat;
       beat.frame = 1'(slot);
+      beat.pset = PSET_W'(frm_pset[slot]);
       beat.brow = BROW_W'(g);
       beat.block = GB_W'(b);
       beat.last = (b == nb - 1);
@@ -821,6 +825,9 @@ module tb_csd_gmatch;
     if (rst_n && prior_req) begin
       if (prior_busy || prior_pending.size() != 0) fail("second prior request while one is open");
       if (int'(prior_row) % 4 != 2) fail($sformatf("prior request for fine row %0d", prior_row));
+      if (int'(prior_pset) != frm_pset[prior_frame])
+        fail($sformatf("prior request for slot %0d, frame in slot %0d", prior_pset,
+                       frm_pset[prior_frame]));
       prior_pending.push_back((int'(prior_frame) << FROW_W) | int'(prior_row));
     end
   end
@@ -843,6 +850,7 @@ module tb_csd_gmatch;
         prior_valid <= 1'b1;
         prior_beat <= '0;
         prior_beat.frame <= 1'(slot);
+        prior_beat.pset <= PSET_W'(frm_pset[slot]);
         prior_beat.row <= FROW_W'(4 * g + 2);
         prior_beat.none <= 1'b1;
         prior_beat.last <= 1'b1;
@@ -858,6 +866,7 @@ module tb_csd_gmatch;
           end
           prior_valid <= 1'b1;
           prior_beat.frame <= 1'(slot);
+          prior_beat.pset <= PSET_W'(frm_pset[slot]);
           prior_beat.row <= FROW_W'(4 * g + 2);
           prior_beat.col <= FB_W'(c);
           prior_beat.none <= 1'b0;
@@ -962,6 +971,7 @@ module tb_csd_gmatch;
       line_valid <= 1'b1;
       line_meta <= '0;
       line_meta.frame <= 1'(slot);
+      line_meta.pset <= PSET_W'(frm_pset[slot]);
       line_meta.line <= LINE_W'(y);
       line_meta.seq <= LSEQ_W'(seq_next);
       seq_next = (seq_next + 1) % SEQ_MOD;
@@ -984,6 +994,7 @@ module tb_csd_gmatch;
       peak_valid <= 1'b1;
       peak <= '0;
       peak.frame <= 1'(slot);
+      peak.pset <= PSET_W'(frm_pset[slot]);
       peak.brow <= BROW_W'(g);
       peak.block <= GB_W'(b);
       peak.last <= (b == nb - 1);
@@ -1046,9 +1057,14 @@ module tb_csd_gmatch;
 
   // One frame: parameters, content, lines and block-rows
   // A block-row is sent once fewer than two are held by the unit, so rows queue up
-  // back to back without an overrun.
-  task automatic run_frame(int slot, frame_cfg_t cfg);
+  // back to back without an overrun. The frame's parameters go into its own slot.
+  task automatic run_frame(int slot, int pset, frame_cfg_t cfg);
     while (rows_left[slot] != 0) @(posedge clk);
+    frm_pset[slot] = pset;
+    sof_valid <= 1'b1;
+    sof_pset <= PSET_W'(pset);
+    @(posedge clk);
+    sof_valid <= 1'b0;
     gnt_percent = cfg.gnt;
     prior_gap_percent = cfg.prior_gap;
     peak_gap_percent = cfg.peak_gap;
@@ -1060,19 +1076,20 @@ module tb_csd_gmatch;
     frm_margin[slot] = cfg.margin;
     frm_kind[slot] = cfg.img_kind;
     frm_rl_none[slot] = cfg.rl_none;
-    params[slot].width    <= XW'(cfg.w);
-    params[slot].height   <= LINE_W'(cfg.h);
-    params[slot].offset   <= OFFSET_W'(cfg.offset);
-    params[slot].alpha_g  <= ALPHA_W'(cfg.alpha);
-    params[slot].margin_g <= MARGIN_W'(cfg.margin);
+    params[pset].width    <= XW'(cfg.w);
+    params[pset].height   <= LINE_W'(cfg.h);
+    params[pset].offset   <= OFFSET_W'(cfg.offset);
+    params[pset].alpha_g  <= ALPHA_W'(cfg.alpha);
+    params[pset].margin_g <= MARGIN_W'(cfg.margin);
     make_images(slot, cfg.img_kind);
     make_priors(slot, cfg.prior_mode, cfg.prior_max);
     make_peaks(slot, cfg.search_percent, cfg.edges);
     if (cfg.directed != DIR_NONE) make_directed(slot, cfg.directed);
     rows_left[slot] = cfg.h / 16;
     frm_seq0[slot]  = seq_next;
-    $display("frame %0d: %0dx%0d offset %0d alpha %0d margin %0d image %0d prior %0d%s", slot,
-             cfg.w, cfg.h, cfg.offset, cfg.alpha, cfg.margin, cfg.img_kind, cfg.prior_mode,
+    $display("frame %0d slot %0d: %0dx%0d offset %0d alpha %0d margin %0d image %0d prior %0d%s",
+             slot, pset, cfg.w, cfg.h, cfg.offset, cfg.alpha, cfg.margin, cfg.img_kind,
+             cfg.prior_mode,
              $sformatf(" search %0d%% gnt %0d%% directed %0d", cfg.search_percent, cfg.gnt,
                        cfg.directed));
     frm_live[slot] = 1'b1;
@@ -1173,8 +1190,9 @@ module tb_csd_gmatch;
     rng_state = 32'(seed) * 32'h9E37_79B9 + 32'h1;
     if (rng_state == 0) rng_state = 1;
     $display("seed %0d, GCELLS %0d, W_MAX %0d", seed, GCELLS, W_MAX);
+    for (int p = 0; p < PSETS; p++) params[p] = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      params[s] = '0;
+      frm_pset[s] = 0;
       frm_live[s] = 1'b0;
       rows_left[s] = 0;
       exp_search[s] = 0;
@@ -1329,8 +1347,10 @@ module tb_csd_gmatch;
         end
       end
       // Frames of one phase run back to back, so a forced phase holds only such frames
+      // Slots follow the frames round, one ahead of their parity, so a set found by the
+      // parity is another frame's.
       if (plan[f].rl_none) force u_dut.rl_legal = '0;
-      run_frame(f % 2, plan[f]);
+      run_frame(f % 2, (f + 1) % PSETS, plan[f]);
     end
     wait_idle();
     release u_dut.rl_legal;

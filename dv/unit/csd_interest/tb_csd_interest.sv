@@ -14,9 +14,9 @@ module tb_csd_interest;
 
   logic           clk = 1'b0;
   logic           rst_n = 1'b0;
-  csd_params_t    csr_all_params          [2];
+  csd_params_t    csr_all_params          [PSETS];
   logic           in_all_sof_valid = 1'b0;
-  logic           in_all_sof_frame = 1'b0;
+  logic [PSET_W-1:0] in_all_sof_pset = '0;
   logic           in_all_eof_valid = 1'b0;
   csd_frame_end_t in_all_eof = '0;
   logic           col_valid = 1'b0;
@@ -33,7 +33,7 @@ module tb_csd_interest;
       .rst_n                     (rst_n),
       .csr_all_params            (csr_all_params),
       .in_all_sof_valid          (in_all_sof_valid),
-      .in_all_sof_frame          (in_all_sof_frame),
+      .in_all_sof_pset           (in_all_sof_pset),
       .in_all_eof_valid          (in_all_eof_valid),
       .in_all_eof                (in_all_eof),
       .lbuf_interest_col_valid   (col_valid),
@@ -46,7 +46,7 @@ module tb_csd_interest;
 
   // Image under test, and the model state carried between frames
   int img[H_MAX][WD_MAX];
-  int cur_w, cur_wd, cur_lines, cur_thresh, cur_parity;
+  int cur_w, cur_wd, cur_lines, cur_thresh, cur_parity, cur_pset;
   int prev_count;     // -1: no previous frame since reset
   int errors = 0;
   int beats_seen = 0;
@@ -144,6 +144,7 @@ module tb_csd_interest;
         count += cls;
         e = '0;
         e.frame = 1'(cur_parity);
+        e.pset = PSET_W'(cur_pset);
         e.brow = BROW_W'(g);
         e.block = GB_W'(b);
         e.last = (b == nb - 1);
@@ -186,6 +187,7 @@ module tb_csd_interest;
   task automatic send_column(int x, int y);
     col_valid = 1'b1;
     col.frame = 1'(cur_parity);
+    col.pset = PSET_W'(cur_pset);
     col.line = LINE_W'(y);
     col.x = DXW'(x);
     col.eol = (x == cur_wd - 1);
@@ -196,10 +198,26 @@ module tb_csd_interest;
     col_valid = 1'b0;
   endtask
 
+  task automatic check_mask(bit frame_mask_on);
+    if (mask_on !== frame_mask_on) begin
+      $display("ERROR mask_on %0d, expected %0d (frame parity %0d, slot %0d)", mask_on,
+               frame_mask_on, cur_parity, cur_pset);
+      $display("  previous count %0d, limits %0d to %0d", prev_count,
+               csr_all_params[cur_pset].mask_min, csr_all_params[cur_pset].mask_max);
+      errors++;
+    end
+  endtask
+
   // One frame: sof, lines of columns, eof
-  task automatic run_frame(int w, int height, int lines, int thresh, int style, int min_sel);
+  // Each frame takes a slot other than the previous frame's, and one that its parity
+  // alone would not give, so a lookup by parity reads another frame's set. A tight
+  // frame starts two cycles after the eof of the one before, as after a frame closed
+  // early, and its lines follow each other with at most two idle cycles.
+  task automatic run_frame(int w, int height, int lines, int thresh, int style, int min_sel,
+                           bit tight = 1'b0);
     bit frame_mask_on;
     int count;
+    cur_pset = (cur_pset + 1 + 2 * $urandom_range(0, 1)) % PSETS;
     cur_w = w;
     cur_wd = w / 2;
     cur_lines = lines;
@@ -207,48 +225,44 @@ module tb_csd_interest;
     make_image(style);
     frame_mask_on = 1'b0;
     // Mask limits around the previous count, so both decisions occur
-    csr_all_params[cur_parity].width = XW'(w);
-    csr_all_params[cur_parity].height = LINE_W'(height);
-    csr_all_params[cur_parity].tex_thresh = INT_W'(thresh);
+    csr_all_params[cur_pset].width = XW'(w);
+    csr_all_params[cur_pset].height = LINE_W'(height);
+    csr_all_params[cur_pset].tex_thresh = INT_W'(thresh);
     if (min_sel == 0 && prev_count >= 0) begin
-      csr_all_params[cur_parity].mask_min = CNT_W'(prev_count);
-      csr_all_params[cur_parity].mask_max = CNT_W'(prev_count + 3);
+      csr_all_params[cur_pset].mask_min = CNT_W'(prev_count);
+      csr_all_params[cur_pset].mask_max = CNT_W'(prev_count + 3);
     end else if (min_sel == 1 && prev_count >= 0) begin
-      csr_all_params[cur_parity].mask_min = CNT_W'(prev_count + 1);
-      csr_all_params[cur_parity].mask_max = CNT_W'(prev_count + 100);
+      csr_all_params[cur_pset].mask_min = CNT_W'(prev_count + 1);
+      csr_all_params[cur_pset].mask_max = CNT_W'(prev_count + 100);
     end else if (min_sel == 3 && prev_count >= 0) begin
-      csr_all_params[cur_parity].mask_min = CNT_W'(clampi(prev_count - 2, 0, 65535));
-      csr_all_params[cur_parity].mask_max = CNT_W'(prev_count);
+      csr_all_params[cur_pset].mask_min = CNT_W'(clampi(prev_count - 2, 0, 65535));
+      csr_all_params[cur_pset].mask_max = CNT_W'(prev_count);
     end else if (min_sel == 4 && prev_count >= 1) begin
-      csr_all_params[cur_parity].mask_min = '0;
-      csr_all_params[cur_parity].mask_max = CNT_W'(prev_count - 1);
+      csr_all_params[cur_pset].mask_min = '0;
+      csr_all_params[cur_pset].mask_max = CNT_W'(prev_count - 1);
     end else begin
-      csr_all_params[cur_parity].mask_min = '0;
-      csr_all_params[cur_parity].mask_max = 16'hFFFF;
+      csr_all_params[cur_pset].mask_min = '0;
+      csr_all_params[cur_pset].mask_max = 16'hFFFF;
     end
-    frame_mask_on = (prev_count >= 0) && (prev_count >= int'(csr_all_params[cur_parity].mask_min))
-        && (prev_count <= int'(csr_all_params[cur_parity].mask_max));
+    frame_mask_on = (prev_count >= 0) && (prev_count >= int'(csr_all_params[cur_pset].mask_min))
+        && (prev_count <= int'(csr_all_params[cur_pset].mask_max));
     if (frame_mask_on) mask_frames_on++;
     else mask_frames_off++;
     count = model_frame(frame_mask_on);
 
     in_all_sof_valid = 1'b1;
-    in_all_sof_frame = 1'(cur_parity);
+    in_all_sof_pset = PSET_W'(cur_pset);
     @(negedge clk);
     in_all_sof_valid = 1'b0;
-    repeat (3) @(negedge clk);
-    if (mask_on !== frame_mask_on) begin
-      $display("ERROR mask_on %0d, expected %0d (frame parity %0d)", mask_on, frame_mask_on,
-               cur_parity);
-      $display("  previous count %0d, limits %0d to %0d", prev_count,
-               csr_all_params[cur_parity].mask_min, csr_all_params[cur_parity].mask_max);
-      errors++;
-    end
     for (int y = 0; y < lines; y++) begin
       // One line in four follows the last with at most two idle cycles, as after a
       // line completed with black, so its first columns meet the right-edge flush
-      int gap = ($urandom_range(0, 3) == 0) ? $urandom_range(0, 2) : $urandom_range(3, 40);
+      int gap = ($urandom_range(0, 3) == 0 || tight) ? $urandom_range(0, 2) :
+          $urandom_range(3, 40);
       if (gap < 3) tight_lines++;
+      // The previous frame's last block-row can still be out at the start, so the
+      // decision is read after the first line
+      if (y == 1) check_mask(frame_mask_on);
       for (int x = 0; x < cur_wd; x++) begin
         send_column(x, y);
         if (x == cur_wd - 1) break;
@@ -258,13 +272,15 @@ module tb_csd_interest;
       end
       repeat (gap) @(negedge clk);
     end
+    if (lines == 1) check_mask(frame_mask_on);
     in_all_eof_valid = 1'b1;
     in_all_eof.frame = 1'(cur_parity);
+    in_all_eof.pset = PSET_W'(cur_pset);
     in_all_eof.lines = LINE_W'(lines);
     in_all_eof.bad   = 1'b0;
     @(negedge clk);
     in_all_eof_valid = 1'b0;
-    repeat ($urandom_range(2, 60)) @(negedge clk);
+    repeat (tight ? 2 : $urandom_range(2, 60)) @(negedge clk);
     prev_count = count;
     cur_parity = cur_parity ^ 1;
   endtask
@@ -320,13 +336,14 @@ module tb_csd_interest;
     repeat (2) @(negedge clk);
     prev_count = -1;
     cur_parity = 0;
+    cur_pset = 0;
   endtask
 
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PSETS; p++) begin
       csr_all_params[p] = '0;
       csr_all_params[p].width = XW'(W_MAX);
       csr_all_params[p].height = LINE_W'(H_MAX);
