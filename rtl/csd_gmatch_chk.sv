@@ -7,6 +7,10 @@ module csd_gmatch_chk
     input logic                                clk,
     input logic                                rst_n,
     input csd_params_t                         csr_all_params            [PSETS],
+    input logic                                in_all_sof_valid,
+    input logic            [       PSET_W-1:0] in_all_sof_pset,
+    input logic                                lbuf_all_line_valid,
+    input csd_line_seq_t                       lbuf_all_line,
     input logic                                interest_gmatch_peak_valid,
     input csd_peak_t                           interest_gmatch_peak,
     input logic                                gmatch_lbuf_tile_req,
@@ -49,7 +53,8 @@ module csd_gmatch_chk
     input logic                                fin_found,
     input logic                                fin_lr_unique,
     input logic                                fin_rl_unique,
-    input logic                                fin_reject
+    input logic                                fin_reject,
+    input logic                                rowq_push
 );
 
   // Longest wait for csd_tstore's first answer beat, in cycles after the request: a
@@ -238,6 +243,55 @@ module csd_gmatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) (bank_write & bank_read) == '0)
   else $error("csd_gmatch: bank RAM read and written in one cycle");
 
+  // Frames in flight
+  // The line numbers of a block-row come from the first line of the latest frame of its
+  // parity, so that frame must still be the block-row's own when its first peak comes.
+  // A block-row holds its slot from its first peak until its result row has left, and a
+  // new frame must not take a slot that is still held.
+  logic [PSET_W-1:0] line_pset_q  [    2];
+  logic [       2:0] pset_rows_q  [PSETS];
+  logic [ PSETS-1:0] pset_held;
+  logic              row_out_last;
+
+  assign row_out_last = gmatch_lmatch_gres_valid && gmatch_lmatch_gres.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_pset_q <= '{default: '0};
+      pset_rows_q <= '{default: '0};
+    end else begin
+      if (lbuf_all_line_valid) begin
+        line_pset_q[lbuf_all_line.frame] <= lbuf_all_line.pset;
+      end
+      for (int p = 0; p < PSETS; p++) begin
+        pset_rows_q[p] <= pset_rows_q[p]
+            + 3'(rowq_push && (interest_gmatch_peak.pset == PSET_W'(p)))
+            - 3'(row_out_last && (gmatch_lmatch_gres.pset == PSET_W'(p)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PSETS; p++) begin
+      pset_held[p] = pset_rows_q[p] != '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      peak_first |-> line_pset_q[interest_gmatch_peak.frame] == interest_gmatch_peak.pset)
+  else
+    $error(
+        "csd_gmatch: block-row of slot %0d found the lines of slot %0d of its parity",
+        interest_gmatch_peak.pset,
+        line_pset_q[interest_gmatch_peak.frame]
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_all_sof_valid |-> !pset_held[in_all_sof_pset])
+  else
+    $error(
+        "csd_gmatch: new frame takes slot %0d while a block-row still needs it", in_all_sof_pset
+    );
+
   // Cover points
   // A search is cut at an image edge when some of its GCELLS positions are illegal.
   logic desc_cut;
@@ -261,8 +315,8 @@ module csd_gmatch_chk
   cover property (@(posedge clk) disable iff (!rst_n) fin_valid_s1 && fin_reject);
 
   logic unused_fields;
-  assign unused_fields = ^{interest_gmatch_peak, gmatch_lbuf_hold, tstore_gmatch_prior,
-      gmatch_csr_evt, gres_params, desc};
+  assign unused_fields = ^{interest_gmatch_peak, lbuf_all_line, gmatch_lbuf_hold,
+      tstore_gmatch_prior, gmatch_csr_evt, gres_params, desc};
 
 endmodule
 
@@ -270,6 +324,10 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .csr_all_params            (csr_all_params),
+    .in_all_sof_valid          (in_all_sof_valid),
+    .in_all_sof_pset           (in_all_sof_pset),
+    .lbuf_all_line_valid       (lbuf_all_line_valid),
+    .lbuf_all_line             (lbuf_all_line),
     .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
     .interest_gmatch_peak      (interest_gmatch_peak),
     .gmatch_lbuf_tile_req      (gmatch_lbuf_tile_req),
@@ -312,5 +370,6 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .fin_found                 (u_result.fin_found_s1),
     .fin_lr_unique             (u_result.fin_lr_unique_s1),
     .fin_rl_unique             (u_result.fin_rl_unique),
-    .fin_reject                (u_result.fin_reject)
+    .fin_reject                (u_result.fin_reject),
+    .rowq_push                 (rowq_push)
 );

@@ -8,6 +8,9 @@ module csd_interest_chk
     input logic                     clk,
     input logic                     rst_n,
     input csd_params_t              csr_all_params            [PSETS],
+    input logic                     in_all_sof_valid,
+    input logic        [PSET_W-1:0] in_all_sof_pset,
+    input logic                     in_all_eof_valid,
     input logic                     lbuf_interest_col_valid,
     input csd_dcol_t                lbuf_interest_col,
     input logic                     interest_gmatch_peak_valid,
@@ -22,6 +25,9 @@ module csd_interest_chk
     input logic        [   DXW-1:0] op_x,
     input logic                     walk_start,
     input logic                     walk_busy_q,
+    input logic        [PSET_W-1:0] walk_pset_q,
+    input logic                     eof_pend_q,
+    input logic                     decide_pend_q,
     input logic                     frame_final,
     input logic        [ CNT_W-1:0] count_q,
     input logic        [BROW_W-1:0] brows_done_q
@@ -110,6 +116,22 @@ module csd_interest_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       interest_csr_evt.textured |-> interest_csr_evt.frame == interest_gmatch_peak.frame)
   else $error("csd_interest: textured event with the wrong frame");
+
+  // Frames in flight
+  // One count and one mask decision are open at a time. A frame's count must be final
+  // before the next frame ends, and the next mask decided before the frame after starts.
+  // A block-row's slot must not be taken by a new frame while the row is walked.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_all_eof_valid |-> !eof_pend_q || frame_final)
+  else $error("csd_interest: frame ended while the count of the one before is open");
+  assert property (@(posedge clk) disable iff (!rst_n) in_all_sof_valid |-> !decide_pend_q)
+  else $error("csd_interest: frame started before the mask of the one before was decided");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_all_sof_valid |-> !(walk_busy_q && (walk_pset_q == in_all_sof_pset)))
+  else
+    $error(
+        "csd_interest: new frame takes slot %0d while a block-row of it is walked", in_all_sof_pset
+    );
   assert property (@(posedge clk) disable iff (!rst_n)
       !(interest_csr_evt.overrun || interest_csr_evt.g_search || interest_csr_evt.l_search))
   else $error("csd_interest: event outside its own set");
@@ -144,6 +166,9 @@ bind csd_interest csd_interest_chk u_csd_interest_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .csr_all_params            (csr_all_params),
+    .in_all_sof_valid          (in_all_sof_valid),
+    .in_all_sof_pset           (in_all_sof_pset),
+    .in_all_eof_valid          (in_all_eof_valid),
     .lbuf_interest_col_valid   (lbuf_interest_col_valid),
     .lbuf_interest_col         (lbuf_interest_col),
     .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
@@ -158,6 +183,9 @@ bind csd_interest csd_interest_chk u_csd_interest_chk (
     .op_x                      (op_x),
     .walk_start                (walk_start),
     .walk_busy_q               (walk_busy_q),
+    .walk_pset_q               (walk_pset_q),
+    .eof_pend_q                (eof_pend_q),
+    .decide_pend_q             (decide_pend_q),
     .frame_final               (frame_final),
     .count_q                   (count_q),
     .brows_done_q              (brows_done_q)

@@ -368,7 +368,19 @@ module tb_csd_interest;
     run_frame(W_MAX, H_MAX, 40, 30, 0, 0);
     run_frame(W_MAX, H_MAX, 15, 30, 3, 0);
     run_frame(W_MAX, H_MAX, 47, 30, 1, 1);
+    // Frames closed early in a row, one-line frames among them, each starting right
+    // after the one before, then a whole frame
+    run_frame(W_MAX, H_MAX, 32, 30, 0, 0, 1'b1);
+    run_frame(W_MAX, H_MAX, 1, 30, 0, 1, 1'b1);
+    run_frame(W_MAX / 2, H_MAX, 17, 40, 0, 3, 1'b1);
+    run_frame(W_MAX, H_MAX, 1, 30, 3, 0, 1'b1);
+    run_frame(W_MAX, H_MAX, 1, 30, 3, 0, 1'b1);
+    run_frame(64, H_MAX, 16, 20, 0, 0, 1'b1);
+    run_frame(W_MAX, H_MAX, 3, 30, 1, 2, 1'b1);
+    run_frame(96, H_MAX, 20, 60, 0, 0, 1'b1);
+    run_frame(W_MAX, H_MAX, H_MAX, 32, 0, 0, 1'b1);
     // Reset between frames: the first frame after it has its mask off
+    repeat (200) @(negedge clk);
     apply_reset();
     run_frame(W_MAX, H_MAX, 64, 32, 0, 0);
     run_frame(W_MAX, H_MAX, 64, 32, 0, 0);
