@@ -147,7 +147,6 @@ module csd_depth_top
   logic                                   interest_csr_mask_on;
   logic                                   gmatch_tstore_prior_req;
   logic                                   gmatch_tstore_prior_frame;
-  logic            [PSET_W-1:0]           gmatch_tstore_prior_pset;
   logic            [FROW_W-1:0]           gmatch_tstore_prior_row;
   logic                                   tstore_gmatch_prior_valid;
   csd_prior_beat_t                        tstore_gmatch_prior;
@@ -310,7 +309,6 @@ module csd_depth_top
       .gmatch_lbuf_hold          (gmatch_lbuf_hold),
       .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
       .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
-      .gmatch_tstore_prior_pset  (gmatch_tstore_prior_pset),
       .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
       .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
       .tstore_gmatch_prior       (tstore_gmatch_prior),

@@ -20,7 +20,7 @@ module csd_gmatch_chk
     input csd_hold_t                           gmatch_lbuf_hold,
     input logic                                gmatch_tstore_prior_req,
     input logic                                gmatch_tstore_prior_frame,
-    input logic            [       PSET_W-1:0] gmatch_tstore_prior_pset,
+    input logic            [       PSET_W-1:0] prior_req_pset,
     input logic            [       FROW_W-1:0] gmatch_tstore_prior_row,
     input logic                                tstore_gmatch_prior_valid,
     input csd_prior_beat_t                     tstore_gmatch_prior,
@@ -86,7 +86,7 @@ module csd_gmatch_chk
       if (gmatch_tstore_prior_req) begin
         prior_open_q  <= 1'b1;
         prior_frame_q <= gmatch_tstore_prior_frame;
-        prior_pset_q  <= gmatch_tstore_prior_pset;
+        prior_pset_q  <= prior_req_pset;
         prior_row_q   <= gmatch_tstore_prior_row;
       end else if (tstore_gmatch_prior_valid && tstore_gmatch_prior.last) begin
         prior_open_q <= 1'b0;
@@ -337,7 +337,7 @@ bind csd_gmatch csd_gmatch_chk u_csd_gmatch_chk (
     .gmatch_lbuf_hold          (gmatch_lbuf_hold),
     .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
     .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
-    .gmatch_tstore_prior_pset  (gmatch_tstore_prior_pset),
+    .prior_req_pset            (bank_pset_q[prior_bank_q]),
     .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
     .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
     .tstore_gmatch_prior       (tstore_gmatch_prior),

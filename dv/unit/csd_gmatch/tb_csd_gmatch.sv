@@ -87,7 +87,6 @@ module tb_csd_gmatch;
   csd_hold_t                    hold;
   logic                         prior_req;
   logic                         prior_frame;
-  logic            [PSET_W-1:0] prior_pset;
   logic            [FROW_W-1:0] prior_row;
   logic                         prior_valid = 1'b0;
   csd_prior_beat_t              prior_beat = '0;
@@ -113,7 +112,6 @@ module tb_csd_gmatch;
       .gmatch_lbuf_hold          (hold),
       .gmatch_tstore_prior_req   (prior_req),
       .gmatch_tstore_prior_frame (prior_frame),
-      .gmatch_tstore_prior_pset  (prior_pset),
       .gmatch_tstore_prior_row   (prior_row),
       .tstore_gmatch_prior_valid (prior_valid),
       .tstore_gmatch_prior       (prior_beat),
@@ -825,9 +823,6 @@ module tb_csd_gmatch;
     if (rst_n && prior_req) begin
       if (prior_busy || prior_pending.size() != 0) fail("second prior request while one is open");
       if (int'(prior_row) % 4 != 2) fail($sformatf("prior request for fine row %0d", prior_row));
-      if (int'(prior_pset) != frm_pset[prior_frame])
-        fail($sformatf("prior request for slot %0d, frame in slot %0d", prior_pset,
-                       frm_pset[prior_frame]));
       prior_pending.push_back((int'(prior_frame) << FROW_W) | int'(prior_row));
     end
   end
