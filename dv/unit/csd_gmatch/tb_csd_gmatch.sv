@@ -1101,6 +1101,8 @@ module tb_csd_gmatch;
       rows_sent++;
       send_peaks(slot, g);
     end
+    // The lines of a frame closed early after its last complete block-row
+    send_lines(slot, 16 * (cfg.h / 16), cfg.h % 16);
   endtask
 
   task automatic wait_idle();
@@ -1296,6 +1298,14 @@ module tb_csd_gmatch;
       add_frame("flood", 256, 64, 0, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0,
                 1'b1);
       add_frame("after", 256, 64, 5, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
+      // Frames closed early in a row, one-line frames among them, then a whole frame
+      add_frame("cut", 256, 40, 3, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b0, 100, 0, 0);
+      add_frame("cut", 128, 1, 0, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
+      add_frame("cut", 192, 17, -5, 16, IMG_RANDOM, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
+      add_frame("cut", 256, 1, 0, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
+      add_frame("cut", 64, 1, 0, 16, IMG_SHIFT, PRI_NONE, 0, 100, 1'b0, 100, 0, 0);
+      add_frame("cut", 96, 33, 7, 16, IMG_SHIFT, PRI_SAMPLES, 2 * GCELLS, 100, 1'b1, 100, 0, 0);
+      add_frame("cut", 256, 64, 0, 16, IMG_RANDOM, -1, 254, 100, 1'b0, 100, 0, 0);
       // Mask skip, mixed priors, offsets at the register limits
       add_frame("mask", 256, 96, -100, 40, IMG_SHIFT, -1, 254, 50, 1'b1, 85, 20, 30);
       add_frame("mask", 224, 64, 90, 255, IMG_SHIFT, -1, 254, 0, 1'b0, 85, 20, 30);
