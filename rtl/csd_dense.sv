@@ -9,11 +9,13 @@
 module csd_dense
   import csd_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input csd_params_t    csr_all_params  [PSETS],
-    input logic           in_all_eof_valid,
-    input csd_frame_end_t in_all_eof,
+    input logic                        clk,
+    input logic                        rst_n,
+    input csd_params_t                 csr_all_params  [PSETS],
+    input logic                        in_all_sof_valid,
+    input logic           [PSET_W-1:0] in_all_sof_pset,
+    input logic                        in_all_eof_valid,
+    input csd_frame_end_t              in_all_eof,
 
     // Sparse rows
     input  logic            lmatch_dense_sparse_valid,
@@ -67,6 +69,7 @@ module csd_dense
 
   // Frame in work and its size
   logic                                 cur_frame_q;
+  logic        [PSET_W-1:0]             cur_pset_q;
   csd_params_t                          cur_params;
   logic        [       1:0]             eof_seen_q;
   logic        [       1:0][LINE_W-1:0] eof_lines_q;
@@ -76,8 +79,8 @@ module csd_dense
 
   logic                                 unused_inputs;
 
-  assign cur_params = cur_frame_q ? csr_all_params[1] : csr_all_params[0];
-  assign unused_inputs = ^{in_all_eof.bad, cur_params};
+  assign cur_params = csr_all_params[cur_pset_q];
+  assign unused_inputs = ^{in_all_eof.bad, cur_params, in_all_sof_valid, in_all_sof_pset};
   assign cols_total = FB_W'(cur_params.width >> 2);
 
   always_comb begin
@@ -402,6 +405,16 @@ module csd_dense
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_pset_q <= '0;
+    end else if (lmatch_dense_sparse_valid && sparse.frame == cur_frame_q) begin
+      cur_pset_q <= sparse.pset;
+    end else if (in_all_eof_valid && in_all_eof.frame == cur_frame_q) begin
+      cur_pset_q <= in_all_eof.pset;
+    end
+  end
+
   // Tap rows clamped to the frame, then empty rows replaced from the centre out
   logic [RING_W-1:0] tap_slot_d [  TAPS];
   logic [RING_W-1:0] tap_pick_d [FIELDS] [TAPS];
@@ -578,6 +591,7 @@ module csd_dense
       .rst_n                   (rst_n),
       .median_fuse_start       (med_state_q == MED_PICK),
       .median_fuse_frame       (cur_frame_q),
+      .median_fuse_pset        (cur_pset_q),
       .median_fuse_row         (med_next_q),
       .median_fuse_width       (cur_params.width),
       .median_fuse_offset      (cur_params.offset),

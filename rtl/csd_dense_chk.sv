@@ -72,7 +72,7 @@ module csd_dense_chk
   logic [XW-1:0] fused_r_q;
   logic [XW-1:0] fused_width;
 
-  assign fused_width = csr_all_params[dense_path_fused.frame].width;
+  assign fused_width = csr_all_params[dense_path_fused.pset].width;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,7 +98,7 @@ module csd_dense_chk
   logic [FB_W-1:0] prior_col_q;
   logic [  XW-1:0] prior_width;
 
-  assign prior_width = csr_all_params[dense_tstore_prior.frame].width;
+  assign prior_width = csr_all_params[dense_tstore_prior.pset].width;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -15,6 +15,7 @@ module csd_dense_fuse
     // Median rows, x order
     input  logic                       median_fuse_start,
     input  logic                       median_fuse_frame,
+    input  logic        [  PSET_W-1:0] median_fuse_pset,
     input  logic        [  FROW_W-1:0] median_fuse_row,
     input  logic        [      XW-1:0] median_fuse_width,
     input  logic signed [OFFSET_W-1:0] median_fuse_offset,
@@ -43,6 +44,7 @@ module csd_dense_fuse
 
   typedef struct packed {
     logic                       frame;
+    logic [PSET_W-1:0]          pset;
     logic [FROW_W-1:0]          row;
     logic [XW-1:0]              width;
     logic signed [OFFSET_W-1:0] offset;
@@ -181,6 +183,7 @@ module csd_dense_fuse
       if (median_fuse_start && proj_buf_q == 1'(b)) begin
         info_q[b] <= '{
             frame: median_fuse_frame,
+            pset: median_fuse_pset,
             row: median_fuse_row,
             width: median_fuse_width,
             offset: median_fuse_offset
@@ -416,6 +419,7 @@ module csd_dense_fuse
       if (scan_valid_s3) begin
         dense_path_fused <= '{
             frame: scan_info_s3.frame,
+            pset: scan_info_s3.pset,
             row: scan_info_s3.row,
             x: scan_x_s3,
             last: scan_last_s3,
@@ -440,6 +444,7 @@ module csd_dense_fuse
       if (prior_take_d) begin
         dense_tstore_prior <= '{
             frame: scan_info_s1.frame,
+            pset: scan_info_s1.pset,
             row: scan_info_s1.row,
             col: FB_W'(scan_x_s1 >> 2),
             last: (scan_x_s1 + XW'(2) == scan_info_s1.width),

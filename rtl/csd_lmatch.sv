@@ -11,15 +11,16 @@ module csd_lmatch
   import csd_pkg::*;
   import csd_lmatch_pkg::*;
 (
-    input logic           clk,
-    input logic           rst_n,
-    input csd_params_t    csr_all_params     [PSETS],
-    input logic           in_all_sof_valid,
-    input logic           in_all_sof_frame,
-    input logic           in_all_eof_valid,
-    input csd_frame_end_t in_all_eof,
-    input logic           lbuf_all_line_valid,
-    input csd_line_seq_t  lbuf_all_line,
+    input logic                        clk,
+    input logic                        rst_n,
+    input csd_params_t                 csr_all_params     [PSETS],
+    input logic                        in_all_sof_valid,
+    input logic                        in_all_sof_frame,
+    input logic           [PSET_W-1:0] in_all_sof_pset,
+    input logic                        in_all_eof_valid,
+    input csd_frame_end_t              in_all_eof,
+    input logic                        lbuf_all_line_valid,
+    input csd_line_seq_t               lbuf_all_line,
 
     // Global rows
     input logic          gmatch_lmatch_gres_valid,
@@ -59,6 +60,7 @@ module csd_lmatch
   // Line tracking per frame parity
   logic              [          1:0]             sof_pend_q;
   logic                                          last_sof_q;
+  logic              [   PSET_W-1:0]             last_sof_pset_q;
   logic              [          1:0][LSEQ_W-1:0] seq0_q;
   logic              [          1:0]             seq0_ok_q;
   logic              [          1:0][LINE_W-1:0] lines_q;
@@ -70,6 +72,7 @@ module csd_lmatch
   // Frame and row control
   ctrl_state_t                                   state_q;
   logic                                          frame_q;
+  logic              [   PSET_W-1:0]             pset_q;
   logic              [       XW-1:0]             width_q;
   logic signed       [ OFFSET_W-1:0]             offset_q;
   logic              [  ALPHA_W-1:0]             alpha_q;
@@ -165,6 +168,7 @@ module csd_lmatch
     if (!rst_n) begin
       sof_pend_q <= '0;
       last_sof_q <= 1'b0;
+      last_sof_pset_q <= '0;
       seq0_q <= '0;
       seq0_ok_q <= '0;
       lines_q <= '0;
@@ -176,6 +180,7 @@ module csd_lmatch
       if (in_all_sof_valid) begin
         sof_pend_q[in_all_sof_frame] <= 1'b1;
         last_sof_q <= in_all_sof_frame;
+        last_sof_pset_q <= in_all_sof_pset;
         seq0_ok_q[in_all_sof_frame] <= 1'b0;
         lines_q[in_all_sof_frame] <= '0;
         eof_q[in_all_sof_frame] <= 1'b0;
@@ -248,6 +253,7 @@ module csd_lmatch
     if (!rst_n) begin
       state_q <= C_IDLE;
       frame_q <= 1'b0;
+      pset_q <= '0;
       width_q <= '0;
       offset_q <= '0;
       alpha_q <= '0;
@@ -267,13 +273,14 @@ module csd_lmatch
           if (frame_go) begin
             state_q <= C_CLEAR;
             frame_q <= pick_frame;
-            width_q <= csr_all_params[pick_frame].width;
-            offset_q <= csr_all_params[pick_frame].offset;
-            alpha_q <= csr_all_params[pick_frame].alpha_l;
-            margin_q <= csr_all_params[pick_frame].margin_l;
-            height_q <= csr_all_params[pick_frame].height;
-            blocks_q <= FB_W'(csr_all_params[pick_frame].width >> 2);
-            rows_q <= FROW_W'(csr_all_params[pick_frame].height >> 2);
+            pset_q <= last_sof_pset_q;
+            width_q <= csr_all_params[last_sof_pset_q].width;
+            offset_q <= csr_all_params[last_sof_pset_q].offset;
+            alpha_q <= csr_all_params[last_sof_pset_q].alpha_l;
+            margin_q <= csr_all_params[last_sof_pset_q].margin_l;
+            height_q <= csr_all_params[last_sof_pset_q].height;
+            blocks_q <= FB_W'(csr_all_params[last_sof_pset_q].width >> 2);
+            rows_q <= FROW_W'(csr_all_params[last_sof_pset_q].height >> 2);
             next_row_q <= '0;
             done_row_q <= '0;
             sent_row_q <= '0;
@@ -557,6 +564,7 @@ module csd_lmatch
       .clk                      (clk),
       .rst_n                    (rst_n),
       .ctrl_frame               (frame_q),
+      .ctrl_pset                (pset_q),
       .ctrl_blocks              (blocks_q),
       .ctrl_clear_start         (frame_go),
       .ctrl_row_start           (row_go),
@@ -585,6 +593,6 @@ module csd_lmatch
 
   // Frame quality, line timestamps and metadata flags are for other units
   logic unused_top;
-  assign unused_top = in_all_eof.bad;
+  assign unused_top = ^{in_all_eof.bad, in_all_eof.pset, lbuf_all_line.pset};
 
 endmodule

@@ -448,6 +448,7 @@ module csd_lmatch_disp
 
   // Tile fields of the context and the carried flow are not read here
   logic unused_disp;
-  assign unused_disp = ^{ctx.alpha, ctx.margin, ctx.tile_seq0, ctx.row_map, last_flow};
+  assign unused_disp = ^{ctx.alpha, ctx.margin, ctx.tile_seq0, ctx.row_map, last_flow,
+                        gmatch_lmatch_gres.pset};
 
 endmodule

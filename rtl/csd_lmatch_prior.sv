@@ -254,7 +254,7 @@ module csd_lmatch_prior
 
   // Beats arrive for the one outstanding request, so their frame and row are not compared
   logic unused_prior;
-  assign unused_prior = ^{tstore_lmatch_prior.frame, tstore_lmatch_prior.row,
-                          tstore_lmatch_prior.col, disp_prior_col};
+  assign unused_prior = ^{tstore_lmatch_prior.frame, tstore_lmatch_prior.pset,
+                          tstore_lmatch_prior.row, tstore_lmatch_prior.col, disp_prior_col};
 
 endmodule

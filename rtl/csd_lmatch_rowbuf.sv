@@ -15,15 +15,16 @@ module csd_lmatch_rowbuf
     input logic rst_n,
 
     // Row control
-    input  logic            ctrl_frame,
-    input  logic [FB_W-1:0] ctrl_blocks,
-    input  logic            ctrl_clear_start,
-    input  logic            ctrl_row_start,
-    input  logic            ctrl_row_bank,
-    input  logic            ctrl_abort,
-    output logic            rowbuf_ctrl_clear_busy,
-    output logic            rowbuf_ctrl_row_done,
-    output logic            rowbuf_ctrl_idle,
+    input  logic              ctrl_frame,
+    input  logic [PSET_W-1:0] ctrl_pset,
+    input  logic [  FB_W-1:0] ctrl_blocks,
+    input  logic              ctrl_clear_start,
+    input  logic              ctrl_row_start,
+    input  logic              ctrl_row_bank,
+    input  logic              ctrl_abort,
+    output logic              rowbuf_ctrl_clear_busy,
+    output logic              rowbuf_ctrl_row_done,
+    output logic              rowbuf_ctrl_idle,
 
     // Spatial bounds of each job
     input logic              [LANES-1:0] disp_lane_job_valid,
@@ -362,6 +363,7 @@ module csd_lmatch_rowbuf
   always_ff @(posedge clk) begin
     if ((send_state_q == S_CLEAR) && sweep_gnt) begin
       beat_q.frame <= ctrl_frame;
+      beat_q.pset <= ctrl_pset;
       beat_q.row <= send_row_q;
       beat_q.col <= send_col_q;
       beat_q.last <= send_last;

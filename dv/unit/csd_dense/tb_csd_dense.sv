@@ -8,7 +8,7 @@ module tb_csd_dense;
 
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
-  csd_params_t     params              [2];
+  csd_params_t     params              [PSETS];
   logic            eof_valid = 1'b0;
   csd_frame_end_t  eof = '0;
   logic            sparse_valid = 1'b0;
@@ -26,6 +26,8 @@ module tb_csd_dense;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .csr_all_params           (params),
+      .in_all_sof_valid         (1'b0),
+      .in_all_sof_pset          ('0),
       .in_all_eof_valid         (eof_valid),
       .in_all_eof               (eof),
       .lmatch_dense_sparse_valid(sparse_valid),
@@ -82,7 +84,7 @@ module tb_csd_dense;
       int p, j, x, l, r, f;
       if ($fscanf(fused_fd, "%d %h %h %d %h %d\n", p, j, x, l, r, f) != 6) begin
         fail("fused beat past the expected stream");
-      end else if (fused.frame != 1'(p) || fused.row != FROW_W'(j) || fused.x != XW'(x) || fused.last != 1'(l)
+      end else if (fused.frame != 1'(p) || fused.pset != PSET_W'(p) || fused.row != FROW_W'(j) || fused.x != XW'(x) || fused.last != 1'(l)
                    || fused.r != XW'(r) || fused.flag != 1'(f)) begin
         fail($sformatf(
              "fused frame %0d row %0d x %0d last %0d r %0d flag %0d, expected %0d %0d %0d %0d %0d %0d",
@@ -124,7 +126,7 @@ module tb_csd_dense;
       int p, j, b, l, lv, ld, rv, rd;
       if ($fscanf(prior_fd, "%d %h %h %d %d %h %d %h\n", p, j, b, l, lv, ld, rv, rd) != 8) begin
         fail("prior beat past the expected stream");
-      end else if (prior.frame != 1'(p) || prior.row != FROW_W'(j) || prior.col != FB_W'(b) || prior.last != 1'(l)
+      end else if (prior.frame != 1'(p) || prior.pset != PSET_W'(p) || prior.row != FROW_W'(j) || prior.col != FB_W'(b) || prior.last != 1'(l)
                    || prior.none || prior.lr.valid != 1'(lv) || prior.lr.d != D_W'(ld)
                    || prior.rl.valid != 1'(rv) || prior.rl.d != D_W'(rd)) begin
         fail($sformatf(
@@ -183,7 +185,7 @@ module tb_csd_dense;
       $display("FAIL test-csd_dense: missing input files in %s", dir);
       $finish;
     end
-    for (int f = 0; f < 2; f++) begin
+    for (int f = 0; f < PSETS; f++) begin
       params[f] = '0;
       params[f].width = XW'(W_MAX);
       params[f].height = LINE_W'(H_MAX);
@@ -212,7 +214,7 @@ module tb_csd_dense;
         void'($fscanf(fd, "%d %d\n", p, l));
         @(posedge clk);
         eof_valid <= 1'b1;
-        eof <= '{frame: 1'(p), lines: LINE_W'(l), bad: 1'b0};
+        eof <= '{frame: 1'(p), pset: PSET_W'(p), lines: LINE_W'(l), bad: 1'b0};
         @(posedge clk);
         eof_valid <= 1'b0;
       end else if (op == "I") begin
@@ -256,6 +258,7 @@ module tb_csd_dense;
           sparse_valid <= 1'b1;
           sparse <= '{
               frame: 1'(p),
+              pset: PSET_W'(p),
               row: FROW_W'(j),
               col: FB_W'(c),
               last: c == cols - 1,

@@ -89,7 +89,7 @@ module tb_lmatch
     output logic [FROW_W-1:0] mon_done_rows
 );
 
-  csd_params_t     params    [2];
+  csd_params_t     params    [PSETS];
   csd_frame_end_t  eof;
   csd_line_seq_t   line;
   csd_gres_row_t   gres;
@@ -100,7 +100,9 @@ module tb_lmatch
   csd_sparse_row_t sparse;
   csd_evt_t        evt;
 
+  // The scripts give each frame parity its own parameter set slot
   always_comb begin
+    params = '{default: '0};
     for (int p = 0; p < 2; p++) begin
       params[p] = '0;
       params[p].width = prm_width[p];
@@ -114,13 +116,16 @@ module tb_lmatch
     end
     eof = '0;
     eof.frame = eof_frame;
+    eof.pset = PSET_W'(eof_frame);
     eof.lines = eof_lines;
     line = '0;
     line.frame = line_frame;
+    line.pset = PSET_W'(line_frame);
     line.line = line_line;
     line.seq = line_seq;
     gres = '0;
     gres.frame = gres_frame;
+    gres.pset = PSET_W'(gres_frame);
     gres.brow = gres_brow;
     gres.block = gres_block;
     gres.last = gres_last;
@@ -128,6 +133,7 @@ module tb_lmatch
     gres.lr.kept = gres_kept;
     gres.lr.k = gres_k;
     prior.frame = prior_frame;
+    prior.pset = '0;
     prior.row = prior_row;
     prior.col = prior_col;
     prior.last = prior_last;
@@ -147,6 +153,7 @@ module tb_lmatch
       .csr_all_params           (params),
       .in_all_sof_valid         (sof_valid),
       .in_all_sof_frame         (sof_frame),
+      .in_all_sof_pset          (PSET_W'(sof_frame)),
       .in_all_eof_valid         (eof_valid),
       .in_all_eof               (eof),
       .lbuf_all_line_valid      (line_valid),
