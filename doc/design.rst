@@ -547,6 +547,12 @@ The matchers' budgets are 7 P per block-row for csd_gmatch and 3.5 P per fine ro
 
 csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot that row *j* overwrites, and only under the row start rule of `Local matcher storage`_. The wait is bounded, because csd_dense needs one line period per row against 3.5 for csd_lmatch, so an easy scene never overwrites rows that are still read.
 
+csd_lmatch and csd_dense work on one frame at a time, in input order, and find a frame's parameters and state by its parameter set slot (``pset``), never by its parity. After frames closed early in a row, the frame two on has the parity of a frame whose last rows may still be matched, so anything kept per parity would be overwritten. csd_lmatch keeps the line count, first ``seq`` and frame end of each slot, cleared at the slot's next start of frame, and a queue of the frames that have started but are not yet matched. A frame that has ended with fewer than 16 lines gives no row and is dropped when it reaches the head of the queue. The next start of frame also takes its entry when it was the last one queued, so a run of one-line frames holds a single entry. A start of frame drops a waiting frame of its own slot as well, so the entries have different slots and four entries never overflow.
+
+A frame keeps its slot until two more frames with a complete block-row have ended, which is at least 32 P after its own end. A frame closed after 16 *G'* + *k* lines has its last sparse row sent by 16 *G'* + 21 P after its line 0 in the worst case of the table above (see `Errors and overruns`_), and csd_dense finishes the frame within a few line periods of that, so both units are done with a frame long before its slot is handed out again. If csd_lmatch still matches a frame when its slot is taken, it gives up the rest of that frame, and csd_dense drops the frame too once its fill and median are idle.
+
+The two units hand frames over through the free mark. Between frames csd_dense shows a mark that is not valid, with row 2, and the first beat of row 0 of any frame starts its next frame. csd_lmatch sends rows 0 and 1 of a new frame only to that mark, and from the first beat of the frame on only to a valid mark of the frame's parity. Before that first beat, a valid mark still belongs to the frame that csd_dense is finishing, which can have the new frame's parity. For example, after a frame closed at 30 lines (parity 0), one of 4 lines and a whole frame (parity 0), csd_lmatch can have rows of the whole frame ready while csd_dense still runs the median of the first frame's last rows under a mark of parity 0 and row 6. The whole frame's row 0 waits until csd_dense shows the mark between frames. csd_dense keeps each slot's frame end and takes the bottom row of the frame in work from it, or from ``FRAME_H`` of the frame's set until the end has come. ``csd_dense_chk`` asserts the mark against csd_dense's frame state and that no beat of another slot arrives while a frame is in work, and ``csd_lmatch_chk`` asserts the hand-over rule and that the queue never holds a slot twice or the slot being matched.
+
 Line memory
 -----------
 
@@ -872,9 +878,9 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. csd_tstore registers each request and answers one at a time. It chooses the next answer in the cycle in which the last beat of the one before is at the port, which is the cycle after that beat has left the answer logic for the output register, or in any later cycle while it is idle. It chooses among the requests registered by then, csd_gmatch's first. The chosen answer's first beat is at the port 5 cycles after the choice (3 for the one beat of a row without prior), and its last beat W/4 + 4 cycles after it. A request pulsed in the cycle of a choice waits for the next one. csd_gmatch's first beat therefore comes at most ``W_MAX/4 + 9`` cycles after its ``req``. The longest wait is behind a csd_lmatch answer chosen in the cycle of the request, whose last beat and the next choice come W/4 + 4 cycles later, followed by 5 cycles for csd_gmatch's own answer. csd_lmatch's first beat comes at most ``W_MAX/4 + 10`` cycles after its ``req``. The longest wait is behind a csd_gmatch answer requested in the same cycle, because both requests are registered a cycle later and csd_gmatch's is chosen first (1 cycle, then W/4 + 4 for the csd_gmatch answer and 5 for csd_lmatch's own). For example, at W = 256 with both requests in cycle 0, csd_gmatch's answer is chosen in cycle 1 and its beats are at the port in cycles 6 to 69, so csd_lmatch's answer is chosen in cycle 69 and its first beat is at the port in cycle 74. No second csd_gmatch answer can go ahead of a waiting csd_lmatch request, because csd_gmatch pulses its next ``req`` 2 cycles after the last beat of its answer at the earliest, and csd_tstore chooses the csd_lmatch request in the cycle of that beat.
    * - ``gmatch_lmatch_gres``
-     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each value of ``brow mod 4``.
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each value of ``brow mod 4``, with the frame's parity and slot.
    * - ``dense_lmatch_free``
-     - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which ``valid`` is set, ``frame`` is *f* and *j* is below ``row``, and the beat reaches csd_dense from a register in the next cycle. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
+     - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which *j* is below ``row`` and either ``valid`` is clear and no beat of *f* has left yet, or ``valid`` is set, ``frame`` is *f* and a beat of *f* has left. The beat reaches csd_dense from a register in the next cycle. ``valid`` is clear, with ``row`` 2, only between frames, and the first beat of row 0 starts the next frame in csd_dense. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
      - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds, and only csd_depth_out reads it. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
    * - ``csr_all_params[p]``
@@ -979,7 +985,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
 
 ``csr_all_params`` and ``in_all_now`` are broadcast registers. They fan out to every unit that reads them, and we count them as registered at the source, although the fan-out itself is a long wire that the top-level layout must buffer. The frame pulses of csd_in, the synchronized resets and csd_csr's mask flag are treated the same way. The tops contain no logic of their own between the units, only the synchronizers and constants: the map inputs of csd_tstore in ``csd_top`` and the word requests of the closed renderer ports in ``csd_depth_top``.
 
-Four interfaces that would have logic on both sides are registered at their source. csd_dense drives ``dense_lmatch_free`` from a register that follows the next values of its frame bit and fill counter, so the mark changes in the same cycle as the counter. csd_lmatch registers its sparse beats on the way out, and they reach csd_dense a cycle after they leave the row buffer. csd_tstore registers its prior beats, which the prior latency under `Unit interfaces`_ includes. csd_depth_out registers the DRAM map words of its walker, one cycle after the walker sends them. csd_lmatch also registers its clamped tile word addresses along with the burst words they come from, so its tile request leaves from flops without a cycle more.
+Four interfaces that would have logic on both sides are registered at their source. csd_dense drives ``dense_lmatch_free`` from a register that follows the next values of its frame state and fill counter, so the mark changes in the same cycle as they do. csd_lmatch registers its sparse beats on the way out, and they reach csd_dense a cycle after they leave the row buffer. csd_tstore registers its prior beats, which the prior latency under `Unit interfaces`_ includes. csd_depth_out registers the DRAM map words of its walker, one cycle after the walker sends them. csd_lmatch also registers its clamped tile word addresses along with the burst words they come from, so its tile request leaves from flops without a cycle more.
 
 The camera word requests of csd_synth and the path reads of both renderers are registered too. Each eye issues its word requests from a register at the head of its request queue. The register is loaded when the queue holds a request and the word FIFO has room for the answer, and it keeps the request until csd_lbuf takes it, by the port rule of the tile and word ports above. The room is taken when the register is loaded. Every path reader (the walker of each eye, and the disparity walker and command reader of csd_depth_out) sends its enable and address from registers. csd_path returns the word ``PATH_RD_LAT`` = 1 cycle after the enable at its port, so a reader gets its word two cycles after it decides to read. An eye's walker reads one word ahead, which is enough because it takes 16 cycles to walk a word. The readers of csd_depth_out count a read in either cycle against the room in their word FIFOs.
 

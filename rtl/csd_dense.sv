@@ -68,24 +68,34 @@ module csd_dense
   } med_state_e;
 
   // Frame in work and its size
-  logic                                 cur_frame_q;
-  logic        [PSET_W-1:0]             cur_pset_q;
-  csd_params_t                          cur_params;
-  logic        [       1:0]             eof_seen_q;
-  logic        [       1:0][LINE_W-1:0] eof_lines_q;
-  logic        [FROW_W-1:0]             rows_total;
-  logic        [  FB_W-1:0]             cols_total;
-  logic                                 frame_switch_d;
+  // Frames are told apart by their parameter set slot, which stays with a frame
+  // until well after we finish it, so the frame ends are kept per slot.
+  logic                                     work_q;
+  logic                                     drop_q;
+  logic                                     cur_frame_q;
+  logic            [PSET_W-1:0]             cur_pset_q;
+  csd_params_t                              cur_params;
+  logic            [ PSETS-1:0]             eof_seen_q;
+  logic            [ PSETS-1:0][LINE_W-1:0] eof_lines_q;
+  logic            [FROW_W-1:0]             rows_total;
+  logic            [  FB_W-1:0]             cols_total;
+  logic                                     frame_start_d;
+  logic                                     frame_end_d;
+  logic                                     drop_d;
+  logic                                     beat_ok;
+  csd_sparse_row_t                          sparse;
 
-  logic                                 unused_inputs;
+  logic                                     unused_inputs;
+
+  assign sparse = lmatch_dense_sparse;
 
   assign cur_params = csr_all_params[cur_pset_q];
-  assign unused_inputs = ^{in_all_eof.bad, cur_params, in_all_sof_valid, in_all_sof_pset};
+  assign unused_inputs = ^{in_all_eof.frame, in_all_eof.bad, cur_params};
   assign cols_total = FB_W'(cur_params.width >> 2);
 
   always_comb begin
-    if (eof_seen_q[cur_frame_q]) begin
-      rows_total = FROW_W'({eof_lines_q[cur_frame_q] >> 4, 2'b00});
+    if (eof_seen_q[cur_pset_q]) begin
+      rows_total = FROW_W'({eof_lines_q[cur_pset_q] >> 4, 2'b00});
     end else begin
       rows_total = FROW_W'(cur_params.height >> 2);
     end
@@ -93,42 +103,72 @@ module csd_dense
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eof_seen_q <= '0;
-      eof_lines_q[0] <= '0;
-      eof_lines_q[1] <= '0;
+      eof_seen_q  <= '0;
+      eof_lines_q <= '0;
     end else begin
-      for (int f = 0; f < 2; f++) begin
-        if (in_all_eof_valid && in_all_eof.frame == 1'(f)) begin
-          eof_seen_q[f]  <= 1'b1;
-          eof_lines_q[f] <= in_all_eof.lines;
-        end else if (frame_switch_d && cur_frame_q == 1'(f)) begin
-          eof_seen_q[f] <= 1'b0;
-        end
+      if (in_all_sof_valid) begin
+        eof_seen_q[in_all_sof_pset] <= 1'b0;
+      end
+      if (in_all_eof_valid) begin
+        eof_seen_q[in_all_eof.pset]  <= 1'b1;
+        eof_lines_q[in_all_eof.pset] <= in_all_eof.lines;
+      end
+    end
+  end
+
+  // Frame start and end
+  // Between frames the first beat of any frame's row 0 starts the next one, because
+  // csd_lmatch sends a new frame only once we have finished the one before. A new
+  // frame in our slot means csd_lmatch has given up on ours, so we drop it as soon
+  // as the fill and the median are idle.
+  assign frame_start_d = !work_q && lmatch_dense_sparse_valid && !drop_d
+                         && (sparse.row == '0) && (sparse.col == '0);
+  assign drop_d = work_q && in_all_sof_valid && (in_all_sof_pset == cur_pset_q);
+  assign beat_ok = frame_start_d
+                   || (work_q && !drop_d && !drop_q && (sparse.frame == cur_frame_q)
+                       && (sparse.pset == cur_pset_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_q <= 1'b0;
+      drop_q <= 1'b0;
+      cur_frame_q <= 1'b0;
+      cur_pset_q <= '0;
+    end else begin
+      if (frame_start_d) begin
+        work_q <= 1'b1;
+        cur_frame_q <= sparse.frame;
+        cur_pset_q <= sparse.pset;
+      end else if (frame_end_d) begin
+        work_q <= 1'b0;
+      end
+      if (drop_d) begin
+        drop_q <= 1'b1;
+      end else if (frame_end_d) begin
+        drop_q <= 1'b0;
       end
     end
   end
 
   // Row counters
-  logic            [     FROW_W-1:0]                      fill_next_q;
-  logic            [     FROW_W-1:0]                      med_next_q;
-  logic                                                   fill_done_d;
+  logic        [     FROW_W-1:0]                      fill_next_q;
+  logic        [     FROW_W-1:0]                      med_next_q;
+  logic                                               fill_done_d;
 
   // Staging write, with the previous kept sample of every column
-  csd_sparse_row_t                                        sparse;
-  logic                                                   stage_slot;
-  logic            [     FIELDS-1:0]                      prev_valid_q;
-  logic            [       FB_W-1:0]                      prev_col_q     [FIELDS];
-  logic            [        D_W-1:0]                      prev_d_q       [FIELDS];
-  csd_sparse_t                                            sparse_field   [FIELDS];
-  stage_word_t                                            stage_wdata;
-  logic            [     FIELDS-1:0]                      prev_valid_d;
-  logic            [STAGE_SLOTS-1:0]                      stage_full_q;
-  logic            [STAGE_SLOTS-1:0][FROW_W-1:0]          stage_row_q;
-  logic            [STAGE_SLOTS-1:0][FIELDS-1:0]          stage_any_q;
-  logic            [STAGE_SLOTS-1:0][FIELDS-1:0][D_W-1:0] stage_last_d_q;
-  logic                                                   fill_slot_q;
+  logic                                               stage_slot;
+  logic        [     FIELDS-1:0]                      prev_valid_q;
+  logic        [       FB_W-1:0]                      prev_col_q     [FIELDS];
+  logic        [        D_W-1:0]                      prev_d_q       [FIELDS];
+  csd_sparse_t                                        sparse_field   [FIELDS];
+  stage_word_t                                        stage_wdata;
+  logic        [     FIELDS-1:0]                      prev_valid_d;
+  logic        [STAGE_SLOTS-1:0]                      stage_full_q;
+  logic        [STAGE_SLOTS-1:0][FROW_W-1:0]          stage_row_q;
+  logic        [STAGE_SLOTS-1:0][FIELDS-1:0]          stage_any_q;
+  logic        [STAGE_SLOTS-1:0][FIELDS-1:0][D_W-1:0] stage_last_d_q;
+  logic                                               fill_slot_q;
 
-  assign sparse = lmatch_dense_sparse;
   assign stage_slot = sparse.row[0];
   assign sparse_field[FIELD_LR] = sparse.lr;
   assign sparse_field[FIELD_RL] = sparse.rl;
@@ -174,14 +214,14 @@ module csd_dense
       end
     end else begin
       for (int s = 0; s < STAGE_SLOTS; s++) begin
-        if (lmatch_dense_sparse_valid && sparse.last && stage_slot == 1'(s)) begin
+        if (lmatch_dense_sparse_valid && beat_ok && sparse.last && stage_slot == 1'(s)) begin
           stage_full_q[s] <= 1'b1;
           stage_row_q[s]  <= sparse.row;
           stage_any_q[s]  <= prev_valid_d;
           for (int f = 0; f < FIELDS; f++) begin
             stage_last_d_q[s][f] <= sparse_field[f].kept ? sparse_field[f].d : prev_d_q[f];
           end
-        end else if ((fill_done_d && fill_slot_q == 1'(s)) || frame_switch_d) begin
+        end else if ((fill_done_d && fill_slot_q == 1'(s)) || frame_end_d) begin
           stage_full_q[s] <= 1'b0;
         end
       end
@@ -192,8 +232,7 @@ module csd_dense
   logic overrun_d;
 
   assign overrun_d = lmatch_dense_sparse_valid && sparse.last
-                     && (sparse.frame != cur_frame_q
-                         || ROWC_W'(sparse.row) >= ROWC_W'(fill_next_q) + ROWC_W'(2));
+                     && (!beat_ok || ROWC_W'(sparse.row) >= ROWC_W'(fill_next_q) + ROWC_W'(2));
 
   always_comb begin
     dense_csr_evt = '0;
@@ -202,25 +241,30 @@ module csd_dense
   end
 
   // Free mark, registered at the port
-  // It follows the next values of cur_frame_q and fill_next_q, so the mark is
-  // the same in every cycle as one taken from them directly.
+  // It follows the next values of work_q, cur_frame_q and fill_next_q, so the
+  // mark is the same in every cycle as one taken from them directly. Between
+  // frames it is not valid and lets rows 0 and 1 of the next frame in.
+  logic              free_valid_q;
   logic              free_frame_q;
   logic [FROW_W-1:0] free_row_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      free_valid_q <= 1'b0;
       free_frame_q <= 1'b0;
       free_row_q   <= FROW_W'(2);
-    end else if (frame_switch_d) begin
-      free_frame_q <= !cur_frame_q;
+    end else if (frame_start_d) begin
+      free_valid_q <= 1'b1;
+      free_frame_q <= sparse.frame;
+    end else if (frame_end_d) begin
+      free_valid_q <= 1'b0;
       free_row_q   <= FROW_W'(2);
     end else if (fill_done_d) begin
       free_row_q <= fill_next_q + FROW_W'(3);
     end
   end
 
-  // The mark is valid in every cycle out of reset
-  assign dense_lmatch_free = '{valid: 1'b1, frame: free_frame_q, row: free_row_q};
+  assign dense_lmatch_free = '{valid: free_valid_q, frame: free_frame_q, row: free_row_q};
 
   // Fill sequencing, columns read from the last one down
   logic              fill_busy_q;
@@ -236,7 +280,7 @@ module csd_dense
   assign fill_ring_room = ROWC_W'(fill_next_q) < ROWC_W'(med_next_q) + ROWC_W'(5);
   assign fill_start_d = !fill_busy_q && stage_full_q[fill_next_q[0]]
                         && stage_row_q[fill_next_q[0]] == fill_next_q
-                        && fill_next_q < rows_total && fill_ring_room;
+                        && fill_next_q < rows_total && fill_ring_room && work_q && !drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -358,7 +402,7 @@ module csd_dense
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_next_q <= '0;
-    end else if (frame_switch_d) begin
+    end else if (frame_end_d) begin
       fill_next_q <= '0;
     end else if (fill_done_d) begin
       fill_next_q <= fill_next_q + 1'b1;
@@ -392,28 +436,11 @@ module csd_dense
 
   assign med_need_row = (ROWC_W'(med_next_q) + ROWC_W'(3) < ROWC_W'(rows_total))
                         ? med_next_q + FROW_W'(3) : rows_total - 1'b1;
-  assign med_start_d = med_state_q == MED_IDLE && med_next_q < rows_total
+  assign med_start_d = med_state_q == MED_IDLE && work_q && !drop_q && med_next_q < rows_total
                        && fill_next_q > med_need_row && med_fuse_ready;
   assign med_last_d = med_state_q == MED_RUN && med_x_q == cur_params.width - 1'b1;
-  assign frame_switch_d = med_state_q == MED_IDLE && med_next_q >= rows_total && !fill_busy_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_frame_q <= 1'b0;
-    end else if (frame_switch_d) begin
-      cur_frame_q <= !cur_frame_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_pset_q <= '0;
-    end else if (lmatch_dense_sparse_valid && sparse.frame == cur_frame_q) begin
-      cur_pset_q <= sparse.pset;
-    end else if (in_all_eof_valid && in_all_eof.frame == cur_frame_q) begin
-      cur_pset_q <= in_all_eof.pset;
-    end
-  end
+  assign frame_end_d = work_q && (med_state_q == MED_IDLE) && !fill_busy_q
+                       && ((med_next_q >= rows_total) || drop_q);
 
   // Tap rows clamped to the frame, then empty rows replaced from the centre out
   logic [RING_W-1:0] tap_slot_d [  TAPS];
@@ -491,7 +518,7 @@ module csd_dense
           end
         end
       endcase
-      if (frame_switch_d) begin
+      if (frame_end_d) begin
         med_next_q <= '0;
       end
     end

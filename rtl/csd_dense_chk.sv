@@ -16,7 +16,10 @@ module csd_dense_chk
     input logic                         lmatch_dense_sparse_valid,
     input csd_sparse_row_t              lmatch_dense_sparse,
     input csd_row_mark_t                dense_lmatch_free,
+    input logic                         work,
+    input logic                         drop,
     input logic                         free_frame,
+    input logic            [PSET_W-1:0] work_pset,
     input logic            [FROW_W-1:0] free_next_row,
 
     // Outputs
@@ -55,13 +58,18 @@ module csd_dense_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    lmatch_dense_sparse_valid |-> dense_lmatch_free.valid
-                                  && lmatch_dense_sparse.frame == dense_lmatch_free.frame
-                                  && lmatch_dense_sparse.row < dense_lmatch_free.row)
+    lmatch_dense_sparse_valid |-> (lmatch_dense_sparse.row < dense_lmatch_free.row)
+                                  && (!dense_lmatch_free.valid
+                                      || (lmatch_dense_sparse.frame == dense_lmatch_free.frame)))
   else $error("csd_dense: sparse row sent past the free mark");
-  assert property (@(posedge clk) disable iff (!rst_n) dense_lmatch_free ==
-  '{valid: 1'b1, frame: free_frame, row: free_next_row + FROW_W'(2)}
-  )
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid && work && !drop |-> lmatch_dense_sparse.pset == work_pset)
+  else $error("csd_dense: sparse row of another frame while a frame is in work");
+  assert property (@(posedge clk) disable iff (!rst_n) dense_lmatch_free == (work ? csd_row_mark_t
+'{valid: 1'b1, frame: free_frame, row: free_next_row + FROW_W'(2)}
+  : csd_row_mark_t
+'{valid: 1'b0, frame: free_frame, row: FROW_W'(2)}
+  ))
   else $error("csd_dense: registered free mark differs from the fill counter");
   assert property (@(posedge clk) disable iff (!rst_n)
     lmatch_dense_sparse_valid |-> lmatch_dense_sparse.col == sparse_col_q)
@@ -182,7 +190,10 @@ bind csd_dense csd_dense_chk #(
     .lmatch_dense_sparse_valid(lmatch_dense_sparse_valid),
     .lmatch_dense_sparse(lmatch_dense_sparse),
     .dense_lmatch_free(dense_lmatch_free),
+    .work(work_q),
+    .drop(drop_q),
     .free_frame(cur_frame_q),
+    .work_pset(cur_pset_q),
     .free_next_row(fill_next_q),
     .dense_path_fused_valid(dense_path_fused_valid),
     .dense_path_fused(dense_path_fused),

@@ -56,18 +56,25 @@ module csd_lmatch
   } ctrl_state_t;
 
   localparam int unsigned ROWLINE_W = FROW_W + 2;
+  localparam int unsigned QCOUNT_W = $clog2(PSETS + 1);
 
-  // Line tracking per frame parity
-  logic              [          1:0]             sof_pend_q;
-  logic                                          last_sof_q;
-  logic              [   PSET_W-1:0]             last_sof_pset_q;
-  logic              [          1:0][LSEQ_W-1:0] seq0_q;
-  logic              [          1:0]             seq0_ok_q;
-  logic              [          1:0][LINE_W-1:0] lines_q;
-  logic              [          1:0]             eof_q;
-  logic              [          1:0][LINE_W-1:0] eof_lines_q;
-  logic              [          1:0][FROW_W-1:0] eof_rows_q;
+  // Lines and ends of the frames in flight, per parameter set slot
+  logic              [    PSETS-1:0][LSEQ_W-1:0] seq0_q;
+  logic              [    PSETS-1:0]             seq0_ok_q;
+  logic              [    PSETS-1:0][LINE_W-1:0] lines_q;
+  logic              [    PSETS-1:0]             eof_q;
+  logic              [    PSETS-1:0][LINE_W-1:0] eof_lines_q;
   logic              [   LSEQ_W-1:0]             next_seq_q;
+
+  // Frames waiting, oldest first
+  logic              [    PSETS-1:0]             wait_frame_q;
+  logic              [    PSETS-1:0][PSET_W-1:0] wait_pset_q;
+  logic              [ QCOUNT_W-1:0]             wait_count_q;
+  logic              [    PSETS-1:0]             wait_frame_d;
+  logic              [    PSETS-1:0][PSET_W-1:0] wait_pset_d;
+  logic              [ QCOUNT_W-1:0]             wait_count_d;
+  logic                                          head_short;
+  logic                                          head_pop;
 
   // Frame and row control
   ctrl_state_t                                   state_q;
@@ -81,6 +88,8 @@ module csd_lmatch
   logic              [     FB_W-1:0]             blocks_q;
   logic              [   FROW_W-1:0]             rows_q;
   logic              [   FROW_W-1:0]             rows_end;
+  logic                                          dense_on_q;
+  logic                                          dense_free;
   logic              [   FROW_W-1:0]             next_row_q;
   logic              [   FROW_W-1:0]             done_row_q;
   logic              [   FROW_W-1:0]             sent_row_q;
@@ -94,7 +103,6 @@ module csd_lmatch
   logic              [   LINE_W-1:0]             last_line;
   logic                                          abort;
   logic                                          frame_go;
-  logic                                          pick_frame;
   logic                                          row_go;
   logic                                          row_free;
   logic                                          row_lines_ok;
@@ -113,6 +121,7 @@ module csd_lmatch
   // Unit wiring
   logic              [          3:0]             gres_done;
   logic              [          3:0]             gres_frame;
+  logic              [          3:0][PSET_W-1:0] gres_pset;
   logic              [          3:0][BROW_W-1:0] gres_brow;
   logic              [          1:0]             gres_bank;
   logic              [          1:0]             gres_above_bank;
@@ -163,66 +172,136 @@ module csd_lmatch
     return (need > (ROWLINE_W + 1)'(total)) ? total : LINE_W'(need);
   endfunction
 
+  // A frame of fewer than 16 lines has no complete block-row and gives us no row
+  function automatic logic short_frame(input logic [PSET_W-1:0] pset);
+    return eof_q[pset] && (eof_lines_q[pset] < LINE_W'(16));
+  endfunction
+
   // Lines readable per frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sof_pend_q <= '0;
-      last_sof_q <= 1'b0;
-      last_sof_pset_q <= '0;
       seq0_q <= '0;
       seq0_ok_q <= '0;
       lines_q <= '0;
       eof_q <= '0;
       eof_lines_q <= '0;
-      eof_rows_q <= '0;
       next_seq_q <= '0;
     end else begin
       if (in_all_sof_valid) begin
-        sof_pend_q[in_all_sof_frame] <= 1'b1;
-        last_sof_q <= in_all_sof_frame;
-        last_sof_pset_q <= in_all_sof_pset;
-        seq0_ok_q[in_all_sof_frame] <= 1'b0;
-        lines_q[in_all_sof_frame] <= '0;
-        eof_q[in_all_sof_frame] <= 1'b0;
-      end
-      if (frame_go) begin
-        sof_pend_q <= '0;
+        seq0_ok_q[in_all_sof_pset] <= 1'b0;
+        lines_q[in_all_sof_pset] <= '0;
+        eof_q[in_all_sof_pset] <= 1'b0;
       end
       if (lbuf_all_line_valid) begin
-        seq0_q[lbuf_all_line.frame] <= lbuf_all_line.seq - LSEQ_W'(lbuf_all_line.line);
-        seq0_ok_q[lbuf_all_line.frame] <= 1'b1;
-        lines_q[lbuf_all_line.frame] <= lbuf_all_line.line + 1'b1;
+        seq0_q[lbuf_all_line.pset] <= lbuf_all_line.seq - LSEQ_W'(lbuf_all_line.line);
+        seq0_ok_q[lbuf_all_line.pset] <= 1'b1;
+        lines_q[lbuf_all_line.pset] <= lbuf_all_line.line + 1'b1;
         next_seq_q <= lbuf_all_line.seq + 1'b1;
       end
       if (in_all_eof_valid) begin
-        eof_q[in_all_eof.frame] <= 1'b1;
-        eof_lines_q[in_all_eof.frame] <= in_all_eof.lines;
-        eof_rows_q[in_all_eof.frame] <= FROW_W'({in_all_eof.lines >> 4, 2'b00});
+        eof_q[in_all_eof.pset] <= 1'b1;
+        eof_lines_q[in_all_eof.pset] <= in_all_eof.lines;
       end
     end
   end
 
-  // A start of frame for the parity still being matched means we are two frames behind
-  assign abort = in_all_sof_valid && (in_all_sof_frame == frame_q)
+  // Frame queue
+  // Every frame is matched, in input order. A frame that ended short is dropped
+  // from the queue, and the next start of frame takes its place when it was the
+  // last one queued, so a run of short frames holds one entry. A start of frame
+  // also drops a waiting frame of its own slot, whose parameters are gone by then.
+  // The slots of the entries therefore differ, and PSETS entries never overflow.
+  assign head_short = short_frame(wait_pset_q[0]);
+  assign head_pop   = (state_q == C_IDLE) && (wait_count_q != '0) && !in_all_sof_valid;
+  assign frame_go   = head_pop && !head_short;
+
+  // The new frame's slot differs from every other waiting one, so at most
+  // PSETS - 1 entries are kept beside it and the entry index needs PSET_W bits.
+  always_comb begin
+    logic [QCOUNT_W-1:0] kept;
+    logic [  PSET_W-1:0] tail;
+    wait_frame_d = wait_frame_q;
+    wait_pset_d = wait_pset_q;
+    wait_count_d = wait_count_q;
+    kept = '0;
+    tail = '0;
+
+    // Pop
+    if (head_pop) begin
+      for (int i = 0; i < PSETS - 1; i++) begin
+        wait_frame_d[i] = wait_frame_q[i+1];
+        wait_pset_d[i]  = wait_pset_q[i+1];
+      end
+      wait_count_d = wait_count_q - 1'b1;
+    end
+
+    // Push, after dropping the entry of the new frame's slot
+    if (in_all_sof_valid) begin
+      for (int i = 0; i < PSETS; i++) begin
+        if ((QCOUNT_W'(i) < wait_count_d) && (wait_pset_d[i] != in_all_sof_pset)) begin
+          wait_frame_d[PSET_W'(kept)] = wait_frame_d[i];
+          wait_pset_d[PSET_W'(kept)] = wait_pset_d[i];
+          kept = kept + 1'b1;
+        end
+      end
+      tail = PSET_W'(kept - 1'b1);
+      if ((kept != '0) && short_frame(wait_pset_d[tail])) begin
+        kept = kept - 1'b1;
+      end
+      wait_frame_d[PSET_W'(kept)] = in_all_sof_frame;
+      wait_pset_d[PSET_W'(kept)] = in_all_sof_pset;
+      wait_count_d = kept + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_frame_q <= '0;
+      wait_pset_q  <= '0;
+      wait_count_q <= '0;
+    end else begin
+      wait_frame_q <= wait_frame_d;
+      wait_pset_q  <= wait_pset_d;
+      wait_count_q <= wait_count_d;
+    end
+  end
+
+  // A start of frame in the slot still being matched means we are so far behind
+  // that its parameters are gone
+  assign abort = in_all_sof_valid && (in_all_sof_pset == pset_q)
               && ((state_q == C_CLEAR) || (state_q == C_RUN));
-  assign pick_frame = last_sof_q;
-  assign frame_go = (state_q == C_IDLE) && sof_pend_q[pick_frame] && !in_all_sof_valid;
   // A lane's result counts until the row buffer acknowledges it
   assign all_idle = ((lane_idle & ~job_given_q) == '1)
                  && ((src_valid[LANES-1:0] & ~src_ack[LANES-1:0]) == '0) && tile_idle && rowbuf_idle
                  && !disp_busy && !rowbuf_send_busy;
 
-  assign total_lines = eof_q[frame_q] ? eof_lines_q[frame_q] : height_q;
+  assign total_lines = eof_q[pset_q] ? eof_lines_q[pset_q] : height_q;
   assign last_line = total_lines - 1'b1;
 
   // A frame cut short ends after its last complete block-row. Later rows never
   // get a global row, so waiting for them would hold the unit in this frame.
-  assign rows_end = eof_q[frame_q] ? eof_rows_q[frame_q] : rows_q;
+  assign rows_end = eof_q[pset_q] ? FROW_W'({eof_lines_q[pset_q] >> 4, 2'b00}) : rows_q;
+
+  // Free sparse slots
+  // Until the first beat of this frame has left, a valid mark belongs to the frame
+  // csd_dense is still finishing, which can have our parity. Our rows 0 and 1 go
+  // only to the mark between frames, and from then on only to a valid mark.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dense_on_q <= 1'b0;
+    end else if (frame_go) begin
+      dense_on_q <= 1'b0;
+    end else if (lmatch_dense_sparse_valid) begin
+      dense_on_q <= 1'b1;
+    end
+  end
+
+  assign dense_free = dense_on_q ? (dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q))
+                                 : !dense_lmatch_free.valid;
 
   // Row start conditions
-  assign row_free = dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
-                 && (next_row_q < dense_lmatch_free.row);
-  assign row_lines_ok = seq0_ok_q[frame_q] && (lines_q[frame_q] >= lines_needed(
+  assign row_free = dense_free && (next_row_q < dense_lmatch_free.row);
+  assign row_lines_ok = seq0_ok_q[pset_q] && (lines_q[pset_q] >= lines_needed(
       next_row_q, total_lines
   ));
   // Global row banks
@@ -230,20 +309,21 @@ module csd_lmatch
   assign gres_above_bank = gres_bank - 2'd1;
   assign row_gres_above_ok = ((next_row_q >> 2) == '0)
       || (gres_done[gres_above_bank] && (gres_frame[gres_above_bank] == frame_q)
+          && (gres_pset[gres_above_bank] == pset_q)
           && (gres_brow[gres_above_bank] == BROW_W'((next_row_q >> 2) - 1'b1)));
   assign row_gres_ok = gres_done[gres_bank] && (gres_frame[gres_bank] == frame_q)
+                    && (gres_pset[gres_bank] == pset_q)
                     && (gres_brow[gres_bank] == BROW_W'(next_row_q >> 2)) && row_gres_above_ok;
   assign row_prior_ok = prior_done[next_row_q[0]] && (prior_row[next_row_q[0]] == next_row_q);
   assign row_go = (state_q == C_RUN) && !abort && !row_run_q && (next_row_q < rows_end)
                && (FROW_W'(next_row_q - sent_row_q) <= FROW_W'(1)) && !disp_busy
                && row_free && row_lines_ok && row_gres_ok && row_prior_ok;
 
-  assign send_permit = dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
-                    && (sent_row_q < dense_lmatch_free.row);
+  assign send_permit = dense_free && (sent_row_q < dense_lmatch_free.row) && !abort;
   assign send_go = (state_q == C_RUN) && !abort && !sending_q && (sent_row_q < done_row_q)
                 && send_permit;
 
-  assign prior_lines_ok = seq0_ok_q[frame_q] && (lines_q[frame_q] >= lines_needed(
+  assign prior_lines_ok = seq0_ok_q[pset_q] && (lines_q[pset_q] >= lines_needed(
       prior_next_row, total_lines
   ));
   assign prior_go = (state_q == C_RUN) && !abort && (prior_next_row < rows_end)
@@ -272,15 +352,15 @@ module csd_lmatch
         C_IDLE: begin
           if (frame_go) begin
             state_q <= C_CLEAR;
-            frame_q <= pick_frame;
-            pset_q <= last_sof_pset_q;
-            width_q <= csr_all_params[last_sof_pset_q].width;
-            offset_q <= csr_all_params[last_sof_pset_q].offset;
-            alpha_q <= csr_all_params[last_sof_pset_q].alpha_l;
-            margin_q <= csr_all_params[last_sof_pset_q].margin_l;
-            height_q <= csr_all_params[last_sof_pset_q].height;
-            blocks_q <= FB_W'(csr_all_params[last_sof_pset_q].width >> 2);
-            rows_q <= FROW_W'(csr_all_params[last_sof_pset_q].height >> 2);
+            frame_q <= wait_frame_q[0];
+            pset_q <= wait_pset_q[0];
+            width_q <= csr_all_params[wait_pset_q[0]].width;
+            offset_q <= csr_all_params[wait_pset_q[0]].offset;
+            alpha_q <= csr_all_params[wait_pset_q[0]].alpha_l;
+            margin_q <= csr_all_params[wait_pset_q[0]].margin_l;
+            height_q <= csr_all_params[wait_pset_q[0]].height;
+            blocks_q <= FB_W'(csr_all_params[wait_pset_q[0]].width >> 2);
+            rows_q <= FROW_W'(csr_all_params[wait_pset_q[0]].height >> 2);
             next_row_q <= '0;
             done_row_q <= '0;
             sent_row_q <= '0;
@@ -350,7 +430,7 @@ module csd_lmatch
       ctx_q.alpha  <= alpha_q;
       ctx_q.margin <= margin_q;
       if (row_go) begin
-        ctx_q.tile_seq0 <= seq0_q[frame_q] + LSEQ_W'(tile_line_d);
+        ctx_q.tile_seq0 <= seq0_q[pset_q] + LSEQ_W'(tile_line_d);
         for (int r = 0; r < WIN_ROWS; r++) begin
           ctx_q.row_map[r] <= RROW_W'(window_line_d[r] - tile_line_d);
         end
@@ -372,10 +452,10 @@ module csd_lmatch
       end
       if ((state_q != C_IDLE) && row_started_q) begin
         hold_q.seq <= ctx_q.tile_seq0;
-      end else if ((state_q != C_IDLE) && seq0_ok_q[frame_q]) begin
-        hold_q.seq <= seq0_q[frame_q];
-      end else if ((state_q == C_IDLE) && sof_pend_q[last_sof_q] && seq0_ok_q[last_sof_q]) begin
-        hold_q.seq <= seq0_q[last_sof_q];
+      end else if ((state_q != C_IDLE) && seq0_ok_q[pset_q]) begin
+        hold_q.seq <= seq0_q[pset_q];
+      end else if ((state_q == C_IDLE) && (wait_count_q != '0) && seq0_ok_q[wait_pset_q[0]]) begin
+        hold_q.seq <= seq0_q[wait_pset_q[0]];
       end else begin
         hold_q.seq <= next_seq_q;
       end
@@ -426,10 +506,12 @@ module csd_lmatch
       .rst_n                   (rst_n),
       .in_all_sof_valid        (in_all_sof_valid),
       .in_all_sof_frame        (in_all_sof_frame),
+      .in_all_sof_pset         (in_all_sof_pset),
       .gmatch_lmatch_gres_valid(gmatch_lmatch_gres_valid),
       .gmatch_lmatch_gres      (gmatch_lmatch_gres),
       .disp_ctrl_gres_done     (gres_done),
       .disp_ctrl_gres_frame    (gres_frame),
+      .disp_ctrl_gres_pset     (gres_pset),
       .disp_ctrl_gres_brow     (gres_brow),
       .ctrl_row_start          (row_go),
       .ctrl_row                (next_row_q),
@@ -593,6 +675,6 @@ module csd_lmatch
 
   // Frame quality, line timestamps and metadata flags are for other units
   logic unused_top;
-  assign unused_top = ^{in_all_eof.bad, in_all_eof.pset, lbuf_all_line.pset};
+  assign unused_top = ^{in_all_eof.frame, in_all_eof.bad, lbuf_all_line.frame};
 
 endmodule

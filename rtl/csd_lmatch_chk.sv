@@ -12,6 +12,8 @@ module csd_lmatch_chk
     input logic [    XW-1:0] width_q,
     input logic [  FB_W-1:0] blocks_q,
     input logic              frame_q,
+    input logic [PSET_W-1:0] pset_q,
+    input logic              dense_on,
     input logic              row_go,
     input logic [FROW_W-1:0] next_row_q,
     input logic [FROW_W-1:0] sent_row_q,
@@ -26,7 +28,13 @@ module csd_lmatch_chk
     input logic [1:0][FROW_W-1:0] prior_row,
     input logic [3:0]             gres_done,
     input logic [3:0]             gres_frame,
+    input logic [3:0][PSET_W-1:0] gres_pset,
     input logic [3:0][BROW_W-1:0] gres_brow,
+
+    // Frame queue
+    input logic [          PSETS-1:0][PSET_W-1:0] wait_pset,
+    input logic [$clog2(PSETS+1)-1:0]             wait_count,
+    input logic                                   frame_active,
 
     // Tile arbiter
     input logic            [ LANES-1:0] tile_lane_ack,
@@ -203,19 +211,26 @@ module csd_lmatch_chk
     lmatch_dense_sparse_valid && (lmatch_dense_sparse.col == '0) && (lmatch_dense_sparse.row != '0)
       |-> (lmatch_dense_sparse.row == last_row_q + 1'b1))
   else $error("csd_lmatch: sparse rows out of order");
+  // A beat goes to a valid mark of its frame once the frame's first beat has left,
+  // and before that only to the mark between frames
   assert property (@(posedge clk) disable iff (!rst_n)
-    lmatch_dense_sparse_valid |-> dense_lmatch_free.valid
-                                  && (dense_lmatch_free.frame == lmatch_dense_sparse.frame)
-                                  && (lmatch_dense_sparse.row < dense_lmatch_free.row))
+    lmatch_dense_sparse_valid |-> (lmatch_dense_sparse.row < dense_lmatch_free.row)
+        && (!dense_lmatch_free.valid || (dense_on
+            && (dense_lmatch_free.frame == lmatch_dense_sparse.frame))))
   else $error("csd_lmatch: sparse row sent above the free mark");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lmatch_dense_sparse_valid |-> (lmatch_dense_sparse.frame == frame_q)
+                                  && (lmatch_dense_sparse.pset == pset_q))
+  else $error("csd_lmatch: sparse beat without the frame and slot in work");
   assert property (@(posedge clk) disable iff (!rst_n)
     lmatch_dense_sparse_valid && !lmatch_dense_sparse.lr.kept |-> (lmatch_dense_sparse.lr.d == '0))
   else $error("csd_lmatch: rejected block carries a disparity");
 
   // A row starts only when it could be sent
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_go |-> dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q)
-               && (next_row_q < dense_lmatch_free.row))
+    row_go |-> (next_row_q < dense_lmatch_free.row)
+               && (dense_on ? (dense_lmatch_free.valid && (dense_lmatch_free.frame == frame_q))
+                            : !dense_lmatch_free.valid))
   else $error("csd_lmatch: row started above the free mark");
 
   // Row start rule
@@ -232,9 +247,35 @@ module csd_lmatch_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     row_go && ((next_row_q >> 2) != '0) |->
         gres_done[next_row_q[3:2]-2'd1] && (gres_frame[next_row_q[3:2]-2'd1] == frame_q)
+        && (gres_pset[next_row_q[3:2]-2'd1] == pset_q)
         && (gres_brow[next_row_q[3:2]-2'd1] == BROW_W'((next_row_q >> 2) - 1'b1))
         && gres_done[next_row_q[3:2]] && (gres_brow[next_row_q[3:2]] == BROW_W'(next_row_q >> 2)))
   else $error("csd_lmatch: row started without the global rows of its block-row and the one above");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    row_go |-> gres_done[next_row_q[3:2]] && (gres_frame[next_row_q[3:2]] == frame_q)
+               && (gres_pset[next_row_q[3:2]] == pset_q))
+  else $error("csd_lmatch: row started on a global row of another frame");
+
+  // Frame queue: one entry per slot, never the slot of the frame in work
+  logic queue_clash;
+
+  always_comb begin
+    queue_clash = 1'b0;
+    for (int i = 0; i < PSETS; i++) begin
+      for (int k = 0; k < PSETS; k++) begin
+        if ((i < k) && (k < int'(wait_count)) && (wait_pset[i] == wait_pset[k])) begin
+          queue_clash = 1'b1;
+        end
+      end
+      if ((i < int'(wait_count)) && frame_active && (wait_pset[i] == pset_q)) begin
+        queue_clash = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) int'(wait_count) <= PSETS && !queue_clash)
+  else $error("csd_lmatch: frame queue holds a slot twice");
+
 
   // Events
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -282,6 +323,8 @@ bind csd_lmatch csd_lmatch_chk u_csd_lmatch_chk (
     .width_q                  (width_q),
     .blocks_q                 (blocks_q),
     .frame_q                  (frame_q),
+    .pset_q                   (pset_q),
+    .dense_on                 (dense_on_q),
     .row_go                   (row_go),
     .next_row_q               (next_row_q),
     .sent_row_q               (sent_row_q),
@@ -294,6 +337,10 @@ bind csd_lmatch csd_lmatch_chk u_csd_lmatch_chk (
     .prior_row                (prior_row),
     .gres_done                (gres_done),
     .gres_frame               (gres_frame),
+    .gres_pset                (gres_pset),
+    .wait_pset                (wait_pset_q),
+    .wait_count               (wait_count_q),
+    .frame_active             ((state_q == C_CLEAR) || (state_q == C_RUN)),
     .gres_brow                (gres_brow),
     .tile_lane_ack            (tile_lane_ack),
     .lmatch_lbuf_tile_req     (lmatch_lbuf_tile_req),

@@ -18,13 +18,15 @@ module csd_lmatch_disp
     input logic rst_n,
 
     // Global rows
-    input  logic                            in_all_sof_valid,
-    input  logic                            in_all_sof_frame,
-    input  logic                            gmatch_lmatch_gres_valid,
-    input  csd_gres_row_t                   gmatch_lmatch_gres,
-    output logic          [3:0]             disp_ctrl_gres_done,
-    output logic          [3:0]             disp_ctrl_gres_frame,
-    output logic          [3:0][BROW_W-1:0] disp_ctrl_gres_brow,
+    input  logic                                   in_all_sof_valid,
+    input  logic                                   in_all_sof_frame,
+    input  logic          [PSET_W-1:0]             in_all_sof_pset,
+    input  logic                                   gmatch_lmatch_gres_valid,
+    input  csd_gres_row_t                          gmatch_lmatch_gres,
+    output logic          [       3:0]             disp_ctrl_gres_done,
+    output logic          [       3:0]             disp_ctrl_gres_frame,
+    output logic          [       3:0][PSET_W-1:0] disp_ctrl_gres_pset,
+    output logic          [       3:0][BROW_W-1:0] disp_ctrl_gres_brow,
 
     // Row control
     input  logic                         ctrl_row_start,
@@ -129,6 +131,7 @@ module csd_lmatch_disp
   logic        [2**GIDX_W-1:0]             gres_amb_q   [GBANKS];
   logic        [   GBANKS-1:0]             gres_done_q;
   logic        [   GBANKS-1:0]             gres_frame_q;
+  logic        [   GBANKS-1:0][PSET_W-1:0] gres_pset_q;
   logic        [   GBANKS-1:0][BROW_W-1:0] gres_brow_q;
   logic        [          1:0]             gres_bank_q;
   logic                                    use_above_q;
@@ -165,12 +168,13 @@ module csd_lmatch_disp
     if (!rst_n) begin
       gres_done_q  <= '0;
       gres_frame_q <= '0;
+      gres_pset_q  <= '0;
       gres_brow_q  <= '0;
     end else begin
-      // A new frame retires the rows left by the last frame of its parity
+      // A new frame retires the rows left by the last frame of its slot
       if (in_all_sof_valid) begin
         for (int bank = 0; bank < GBANKS; bank++) begin
-          if (gres_frame_q[bank] == in_all_sof_frame) begin
+          if (gres_pset_q[bank] == in_all_sof_pset) begin
             gres_done_q[bank] <= 1'b0;
           end
         end
@@ -178,6 +182,7 @@ module csd_lmatch_disp
       if (gmatch_lmatch_gres_valid && (gmatch_lmatch_gres.block == '0)) begin
         gres_done_q[gmatch_lmatch_gres.brow[1:0]]  <= 1'b0;
         gres_frame_q[gmatch_lmatch_gres.brow[1:0]] <= gmatch_lmatch_gres.frame;
+        gres_pset_q[gmatch_lmatch_gres.brow[1:0]]  <= gmatch_lmatch_gres.pset;
         gres_brow_q[gmatch_lmatch_gres.brow[1:0]]  <= gmatch_lmatch_gres.brow;
       end
       if (gmatch_lmatch_gres_valid && gmatch_lmatch_gres.last) begin
@@ -197,6 +202,7 @@ module csd_lmatch_disp
 
   assign disp_ctrl_gres_done  = gres_done_q;
   assign disp_ctrl_gres_frame = gres_frame_q;
+  assign disp_ctrl_gres_pset  = gres_pset_q;
   assign disp_ctrl_gres_brow  = gres_brow_q;
 
   // Column sweep
@@ -449,6 +455,6 @@ module csd_lmatch_disp
   // Tile fields of the context and the carried flow are not read here
   logic unused_disp;
   assign unused_disp = ^{ctx.alpha, ctx.margin, ctx.tile_seq0, ctx.row_map, last_flow,
-                        gmatch_lmatch_gres.pset};
+                        in_all_sof_frame};
 
 endmodule

@@ -7,6 +7,7 @@ import random
 
 D_MAX = 63
 W_MAX = 256
+H_SHORT = 32
 FILL_EDGE = 4
 FILL_SPAN = 16
 
@@ -108,6 +109,31 @@ def sparse_row(rng, cols, style, base):
     return row
 
 
+class Slots:
+    """Parameter set slots as csd_in hands them out: the first slot after the previous
+    frame's that neither the previous frame nor the last two frames with a complete
+    block-row hold."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.last = 0
+        self.work = []
+
+    def start(self):
+        for step in (1, 2, 3):
+            slot = (self.last + step) % 4
+            if slot not in self.work:
+                break
+        self.last = slot
+        return slot
+
+    def end(self, lines):
+        if lines >= 16:
+            self.work = [self.last] + self.work[:1]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=1)
@@ -116,15 +142,23 @@ def main():
     rng = random.Random(args.seed)
 
     # (width, height, offset, eof lines or None, empty-row probability, rows sent before
-    # a reset in mid-frame or None); None alone is a reset once every frame is out
+    # a reset in mid-frame or None, lines of the short frames that follow at once);
+    # None alone is a reset once every frame is out. Short frames have no complete
+    # block-row, so they only start and end, in their own slots, while the rows of the
+    # frame before are still being sent, and so does the next frame's start.
     frames = [
-        (W_MAX, 128, 0, None, 0.1, None),
-        (64, 64, -20, 37, 0.5, None),
+        (W_MAX, 128, 0, None, 0.1, None, []),
+        (64, 64, -20, 37, 0.5, None, []),
         None,
-        (96, 32, 17, None, 0.9, None),
-        (128, 64, 5, None, 0.1, 9),
-        (32, 16, 3, None, 0.2, None),
-        (128, 48, -100, None, 0.3, None),
+        (96, 32, 17, None, 0.9, None, []),
+        (128, 64, 5, None, 0.1, 9, []),
+        (32, 16, 3, None, 0.2, None, []),
+        (128, 48, -100, None, 0.3, None, []),
+        (64, 48, 9, 30, 0.2, None, [4]),
+        (96, 32, -7, 17, 0.3, None, [1, 1, 15]),
+        (128, 32, 11, 31, 0.1, None, [1]),
+        (32, 32, 0, 16, 0.2, None, [3, 1]),
+        (64, 32, -3, None, 0.2, None, []),
     ]
     styles = ["dense", "dense", "sparse", "edge", "single"]
 
@@ -133,41 +167,78 @@ def main():
     prior = []
     parity = 1
     done = 0
-    for entry in frames:
+    slots = Slots()
+    started = None
+    for index, entry in enumerate(frames):
         if entry is None:
             # Idle reset, the next frame has parity 0
             script.append(f"D {done}")
             script.append(f"Z {rng.randrange(1, 20)}")
             parity = 1
+            slots.reset()
             continue
-        width, height, offset, eof_lines, p_empty, reset_after = entry
-        parity ^= 1
+        width, height, offset, eof_lines, p_empty, reset_after, shorts = entry
         lines = eof_lines if eof_lines is not None else height
         rows = 4 * (lines // 16) if eof_lines is not None else height // 4
         cols = width // 4
+        if started is None:
+            parity ^= 1
+            slot = slots.start()
+            script.append(f"P {slot} {width} {height} {offset}")
+            script.append(f"F {parity} {slot} {rows if reset_after is None else 0}")
+        else:
+            parity, slot = started
+            started = None
+        tag = parity + 2 * slot
         if reset_after is not None:
             # Outputs of this frame are dropped; the next frame after the reset has parity 0
             script.append(f"D {done}")
-            script.append(f"P {parity} {width} {height} {offset}")
             script.append("I")
             for j in range(reset_after):
-                script.append(f"S {parity} {j} {cols} 0")
+                script.append(f"S {parity} {slot} {j} {cols} 0")
                 for c in range(cols):
                     script.append(f"1 {rng.randrange(D_MAX + 1):x} {rng.randrange(2)} {rng.randrange(D_MAX + 1):x}")
             script.append(f"Z {rng.randrange(10, 400)}")
             parity = 1
+            slots.reset()
             continue
         if done >= 2:
             script.append(f"D {done - 1}")
         done += 1
-        script.append(f"P {parity} {width} {height} {offset}")
-        script.append(f"F {parity} {rows} {width}")
-        if eof_lines is not None or rng.random() < 0.5:
-            script.append(f"E {parity} {lines}")
+        # Frame end and what follows it, sent before the last rows when the frame is cut
+        tail = []
+        tail.append(f"E {parity} {slot} {lines}")
+        slots.end(lines)
+        if eof_lines is not None:
+            next_parity = parity
+            for short in shorts:
+                next_parity ^= 1
+                short_slot = slots.start()
+                tail.append(f"P {short_slot} {rng.choice((32, 64, W_MAX))} {H_SHORT} {rng.randrange(-9, 9)}")
+                tail.append(f"F {next_parity} {short_slot} 0")
+                tail.append(f"E {next_parity} {short_slot} {short}")
+                slots.end(short)
+            following = frames[index + 1] if index + 1 < len(frames) else None
+            if following is not None and following[5] is None:
+                next_parity ^= 1
+                next_slot = slots.start()
+                f_lines = following[3] if following[3] is not None else following[1]
+                f_rows = 4 * (f_lines // 16) if following[3] is not None else following[1] // 4
+                tail.append(f"P {next_slot} {following[0]} {following[1]} {following[2]}")
+                tail.append(f"F {next_parity} {next_slot} {f_rows}")
+                started = (next_parity, next_slot)
+            split = max(rows - 3, 1)
+        else:
+            split = rows
+        if eof_lines is None and rng.random() < 0.5:
+            script.append(tail.pop(0))
         sparse = {0: [], 1: []}
         base = rng.randrange(D_MAX + 1)
         for j in range(rows):
-            script.append(f"S {parity} {j} {cols} {rng.randrange(3)}")
+            if j == split:
+                script.extend(tail)
+                tail = []
+            script.append(f"S {parity} {slot} {j} {cols} {rng.randrange(3)}")
             fields = []
             for field in range(2):
                 style = "empty" if rng.random() < p_empty else rng.choice(styles)
@@ -177,15 +248,16 @@ def main():
                 script.append(f"{lk} {ld:x} {rk} {rd:x}")
             sparse[0].append(fields[0])
             sparse[1].append(fields[1])
+        script.extend(tail)
         filled = [[fill(r, width) for r in sparse[field]] for field in range(2)]
         for j in range(rows):
             ml, fl = median_field(filled[0], j, rows, width)
             mr, fr = median_field(filled[1], j, rows, width)
             for x, (r, flag) in enumerate(fuse(ml, fl, mr, fr, width, offset)):
-                fused.append(f"{parity} {j:x} {x:x} {int(x == width - 1)} {r:x} {flag}")
+                fused.append(f"{tag} {j:x} {x:x} {int(x == width - 1)} {r:x} {flag}")
             for b in range(cols):
                 x = 4 * b + 2
-                prior.append(f"{parity} {j:x} {b:x} {int(b == cols - 1)} {fl[x]} {ml[x]:x} {fr[x]} {mr[x]:x}")
+                prior.append(f"{tag} {j:x} {b:x} {int(b == cols - 1)} {fl[x]} {ml[x]:x} {fr[x]} {mr[x]:x}")
     script.append(f"D {done}")
     script.append("X")
 

@@ -9,6 +9,8 @@ module tb_csd_dense;
   logic            clk = 1'b0;
   logic            rst_n = 1'b0;
   csd_params_t     params              [PSETS];
+  logic            sof_valid = 1'b0;
+  logic [PSET_W-1:0] sof_pset = '0;
   logic            eof_valid = 1'b0;
   csd_frame_end_t  eof = '0;
   logic            sparse_valid = 1'b0;
@@ -26,8 +28,8 @@ module tb_csd_dense;
       .clk                      (clk),
       .rst_n                    (rst_n),
       .csr_all_params           (params),
-      .in_all_sof_valid         (1'b0),
-      .in_all_sof_pset          ('0),
+      .in_all_sof_valid         (sof_valid),
+      .in_all_sof_pset          (sof_pset),
       .in_all_eof_valid         (eof_valid),
       .in_all_eof               (eof),
       .lmatch_dense_sparse_valid(sparse_valid),
@@ -84,7 +86,7 @@ module tb_csd_dense;
       int p, j, x, l, r, f;
       if ($fscanf(fused_fd, "%d %h %h %d %h %d\n", p, j, x, l, r, f) != 6) begin
         fail("fused beat past the expected stream");
-      end else if (fused.frame != 1'(p) || fused.pset != PSET_W'(p) || fused.row != FROW_W'(j) || fused.x != XW'(x) || fused.last != 1'(l)
+      end else if (fused.frame != 1'(p) || fused.pset != PSET_W'(p >> 1) || fused.row != FROW_W'(j) || fused.x != XW'(x) || fused.last != 1'(l)
                    || fused.r != XW'(r) || fused.flag != 1'(f)) begin
         fail($sformatf(
              "fused frame %0d row %0d x %0d last %0d r %0d flag %0d, expected %0d %0d %0d %0d %0d %0d",
@@ -126,7 +128,7 @@ module tb_csd_dense;
       int p, j, b, l, lv, ld, rv, rd;
       if ($fscanf(prior_fd, "%d %h %h %d %d %h %d %h\n", p, j, b, l, lv, ld, rv, rd) != 8) begin
         fail("prior beat past the expected stream");
-      end else if (prior.frame != 1'(p) || prior.pset != PSET_W'(p) || prior.row != FROW_W'(j) || prior.col != FB_W'(b) || prior.last != 1'(l)
+      end else if (prior.frame != 1'(p) || prior.pset != PSET_W'(p >> 1) || prior.row != FROW_W'(j) || prior.col != FB_W'(b) || prior.last != 1'(l)
                    || prior.none || prior.lr.valid != 1'(lv) || prior.lr.d != D_W'(ld)
                    || prior.rl.valid != 1'(rv) || prior.rl.d != D_W'(rd)) begin
         fail($sformatf(
@@ -151,21 +153,22 @@ module tb_csd_dense;
     end
   end
 
-  // Free mark never moves back within a frame
+  // Free mark: not valid between frames, and never moves back within a frame
   csd_row_mark_t mark_q = '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       mark_q <= '0;
     end else begin
-      if (!free_mark.valid) begin
-        fail("free mark not valid");
+      if (!free_mark.valid && free_mark.row != FROW_W'(2)) begin
+        fail($sformatf("free mark between frames at row %0d", free_mark.row));
       end
-      if (mark_q.valid && free_mark.frame == mark_q.frame && free_mark.row < mark_q.row) begin
+      if (mark_q.valid && free_mark.valid && free_mark.frame == mark_q.frame
+          && free_mark.row < mark_q.row) begin
         fail($sformatf("free mark moved back from %0d to %0d", mark_q.row, free_mark.row));
       end
-      if (mark_q.valid && free_mark.frame != mark_q.frame && free_mark.row != FROW_W'(2)) begin
-        fail($sformatf("free mark of a new frame starts at row %0d", free_mark.row));
+      if (mark_q.valid && free_mark.valid && free_mark.frame != mark_q.frame) begin
+        fail("free mark went to another frame without leaving the one before");
       end
       mark_q <= free_mark;
     end
@@ -199,22 +202,29 @@ module tb_csd_dense;
         break;
       end
       if (op == "P") begin
-        int p, w, h, o;
-        void'($fscanf(fd, "%d %d %d %d\n", p, w, h, o));
-        params[p].width  = XW'(w);
-        params[p].height = LINE_W'(h);
-        params[p].offset = OFFSET_W'(o);
+        int s, w, h, o;
+        void'($fscanf(fd, "%d %d %d %d\n", s, w, h, o));
+        params[s].width  = XW'(w);
+        params[s].height = LINE_W'(h);
+        params[s].offset = OFFSET_W'(o);
       end else if (op == "F") begin
-        int p, r, w;
-        void'($fscanf(fd, "%d %d %d\n", p, r, w));
-        fq_rows.push_back(r);
-        frames_sent++;
+        int p, s, r;
+        void'($fscanf(fd, "%d %d %d\n", p, s, r));
+        @(posedge clk);
+        sof_valid <= 1'b1;
+        sof_pset  <= PSET_W'(s);
+        @(posedge clk);
+        sof_valid <= 1'b0;
+        if (r > 0) begin
+          fq_rows.push_back(r);
+          frames_sent++;
+        end
       end else if (op == "E") begin
-        int p, l;
-        void'($fscanf(fd, "%d %d\n", p, l));
+        int p, s, l;
+        void'($fscanf(fd, "%d %d %d\n", p, s, l));
         @(posedge clk);
         eof_valid <= 1'b1;
-        eof <= '{frame: 1'(p), pset: PSET_W'(p), lines: LINE_W'(l), bad: 1'b0};
+        eof <= '{frame: 1'(p), pset: PSET_W'(s), lines: LINE_W'(l), bad: 1'b0};
         @(posedge clk);
         eof_valid <= 1'b0;
       end else if (op == "I") begin
@@ -239,12 +249,14 @@ module tb_csd_dense;
           @(posedge clk);
         end
       end else if (op == "S") begin
-        int p, j, cols, gap, done_before;
-        void'($fscanf(fd, "%d %d %d %d\n", p, j, cols, gap));
+        int p, s, j, cols, gap, done_before;
+        void'($fscanf(fd, "%d %d %d %d %d\n", p, s, j, cols, gap));
+        // Row 0 of a frame waits for the mark between frames, as in csd_lmatch.
         // Row j + 4 is held back until fused row j is out, so a look-ahead past
-        // three rows would stall the test
+        // three rows would stall the test.
         done_before = frames_done;
-        while (!(free_mark.valid && free_mark.frame == 1'(p) && FROW_W'(j) < free_mark.row)
+        while (!(j == 0 ? !free_mark.valid
+                 : (free_mark.valid && free_mark.frame == 1'(p) && FROW_W'(j) < free_mark.row))
                || (j >= 4 && frames_done == done_before && rows_fused < j - 3 && fq_rows.size() > 0
                    && fq_rows[0] != 0)) begin
           @(posedge clk);
@@ -258,7 +270,7 @@ module tb_csd_dense;
           sparse_valid <= 1'b1;
           sparse <= '{
               frame: 1'(p),
-              pset: PSET_W'(p),
+              pset: PSET_W'(s),
               row: FROW_W'(j),
               col: FB_W'(c),
               last: c == cols - 1,

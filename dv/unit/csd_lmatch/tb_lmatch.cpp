@@ -12,6 +12,7 @@
 #include <map>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vtb_lmatch.h"
@@ -58,6 +59,8 @@ struct Frame {
   bool gres_late = false;      // global row g only after every line and rows 0 .. 4g - 1
   int gres_gap = 0;            // idle cycles between global beats
   bool reset_before = false;   // reset the unit, then start this frame at once
+  std::vector<int> shorts;     // frames of so many lines that follow this one at once
+  bool next_early = false;     // the next frame starts before this one's last rows are out
   std::map<int, std::pair<int, int>> prior_slow;  // row: cycles to the first beat, cycles a beat
   std::vector<uint8_t> L, R;   // h x w luma
   std::vector<std::vector<Gres>> gres;  // [brow][gblock]
@@ -490,7 +493,28 @@ struct Tb {
   int errors = 0;
   uint16_t seq = 0;
   int parity = 0;
-  bool sof_done = false;  // the last abort already sent this frame's start
+  int pset = 0;            // parameter set slot of the frame being run
+  bool sof_done = false;   // this frame's start was sent during the frame before
+  // Slots as csd_in hands them out: the first after the previous frame's that
+  // neither the previous frame nor the last two frames with a complete block-row hold
+  int slot_last = 0;
+  std::vector<int> slot_work;
+
+  int start_slot() {
+    int slot = slot_last;
+    for (int step = 1; step <= 3; step++) {
+      slot = (slot_last + step) % 4;
+      if (std::find(slot_work.begin(), slot_work.end(), slot) == slot_work.end()) break;
+    }
+    slot_last = slot;
+    return slot;
+  }
+
+  void end_slot(int lines) {
+    if (lines < 16) return;
+    slot_work.insert(slot_work.begin(), slot_last);
+    if (slot_work.size() > 2) slot_work.pop_back();
+  }
 
   explicit Tb(Vtb_lmatch* t) : top(t) {}
 
@@ -509,6 +533,7 @@ struct Tb {
 
   void clear_inputs() {
     top->sof_valid = 0;
+    top->sof_pset = 0;
     top->eof_valid = 0;
     top->line_valid = 0;
     top->gres_valid = 0;
@@ -533,7 +558,10 @@ struct Tb {
     }
     seq = 0;
     parity = 0;
+    pset = 0;
     sof_done = false;
+    slot_last = 0;
+    slot_work.clear();
   }
 
   struct TileReq {
@@ -548,10 +576,11 @@ struct Tb {
                  uint64_t& held_row_first_beat, RowTimes& times) {
     const int W = f.w, G = frame_brows(f), J = 4 * G, NB = W / 4, NG = W / 32;
     const int p = parity;
-    auto set_params = [this, p](const Frame& fr) {
-      auto set_field = [p](auto& port, int bits, int value) {
-        uint32_t mask = ((1u << bits) - 1u) << (p * bits);
-        port = (port & ~mask) | (((uint32_t)value << (p * bits)) & mask);
+    auto set_params = [this](const Frame& fr, int slot) {
+      auto set_field = [slot](auto& port, int bits, int value) {
+        using port_t = std::remove_reference_t<decltype(port)>;
+        uint64_t mask = ((1ull << bits) - 1ull) << (slot * bits);
+        port = (port_t)(((uint64_t)port & ~mask) | (((uint64_t)(uint32_t)value << (slot * bits)) & mask));
       };
       set_field(top->prm_width, XW, fr.w);
       set_field(top->prm_height, LINE_W, fr.h);
@@ -560,20 +589,24 @@ struct Tb {
       set_field(top->prm_margin, 12, fr.margin);
     };
     if (!sof_done) {
-      set_params(f);
+      pset = start_slot();
+      set_params(f, pset);
       // start of frame, registers visible from the next cycle
       clear_inputs();
       top->sof_valid = 1;
       top->sof_frame = p;
+      top->sof_pset = pset;
       tick();
       clear_inputs();
       tick();
     }
     sof_done = false;
+    const int ps = pset;
     bool aborting = false;
     uint64_t abort_end = 0;
 
     const uint16_t seq0 = seq;
+    int extra_lines = 0;
     int lines_sent = 0;
     uint64_t next_line_cycle = cycle + 4;
     bool eof_sent = false;
@@ -593,6 +626,11 @@ struct Tb {
     int last_write_block = -1;
     uint64_t free_update = 0;
     int free_row = (f.free_mode == 1) ? 1 : J;
+    // csd_dense shows a mark that is not valid, with row 2, until the frame's first beat
+    bool dense_on = false, dense_on_next = false;
+    // Short frames and the next frame's start, sent once the last rows are all that is left
+    int after_step = 0, after_lines = 0, after_parity = p, after_slot = 0;
+    const bool after_wanted = !f.shorts.empty() || (f.next_early && next);
     uint64_t hold_until = cycle + f.hold_cycles;
     bool held = (f.free_mode == 2);
     const uint64_t watchdog = cycle + 400000ull + (uint64_t)J * NB * 400;
@@ -612,11 +650,13 @@ struct Tb {
       }
       clear_inputs();
 
-      // start of the next frame of the same parity, as if the unit had fallen two frames behind
+      // start of the next frame in the same slot, as if the unit had fallen so far behind
+      // that its slot was taken again
       if (!aborting && f.abort_row >= 0 && rows_done == f.abort_row && gres_row < 0 && next) {
-        set_params(*next);
+        set_params(*next, ps);
         top->sof_valid = 1;
         top->sof_frame = p;
+        top->sof_pset = ps;
         aborting = true;
         abort_end = cycle + 3000;
       }
@@ -626,6 +666,7 @@ struct Tb {
       } else if (lines_sent < f.lines && cycle >= next_line_cycle) {
         top->line_valid = 1;
         top->line_frame = p;
+        top->line_pset = ps;
         top->line_line = lines_sent;
         top->line_seq = (uint16_t)(seq0 + lines_sent);
         lines_sent++;
@@ -633,8 +674,60 @@ struct Tb {
       } else if (lines_sent == f.lines && !eof_sent) {
         top->eof_valid = 1;
         top->eof_frame = p;
+        top->eof_pset = ps;
         top->eof_lines = f.lines;
         eof_sent = true;
+        end_slot(f.lines);
+      } else if (eof_sent && after_wanted && after_step >= 0 && rows_done >= std::max(J - 3, 0)) {
+        // one event a cycle: for each short frame its start, its lines and its end,
+        // then the next frame's start
+        const int nshort = (int)f.shorts.size();
+        const int s_index = after_step / 3, s_phase = after_step % 3;
+        if (s_index < nshort) {
+          const int lines = f.shorts[s_index];
+          if (s_phase == 0) {
+            after_parity ^= 1;
+            after_slot = start_slot();
+            // parameters that the unit must never use for the frame being matched
+            Frame junk;
+            junk.w = 64;
+            junk.h = 16;
+            junk.off = 33;
+            junk.alpha = 200;
+            set_params(junk, after_slot);
+            top->sof_valid = 1;
+            top->sof_frame = after_parity;
+            top->sof_pset = after_slot;
+            after_lines = 0;
+            after_step++;
+          } else if (s_phase == 1) {
+            top->line_valid = 1;
+            top->line_frame = after_parity;
+            top->line_pset = after_slot;
+            top->line_line = after_lines;
+            top->line_seq = (uint16_t)(seq0 + f.lines + extra_lines);
+            extra_lines++;
+            if (++after_lines == lines) after_step++;
+          } else {
+            top->eof_valid = 1;
+            top->eof_frame = after_parity;
+            top->eof_pset = after_slot;
+            top->eof_lines = lines;
+            end_slot(lines);
+            after_step++;
+          }
+        } else if (f.next_early && next) {
+          after_parity ^= 1;
+          pset = start_slot();
+          set_params(*next, pset);
+          top->sof_valid = 1;
+          top->sof_frame = after_parity;
+          top->sof_pset = pset;
+          sof_done = true;
+          after_step = -1;
+        } else {
+          after_step = -1;
+        }
       }
 
       // global rows, one block-row ahead of the rows still being matched, or late
@@ -658,6 +751,7 @@ struct Tb {
         gres_next = cycle + 1 + f.gres_gap;
         top->gres_valid = 1;
         top->gres_frame = p;
+        top->gres_pset = ps;
         top->gres_brow = gres_row;
         top->gres_block = gres_col;
         top->gres_last = gres_col == NG - 1;
@@ -706,8 +800,10 @@ struct Tb {
         free_row = std::min(J, rows_done + 1);
         free_update = 0;
       }
+      dense_on = dense_on_next;
       int mark = (f.free_mode == 2 && held) ? f.hold_row : free_row;
-      top->free_valid = 1;
+      if (!dense_on) mark = std::min(mark, 2);
+      top->free_valid = dense_on;
       top->free_frame = p;
       top->free_row = mark;
 
@@ -823,7 +919,8 @@ struct Tb {
         } else if (rows_done >= J) {
           error("beat after the last row");
         } else {
-          if ((int)top->sp_frame != p) error("sparse beat of the wrong frame");
+          if ((int)top->sp_frame != p || (int)top->sp_pset != ps) error("sparse beat of the wrong frame");
+          dense_on_next = true;
           if ((int)top->sp_row != rows_done) error("sparse row out of order");
           if ((int)top->sp_col != exp_col) error("sparse column out of order");
           if ((bool)top->sp_last != (exp_col == NB - 1)) error("sparse last misplaced");
@@ -867,8 +964,9 @@ struct Tb {
       sof_done = true;
       return true;
     }
-    seq = (uint16_t)(seq0 + f.lines);
-    parity ^= 1;
+    if (after_wanted && after_step >= 0) error("rows out before the frames after this one started");
+    seq = (uint16_t)(seq0 + f.lines + extra_lines);
+    parity = sof_done ? after_parity : after_parity ^ 1;
     if (ev_search != m.st.search || ev_keep != m.st.keep || ev_reject != m.st.reject) {
       char buf[200];
       std::snprintf(buf, sizeof buf, "%s events search/keep/reject %d/%d/%d, expected %d/%d/%d",
@@ -1038,6 +1136,49 @@ int main(int argc, char** argv) {
       std::vector<int> bands = {3, 7};
       make_images(f, bands, 2);
       make_gres(f, bands, 1.0, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      frames.push_back(f);
+    }
+
+    // Frames closed early in a row. The next frame, with other parameters in its
+    // own slot, starts while the last rows of a cut frame are still matched, after
+    // short frames with parameters of their own. With one short frame in between it
+    // has the parity of the cut frame.
+    {
+      Frame f = base_frame("inflight_cut30", 256, 48, 5);
+      std::vector<int> bands = {7, 19, 12};
+      make_images(f, bands, 2);
+      f.lines = 30;
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      f.shorts = {4};
+      f.next_early = true;
+      frames.push_back(f);
+    }
+    {
+      Frame f = base_frame("inflight_next", 192, 32, -9);
+      std::vector<int> bands = {15, 4, 26};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      frames.push_back(f);
+    }
+    {
+      Frame f = base_frame("inflight_cut17", 128, 32, 0);
+      std::vector<int> bands = {9, 24};
+      make_images(f, bands, 2);
+      f.lines = 17;
+      make_gres(f, bands, 0.9, 1);
+      make_prior(f, 0.2, 0.6, 1, bands);
+      f.shorts = {1, 1, 15};
+      f.next_early = true;
+      frames.push_back(f);
+    }
+    {
+      Frame f = base_frame("inflight_last", 256, 32, 3);
+      std::vector<int> bands = {20, 6, 13};
+      make_images(f, bands, 2);
+      make_gres(f, bands, 0.9, 1);
       make_prior(f, 0.2, 0.6, 1, bands);
       frames.push_back(f);
     }

@@ -7,26 +7,30 @@ module tb_lmatch
     input logic rst_n,
 
     // Parameter sets per parity
-    input logic [1:0][      XW-1:0] prm_width,
-    input logic [1:0][  LINE_W-1:0] prm_height,
-    input logic [1:0][OFFSET_W-1:0] prm_offset,
-    input logic [1:0][ ALPHA_W-1:0] prm_alpha,
-    input logic [1:0][MARGIN_W-1:0] prm_margin,
+    input logic [PSETS-1:0][      XW-1:0] prm_width,
+    input logic [PSETS-1:0][  LINE_W-1:0] prm_height,
+    input logic [PSETS-1:0][OFFSET_W-1:0] prm_offset,
+    input logic [PSETS-1:0][ ALPHA_W-1:0] prm_alpha,
+    input logic [PSETS-1:0][MARGIN_W-1:0] prm_margin,
 
     // Frame and line events
     input logic              sof_valid,
     input logic              sof_frame,
+    input logic [PSET_W-1:0] sof_pset,
     input logic              eof_valid,
     input logic              eof_frame,
+    input logic [PSET_W-1:0] eof_pset,
     input logic [LINE_W-1:0] eof_lines,
     input logic              line_valid,
     input logic              line_frame,
+    input logic [PSET_W-1:0] line_pset,
     input logic [LINE_W-1:0] line_line,
     input logic [LSEQ_W-1:0] line_seq,
 
     // Global rows
     input logic              gres_valid,
     input logic              gres_frame,
+    input logic [PSET_W-1:0] gres_pset,
     input logic [BROW_W-1:0] gres_brow,
     input logic [  GB_W-1:0] gres_block,
     input logic              gres_last,
@@ -66,6 +70,7 @@ module tb_lmatch
     input  logic [FROW_W-1:0] free_row,
     output logic              sp_valid,
     output logic              sp_frame,
+    output logic [PSET_W-1:0] sp_pset,
     output logic [FROW_W-1:0] sp_row,
     output logic [  FB_W-1:0] sp_col,
     output logic              sp_last,
@@ -100,10 +105,8 @@ module tb_lmatch
   csd_sparse_row_t sparse;
   csd_evt_t        evt;
 
-  // The scripts give each frame parity its own parameter set slot
   always_comb begin
-    params = '{default: '0};
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PSETS; p++) begin
       params[p] = '0;
       params[p].width = prm_width[p];
       params[p].height = prm_height[p];
@@ -116,16 +119,16 @@ module tb_lmatch
     end
     eof = '0;
     eof.frame = eof_frame;
-    eof.pset = PSET_W'(eof_frame);
+    eof.pset = eof_pset;
     eof.lines = eof_lines;
     line = '0;
     line.frame = line_frame;
-    line.pset = PSET_W'(line_frame);
+    line.pset = line_pset;
     line.line = line_line;
     line.seq = line_seq;
     gres = '0;
     gres.frame = gres_frame;
-    gres.pset = PSET_W'(gres_frame);
+    gres.pset = gres_pset;
     gres.brow = gres_brow;
     gres.block = gres_block;
     gres.last = gres_last;
@@ -153,7 +156,7 @@ module tb_lmatch
       .csr_all_params           (params),
       .in_all_sof_valid         (sof_valid),
       .in_all_sof_frame         (sof_frame),
-      .in_all_sof_pset          (PSET_W'(sof_frame)),
+      .in_all_sof_pset          (sof_pset),
       .in_all_eof_valid         (eof_valid),
       .in_all_eof               (eof),
       .lbuf_all_line_valid      (line_valid),
@@ -183,6 +186,7 @@ module tb_lmatch
   assign hold_valid = hold.valid;
   assign hold_seq = hold.seq;
   assign sp_frame = sparse.frame;
+  assign sp_pset = sparse.pset;
   assign sp_row = sparse.row;
   assign sp_col = sparse.col;
   assign sp_last = sparse.last;
