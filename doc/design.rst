@@ -211,7 +211,7 @@ The rule costs time only in rows that finish early. Take a frame without texture
 
 The ``row_start`` frame of ``make test-lmatch`` drives this case. Its block-row 1 is ambiguous, so rows 4 to 7 have no valid block, the first beat of the prior of row 5 comes ``W_MAX/4 + 10`` cycles after its request, and the prior of row 8 comes at one beat every 64 cycles, slower than csd_tstore ever sends, so that it is the last thing row 8 waits for. Row 5 is held by the sweep of row 3. At W = 256, row 4 is done 165 cycles after it started and row 5 starts 323 cycles after row 4 (5 NB is 320). At W = 1920 the figures are 1,203 and 2,403 cycles (5 NB is 2,400). A row that waits for its lines also waits for the prior answer that follows them, and the sparse row times that ``make top-full`` measures include that wait.
 
-The dispatcher keeps the global rows in four banks of flops, block-row *g* in bank ``g mod 4``. A bank holds 64 blocks of a result and an ambiguity bit at full size (9 bits a block, 2,304 bits in all, and 896 at the layout size). Each advancing cycle reads three neighbouring global blocks of each of two block-rows and an ambiguity bit, while csd_gmatch may write a later block-row, which a one-port RAM cannot give. Fine rows of block-row *g* read banks ``g mod 4`` and ``(g - 1) mod 4``, and csd_gmatch writes block-row *g* + 1 or *g* + 2 into the other two, so a block-row that runs ahead never overwrites one still read. The row start waits for both block-rows, and ``csd_lmatch_chk`` asserts that the bank of block-row *g* - 1 still holds it at every row start.
+The dispatcher keeps the global rows in four banks of flops, block-row *g* of a frame in bank ``(b + g) mod 4``, where the base *b* is the bank after the last block-row written before the frame's block-row 0. A bank holds 64 blocks of a result and an ambiguity bit at full size (9 bits a block, 2,304 bits in all, and 896 at the layout size). Each advancing cycle reads three neighbouring global blocks of each of two block-rows and an ambiguity bit, while csd_gmatch may write a later block-row, which a one-port RAM cannot give. Fine rows of block-row *g* read the banks of *g* and *g* - 1, and csd_gmatch writes block-row *g* + 1 or *g* + 2 into the other two, so a block-row that runs ahead never overwrites one still read. The base carries this across frames. After a frame closed early, block-row 0 of the next frame with rows can come as early as 16 P after the cut frame's last complete block-row, while that block-row's last fine rows may run until 21 P after it, and with banks by ``g mod 4`` alone it could land in one of the two banks they read. Each bank also keeps the block-row's number, the frame's parity and its slot. The row start waits for both block-rows under these tags, and ``csd_lmatch_chk`` asserts it at every row start and that no global row is written into a bank that the dispatcher is reading.
 
 Lane window buffers
 -------------------

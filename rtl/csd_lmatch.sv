@@ -122,6 +122,7 @@ module csd_lmatch
   logic              [          3:0]             gres_done;
   logic              [          3:0]             gres_frame;
   logic              [          3:0][PSET_W-1:0] gres_pset;
+  logic              [    PSETS-1:0][       1:0] gres_base;
   logic              [          3:0][BROW_W-1:0] gres_brow;
   logic              [          1:0]             gres_bank;
   logic              [          1:0]             gres_above_bank;
@@ -305,7 +306,7 @@ module csd_lmatch
       next_row_q, total_lines
   ));
   // Global row banks
-  assign gres_bank = next_row_q[3:2];
+  assign gres_bank = gres_base[pset_q] + next_row_q[3:2];
   assign gres_above_bank = gres_bank - 2'd1;
   assign row_gres_above_ok = ((next_row_q >> 2) == '0)
       || (gres_done[gres_above_bank] && (gres_frame[gres_above_bank] == frame_q)
@@ -512,9 +513,11 @@ module csd_lmatch
       .disp_ctrl_gres_done     (gres_done),
       .disp_ctrl_gres_frame    (gres_frame),
       .disp_ctrl_gres_pset     (gres_pset),
+      .disp_ctrl_gres_base     (gres_base),
       .disp_ctrl_gres_brow     (gres_brow),
       .ctrl_row_start          (row_go),
       .ctrl_row                (next_row_q),
+      .ctrl_bank               (gres_bank),
       .ctrl_blocks             (blocks_q),
       .ctx                     (ctx_q),
       .ctrl_abort              (abort || (state_q == C_DRAIN)),

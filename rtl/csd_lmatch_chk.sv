@@ -29,6 +29,12 @@ module csd_lmatch_chk
     input logic [3:0]             gres_done,
     input logic [3:0]             gres_frame,
     input logic [3:0][PSET_W-1:0] gres_pset,
+    input logic [1:0]             gres_bank,
+    input logic                   gres_write,
+    input logic [1:0]             gres_write_bank,
+    input logic                   disp_sweep,
+    input logic [1:0]             disp_bank,
+    input logic                   disp_uses_above,
     input logic [3:0][BROW_W-1:0] gres_brow,
 
     // Frame queue
@@ -246,15 +252,21 @@ module csd_lmatch_chk
   // Global rows held
   assert property (@(posedge clk) disable iff (!rst_n)
     row_go && ((next_row_q >> 2) != '0) |->
-        gres_done[next_row_q[3:2]-2'd1] && (gres_frame[next_row_q[3:2]-2'd1] == frame_q)
-        && (gres_pset[next_row_q[3:2]-2'd1] == pset_q)
-        && (gres_brow[next_row_q[3:2]-2'd1] == BROW_W'((next_row_q >> 2) - 1'b1))
-        && gres_done[next_row_q[3:2]] && (gres_brow[next_row_q[3:2]] == BROW_W'(next_row_q >> 2)))
+        gres_done[gres_bank - 2'd1] && (gres_frame[gres_bank - 2'd1] == frame_q)
+        && (gres_pset[gres_bank - 2'd1] == pset_q)
+        && (gres_brow[gres_bank - 2'd1] == BROW_W'((next_row_q >> 2) - 1'b1))
+        && gres_done[gres_bank] && (gres_brow[gres_bank] == BROW_W'(next_row_q >> 2)))
   else $error("csd_lmatch: row started without the global rows of its block-row and the one above");
   assert property (@(posedge clk) disable iff (!rst_n)
-    row_go |-> gres_done[next_row_q[3:2]] && (gres_frame[next_row_q[3:2]] == frame_q)
-               && (gres_pset[next_row_q[3:2]] == pset_q))
+    row_go |-> gres_done[gres_bank] && (gres_frame[gres_bank] == frame_q)
+               && (gres_pset[gres_bank] == pset_q))
   else $error("csd_lmatch: row started on a global row of another frame");
+
+  // No global row lands in a bank that the dispatcher is reading
+  assert property (@(posedge clk) disable iff (!rst_n)
+    gres_write && disp_sweep |-> (gres_write_bank != disp_bank)
+                                 && !(disp_uses_above && (gres_write_bank == disp_bank - 2'd1)))
+  else $error("csd_lmatch: global row written into a bank the dispatcher reads");
 
   // Frame queue: one entry per slot, never the slot of the frame in work
   logic queue_clash;
@@ -338,6 +350,12 @@ bind csd_lmatch csd_lmatch_chk u_csd_lmatch_chk (
     .gres_done                (gres_done),
     .gres_frame               (gres_frame),
     .gres_pset                (gres_pset),
+    .gres_bank                (gres_bank),
+    .gres_write               (gmatch_lmatch_gres_valid),
+    .gres_write_bank          (u_disp.wr_bank),
+    .disp_sweep               (disp_busy),
+    .disp_bank                (u_disp.gres_bank_q),
+    .disp_uses_above          (u_disp.use_above_q),
     .wait_pset                (wait_pset_q),
     .wait_count               (wait_count_q),
     .frame_active             ((state_q == C_CLEAR) || (state_q == C_RUN)),

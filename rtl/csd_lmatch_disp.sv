@@ -26,11 +26,13 @@ module csd_lmatch_disp
     output logic          [       3:0]             disp_ctrl_gres_done,
     output logic          [       3:0]             disp_ctrl_gres_frame,
     output logic          [       3:0][PSET_W-1:0] disp_ctrl_gres_pset,
+    output logic          [ PSETS-1:0][       1:0] disp_ctrl_gres_base,
     output logic          [       3:0][BROW_W-1:0] disp_ctrl_gres_brow,
 
     // Row control
     input  logic                         ctrl_row_start,
     input  logic            [FROW_W-1:0] ctrl_row,
+    input  logic            [       1:0] ctrl_bank,
     input  logic            [  FB_W-1:0] ctrl_blocks,
     input  csd_lmatch_ctx_t              ctx,
     input  logic                         ctrl_abort,
@@ -134,6 +136,11 @@ module csd_lmatch_disp
   logic        [   GBANKS-1:0][PSET_W-1:0] gres_pset_q;
   logic        [   GBANKS-1:0][BROW_W-1:0] gres_brow_q;
   logic        [          1:0]             gres_bank_q;
+  logic        [    PSETS-1:0][       1:0] gres_base_q;
+  logic        [          1:0]             wr_base_q;
+  logic        [          1:0]             wr_next_q;
+  logic        [          1:0]             wr_bank_q;
+  logic        [          1:0]             wr_bank;
   logic                                    use_above_q;
   logic        [   GROW_W-1:0]             gblocks;
 
@@ -164,12 +171,23 @@ module csd_lmatch_disp
   assign gblocks = GROW_W'(ctx.width >> 5);
 
   // Global row store
+  // Block-row g of a frame goes to bank (base + g) mod 4, where base is the bank
+  // after the last block-row written. So the next frame's block-row 0 never lands
+  // in the two banks that the last rows of the frame before may still read.
+  assign wr_bank = (gmatch_lmatch_gres.block != '0) ? wr_bank_q
+                 : (gmatch_lmatch_gres.brow == '0) ? wr_next_q
+                 : wr_base_q + gmatch_lmatch_gres.brow[1:0];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gres_done_q  <= '0;
       gres_frame_q <= '0;
       gres_pset_q  <= '0;
       gres_brow_q  <= '0;
+      gres_base_q  <= '0;
+      wr_base_q    <= '0;
+      wr_next_q    <= '0;
+      wr_bank_q    <= '0;
     end else begin
       // A new frame retires the rows left by the last frame of its slot
       if (in_all_sof_valid) begin
@@ -180,29 +198,34 @@ module csd_lmatch_disp
         end
       end
       if (gmatch_lmatch_gres_valid && (gmatch_lmatch_gres.block == '0)) begin
-        gres_done_q[gmatch_lmatch_gres.brow[1:0]]  <= 1'b0;
-        gres_frame_q[gmatch_lmatch_gres.brow[1:0]] <= gmatch_lmatch_gres.frame;
-        gres_pset_q[gmatch_lmatch_gres.brow[1:0]]  <= gmatch_lmatch_gres.pset;
-        gres_brow_q[gmatch_lmatch_gres.brow[1:0]]  <= gmatch_lmatch_gres.brow;
+        gres_done_q[wr_bank] <= 1'b0;
+        gres_frame_q[wr_bank] <= gmatch_lmatch_gres.frame;
+        gres_pset_q[wr_bank] <= gmatch_lmatch_gres.pset;
+        gres_brow_q[wr_bank] <= gmatch_lmatch_gres.brow;
+        wr_bank_q <= wr_bank;
+        wr_next_q <= wr_bank + 1'b1;
+        if (gmatch_lmatch_gres.brow == '0) begin
+          wr_base_q <= wr_next_q;
+          gres_base_q[gmatch_lmatch_gres.pset] <= wr_next_q;
+        end
       end
       if (gmatch_lmatch_gres_valid && gmatch_lmatch_gres.last) begin
-        gres_done_q[gmatch_lmatch_gres.brow[1:0]] <= 1'b1;
+        gres_done_q[wr_bank] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (gmatch_lmatch_gres_valid) begin
-      gres_q[gmatch_lmatch_gres.brow[1:0]][gmatch_lmatch_gres.block[GIDX_W-1:0]]
-          <= gmatch_lmatch_gres.lr;
-      gres_amb_q[gmatch_lmatch_gres.brow[1:0]][gmatch_lmatch_gres.block[GIDX_W-1:0]]
-          <= gmatch_lmatch_gres.amb;
+      gres_q[wr_bank][gmatch_lmatch_gres.block[GIDX_W-1:0]] <= gmatch_lmatch_gres.lr;
+      gres_amb_q[wr_bank][gmatch_lmatch_gres.block[GIDX_W-1:0]] <= gmatch_lmatch_gres.amb;
     end
   end
 
   assign disp_ctrl_gres_done  = gres_done_q;
   assign disp_ctrl_gres_frame = gres_frame_q;
   assign disp_ctrl_gres_pset  = gres_pset_q;
+  assign disp_ctrl_gres_base  = gres_base_q;
   assign disp_ctrl_gres_brow  = gres_brow_q;
 
   // Column sweep
@@ -223,7 +246,7 @@ module csd_lmatch_disp
       issue_q <= 1'b1;
       issue_col_q <= '0;
       use_cand_q <= (ctrl_row != '0);
-      gres_bank_q <= ctrl_row[3:2];
+      gres_bank_q <= ctrl_bank;
       use_above_q <= ((ctrl_row >> 2) != '0);
       r_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
