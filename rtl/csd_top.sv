@@ -415,6 +415,7 @@ module csd_top
       .csr_all_params           (csr_all_params),
       .in_all_sof_valid         (in_all_sof_valid),
       .in_all_sof_frame         (in_all_sof_frame),
+      .in_all_sof_pset          (in_all_sof_pset),
       .lbuf_all_line_valid      (lbuf_all_line_valid),
       .lbuf_all_line            (lbuf_all_line),
       .dense_tstore_prior_valid (dense_tstore_prior_valid),

@@ -11,16 +11,17 @@
 module csd_tstore
   import csd_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          pipe_quiesce,
-    input logic          aresetn,
-    input logic          axi_quiesce,
-    input csd_params_t   csr_all_params     [PSETS],
-    input logic          in_all_sof_valid,
-    input logic          in_all_sof_frame,
-    input logic          lbuf_all_line_valid,
-    input csd_line_seq_t lbuf_all_line,
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       pipe_quiesce,
+    input logic                       aresetn,
+    input logic                       axi_quiesce,
+    input csd_params_t                csr_all_params     [PSETS],
+    input logic                       in_all_sof_valid,
+    input logic                       in_all_sof_frame,
+    input logic          [PSET_W-1:0] in_all_sof_pset,
+    input logic                       lbuf_all_line_valid,
+    input csd_line_seq_t              lbuf_all_line,
 
     // Next frame's prior
     input logic            dense_tstore_prior_valid,
@@ -111,6 +112,7 @@ module csd_tstore
   typedef struct packed {
     slot_state_e       state;
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [FROW_W-1:0] row;
     logic              err;
     logic              bank0;
@@ -167,13 +169,14 @@ module csd_tstore
   // Input frame tracking
   logic                                        sof_seen_q;
   logic                                        in_frame_q;
+  logic        [    PSET_W-1:0]                in_pset_q;
   logic                                        prev_valid_q;
   logic        [        XW-1:0]                prev_width_q;
   logic        [    LINE_W-1:0]                prev_height_q;
   logic        [  OFFSET_W-1:0]                prev_offset_q;
   logic                                        prev_prior_en_q;
   logic        [           1:0]                prior_use_q;
-  logic        [           1:0][   LINE_W-1:0] height_m1_q;
+  logic        [     PSETS-1:0][   LINE_W-1:0] height_m1_q;
   logic        [           1:0]                complete_q;
   logic        [           1:0]                wfail_q;
   logic        [           1:0]                wopen_q;
@@ -181,16 +184,18 @@ module csd_tstore
   logic        [           1:0][FROWS_MAX-1:0] written_q;
   csd_params_t                                 in_params;
 
-  assign in_params = csr_all_params[in_frame_q];
+  assign in_params = csr_all_params[in_pset_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sof_seen_q <= 1'b0;
       in_frame_q <= 1'b0;
+      in_pset_q  <= '0;
     end else begin
       sof_seen_q <= in_all_sof_valid;
       if (in_all_sof_valid) begin
         in_frame_q <= in_all_sof_frame;
+        in_pset_q  <= in_all_sof_pset;
       end
     end
   end
@@ -204,12 +209,14 @@ module csd_tstore
       height_m1_q <= '0;
       complete_q  <= '0;
     end else begin
+      for (int set = 0; set < PSETS; set++) begin
+        height_m1_q[set] <= csr_all_params[set].height - LINE_W'(1);
+      end
       for (int f = 0; f < 2; f++) begin
-        height_m1_q[f] <= csr_all_params[f].height - LINE_W'(1);
         if (in_all_sof_valid && (in_all_sof_frame == 1'(f))) begin
           complete_q[f] <= 1'b0;
         end else if (lbuf_all_line_valid && (lbuf_all_line.frame == 1'(f)) &&
-                     (lbuf_all_line.line == height_m1_q[f])) begin
+                     (lbuf_all_line.line == height_m1_q[lbuf_all_line.pset])) begin
           complete_q[f] <= 1'b1;
         end
       end
@@ -265,6 +272,7 @@ module csd_tstore
   logic               fetch_busy_q;
   logic  [FROW_W-1:0] fetch_row_q;
   logic               fetch_frame_q;
+  logic  [PSET_W-1:0] fetch_pset_q;
   logic  [BEAT_W-1:0] fetch_beat_q;
   logic  [BEAT_W-1:0] fetch_beats_q;
   logic  [ADDR_W-1:0] fetch_row_addr_q;
@@ -287,6 +295,7 @@ module csd_tstore
       fetch_busy_q <= 1'b0;
       fetch_row_q <= '0;
       fetch_frame_q <= 1'b0;
+      fetch_pset_q <= '0;
       fetch_beat_q <= '0;
       fetch_beats_q <= '0;
       fetch_row_addr_q <= '0;
@@ -298,6 +307,7 @@ module csd_tstore
         fetch_start_q <= 1'b1;
         fetch_row_q <= fetch_req_row;
         fetch_frame_q <= in_frame_q;
+        fetch_pset_q <= in_pset_q;
         fetch_beat_q <= '0;
         fetch_beats_q <= BEAT_W'(in_params.width >> 5);
         fetch_row_addr_q <= (in_frame_q ? in_params.prior_base0 : in_params.prior_base1) +
@@ -551,7 +561,7 @@ module csd_tstore
           serve_slot_q <= serve_req.row[SLOT_W-1:0];
           serve_word_q <= '0;
           serve_col_q <= '0;
-          serve_cols_q <= FB_W'(csr_all_params[serve_req.frame].width >> 2);
+          serve_cols_q <= FB_W'(csr_all_params[serve_slot.pset].width >> 2);
           serve_word_valid_q <= 1'b0;
           if (prior_use_q[serve_req.frame] && serve_hit && (serve_slot.state == SLOT_READY)) begin
             serve_state_q <= SERVE_STREAM;
@@ -605,6 +615,7 @@ module csd_tstore
   always_comb begin
     serve_beat = '0;
     serve_beat.frame = serve_req.frame;
+    serve_beat.pset = serve_slot.pset;
     serve_beat.row = serve_req.row;
     if (serve_state_q == SERVE_NONE) begin
       serve_beat.none = 1'b1;
@@ -643,7 +654,14 @@ module csd_tstore
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
-        slot_q[slot] <= '{state: SLOT_EMPTY, frame: 1'b0, row: '0, err: 1'b0, bank0: 1'b0};
+        slot_q[slot] <= '{
+            state: SLOT_EMPTY,
+            frame: 1'b0,
+            pset: '0,
+            row: '0,
+            err: 1'b0,
+            bank0: 1'b0
+        };
       end
     end else begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -672,6 +690,7 @@ module csd_tstore
         slot_q[fetch_slot] <= '{
             state: fetch_ok ? SLOT_FILLING : fetch_usable ? SLOT_SKIPPED : SLOT_EMPTY,
             frame: fetch_frame_q,
+            pset: fetch_pset_q,
             row: fetch_row_q,
             err: 1'b0,
             bank0: 1'b0
@@ -702,7 +721,7 @@ module csd_tstore
   logic                         wrow_cut_q;
   logic                         wrow_take;
 
-  assign wr_params = csr_all_params[dense_tstore_prior.frame];
+  assign wr_params = csr_all_params[dense_tstore_prior.pset];
   assign wbeat_in = dense_tstore_prior_valid && wr_params.prior_en && !axi_quiesce;
   assign wbyte_lr = !dense_tstore_prior.lr.valid ? PRIOR_NONE :
                     (dense_tstore_prior.lr.d > PRIOR_CLAMP) ? PRIOR_CLAMP :
@@ -805,10 +824,8 @@ module csd_tstore
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_m1_q <= '0;
-    end else begin
-      for (int f = 0; f < 2; f++) begin
-        rows_m1_q[f] <= FROW_W'(csr_all_params[f].height >> 2) - FROW_W'(1);
-      end
+    end else if (sof_seen_q) begin
+      rows_m1_q[in_frame_q] <= FROW_W'(in_params.height >> 2) - FROW_W'(1);
     end
   end
 
@@ -855,7 +872,6 @@ module csd_tstore
       .clk                   (clk),
       .rst_n                 (rst_n),
       .axi_quiesce           (axi_quiesce),
-      .csr_all_params        (csr_all_params),
       .depth_tstore_map_valid(depth_tstore_map_valid),
       .depth_tstore_map      (depth_tstore_map),
       .axi_map_data_count    (mdata_count),

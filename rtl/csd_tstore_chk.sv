@@ -442,7 +442,7 @@ bind csd_tstore csd_tstore_chk #(
     .serve_stream             (serve_state_q == SERVE_STREAM),
     .serve_req_frame          (serve_req.frame),
     .serve_req_row            (serve_req.row),
-    .serve_row_words          (BEAT_W'(csr_all_params[serve_req.frame].width >> 5)),
+    .serve_row_words          (BEAT_W'(csr_all_params[serve_slot.pset].width >> 5)),
     .late_event               (late_event),
     .late_skipped             (serve_slot.state == SLOT_SKIPPED),
     .bdone_valid              (bdone_valid),

@@ -15,7 +15,6 @@ module csd_tstore_map
     input  logic                       clk,
     input  logic                       rst_n,
     input  logic                       axi_quiesce,
-    input  csd_params_t                csr_all_params        [PSETS],
     input  logic                       depth_tstore_map_valid,
     input  csd_map_word_t              depth_tstore_map,
     input  logic          [       5:0] axi_map_data_count,
@@ -37,24 +36,25 @@ module csd_tstore_map
   localparam int unsigned BURST_LOG2 = $clog2(BURST_MAX);
   localparam int unsigned PIX_LOG2 = $clog2(MAP_PIX);
 
-  csd_params_t                              map_params;
-  logic                                     mburst_ok_q;
-  logic                                     mline_drop_q;
-  logic                                     mline_dropped;
-  logic                                     mburst_first;
-  logic                                     mburst_room;
-  logic                                     mburst_ok;
-  logic                                     mburst_end;
-  logic                                     mword_in;
-  logic        [BURST_LOG2-1:0]             mword_place;
-  logic        [     YCW_W-1:0]             mburst_start;
-  logic        [     YCW_W-1:0]             mline_last;
-  logic        [    ADDR_W-1:0]             mline_addr;
-  logic        [           1:0]             map_fail_q;
-  logic        [           1:0][LINE_W-1:0] map_lines_q;
+  csd_line_set_t                              map_set;
+  logic                                       mburst_ok_q;
+  logic                                       mline_drop_q;
+  logic                                       mline_dropped;
+  logic                                       mburst_first;
+  logic                                       mburst_room;
+  logic                                       mburst_ok;
+  logic                                       mburst_end;
+  logic                                       mword_in;
+  logic          [BURST_LOG2-1:0]             mword_place;
+  logic          [     YCW_W-1:0]             mburst_start;
+  logic          [     YCW_W-1:0]             mline_last;
+  logic          [    ADDR_W-1:0]             mline_addr;
+  logic          [           1:0]             map_fail_q;
+  logic          [           1:0][LINE_W-1:0] map_lines_q;
+  logic          [           1:0][LINE_W-1:0] map_height_q;
 
-  assign map_params = csr_all_params[depth_tstore_map.frame];
-  assign mword_in = depth_tstore_map_valid && map_params.map_en && !axi_quiesce;
+  assign map_set = depth_tstore_map.set;
+  assign mword_in = depth_tstore_map_valid && map_set.map_en && !axi_quiesce;
 
   // Burst of the word
   assign mword_place = depth_tstore_map.index[BURST_LOG2-1:0];
@@ -63,7 +63,7 @@ module csd_tstore_map
   // The line's last word ends its last burst even when it does not carry last,
   // because csd_depth_out pads a line cut by a drop up to the end of its open
   // burst and leaves last clear, so that the cut line is not counted as written.
-  assign mline_last = YCW_W'((map_params.width >> PIX_LOG2) - 1'b1);
+  assign mline_last = YCW_W'((map_set.width >> PIX_LOG2) - 1'b1);
   assign mburst_end = (depth_tstore_map.index == mline_last)
                    || (mword_place == BURST_LOG2'(BURST_MAX - 1));
   assign mburst_room = (axi_map_data_count <= 6'(WDATA_DEPTH - BURST_MAX)) && !axi_map_job_full;
@@ -72,7 +72,7 @@ module csd_tstore_map
   assign mline_dropped = mline_drop_q && (depth_tstore_map.index != '0);
   assign mburst_ok = mburst_first ? (mburst_room && !mline_dropped) : mburst_ok_q;
   assign map_evt_overrun = mword_in && mburst_first && !mburst_room && !mline_dropped;
-  assign mline_addr = (depth_tstore_map.frame ? map_params.map_base1 : map_params.map_base0) +
+  assign mline_addr = {map_set.map_page, 12'h000} +
                       (ADDR_W'(depth_tstore_map.line) << MAP_STRIDE_LOG2);
 
   // The AXI side's queues are emptied by its reset, so a burst open at the
@@ -110,17 +110,18 @@ module csd_tstore_map
   assign map_evt_frame = axi_map_bdone_tag[TAG_W-1];
   assign map_evt_done = axi_map_bdone_valid && !axi_map_bdone_err && axi_map_bdone_tag[0] &&
                     !axi_quiesce && !map_fail_q[map_evt_frame] &&
-                    (map_lines_q[map_evt_frame] + 1'b1 ==
-                     csr_all_params[map_evt_frame].height);
+                    (map_lines_q[map_evt_frame] + 1'b1 == map_height_q[map_evt_frame]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_fail_q  <= '0;
-      map_lines_q <= '0;
+      map_fail_q   <= '0;
+      map_lines_q  <= '0;
+      map_height_q <= '0;
     end else begin
       if (mword_in && (depth_tstore_map.line == '0) && (depth_tstore_map.index == '0)) begin
-        map_fail_q[depth_tstore_map.frame]  <= 1'b0;
-        map_lines_q[depth_tstore_map.frame] <= '0;
+        map_fail_q[depth_tstore_map.frame]   <= 1'b0;
+        map_lines_q[depth_tstore_map.frame]  <= '0;
+        map_height_q[depth_tstore_map.frame] <= map_set.height;
       end
       if (map_evt_overrun) begin
         map_fail_q[depth_tstore_map.frame] <= 1'b1;
@@ -140,6 +141,6 @@ module csd_tstore_map
 
   // Unused struct fields
   logic unused_ok;
-  assign unused_ok = &{1'b0, map_params, depth_tstore_map.data};
+  assign unused_ok = &{1'b0, map_set, depth_tstore_map.data};
 
 endmodule

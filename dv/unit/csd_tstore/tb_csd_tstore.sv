@@ -34,9 +34,10 @@ module tb_csd_tstore;
     .sync_quiesce (axi_quiesce)
   );
 
-  csd_params_t     params [2];
+  csd_params_t     params [PSETS];
   logic            sof_valid = 1'b0;
   logic            sof_frame = 1'b0;
+  logic [PSET_W-1:0] sof_pset = '0;
   logic            line_valid = 1'b0;
   csd_line_seq_t   line_meta = '0;
   logic            map_valid = 1'b0;
@@ -71,6 +72,7 @@ module tb_csd_tstore;
     .csr_all_params            (params),
     .in_all_sof_valid          (sof_valid),
     .in_all_sof_frame          (sof_frame),
+    .in_all_sof_pset           (sof_pset),
     .lbuf_all_line_valid       (line_valid),
     .lbuf_all_line             (line_meta),
     .dense_tstore_prior_valid  (dense_valid),
@@ -361,7 +363,7 @@ module tb_csd_tstore;
   endtask
 
   task automatic set_params(input bit prior_en, input int width);
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PSETS; p++) begin
       params[p] = '0;
       params[p].width = XW'(width);
       params[p].height = LINE_W'(H);
@@ -372,6 +374,18 @@ module tb_csd_tstore;
       params[p].map_base1 = 40'h40_0000_0000;
     end
   endtask
+
+  // Output settings that csd_in gives the lines of a frame of this parity
+  function automatic csd_line_set_t line_set(input bit frame);
+    csd_line_set_t set;
+    set = '0;
+    set.width = params[frame].width;
+    set.height = params[frame].height;
+    set.map_en = params[frame].map_en;
+    set.map_page = frame ? params[frame].map_base1[ADDR_W-1:12] :
+                           params[frame].map_base0[ADDR_W-1:12];
+    return set;
+  endfunction
 
   // Matcher request and its answer; returns 1 when the row had a prior
   task automatic ask(input bit lmatch, input bit frame, input int row, output bit had);
@@ -448,7 +462,7 @@ module tb_csd_tstore;
     int rows;
     rows = (lines / 16) * 4;
     foreach (had[j]) had[j] = 1'b0;
-    sof_valid = 1'b1; sof_frame = frame;
+    sof_valid = 1'b1; sof_frame = frame; sof_pset = PSET_W'(frame);
     tick();
     sof_valid = 1'b0;
     for (int y = 0; y < lines; y++) begin
@@ -456,6 +470,7 @@ module tb_csd_tstore;
       line_valid = 1'b1;
       line_meta = '0;
       line_meta.frame = frame;
+      line_meta.pset = PSET_W'(frame);
       line_meta.line = LINE_W'(y);
       tick();
       line_valid = 1'b0;
@@ -498,6 +513,7 @@ module tb_csd_tstore;
     for (int c = 0; c < cols_now; c++) begin
       dense_beat = '0;
       dense_beat.frame = frame;
+      dense_beat.pset = PSET_W'(frame);
       dense_beat.row = FROW_W'(row);
       dense_beat.col = FB_W'(c);
       dense_beat.last = (c == cols_now - 1);
@@ -519,6 +535,7 @@ module tb_csd_tstore;
     for (int k = first; k < first + words; k++) begin
       map_word = '0;
       map_word.frame = frame;
+      map_word.set = line_set(frame);
       map_word.line = LINE_W'(y);
       map_word.index = YCW_W'(k);
       map_word.last = (k == W / 8 - 1);
@@ -577,6 +594,7 @@ module tb_csd_tstore;
         words[y][k] = {$urandom, $urandom, $urandom, $urandom};
         map_word = '0;
         map_word.frame = frame;
+        map_word.set = line_set(frame);
         map_word.line = LINE_W'(y);
         map_word.index = YCW_W'(k);
         map_word.last = (k == W / 8 - 1);
@@ -849,7 +867,7 @@ module tb_csd_tstore;
     // Pipeline reset alone while W is held off, with a map burst on AW and
     // the first 15 words of the next one queued, more words than the quiesce
     // lasts cycles. The map test below then finds every line at its place.
-    for (int p = 0; p < 2; p++) params[p].map_en = 1'b1;
+    for (int p = 0; p < PSETS; p++) params[p].map_en = 1'b1;
     hold_w = 1'b1;
     map_line(1'b0, 0, 0, W / 8, 0);
     map_line(1'b0, 1, 0, W / 8 - 1, 0);
@@ -887,6 +905,7 @@ module tb_csd_tstore;
       if (c >= 7 && c < 7 + W / 8) begin
         map_word = '0;
         map_word.frame = 1'b0;
+        map_word.set = line_set(1'b0);
         map_word.line = LINE_W'(2);
         map_word.index = YCW_W'(c - 7);
         map_word.last = (c - 7 == W / 8 - 1);
@@ -947,7 +966,7 @@ module tb_csd_tstore;
     // Depth map: every line of a frame lands at its place, then MAP_DONE.
     // The second frame runs beside prior traffic, so the two write sources
     // share the write channel.
-    for (int p = 0; p < 2; p++) params[p].map_en = 1'b1;
+    for (int p = 0; p < PSETS; p++) params[p].map_en = 1'b1;
     map_check(1'b0, 1'b0);
     map_check(1'b1, 1'b1);
 
