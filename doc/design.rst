@@ -722,7 +722,7 @@ A stream is outside its window when at least that many lines before the checked 
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the frame's width, so a response counts a line only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
+A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below), whose deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
 
@@ -813,7 +813,7 @@ The prior writer keeps a failed flag and an open flag per buffer. A buffer is op
 
 The prior writer counts the words of a row and forms the row address at column 0. After a quiesce it drops every beat until the next column 0. Without that, a row whose column 0 fell in the quiesce would be written at the previous row's address, and for row 0 that is the other buffer, which the current frame is reading.
 
-The map writer keeps one failed flag per buffer. The quiesce sets both in each of its cycles, not once, so a line 0 word can clear its buffer's flag only while the AXI side is out of reset. The map writer ignores a response taken at the cut, although the flags are set only in the cycle after it, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean.
+The map writer decides at the push whether a frame's map is whole, because the answers of one frame can come after the next frames of either parity have started. A frame starts with the word of line 0, index 0, taken while the AXI side is out of reset. Its map stays whole while its lines go out whole and in order, and none of its bursts finds no room or meets the quiesce. The job that ends line *H* - 1 of a map that is still whole is marked done, and the first job of every frame is marked first. The answers return in job order, so one failed flag is enough. A first answer sets it to its own error, every later answer adds its error, and a done answer without an error raises MAP_DONE when the flag is clear. The quiesce sets the flag and ends the whole map of the frame being written, and the writer ignores a response taken at the cut, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean. For example, a frame closed after 5 lines, a frame of 2 lines and a whole frame raise MAP_DONE once, for the whole frame and after its last answer, even when the answers of the first frame come after the whole frame's line 0 and one of them is an error (``make test-csd_tstore``).
 
 Under ``rst_n`` alone csd_tstore_axi stays out of reset, while both writers are reset behind it. When ``pipe_quiesce`` rises, every job, word, burst and response in csd_tstore_axi belongs to the old pipeline. The AXI side drops the queued jobs, one a cycle. A legal ``rst_n`` of 8 cycles gives a quiesce of at least 11 cycles, which is more than the 8 jobs a queue can hold, so no old job is left at the release. The data queues hold up to 32 words each, and up to 8 committed bursts may still be waiting for their W beats, for example while the DRAM holds ``WREADY`` low. A burst shown on either channel must be finished on both, since the slave may already hold part of it. So the AXI side counts, for each queue, the entries that were there during the quiesce and works them off after the release too:
 

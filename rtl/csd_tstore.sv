@@ -865,7 +865,6 @@ module csd_tstore
 
   csd_tstore_map #(
       .TAG_W      (TAG_W),
-      .TAG_INDEX_W(TAG_INDEX_W),
       .BURST_MAX  (BURST_MAX),
       .WDATA_DEPTH(WDATA_DEPTH)
   ) u_map (

@@ -8,7 +8,6 @@ module csd_tstore_map
   import csd_pkg::*;
 #(
     parameter int unsigned TAG_W = 12,
-    parameter int unsigned TAG_INDEX_W = 10,
     parameter int unsigned BURST_MAX = 16,
     parameter int unsigned WDATA_DEPTH = 32
 ) (
@@ -36,22 +35,19 @@ module csd_tstore_map
   localparam int unsigned BURST_LOG2 = $clog2(BURST_MAX);
   localparam int unsigned PIX_LOG2 = $clog2(MAP_PIX);
 
-  csd_line_set_t                              map_set;
-  logic                                       mburst_ok_q;
-  logic                                       mline_drop_q;
-  logic                                       mline_dropped;
-  logic                                       mburst_first;
-  logic                                       mburst_room;
-  logic                                       mburst_ok;
-  logic                                       mburst_end;
-  logic                                       mword_in;
-  logic          [BURST_LOG2-1:0]             mword_place;
-  logic          [     YCW_W-1:0]             mburst_start;
-  logic          [     YCW_W-1:0]             mline_last;
-  logic          [    ADDR_W-1:0]             mline_addr;
-  logic          [           1:0]             map_fail_q;
-  logic          [           1:0][LINE_W-1:0] map_lines_q;
-  logic          [           1:0][LINE_W-1:0] map_height_q;
+  csd_line_set_t                  map_set;
+  logic                           mburst_ok_q;
+  logic                           mline_drop_q;
+  logic                           mline_dropped;
+  logic                           mburst_first;
+  logic                           mburst_room;
+  logic                           mburst_ok;
+  logic                           mburst_end;
+  logic                           mword_in;
+  logic          [BURST_LOG2-1:0] mword_place;
+  logic          [     YCW_W-1:0] mburst_start;
+  logic          [     YCW_W-1:0] mline_last;
+  logic          [    ADDR_W-1:0] mline_addr;
 
   assign map_set = depth_tstore_map.set;
   assign mword_in = depth_tstore_map_valid && map_set.map_en && !axi_quiesce;
@@ -97,47 +93,71 @@ module csd_tstore_map
   end
 
   assign map_axi_data_push = mword_in && mburst_ok;
-  assign map_axi_job_push = map_axi_data_push && mburst_end;
-  assign map_axi_job_len = 5'(mword_place) + 5'd1;
-  assign map_axi_job_addr = mline_addr | (ADDR_W'(mburst_start) << 4);
-  assign map_axi_job_tag = {
-    depth_tstore_map.frame, TAG_INDEX_W'(depth_tstore_map.line), depth_tstore_map.last
-  };
+  assign map_axi_job_push  = map_axi_data_push && mburst_end;
+  assign map_axi_job_len   = 5'(mword_place) + 5'd1;
+  assign map_axi_job_addr  = mline_addr | (ADDR_W'(mburst_start) << 4);
 
   // Frame done
-  // The quiesce is the cut for an AXI reset, so a response in its first cycle
-  // already counts as lost, although the failed flags are set only after it.
-  assign map_evt_frame = axi_map_bdone_tag[TAG_W-1];
-  assign map_evt_done = axi_map_bdone_valid && !axi_map_bdone_err && axi_map_bdone_tag[0] &&
-                    !axi_quiesce && !map_fail_q[map_evt_frame] &&
-                    (map_lines_q[map_evt_frame] + 1'b1 == map_height_q[map_evt_frame]);
+  // Frames can follow each other closer than their answers, so the frame of
+  // an answer is not known by its parity. We decide at the push whether a job
+  // ends a map written whole so far (done), and mark the first job of each
+  // frame (first), because the answers come back in job order. The answers
+  // between a first and a done are then exactly that frame's.
+  logic              mframe_start;
+  logic              mframe_ok_q;
+  logic              mfirst_q;
+  logic [LINE_W-1:0] mlines_q;
+  logic              mjob_first;
+  logic              mjob_done;
+  logic              mline_whole;
+  logic              mresp_fail_q;
 
+  assign mframe_start = mword_in && (depth_tstore_map.line == '0) && (depth_tstore_map.index == '0);
+  assign mline_whole = map_axi_job_push && depth_tstore_map.last;
+  assign mjob_first = mfirst_q || mframe_start;
+  assign mjob_done = mline_whole && mframe_ok_q &&
+                     (depth_tstore_map.line == mlines_q) &&
+                     (depth_tstore_map.line == map_set.height - 1'b1);
+  assign map_axi_job_tag = {depth_tstore_map.frame, (TAG_W - 3)'(0), mjob_first, mjob_done};
+
+  // Lines written whole in order from line 0, at the push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_fail_q   <= '0;
-      map_lines_q  <= '0;
-      map_height_q <= '0;
+      mframe_ok_q <= 1'b0;
+      mfirst_q <= 1'b0;
+      mlines_q <= '0;
+    end else if (axi_quiesce) begin
+      mframe_ok_q <= 1'b0;
     end else begin
-      if (mword_in && (depth_tstore_map.line == '0) && (depth_tstore_map.index == '0)) begin
-        map_fail_q[depth_tstore_map.frame]   <= 1'b0;
-        map_lines_q[depth_tstore_map.frame]  <= '0;
-        map_height_q[depth_tstore_map.frame] <= map_set.height;
+      if (mframe_start) begin
+        mframe_ok_q <= 1'b1;
+        mlines_q <= '0;
+      end
+      if (mline_whole && (depth_tstore_map.line == mlines_q)) begin
+        mlines_q <= depth_tstore_map.line + 1'b1;
       end
       if (map_evt_overrun) begin
-        map_fail_q[depth_tstore_map.frame] <= 1'b1;
+        mframe_ok_q <= 1'b0;
       end
-      if (axi_map_bdone_valid) begin
-        if (axi_map_bdone_err) begin
-          map_fail_q[map_evt_frame] <= 1'b1;
-        end else if (axi_map_bdone_tag[0]) begin
-          map_lines_q[map_evt_frame] <= map_lines_q[map_evt_frame] + 1'b1;
-        end
-      end
-      if (axi_quiesce) begin
-        map_fail_q <= '1;
-      end
+      mfirst_q <= mjob_first && !map_axi_job_push;
     end
   end
+
+  // The quiesce is the cut for an AXI reset, so a response in its first cycle
+  // already counts as lost, and the frame answered at the cut fails.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mresp_fail_q <= 1'b0;
+    end else if (axi_quiesce) begin
+      mresp_fail_q <= 1'b1;
+    end else if (axi_map_bdone_valid) begin
+      mresp_fail_q <= axi_map_bdone_err || (mresp_fail_q && !axi_map_bdone_tag[1]);
+    end
+  end
+
+  assign map_evt_frame = axi_map_bdone_tag[TAG_W-1];
+  assign map_evt_done = axi_map_bdone_valid && !axi_map_bdone_err && axi_map_bdone_tag[0] &&
+                        !axi_quiesce && (axi_map_bdone_tag[1] || !mresp_fail_q);
 
   // Unused struct fields
   logic unused_ok;

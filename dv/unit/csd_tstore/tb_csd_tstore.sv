@@ -203,6 +203,12 @@ module tb_csd_tstore;
   logic bvalid_q = 1'b0;
   bit error_writes = 1'b0;
   bit b_with_rlast = 1'b0;
+  // hold_b keeps every write response back, and the next err_b_left
+  // responses are errors
+  bit hold_b = 1'b0;
+  int err_b_left = 0;
+  int b_count = 0;
+  int b_at_done = -1;
 
   assign bvalid = bvalid_q && (!b_with_rlast || (rvalid && rlast));
 
@@ -211,11 +217,17 @@ module tb_csd_tstore;
       bvalid_q <= 1'b0;
     end else if (bvalid && bready) begin
       bvalid_q <= 1'b0;
-    end else if (!bvalid_q && b_pending > 0) begin
+    end else if (!bvalid_q && b_pending > 0 && !hold_b) begin
       bvalid_q <= 1'b1;
-      bresp <= error_writes ? 2'b10 : 2'b00;
+      bresp <= (error_writes || err_b_left > 0) ? 2'b10 : 2'b00;
+      if (err_b_left > 0) err_b_left--;
       b_pending--;
     end
+  end
+
+  always @(posedge clk) begin
+    if (bvalid && bready) b_count++;
+    if (evt.map_done) b_at_done = b_count;
   end
 
   typedef struct {
@@ -969,6 +981,36 @@ module tb_csd_tstore;
     for (int p = 0; p < PSETS; p++) params[p].map_en = 1'b1;
     map_check(1'b0, 1'b0);
     map_check(1'b1, 1'b1);
+
+    // Write answers held while a frame closed after 5 lines, one of 2 lines and
+    // line 0 of a whole frame go out, all of one burst. Only the whole frame
+    // raises MAP_DONE, once its last line is answered, with and without an
+    // error on the first answer of the closed frame.
+    for (int e = 0; e < 2; e++) begin
+      int b_before;
+      map_dones = 0;
+      b_at_done = -1;
+      overruns = 0;
+      b_before = b_count;
+      hold_b = 1'b1;
+      err_b_left = e;
+      for (int y = 0; y < 5; y++) map_line(1'b0, y);
+      for (int y = 0; y < 2; y++) map_line(1'b1, y);
+      map_line(1'b0, 0);
+      tick(100);
+      hold_b = 1'b0;
+      for (int y = 1; y < H; y++) map_line(1'b0, y);
+      tick(500);
+      if (b_count - b_before != 5 + 2 + H) begin
+        fail($sformatf("map frames in flight: %0d answers, expected %0d", b_count - b_before,
+                       5 + 2 + H));
+      end
+      if (map_dones != 1 || b_at_done != b_count) begin
+        fail($sformatf("map frames in flight, error %0d: %0d MAP_DONE, the last after %0d of %0d answers",
+                       e, map_dones, b_at_done - b_before, b_count - b_before));
+      end
+      if (overruns != 0) fail($sformatf("map frames in flight: %0d overruns", overruns));
+    end
 
     // AWREADY held low: W sends 8 bursts ahead of their addresses, as many
     // as the master commits to, 2 more wait in the map queue and the 11th
