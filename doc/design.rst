@@ -271,15 +271,19 @@ Last frame's two median-filtered fields, sampled on the 4x4 grid, are the tempor
 Prior storage
 -------------
 
-csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
+csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. A frame writes at the base in its own parameter set and reads at the base that the newest frame of the other parity took from its set, so the prior is read where it was written, also when software moves a buffer between the two frames. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
 
 Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is late as `Prior`_ describes, and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. When DRAM answers so slowly that the queue is still full at the next row's fetch, the row's remaining bursts are never queued, so the row is read no further and counts one ``late_prior`` when a matcher asks for it. A read burst answered with an error counts one ``dram_err``, and its row counts one ``late_prior`` as well when a matcher asks for it. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set. The first frame after ``rst_n`` has no prior, so it issues no prior read and counts no ``late_prior``.
 
-At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows of a frame without a prior, the rows whose frame before has a failed prior write, and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
+At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows whose frame before has a failed prior write and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). A frame without a prior takes no slot at all (see below). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
 
-A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
+A row of a frame with a prior takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
 
-``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that frame and row, complete and without an error at the first lookup of the row.
+Frames closed early can follow each other at any spacing, so the matchers may still ask for the rows of one frame while the next two have started. Each slot therefore keeps the parameter set slot (pset) of the frame that fetched it beside the parity, and a request is answered from a slot only when both match the asking frame and that frame has a prior. Requests carry only the parity, so csd_tstore takes the pset of the asking frame from its own record for each parity. A frame with a prior asks from its start of frame, and any other frame asks only after its line 15 is in, because it has no block-row before. Until then the requests of that parity are taken as the last frame's that could ask. A frame without a prior takes no slot, so a frame closed early keeps its rows while short frames follow it. The next frame never has a prior, because the closed frame did not reach its last line, and neither does a frame after one of fewer than 16 lines. A frame with a prior starts at least 16 *P* after the end of the frame two before it, since the frame between them is whole.
+
+For example, take a frame of parity 0 closed after 16 lines, then a frame of one line and a frame of parity 0 again. The matchers ask for rows 0 to 3 of the first frame after both short frames have started. Neither short frame has a prior, so rows 0 to 3 are still in slots 0 to 3 and are served, and the requests of parity 0 are taken as the first frame's until the third frame's line 15 is in (``make test-csd_tstore``). This relies on the budgets of `Schedule and budgets`_, and they leave a small gap. A frame's last fine row starts up to 17.5 *P* after its last block-row is complete, while the frame two on can reach its line 15 about 16 *P* after that. A request of the old frame that comes after that line 15 is taken as the new frame's and gets no prior, without a count.
+
+``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that pset and row, complete and without an error at the first lookup of the row.
 
 The eight row slots share two one-port RAMs through ``csd_ram_sp``, so that they map to the platform's macros at the full and the layout size. A slot holds up to ``W_MAX / 32`` words of 128 bits (one AXI beat, eight columns). Word *k* of slot *s* is kept in bank ``k[0] ^ b(s)`` at address ``{s, k >> 1}``, where ``b(s)`` is a bit that the slot takes when the first beat of its row arrives. A bank therefore holds half of every slot.
 
@@ -809,7 +813,7 @@ csd_tstore_axi sends the write bursts of both sources in one order on AW and W. 
 
 Both writers, the prior writer and the map writer, push a burst's words into their source's data queue and the burst's job together with its last word. The W channel takes each job's beats from the head of that queue, so a job must follow exactly its own words. If it does not, every later burst of the source is written with the words of another burst, and the error persists until the next reset. A writer therefore decides at the first word of a burst whether the whole burst fits, and then takes or drops all of it. A burst dropped there cannot take back the bursts of its line already queued or written, so the map writer drops only from that burst to the end of the line. This holds for a line of any length, from the 4 words of *W* = 32, of which the 32-word queue holds several, to the 240 words of *W* = 1920. During the quiesce the writers take nothing and drop the burst they were in, because its first words went with the queues. The map writer finds a burst from the word index alone, as its bursts sit at multiples of 16 words in the line, so after the release it starts again at the first burst that begins. For example, a line of 32 words whose words 3 to 5 fall in the quiesce loses words 0 to 15 and writes words 16 to 31.
 
-The prior writer keeps a failed flag and an open flag per buffer. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
+The prior writer keeps a failed flag, an open flag and the rows written per buffer, for the newest frame of the buffer's parity. Behind frames closed early, the frame two before may still be writing its last rows when that frame starts, so every write job carries the pset of its frame, and an answer or an overrun of another pset than the owner's changes nothing. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
 
 The prior writer counts the words of a row and forms the row address at column 0. After a quiesce it drops every beat until the next column 0. Without that, a row whose column 0 fell in the quiesce would be written at the previous row's address, and for row 0 that is the other buffer, which the current frame is reading.
 

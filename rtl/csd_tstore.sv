@@ -93,7 +93,7 @@ module csd_tstore
   localparam int unsigned JOBS_MAX = 16;  // read bursts csd_tstore_axi holds, queued and issued
   localparam int unsigned JOBS_W = $clog2(JOBS_MAX + 1);
   localparam int unsigned TAG_INDEX_W = (LINE_W > FROW_W) ? LINE_W : FROW_W;
-  localparam int unsigned TAG_W = 1 + TAG_INDEX_W + 1;
+  localparam int unsigned TAG_W = 1 + PSET_W + TAG_INDEX_W + 1;
   localparam int unsigned WDATA_DEPTH = 32;
   localparam int unsigned HALF_W = $clog2((ROW_BEATS_MAX + 1) / 2);
   localparam int unsigned BANK_AW = SLOT_W + HALF_W;
@@ -121,6 +121,7 @@ module csd_tstore
   typedef struct packed {
     logic              valid;
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [FROW_W-1:0] row;
   } request_t;
 
@@ -175,7 +176,15 @@ module csd_tstore
   logic        [    LINE_W-1:0]                prev_height_q;
   logic        [  OFFSET_W-1:0]                prev_offset_q;
   logic                                        prev_prior_en_q;
-  logic        [           1:0]                prior_use_q;
+  logic        [     PSETS-1:0]                prior_use_q;
+  logic                                        prior_use;
+  logic        [           1:0][   PSET_W-1:0] owner_pset_q;
+  logic        [           1:0][   PSET_W-1:0] owner_pset;
+  logic        [           1:0][  ADDR_W-13:0] buf_page_q;
+  logic        [           1:0][   PSET_W-1:0] newest_pset_q;
+  logic        [           1:0]                newest_go_q;
+  logic        [           1:0][   PSET_W-1:0] older_pset_q;
+  logic        [           1:0][   PSET_W-1:0] asker_pset;
   logic        [     PSETS-1:0][   LINE_W-1:0] height_m1_q;
   logic        [           1:0]                complete_q;
   logic        [           1:0]                wfail_q;
@@ -229,6 +238,8 @@ module csd_tstore
   assign same_geometry = (in_params.width == prev_width_q) &&
                          (in_params.height == prev_height_q) &&
                          (in_params.offset == prev_offset_q);
+  assign prior_use = in_params.prior_en && prev_valid_q && prev_prior_en_q &&
+                     complete_q[~in_frame_q] && same_geometry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,14 +250,67 @@ module csd_tstore
       prev_prior_en_q <= 1'b0;
       prior_use_q <= '0;
     end else if (sof_seen_q) begin
-      prior_use_q[in_frame_q] <= in_params.prior_en && prev_valid_q && prev_prior_en_q &&
-                                 complete_q[~in_frame_q] && same_geometry;
+      prior_use_q[in_pset_q] <= prior_use;
       prev_valid_q <= 1'b1;
       prev_width_q <= in_params.width;
       prev_height_q <= in_params.height;
       prev_offset_q <= in_params.offset;
       prev_prior_en_q <= in_params.prior_en;
     end
+  end
+
+  // Buffer owners
+  // A buffer belongs to the newest frame of its parity from that frame's start
+  // on. The frame two before may still be writing its last rows into it, so its
+  // answers are told apart by their slot and change nothing. Reads go to the
+  // page that the owner of the other buffer writes, whatever the reading
+  // frame's own set says.
+  always_comb begin
+    owner_pset = owner_pset_q;
+    if (sof_seen_q) begin
+      owner_pset[in_frame_q] = in_pset_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_pset_q <= '0;
+      buf_page_q   <= '0;
+    end else if (sof_seen_q) begin
+      owner_pset_q[in_frame_q] <= in_pset_q;
+      buf_page_q[in_frame_q] <= in_frame_q ? in_params.prior_base1[ADDR_W-1:12] :
+                                             in_params.prior_base0[ADDR_W-1:12];
+    end
+  end
+
+  // Frame of each parity that the matchers ask for
+  // Requests carry only the parity. A frame with a prior asks from its start,
+  // and any other frame asks only once its line 15 is in. Until then the
+  // requests of that parity still come from the last frame that could ask,
+  // for example a frame closed early whose last block-row is still matched
+  // while two short frames come in.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_pset_q <= '0;
+      newest_go_q   <= '0;
+      older_pset_q  <= '0;
+    end else begin
+      if (lbuf_all_line_valid && (lbuf_all_line.line == LINE_W'(15)) &&
+          (lbuf_all_line.pset == newest_pset_q[lbuf_all_line.frame])) begin
+        newest_go_q[lbuf_all_line.frame] <= 1'b1;
+      end
+      if (sof_seen_q) begin
+        if (newest_go_q[in_frame_q]) begin
+          older_pset_q[in_frame_q] <= newest_pset_q[in_frame_q];
+        end
+        newest_pset_q[in_frame_q] <= in_pset_q;
+        newest_go_q[in_frame_q]   <= prior_use;
+      end
+    end
+  end
+
+  for (genvar f = 0; f < 2; f++) begin : g_asker
+    assign asker_pset[f] = newest_go_q[f] ? newest_pset_q[f] : older_pset_q[f];
   end
 
   // Prefetch schedule
@@ -278,6 +342,7 @@ module csd_tstore
   logic  [ADDR_W-1:0] fetch_row_addr_q;
   logic               fetch_start_q;
   logic               fetch_usable;
+  logic               fetch_take;
   logic               fetch_ok;
   logic  [BEAT_W-1:0] fetch_left;
   logic               fetch_last_burst;
@@ -285,7 +350,8 @@ module csd_tstore
   logic  [SLOT_W-1:0] fetch_slot;
 
   assign fetch_slot = fetch_row_q[SLOT_W-1:0];
-  assign fetch_usable = prior_use_q[fetch_frame_q] && !wfail_q[~fetch_frame_q] && !axi_quiesce;
+  assign fetch_usable = prior_use_q[fetch_pset_q] && !wfail_q[~fetch_frame_q] && !axi_quiesce;
+  assign fetch_take = fetch_start_q && prior_use_q[fetch_pset_q];
   assign fetch_ok = fetch_usable && written_q[~fetch_frame_q][ROWIDX_W'(fetch_row_q)];
   assign fetch_left = fetch_beats_q - fetch_beat_q;
   assign fetch_last_burst = (fetch_left <= BEAT_W'(BURST_MAX));
@@ -310,7 +376,7 @@ module csd_tstore
         fetch_pset_q <= in_pset_q;
         fetch_beat_q <= '0;
         fetch_beats_q <= BEAT_W'(in_params.width >> 5);
-        fetch_row_addr_q <= (in_frame_q ? in_params.prior_base0 : in_params.prior_base1) +
+        fetch_row_addr_q <= {buf_page_q[~in_frame_q], 12'h000} +
                             (ADDR_W'(fetch_req_row) << STRIDE_LOG2);
       end else if (fetch_busy_q && !fetch_start_q) begin
         if (!fetch_ok) begin
@@ -353,7 +419,7 @@ module csd_tstore
           slot_stale[slot] = slot_stale_q[slot] - 1'b1;
         end
       end
-      if (fetch_start_q && (fetch_slot == SLOT_W'(slot))) begin
+      if (fetch_take && (fetch_slot == SLOT_W'(slot))) begin
         slot_stale[slot] = slot_jobs[slot];
       end
       if (rjob_push && (fetch_slot == SLOT_W'(slot))) begin
@@ -502,6 +568,7 @@ module csd_tstore
         g_req_q <= '{
             valid: 1'b1,
             frame: gmatch_tstore_prior_frame,
+            pset: asker_pset[gmatch_tstore_prior_frame],
             row: gmatch_tstore_prior_row
         };
       end else if (serve_done && !serve_lmatch_q) begin
@@ -511,6 +578,7 @@ module csd_tstore
         l_req_q <= '{
             valid: 1'b1,
             frame: lmatch_tstore_prior_frame,
+            pset: asker_pset[lmatch_tstore_prior_frame],
             row: lmatch_tstore_prior_row
         };
       end else if (serve_done && serve_lmatch_q) begin
@@ -524,7 +592,8 @@ module csd_tstore
   logic serve_col_word_end;
   logic serve_more_words;
 
-  assign serve_hit = (serve_slot.frame == serve_req.frame) && (serve_slot.row == serve_req.row);
+  assign serve_hit = prior_use_q[serve_req.pset] && (serve_slot.frame == serve_req.frame) &&
+                     (serve_slot.pset == serve_req.pset) && (serve_slot.row == serve_req.row);
   assign serve_col_word_end = (serve_col_q[2:0] == 3'd7) || (serve_col_q == serve_cols_q - 1'b1);
   assign serve_more_words = (serve_word_q != BEAT_W'(serve_cols_q >> 3));
   assign serve_rd_en = (serve_state_q == SERVE_STREAM) && serve_more_words &&
@@ -561,9 +630,9 @@ module csd_tstore
           serve_slot_q <= serve_req.row[SLOT_W-1:0];
           serve_word_q <= '0;
           serve_col_q <= '0;
-          serve_cols_q <= FB_W'(csr_all_params[serve_slot.pset].width >> 2);
+          serve_cols_q <= FB_W'(csr_all_params[serve_req.pset].width >> 2);
           serve_word_valid_q <= 1'b0;
-          if (prior_use_q[serve_req.frame] && serve_hit && (serve_slot.state == SLOT_READY)) begin
+          if (serve_hit && (serve_slot.state == SLOT_READY)) begin
             serve_state_q <= SERVE_STREAM;
           end else begin
             serve_state_q <= SERVE_NONE;
@@ -600,8 +669,7 @@ module csd_tstore
   end
 
   // The first request of a row that is not complete kills it for the frame
-  assign late_event = (serve_state_q == SERVE_LOOKUP) && prior_use_q[serve_req.frame] &&
-                      serve_hit &&
+  assign late_event = (serve_state_q == SERVE_LOOKUP) && serve_hit &&
                       ((serve_slot.state == SLOT_FILLING) || (serve_slot.state == SLOT_ERROR) ||
                        (serve_slot.state == SLOT_SKIPPED));
 
@@ -615,7 +683,7 @@ module csd_tstore
   always_comb begin
     serve_beat = '0;
     serve_beat.frame = serve_req.frame;
-    serve_beat.pset = serve_slot.pset;
+    serve_beat.pset = serve_req.pset;
     serve_beat.row = serve_req.row;
     if (serve_state_q == SERVE_NONE) begin
       serve_beat.none = 1'b1;
@@ -685,8 +753,9 @@ module csd_tstore
       end
 
       // A row whose write of the frame before is still unanswered is skipped, so
-      // that its first request counts it late
-      if (fetch_start_q) begin
+      // that its first request counts it late. A frame without a prior takes no
+      // slot, so that the rows of the frame before it stay served.
+      if (fetch_take) begin
         slot_q[fetch_slot] <= '{
             state: fetch_ok ? SLOT_FILLING : fetch_usable ? SLOT_SKIPPED : SLOT_EMPTY,
             frame: fetch_frame_q,
@@ -706,6 +775,7 @@ module csd_tstore
   logic        [    BEAT_W-1:0] wburst_start_q;
   logic        [    ADDR_W-1:0] wrow_addr_q;
   logic                         wrow_frame_q;
+  logic        [    PSET_W-1:0] wrow_pset_q;
   logic        [    FROW_W-1:0] wrow_q;
   logic        [           7:0] wbyte_lr;
   logic        [           7:0] wbyte_rl;
@@ -770,6 +840,7 @@ module csd_tstore
       wburst_start_q <= '0;
       wrow_addr_q <= '0;
       wrow_frame_q <= 1'b0;
+      wrow_pset_q <= '0;
       wrow_q <= '0;
       wburst_ok_q <= 1'b0;
     end else if (axi_quiesce) begin
@@ -778,6 +849,7 @@ module csd_tstore
       wword_q <= wword_next;
       if (dense_tstore_prior.col == '0) begin
         wrow_frame_q <= dense_tstore_prior.frame;
+        wrow_pset_q <= dense_tstore_prior.pset;
         wrow_q <= dense_tstore_prior.row;
         wrow_addr_q <= (dense_tstore_prior.frame ? wr_params.prior_base1 :
                                                    wr_params.prior_base0) +
@@ -799,22 +871,32 @@ module csd_tstore
   assign wjob_push  = wdata_push && wburst_end;
   assign wjob_addr  = wrow_addr_q | (ADDR_W'(wburst_start_q) << 4);
   assign wjob_len   = 5'(wbeat_q - wburst_start_q + 1'b1);
-  assign wjob_tag   = {wrow_frame_q, TAG_INDEX_W'(wrow_q), dense_tstore_prior.last};
+  assign wjob_tag   = {wrow_frame_q, wrow_pset_q, TAG_INDEX_W'(wrow_q), dense_tstore_prior.last};
 
   // Written rows and failed frames, by buffer
   // A buffer is open from its frame's start until the answer to its last row,
   // which comes after every other answer of the frame. The AXI reset fails
   // only open buffers, so a frame written whole before it stays usable.
-  logic [1:0] wopen;
-  logic       wlast_row_done;
+  logic              wdone_frame;
+  logic [PSET_W-1:0] wdone_pset;
+  logic [FROW_W-1:0] wdone_row;
+  logic              wdone_own;
+  logic              wover_own;
+  logic [       1:0] wopen;
+  logic              wlast_row_done;
 
-  assign wlast_row_done = bdone_valid && !bdone_src && !bdone_err && bdone_tag[0] &&
-                          (FROW_W'(bdone_tag[TAG_W-2:1]) == rows_m1_q[bdone_tag[TAG_W-1]]);
+  assign wdone_frame = bdone_tag[TAG_W-1];
+  assign wdone_pset = bdone_tag[TAG_W-2-:PSET_W];
+  assign wdone_row = FROW_W'(bdone_tag[TAG_INDEX_W:1]);
+  assign wdone_own = bdone_valid && !bdone_src && (wdone_pset == owner_pset[wdone_frame]);
+  assign wover_own = woverflow && (dense_tstore_prior.pset == owner_pset[dense_tstore_prior.frame]);
+  assign wlast_row_done = wdone_own && !bdone_err && bdone_tag[0] &&
+                          (wdone_row == rows_m1_q[wdone_frame]);
 
   always_comb begin
     wopen = wopen_q;
     if (wlast_row_done) begin
-      wopen[bdone_tag[TAG_W-1]] = 1'b0;
+      wopen[wdone_frame] = 1'b0;
     end
     if (sof_seen_q) begin
       wopen[in_frame_q] = 1'b1;
@@ -840,14 +922,14 @@ module csd_tstore
         wfail_q[in_frame_q]   <= 1'b0;
         written_q[in_frame_q] <= '0;
       end
-      if (bdone_valid && !bdone_src) begin
+      if (wdone_own) begin
         if (bdone_err) begin
-          wfail_q[bdone_tag[TAG_W-1]] <= 1'b1;
+          wfail_q[wdone_frame] <= 1'b1;
         end else if (bdone_tag[0]) begin
-          written_q[bdone_tag[TAG_W-1]][ROWIDX_W'(bdone_tag[TAG_W-2:1])] <= 1'b1;
+          written_q[wdone_frame][ROWIDX_W'(wdone_row)] <= 1'b1;
         end
       end
-      if (woverflow) begin
+      if (wover_own) begin
         wfail_q[dense_tstore_prior.frame] <= 1'b1;
       end
       for (int f = 0; f < 2; f++) begin

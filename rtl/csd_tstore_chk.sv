@@ -53,8 +53,8 @@ module csd_tstore_chk
     input logic                                           hold_valid_q,
     input logic                                           hold_bank_q,
     input logic                                           hold_fill,
-    input logic                                           fetch_start_q,
-    input logic                                           fetch_frame_q,
+    input logic                                           fetch_take,
+    input logic            [      PSET_W-1:0]             fetch_pset_q,
     input logic            [      FROW_W-1:0]             fetch_row_q,
     input logic                                           rjob_push,
     input logic                                           axi_job_pop,
@@ -66,7 +66,7 @@ module csd_tstore_chk
     input logic            [       SLOTS-1:0][JOBS_W-1:0] slot_jobs_q,
     input logic                                           serve_lookup,
     input logic                                           serve_stream,
-    input logic                                           serve_req_frame,
+    input logic            [      PSET_W-1:0]             serve_req_pset,
     input logic            [      FROW_W-1:0]             serve_req_row,
     input logic            [      BEAT_W-1:0]             serve_row_words,
     input logic                                           late_event,
@@ -235,11 +235,13 @@ module csd_tstore_chk
   else $error("csd_tstore: slot word read back differs from the word written");
 
   // Prior row identity
-  // Every row fetch gets a number, which its read bursts carry through a copy
-  // of csd_tstore_axi's queues, so each slot word is known by its fetch.
+  // Every row fetch that takes a slot gets a number, which its read bursts
+  // carry through a copy of csd_tstore_axi's queues, so each slot word is
+  // known by its fetch. Rows are told apart by the parameter set slot of
+  // their frame, because the frame two on has the same parity.
   typedef struct {
     int unsigned fetch;
-    logic        frame;
+    int unsigned pset;
     int unsigned row;
   } read_t;
 
@@ -247,10 +249,10 @@ module csd_tstore_chk
   read_t       issue_queue        [    $];
   read_t       beat_read;
   int unsigned fetch_count = 0;
-  int unsigned row_fetch          [    2] [  FROWS_MAX];
-  logic        row_err            [    2] [  FROWS_MAX];
-  logic        row_decided        [    2] [  FROWS_MAX];
-  logic        row_verdict        [    2] [  FROWS_MAX];
+  int unsigned row_fetch          [PSETS] [  FROWS_MAX];
+  logic        row_err            [PSETS] [  FROWS_MAX];
+  logic        row_decided        [PSETS] [  FROWS_MAX];
+  logic        row_verdict        [PSETS] [  FROWS_MAX];
   int unsigned word_fetch         [SLOTS] [MODEL_WORDS];
   logic        lookup_q = 1'b0;
   logic        lookup_ok_q = 1'b0;
@@ -262,12 +264,12 @@ module csd_tstore_chk
       issue_queue.delete();
     end
     if (!rst_n) begin
-      for (int frame = 0; frame < 2; frame++) begin
+      for (int set = 0; set < PSETS; set++) begin
         for (int row = 0; row < FROWS_MAX; row++) begin
-          row_fetch[frame][row] = 0;
-          row_err[frame][row] = 1'b0;
-          row_decided[frame][row] = 1'b0;
-          row_verdict[frame][row] = 1'b0;
+          row_fetch[set][row] = 0;
+          row_err[set][row] = 1'b0;
+          row_decided[set][row] = 1'b0;
+          row_verdict[set][row] = 1'b0;
         end
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -285,8 +287,8 @@ module csd_tstore_chk
         if (slot_write) begin
           word_fetch[rbeat_slot][rbeat_index] = beat_read.fetch;
         end
-        if (rbeat_err && row_fetch[beat_read.frame][beat_read.row] == beat_read.fetch) begin
-          row_err[beat_read.frame][beat_read.row] = 1'b1;
+        if (rbeat_err && row_fetch[beat_read.pset][beat_read.row] == beat_read.fetch) begin
+          row_err[beat_read.pset][beat_read.row] = 1'b1;
         end
       end
       // Old bursts hand on no beats
@@ -300,7 +302,8 @@ module csd_tstore_chk
         void'(job_queue.pop_front());
       end
       if (rjob_push && !pipe_quiesce) begin
-        job_queue.push_back('{fetch: fetch_count, frame: fetch_frame_q, row: int'(fetch_row_q)});
+        job_queue.push_back('{fetch: fetch_count, pset: int'(fetch_pset_q),
+                            row: int'(fetch_row_q)});
       end
       if (job_queue.size() + issue_queue.size() > JOBS_MAX) begin
         queue_over++;
@@ -309,28 +312,28 @@ module csd_tstore_chk
 
     // Fetches and first lookups
     if (rst_n) begin
-      if (fetch_start_q) begin
+      if (fetch_take) begin
         fetch_count = fetch_count + 1;
-        row_fetch[fetch_frame_q][fetch_row_q] = fetch_count;
-        row_err[fetch_frame_q][fetch_row_q] = 1'b0;
-        row_decided[fetch_frame_q][fetch_row_q] = 1'b0;
+        row_fetch[fetch_pset_q][fetch_row_q] = fetch_count;
+        row_err[fetch_pset_q][fetch_row_q] = 1'b0;
+        row_decided[fetch_pset_q][fetch_row_q] = 1'b0;
       end
       lookup_q = serve_lookup;
       if (serve_lookup) begin
         logic complete;
-        complete = !row_err[serve_req_frame][serve_req_row] &&
-                   (row_fetch[serve_req_frame][serve_req_row] != 0);
+        complete = !row_err[serve_req_pset][serve_req_row] &&
+                   (row_fetch[serve_req_pset][serve_req_row] != 0);
         for (int word = 0; word < int'(serve_row_words); word++) begin
           if (word_fetch[serve_req_row[SLOT_W-1:0]][word] !=
-              row_fetch[serve_req_frame][serve_req_row]) begin
+              row_fetch[serve_req_pset][serve_req_row]) begin
             complete = 1'b0;
           end
         end
-        if (!row_decided[serve_req_frame][serve_req_row]) begin
-          row_decided[serve_req_frame][serve_req_row] = 1'b1;
-          row_verdict[serve_req_frame][serve_req_row] = complete;
+        if (!row_decided[serve_req_pset][serve_req_row]) begin
+          row_decided[serve_req_pset][serve_req_row] = 1'b1;
+          row_verdict[serve_req_pset][serve_req_row] = complete;
         end
-        lookup_ok_q = complete && row_verdict[serve_req_frame][serve_req_row];
+        lookup_ok_q = complete && row_verdict[serve_req_pset][serve_req_row];
       end
     end
   end
@@ -342,7 +345,7 @@ module csd_tstore_chk
     );
   assert property (@(posedge clk) disable iff (!rst_n)
     serve_rd_en |-> (word_fetch[serve_slot_q][serve_word_q] ==
-                     row_fetch[serve_req_frame][serve_req_row]))
+                     row_fetch[serve_req_pset][serve_req_row]))
   else $error("csd_tstore: prior word served from another read than its row's");
   assert property (@(posedge clk) disable iff (!aresetn) queue_over == 0)
   else $error("csd_tstore: more read bursts in flight than csd_tstore_axi holds");
@@ -427,8 +430,8 @@ bind csd_tstore csd_tstore_chk #(
     .hold_valid_q             (hold_valid_q),
     .hold_bank_q              (hold_bank_q),
     .hold_fill                (hold_fill),
-    .fetch_start_q            (fetch_start_q),
-    .fetch_frame_q            (fetch_frame_q),
+    .fetch_take               (fetch_take),
+    .fetch_pset_q             (fetch_pset_q),
     .fetch_row_q              (fetch_row_q),
     .rjob_push                (rjob_push),
     .axi_job_pop              (u_axi.rjob_pop),
@@ -440,9 +443,9 @@ bind csd_tstore csd_tstore_chk #(
     .slot_jobs_q              (slot_jobs_q),
     .serve_lookup             (serve_state_q == SERVE_LOOKUP),
     .serve_stream             (serve_state_q == SERVE_STREAM),
-    .serve_req_frame          (serve_req.frame),
+    .serve_req_pset           (serve_req.pset),
     .serve_req_row            (serve_req.row),
-    .serve_row_words          (BEAT_W'(csr_all_params[serve_slot.pset].width >> 5)),
+    .serve_row_words          (BEAT_W'(csr_all_params[serve_req.pset].width >> 5)),
     .late_event               (late_event),
     .late_skipped             (serve_slot.state == SLOT_SKIPPED),
     .bdone_valid              (bdone_valid),

@@ -38,6 +38,9 @@ module tb_csd_tstore;
   logic            sof_valid = 1'b0;
   logic            sof_frame = 1'b0;
   logic [PSET_W-1:0] sof_pset = '0;
+  // Each frame takes the next parameter set slot, as csd_in may give them
+  logic [PSET_W-1:0] frame_pset [2] = '{default: '0};
+  int pset_next = 0;
   logic            line_valid = 1'b0;
   csd_line_seq_t   line_meta = '0;
   logic            map_valid = 1'b0;
@@ -474,15 +477,13 @@ module tb_csd_tstore;
     int rows;
     rows = (lines / 16) * 4;
     foreach (had[j]) had[j] = 1'b0;
-    sof_valid = 1'b1; sof_frame = frame; sof_pset = PSET_W'(frame);
-    tick();
-    sof_valid = 1'b0;
+    start_frame(frame);
     for (int y = 0; y < lines; y++) begin
       tick(LINE / 2);
       line_valid = 1'b1;
       line_meta = '0;
       line_meta.frame = frame;
-      line_meta.pset = PSET_W'(frame);
+      line_meta.pset = frame_pset[frame];
       line_meta.line = LINE_W'(y);
       tick();
       line_valid = 1'b0;
@@ -521,11 +522,36 @@ module tb_csd_tstore;
     tick(3000);
   endtask
 
+  // Start of frame with the frame's slot
+  task automatic start_frame(input bit frame);
+    frame_pset[frame] = PSET_W'(pset_next);
+    pset_next = (pset_next + 1) % PSETS;
+    sof_valid = 1'b1; sof_frame = frame; sof_pset = frame_pset[frame];
+    tick();
+    sof_valid = 1'b0;
+  endtask
+
+  // Lines of a frame without requests or dense rows
+  task automatic run_lines(input bit frame, input int lines);
+    start_frame(frame);
+    for (int y = 0; y < lines; y++) begin
+      tick(LINE / 2);
+      line_valid = 1'b1;
+      line_meta = '0;
+      line_meta.frame = frame;
+      line_meta.pset = frame_pset[frame];
+      line_meta.line = LINE_W'(y);
+      tick();
+      line_valid = 1'b0;
+      tick(LINE / 2);
+    end
+  endtask
+
   task automatic dense_row(input bit frame, input int row);
     for (int c = 0; c < cols_now; c++) begin
       dense_beat = '0;
       dense_beat.frame = frame;
-      dense_beat.pset = PSET_W'(frame);
+      dense_beat.pset = frame_pset[frame];
       dense_beat.row = FROW_W'(row);
       dense_beat.col = FB_W'(c);
       dense_beat.last = (c == cols_now - 1);
@@ -763,6 +789,75 @@ module tb_csd_tstore;
     run_frame(1'b0, 1'b1, had);
     run_frame(1'b1, 1'b1, had);
     if (count(had) != ROWS) fail("prior not back after the cut frame");
+
+    // A frame closed early after 16 lines is still matched while a frame of
+    // one line and the next frame of its own parity come in. Neither of them
+    // has a prior, so they take no row slot, and the closed frame's rows are
+    // served from its own fetches.
+    late_count = 0;
+    run_lines(1'b0, 16);
+    tick(LINE);
+    run_lines(1'b1, 1);
+    run_lines(1'b0, 1);
+    foreach (had[j]) had[j] = 1'b0;
+    for (int j = 0; j < 4; j++) begin
+      bit got_g;
+      if (j == 2) begin
+        ask(1'b0, 1'b0, j, got_g);
+        if (!got_g) fail("closed frame: row 2 not served to csd_gmatch after two short frames");
+      end
+      ask(1'b1, 1'b0, j, had[j]);
+    end
+    if (count(had) != 4) begin
+      fail($sformatf("closed frame: %0d of 4 rows served after two short frames", count(had)));
+    end
+    if (late_count != 0) fail($sformatf("closed frame: %0d rows counted late", late_count));
+
+    // A frame without a prior takes the requests of its parity once its line
+    // 15 is in, and gets none of the rows left in the slots
+    run_lines(1'b0, 20);
+    for (int j = 0; j < 4; j++) begin
+      ask(1'b1, 1'b0, j, had[j]);
+      if (had[j]) fail($sformatf("frame without a prior served row %0d of an older frame", j));
+    end
+    if (late_count != 0) fail($sformatf("frame without a prior: %0d rows counted late", late_count));
+    run_frame(1'b1, 1'b1, had);
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after the short frames");
+
+    // The answers to the last rows of a whole frame come after the frame two
+    // on has started behind a frame of one line. They are not rows of the new
+    // frame, which never writes its row 13, so the frame after it counts row
+    // 13 late and reads the other rows.
+    fork
+      run_frame(1'b1, 1'b1, had);
+      begin
+        wait (dense_valid && dense_beat.row == FROW_W'(12));
+        hold_b = 1'b1;
+      end
+    join
+    run_lines(1'b0, 1);
+    fork
+      begin
+        skip_write_row = 13;
+        run_frame(1'b1, 1'b1, had);
+        skip_write_row = -1;
+      end
+      begin
+        tick(LINE);
+        if (b_pending < 4) fail($sformatf("%0d prior answers held, expected at least 4", b_pending));
+        hold_b = 1'b0;
+      end
+    join
+    late_count = 0;
+    run_frame(1'b0, 1'b1, had);
+    if (had[13] || count(had) != ROWS - 1) begin
+      fail($sformatf("answers of the frame two before: row 13 served %0d, %0d of %0d rows had a prior",
+                     had[13], count(had), ROWS));
+    end
+    if (late_count != 1) fail($sformatf("answers of the frame two before: %0d late, expected 1",
+                                        late_count));
+    run_frame(1'b1, 1'b1, had);
 
     // Read errors: rows unusable, counted as DRAM errors and late
     error_reads = 1'b1;
