@@ -275,15 +275,19 @@ Last frame's two median-filtered fields, sampled on the 4x4 grid, are the tempor
 Prior storage
 -------------
 
-csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
+csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. A frame writes at the base in its own parameter set and reads at the base that the newest frame of the other parity took from its set, so the prior is read where it was written, also when software moves a buffer between the two frames. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
 
 Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is late as `Prior`_ describes, and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. When DRAM answers so slowly that the queue is still full at the next row's fetch, the row's remaining bursts are never queued, so the row is read no further and counts one ``late_prior`` when a matcher asks for it. A read burst answered with an error counts one ``dram_err``, and its row counts one ``late_prior`` as well when a matcher asks for it. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set. The first frame after ``rst_n`` has no prior, so it issues no prior read and counts no ``late_prior``.
 
-At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows of a frame without a prior, the rows whose frame before has a failed prior write, and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
+At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows whose frame before has a failed prior write and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). A frame without a prior takes no slot at all (see below). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
 
-A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
+A row of a frame with a prior takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
 
-``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that frame and row, complete and without an error at the first lookup of the row.
+Frames closed early can follow each other at any spacing, so the matchers may still ask for the rows of one frame while the next two have started. Each slot therefore keeps the parameter set slot (pset) of the frame that fetched it beside the parity, and a request is answered from a slot only when both match the asking frame and that frame has a prior. Requests carry only the parity, so csd_tstore takes the pset of the asking frame from its own record for each parity. A frame with a prior asks from its start of frame, and any other frame asks only after its line 15 is in, because it has no block-row before. Until then the requests of that parity are taken as the last frame's that could ask. A frame without a prior takes no slot, so a frame closed early keeps its rows while short frames follow it. The next frame never has a prior, because the closed frame did not reach its last line, and neither does a frame after one of fewer than 16 lines. A frame with a prior starts at least 16 *P* after the end of the frame two before it, since the frame between them is whole.
+
+For example, take a frame of parity 0 closed after 16 lines, then a frame of one line and a frame of parity 0 again. The matchers ask for rows 0 to 3 of the first frame after both short frames have started. Neither short frame has a prior, so rows 0 to 3 are still in slots 0 to 3 and are served, and the requests of parity 0 are taken as the first frame's until the third frame's line 15 is in (``make test-csd_tstore``). This relies on the budgets of `Schedule and budgets`_, and they leave a small gap. A frame's last fine row starts up to 17.5 *P* after its last block-row is complete, while the frame two on can reach its line 15 about 16 *P* after that. A request of the old frame that comes after that line 15 is taken as the new frame's and gets no prior, without a count.
+
+``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that pset and row, complete and without an error at the first lookup of the row.
 
 The eight row slots share two one-port RAMs through ``csd_ram_sp``, so that they map to the platform's macros at the full and the layout size. A slot holds up to ``W_MAX / 32`` words of 128 bits (one AXI beat, eight columns). Word *k* of slot *s* is kept in bank ``k[0] ^ b(s)`` at address ``{s, k >> 1}``, where ``b(s)`` is a bit that the slot takes when the first beat of its row arrives. A bank therefore holds half of every slot.
 
@@ -732,7 +736,7 @@ A stream is outside its window when at least that many lines before the checked 
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the frame's width, so a response counts a line only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
+A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below), whose deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
 
@@ -819,11 +823,11 @@ csd_tstore_axi sends the write bursts of both sources in one order on AW and W. 
 
 Both writers, the prior writer and the map writer, push a burst's words into their source's data queue and the burst's job together with its last word. The W channel takes each job's beats from the head of that queue, so a job must follow exactly its own words. If it does not, every later burst of the source is written with the words of another burst, and the error persists until the next reset. A writer therefore decides at the first word of a burst whether the whole burst fits, and then takes or drops all of it. A burst dropped there cannot take back the bursts of its line already queued or written, so the map writer drops only from that burst to the end of the line. This holds for a line of any length, from the 4 words of *W* = 32, of which the 32-word queue holds several, to the 240 words of *W* = 1920. During the quiesce the writers take nothing and drop the burst they were in, because its first words went with the queues. The map writer finds a burst from the word index alone, as its bursts sit at multiples of 16 words in the line, so after the release it starts again at the first burst that begins. For example, a line of 32 words whose words 3 to 5 fall in the quiesce loses words 0 to 15 and writes words 16 to 31.
 
-The prior writer keeps a failed flag and an open flag per buffer. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
+The prior writer keeps a failed flag, an open flag and the rows written per buffer, for the newest frame of the buffer's parity. Behind frames closed early, the frame two before may still be writing its last rows when that frame starts, so every write job carries the pset of its frame, and an answer or an overrun of another pset than the owner's changes nothing. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
 
 The prior writer counts the words of a row and forms the row address at column 0. After a quiesce it drops every beat until the next column 0. Without that, a row whose column 0 fell in the quiesce would be written at the previous row's address, and for row 0 that is the other buffer, which the current frame is reading.
 
-The map writer keeps one failed flag per buffer. The quiesce sets both in each of its cycles, not once, so a line 0 word can clear its buffer's flag only while the AXI side is out of reset. The map writer ignores a response taken at the cut, although the flags are set only in the cycle after it, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean.
+The map writer decides at the push whether a frame's map is whole, because the answers of one frame can come after the next frames of either parity have started. A frame starts with the word of line 0, index 0, taken while the AXI side is out of reset. Its map stays whole while its lines go out whole and in order, and none of its bursts finds no room or meets the quiesce. The job that ends line *H* - 1 of a map that is still whole is marked done, and the first job of every frame is marked first. The answers return in job order, so one failed flag is enough. A first answer sets it to its own error, every later answer adds its error, and a done answer without an error raises MAP_DONE when the flag is clear. The quiesce sets the flag and ends the whole map of the frame being written, and the writer ignores a response taken at the cut, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean. For example, a frame closed after 5 lines, a frame of 2 lines and a whole frame raise MAP_DONE once, for the whole frame and after its last answer, even when the answers of the first frame come after the whole frame's line 0 and one of them is an error (``make test-csd_tstore``).
 
 Under ``rst_n`` alone csd_tstore_axi stays out of reset, while both writers are reset behind it. When ``pipe_quiesce`` rises, every job, word, burst and response in csd_tstore_axi belongs to the old pipeline. The AXI side drops the queued jobs, one a cycle. A legal ``rst_n`` of 8 cycles gives a quiesce of at least 11 cycles, which is more than the 8 jobs a queue can hold, so no old job is left at the release. The data queues hold up to 32 words each, and up to 8 committed bursts may still be waiting for their W beats, for example while the DRAM holds ``WREADY`` low. A burst shown on either channel must be finished on both, since the slave may already hold part of it. So the AXI side counts, for each queue, the entries that were there during the quiesce and works them off after the release too:
 
