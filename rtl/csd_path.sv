@@ -77,7 +77,7 @@ module csd_path
   assign frame_end_in = '{
           frame: in_all_eof.frame,
           lines: in_all_eof.lines,
-          width: csr_all_params[in_all_eof.frame].width
+          width: csr_all_params[in_all_eof.pset].width
       };
   assign frame_end_known = !frame_end_empty;
   assign frame_end_frame = frame_end_head.frame;
@@ -100,6 +100,7 @@ module csd_path
   // Base builder and ring
   logic                start_valid;
   logic                start_frame;
+  logic [  PSET_W-1:0] start_pset;
   logic [  FROW_W-1:0] start_row;
   logic [  SLOT_W-1:0] start_slot;
   logic                done_valid;
@@ -132,6 +133,7 @@ module csd_path
       .dense_path_fused      (dense_path_fused),
       .base_ctrl_start_valid (start_valid),
       .base_ctrl_start_frame (start_frame),
+      .base_ctrl_start_pset  (start_pset),
       .base_ctrl_start_row   (start_row),
       .base_ctrl_start_slot  (start_slot),
       .base_ctrl_done_valid  (done_valid),
@@ -162,6 +164,7 @@ module csd_path
 
   typedef struct packed {
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [SLOT_W-1:0] first_slot;
     logic [SEQ_W-1:0]  first_seq;
     logic [ROWC_W-1:0] bases_done;
@@ -203,6 +206,7 @@ module csd_path
       if (base_push) begin
         base_frame_q[BF_W'(base_wr_q)] <= '{
             frame: start_frame,
+            pset: start_pset,
             first_slot: start_slot,
             first_seq: base_seq_q,
             bases_done: '0
@@ -237,7 +241,7 @@ module csd_path
 
   logic                       unused_inputs;
 
-  assign build_params  = build_frame_q ? csr_all_params[1] : csr_all_params[0];
+  assign build_params  = csr_all_params[base_head.pset];
   assign unused_inputs = ^{in_all_eof.bad, build_params};
   assign build_words   = PWORD_W'(build_width >> 4);
 

@@ -22,6 +22,7 @@ module csd_path_base
     // Row events
     output logic                     base_ctrl_start_valid,
     output logic                     base_ctrl_start_frame,
+    output logic [       PSET_W-1:0] base_ctrl_start_pset,
     output logic [       FROW_W-1:0] base_ctrl_start_row,
     output logic [$clog2(SLOTS)-1:0] base_ctrl_start_slot,
     output logic                     base_ctrl_done_valid,
@@ -56,6 +57,7 @@ module csd_path_base
   logic              first_s1;
   logic              last_s1;
   logic              frame_s1;
+  logic [PSET_W-1:0] pset_s1;
   logic [FROW_W-1:0] row_s1;
   logic [    XW-1:0] x_s1;
   logic              flag_s1;
@@ -74,6 +76,7 @@ module csd_path_base
       first_s1 <= dense_path_fused.x == '0;
       last_s1 <= dense_path_fused.last;
       frame_s1 <= dense_path_fused.frame;
+      pset_s1 <= dense_path_fused.pset;
       row_s1 <= dense_path_fused.row;
       x_s1 <= dense_path_fused.x;
       flag_s1 <= dense_path_fused.flag;
@@ -152,6 +155,7 @@ module csd_path_base
   logic                done_s3;
   logic                start_s3;
   logic                frame_s3;
+  logic [  PSET_W-1:0] pset_s3;
   logic [  FROW_W-1:0] row_s3;
   logic [  SLOT_W-1:0] slot_s3;
   logic [ PWORD_W-1:0] cmd_index_s3;
@@ -176,6 +180,7 @@ module csd_path_base
   always_ff @(posedge clk) begin
     if (valid_s1) begin
       frame_s3 <= frame_s1;
+      pset_s3 <= pset_s1;
       row_s3 <= row_s1;
       slot_s3 <= row_slot_d;
       cmd_index_s3 <= flush_index_d;
@@ -187,6 +192,7 @@ module csd_path_base
 
   assign base_ctrl_start_valid = start_s3;
   assign base_ctrl_start_frame = frame_s3;
+  assign base_ctrl_start_pset = pset_s3;
   assign base_ctrl_start_row = row_s3;
   assign base_ctrl_start_slot = slot_s3;
   assign base_ctrl_done_valid = done_s3;

@@ -20,6 +20,7 @@ module csd_path_chk
     // Base builder writes
     input logic                base_start_valid,
     input logic                base_start_frame,
+    input logic [  PSET_W-1:0] base_start_pset,
     input logic [  FROW_W-1:0] base_start_row,
     input logic [         3:0] base_start_slot,
     input logic                base_done_valid,
@@ -154,23 +155,23 @@ module csd_path_chk
   end
 
   // Base path ML count
-  logic               base_frame_q;
+  logic [ PSET_W-1:0] base_pset_q;
   logic [CNT_W_C-1:0] base_ml_q;
   logic [CNT_W_C-1:0] base_ml_d;
   logic [     XW-1:0] base_width;
 
-  assign base_width = csr_all_params[base_frame_q].width;
+  assign base_width = csr_all_params[base_pset_q].width;
   assign base_ml_d = (base_start_valid ? '0 : base_ml_q) + (base_word_valid ? CNT_W_C'($countones(
       ~base_word
   )) : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_frame_q <= 1'b0;
-      base_ml_q <= '0;
+      base_pset_q <= '0;
+      base_ml_q   <= '0;
     end else begin
       if (base_start_valid) begin
-        base_frame_q <= base_start_frame;
+        base_pset_q <= base_start_pset;
       end
       base_ml_q <= base_ml_d;
     end
@@ -509,6 +510,7 @@ bind csd_path csd_path_chk #(
     .line_words         (words_q),
     .base_start_valid   (start_valid),
     .base_start_frame   (start_frame),
+    .base_start_pset    (start_pset),
     .base_start_row     (start_row),
     .base_start_slot    (start_slot),
     .base_done_valid    (done_valid),

@@ -13,6 +13,7 @@ module csd_path_base
 
     output logic                     base_ctrl_start_valid,
     output logic                     base_ctrl_start_frame,
+    output logic [       PSET_W-1:0] base_ctrl_start_pset,
     output logic [       FROW_W-1:0] base_ctrl_start_row,
     output logic [$clog2(SLOTS)-1:0] base_ctrl_start_slot,
     output logic                     base_ctrl_done_valid,
@@ -40,6 +41,7 @@ module csd_path_base
   logic              start_q;
   logic              done_q;
   logic              frame_q;
+  logic [PSET_W-1:0] pset_q;
   logic [FROW_W-1:0] row_q;
   logic [SLOT_W-1:0] slot_q;
 
@@ -48,6 +50,7 @@ module csd_path_base
       start_q <= 1'b0;
       done_q  <= 1'b0;
       frame_q <= 1'b0;
+      pset_q  <= '0;
       row_q   <= '0;
       slot_q  <= '0;
     end else begin
@@ -55,6 +58,7 @@ module csd_path_base
       done_q  <= dense_path_fused_valid && dense_path_fused.last;
       if (dense_path_fused_valid) begin
         frame_q <= dense_path_fused.frame;
+        pset_q  <= dense_path_fused.pset;
         row_q   <= dense_path_fused.row;
       end
       if (done_q) begin
@@ -65,6 +69,7 @@ module csd_path_base
 
   assign base_ctrl_start_valid = start_q;
   assign base_ctrl_start_frame = frame_q;
+  assign base_ctrl_start_pset  = pset_q;
   assign base_ctrl_start_row   = row_q;
   assign base_ctrl_start_slot  = slot_q;
   assign base_ctrl_done_valid  = done_q;

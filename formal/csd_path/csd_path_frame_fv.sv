@@ -19,12 +19,11 @@ module csd_path_frame_fv
     rst_n <= 1'b1;
   end
 
-  // One parameter set for both parities, W = 32 and H of 16 or 32 lines
-  csd_params_t              params        [2];
+  // One parameter set in every slot, W = 32 and H of 16 or 32 lines
+  csd_params_t              params        [PSETS];
   logic        [LINE_W-1:0] height_q = '0;
 
-  assign params[0] = any_params;
-  assign params[1] = any_params;
+  assign params = '{default: any_params};
 
   always @(posedge clk) begin
     height_q <= any_params.height;

@@ -162,32 +162,42 @@ def main():
     parity = 1
     done = 0
     cum_lines = 0
+    # Parameter set slots as csd_in gives them: the first slot after the
+    # previous frame's that neither it nor the last two frames with a complete
+    # block-row hold
+    pset = 0
+    work_psets = []
     # Script of a cut frame held back until the renderer is on the next frame
     held = None
     for entry in frames:
         width, height, eof_lines, reset_after = entry[:4]
         next_late = entry[4] if len(entry) > 4 else None
         parity ^= 1
+        pset = next(
+            (pset + step) % 4 for step in (1, 2, 3) if (pset + step) % 4 not in work_psets
+        )
         lines = eof_lines if eof_lines is not None else height
         rows = 4 * (lines // 16) if eof_lines is not None else height // 4
         words = (2 * width - 2 + 31) // 32
         if reset_after is not None:
             # Nothing of this frame is checked; the frame after the reset has parity 0
             script.append(f"D {done}")
-            script.append(f"P {parity} {width} {height}")
+            script.append(f"P {pset} {width} {height}")
             script.append("I")
             for j in range(reset_after):
                 r = random_row(rng, width, "walk")
-                script.append(f"R {parity} {j} {width} {rng.randrange(80)} 0")
+                script.append(f"R {parity} {pset} {j} {width} {rng.randrange(80)} 0")
                 for x in range(width):
                     script.append(f"{r[x]:x} 1")
             script.append(f"Z {rng.randrange(10, 2000)}")
             parity = 1
+            pset = 0
+            work_psets = []
             continue
         if done >= 2:
             script.append(f"D {done - 1}")
         done += 1
-        script.append(f"P {parity} {width} {height}")
+        script.append(f"P {pset} {width} {height}")
         # Lines the renderer passes without reading them: every line of a frame
         # without paths or of a held-back cut frame, and the first lines of the
         # frame after a held-back one
@@ -212,7 +222,7 @@ def main():
         # last line, which may be before or after any of its first bases.
         eof_before = 0 if eof_lines is not None else rng.randrange(rows)
         if rows == 0 or eof_before == 0:
-            body.append(f"E {parity} {lines}")
+            body.append(f"E {parity} {pset} {lines}")
         bases = []
         flags = []
         styles = ["walk"] * 6 + ["zero", "full", "ident", "jump", "stairs_head", "stairs_tail"]
@@ -222,8 +232,8 @@ def main():
             bases.append(base_path(r, width))
             flags.append(f)
             if j == eof_before and j > 0:
-                body.append(f"E {parity} {lines}")
-            body.append(f"R {parity} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
+                body.append(f"E {parity} {pset} {lines}")
+            body.append(f"R {parity} {pset} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
             for x in range(width):
                 body.append(f"{r[x]:x} {f[x]}")
         # A frame without a complete block-row has no line path. Lines passed by
@@ -237,6 +247,8 @@ def main():
                 if y >= late:
                     expect_lines.append(f"{parity} {y:x} {i:x} {cw[i]:08x} {fw[i]:08x}")
         cum_lines += lines if rows > 0 else 0
+        if lines >= 16:
+            work_psets = ([pset] + work_psets)[:2]
         if next_late is not None:
             held = (body, next_late, cum_lines)
         else:

@@ -8,7 +8,7 @@ module tb_csd_path;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
-  csd_params_t               params             [2];
+  csd_params_t               params             [PSETS];
   logic                      eof_valid = 1'b0;
   csd_frame_end_t            eof = '0;
   logic                      fused_valid = 1'b0;
@@ -255,7 +255,7 @@ module tb_csd_path;
       $display("FAIL test-csd_path: missing input files in %s", dir);
       $finish;
     end
-    for (int f = 0; f < 2; f++) begin
+    for (int f = 0; f < PSETS; f++) begin
       params[f] = '0;
       params[f].width = XW'(W_MAX);
       params[f].height = LINE_W'(H_MAX);
@@ -289,11 +289,11 @@ module tb_csd_path;
         fq_paths.push_back(k);
         fq_late.push_back(late);
       end else if (op == "E") begin
-        int p, l;
-        void'($fscanf(fd, "%d %d\n", p, l));
+        int p, s, l;
+        void'($fscanf(fd, "%d %d %d\n", p, s, l));
         @(posedge clk);
         eof_valid <= 1'b1;
-        eof <= '{frame: 1'(p), lines: LINE_W'(l), bad: 1'b0};
+        eof <= '{frame: 1'(p), pset: PSET_W'(s), lines: LINE_W'(l), bad: 1'b0};
         @(posedge clk);
         eof_valid <= 1'b0;
       end else if (op == "I") begin
@@ -332,8 +332,8 @@ module tb_csd_path;
           @(posedge clk);
         end
       end else if (op == "R") begin
-        int p, j, w, gap, final_row;
-        void'($fscanf(fd, "%d %d %d %d %d\n", p, j, w, gap, final_row));
+        int p, s, j, w, gap, final_row;
+        void'($fscanf(fd, "%d %d %d %d %d %d\n", p, s, j, w, gap, final_row));
         // A frame's script may be split around a cut frame held back, so its
         // first base row is only known here
         if (j == 0 && !discard) begin
@@ -354,6 +354,7 @@ module tb_csd_path;
           fused_valid <= 1'b1;
           fused <= '{
               frame: 1'(p),
+              pset: PSET_W'(s),
               row: FROW_W'(j),
               x: XW'(x),
               last: x == w - 1,
