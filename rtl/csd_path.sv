@@ -47,55 +47,108 @@ module csd_path
   // W is a multiple of 32, so the last of the W/16 words holds 30 commands
   localparam logic [CMD_WORD-1:0] LAST_WORD_MASK = 32'h3FFF_FFFF;
 
-  // Frame ends in input order
-  // The head always belongs to the frame being built, because every frame is
-  // finished in turn, including a frame that has no complete block-row and so no
-  // base.
-  localparam int unsigned FRAME_ENDS = 4;
+  // Frame numbers
+  // The marks name frames by parity only, which cannot tell a frame from the one two
+  // before it. We number the frames that have lines, in the builder and by following
+  // the hold, which moves to a new frame when its parity changes or its line goes
+  // back. Many short frames can lie between the hold and the builder, so the numbers
+  // are wide enough for every frame whose lines can be in flight.
+  localparam int unsigned NUM_W = 8;
 
-  // The width is taken at the frame end, because a frame closed early can be
-  // built after the frame two on has taken over its parameter set.
+  // Frame ends in input order
+  // A frame of 16 lines or more takes an entry of its own. Frames of fewer lines
+  // have no base and are merged into a run entry, so that any number of them fits
+  // between two longer frames. The head always belongs to the frame (or run) being
+  // built, because every frame is finished in turn.
+  localparam int unsigned FRAME_ENDS = 8;
+  localparam int unsigned FE_W = $clog2(FRAME_ENDS);
+
+  // The width is taken at the frame end, because a frame closed early can be built
+  // after its parameter set has been given to a later frame. In a run, lines and
+  // last_frame belong to the run's last frame with lines, and flip is set when the
+  // run holds an odd number of frames.
   typedef struct packed {
     logic              frame;
+    logic              run;
+    logic              flip;
+    logic              last_frame;
+    logic [NUM_W-1:0]  count;
     logic [LINE_W-1:0] lines;
     logic [XW-1:0]     width;
   } frame_end_t;
 
-  frame_end_t                            frame_end_in;
-  frame_end_t                            frame_end_head;
-  logic                                  frame_end_empty;
+  frame_end_t [FRAME_ENDS-1:0] frame_end_q;
+  logic       [        FE_W:0] frame_end_wr_q;
+  logic       [        FE_W:0] frame_end_rd_q;
+  logic       [      FE_W-1:0] frame_end_tail;
+  frame_end_t                  frame_end_head;
+  logic                        tail_run;
+  logic                        tail_flip;
+  logic       [     NUM_W-1:0] tail_count;
+  logic                        frame_end_empty;
+  logic                        frame_end_short;
+  logic                        frame_end_merge;
+  logic                        frame_end_push;
   // Read by the bound checker and the testbench only
   // verilator lint_off UNUSEDSIGNAL
-  logic                                  frame_end_full;
-  logic       [$clog2(FRAME_ENDS+1)-1:0] frame_end_count;
-  logic                                  frame_end_frame;
+  logic                        frame_end_full;
+  logic       [        FE_W:0] frame_end_count;
+  logic                        frame_end_frame;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                  frame_end_known;
-  logic                                  frame_finish_d;
-  logic                                  build_frame_q;
+  logic                        frame_end_known;
+  logic                        frame_finish_d;
+  logic                        build_frame_q;
 
-  assign frame_end_in = '{
-          frame: in_all_eof.frame,
-          lines: in_all_eof.lines,
-          width: csr_all_params[in_all_eof.pset].width
-      };
+  assign frame_end_count = frame_end_wr_q - frame_end_rd_q;
+  assign frame_end_empty = frame_end_count == '0;
+  assign frame_end_full = frame_end_count == (FE_W + 1)'(FRAME_ENDS);
+  assign frame_end_tail = FE_W'(frame_end_wr_q) - 1'b1;
+  assign frame_end_head = frame_end_q[FE_W'(frame_end_rd_q)];
+  assign tail_run = frame_end_q[frame_end_tail].run;
+  assign tail_flip = frame_end_q[frame_end_tail].flip;
+  assign tail_count = frame_end_q[frame_end_tail].count;
   assign frame_end_known = !frame_end_empty;
   assign frame_end_frame = frame_end_head.frame;
 
-  csd_fifo #(
-      .WIDTH($bits(frame_end_t)),
-      .DEPTH(FRAME_ENDS)
-  ) u_frame_ends (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .fifo_push (in_all_eof_valid),
-      .fifo_wdata(frame_end_in),
-      .fifo_pop  (frame_finish_d),
-      .fifo_rdata(frame_end_head),
-      .fifo_empty(frame_end_empty),
-      .fifo_full (frame_end_full),
-      .fifo_count(frame_end_count)
-  );
+  // A short frame joins the run at the tail, unless that run is finished in the
+  // same cycle
+  assign frame_end_short = in_all_eof.lines < LINE_W'(16);
+  assign frame_end_merge = in_all_eof_valid && frame_end_short && !frame_end_empty
+                           && tail_run
+                           && !(frame_end_count == (FE_W + 1)'(1) && frame_finish_d);
+  assign frame_end_push = in_all_eof_valid && !frame_end_merge;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_end_q <= '0;
+      frame_end_wr_q <= '0;
+      frame_end_rd_q <= '0;
+    end else begin
+      if (frame_end_merge) begin
+        frame_end_q[frame_end_tail].flip <= !tail_flip;
+        if (in_all_eof.lines != '0) begin
+          frame_end_q[frame_end_tail].count <= tail_count + 1'b1;
+          frame_end_q[frame_end_tail].last_frame <= in_all_eof.frame;
+          frame_end_q[frame_end_tail].lines <= in_all_eof.lines;
+        end
+      end
+      if (frame_end_push) begin
+        frame_end_q[FE_W'(frame_end_wr_q)] <= '{
+            frame: in_all_eof.frame,
+            run: frame_end_short,
+            flip: 1'b1,
+            last_frame: in_all_eof.frame,
+            count: NUM_W'(in_all_eof.lines != '0),
+            lines: in_all_eof.lines,
+            width: csr_all_params[in_all_eof.pset].width
+        };
+        frame_end_wr_q <= frame_end_wr_q + 1'b1;
+      end
+      if (frame_finish_d) begin
+        frame_end_rd_q <= frame_end_rd_q + 1'b1;
+      end
+    end
+  end
 
   // Base builder and ring
   logic                start_valid;
@@ -182,13 +235,14 @@ module csd_path
   logic                          later_bases;
   logic        [      SEQ_W-1:0] base_seq_q;
 
-  assign base_count  = base_wr_q - base_rd_q;
+  assign base_count = base_wr_q - base_rd_q;
   assign base_newest = BF_W'(base_wr_q) - 1'b1;
-  assign base_head   = base_frame_q[BF_W'(base_rd_q)];
-  assign base_push   = start_valid && start_row == '0;
-  assign frame_bases = base_count != '0 && base_head.frame == build_frame_q;
+  assign base_head = base_frame_q[BF_W'(base_rd_q)];
+  assign base_push = start_valid && start_row == '0;
+  assign frame_bases = base_count != '0 && base_head.frame == build_frame_q
+                       && !(frame_end_known && frame_end_head.run);
   assign later_bases = base_count > (BF_W + 1)'(frame_bases);
-  assign base_pop    = frame_finish_d && frame_bases;
+  assign base_pop = frame_finish_d && frame_bases;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,14 +348,7 @@ module csd_path
     end
   end
 
-  // Frame numbers
-  // The marks name frames by parity only, which cannot tell a frame from the one two
-  // before it once a frame without paths sits between them. We number the frames
-  // that have lines, in the builder and by following the hold, which moves to a new
-  // frame when its parity changes or its line goes back, and compare the numbers
-  // modulo four.
-  localparam int unsigned NUM_W = 2;
-
+  // Renderer's frame number
   logic           [NUM_W-1:0] build_num_q;
   logic           [NUM_W-1:0] num_q;
   csd_path_mark_t             hold_q;
@@ -351,15 +398,20 @@ module csd_path
   // A slot's tag belongs to the frame being built or to the one before it,
   // because the tags of older frames are dropped when a frame is finished. The
   // hold is from two frames behind the build (resting past the end of the frame
-  // before a frame without paths) to one frame ahead (after the lines of a frame
-  // whose bases came late all left late). Both are taken relative to the build,
-  // where modulo four is enough. Without a hold (after reset) the renderer is
-  // taken to wait for line 0 of the frame being built.
+  // before a frame without paths) to many frames ahead (inside a run of short
+  // frames, or after the lines of a frame whose bases came late all left late).
+  // Both are taken relative to the build. Without a hold (after reset) the
+  // renderer is taken to wait for line 0 of the frame being built.
   logic                        tag_older;
   logic           [ NUM_W-1:0] hold_ahead;
   logic           [   NUM_W:0] hold_past_tag;
   logic                        slot_released;
   logic                        renderer_caught_up;
+  logic           [ NUM_W-1:0] run_last_q;
+  logic                        run_stable_q;
+  logic           [ NUM_W-1:0] run_ahead;
+  logic                        run_caught_up;
+  logic                        renderer_ahead;
   logic                        renderer_past_finished;
   logic                        frame_without_bases;
   logic                        frame_without_lines;
@@ -421,12 +473,38 @@ module csd_path
                                   && hold_q.line >= finished_end_q;
   assign renderer_caught_up = !hold_q.valid || !hold_ahead[NUM_W-1] || renderer_past_finished;
 
-  // A frame with no complete block-row (or whose bases never came while the
-  // next frame's did) is finished once its end is known, with no line built.
-  // It waits for the renderer like any frame. A frame without lines is never
-  // held, so it does not wait and takes no number.
+  // A run is finished once the hold has reached its last frame with lines. A run
+  // of one frame is also finished when the hold rests past the end of the frame
+  // before, as a single frame is. The number of the run's last frame is
+  // registered and trusted only when neither the head nor the build moved in the
+  // cycle before, which keeps one adder before the finish.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_last_q   <= '0;
+      run_stable_q <= 1'b0;
+    end else begin
+      run_last_q   <= build_num_q + frame_end_head.count - 1'b1;
+      run_stable_q <= !(frame_finish_d || in_all_eof_valid);
+    end
+  end
+
+  assign run_ahead = hold_num_q - run_last_q;
+  assign run_caught_up = !frame_end_head.run ? renderer_caught_up
+                         : run_stable_q && (!hold_q.valid || !run_ahead[NUM_W-1]
+                                            || (frame_end_head.count == NUM_W'(1)
+                                                && renderer_past_finished));
+
+  // A hold past the frame being built gets an empty mark of its own frame. The
+  // build's mark could otherwise name a frame of the same parity as the hold's.
+  assign renderer_ahead = hold_q.valid && !hold_ahead[NUM_W-1] && hold_ahead != '0;
+
+  // A run of frames with no complete block-row (or a frame whose bases never came
+  // while the next frame's did) is finished once its end is known, with no line
+  // built. It waits for the renderer like any frame. A frame without lines is
+  // never held, so a run of such frames does not wait and takes no number.
   assign frame_without_bases = !frame_bases && (build_rows == '0 || later_bases);
-  assign frame_without_lines = frame_without_bases && build_lines == '0;
+  assign frame_without_lines = frame_without_bases && frame_end_head.run
+                               && frame_end_head.count == '0;
 
   assign build_ready = !build_busy_q && !skip_q && ring_stable_q && frame_bases
                        && int_id_q <= int_last && build_rows != '0
@@ -437,7 +515,7 @@ module csd_path
   assign frame_finish_d = !build_busy_q && !skip_q && !skip_pending_q && frame_end_known
                           && ((frame_bases && (int_id_q > int_last || build_rows == '0)
                                && renderer_caught_up)
-                              || (frame_without_bases && renderer_caught_up)
+                              || (frame_without_bases && run_caught_up)
                               || frame_without_lines);
 
   // Word k is fetched at cycle 8k, captured at 8k + 1 and stepped from 8k + 2
@@ -514,12 +592,10 @@ module csd_path
         int_id_q <= int_id_q + 1'b1;
       end
       if (frame_finish_d) begin
-        build_frame_q <= !build_frame_q;
+        build_frame_q <= build_frame_q ^ frame_end_head.flip;
+        build_num_q <= build_num_q + frame_end_head.count;
         int_id_q <= '0;
         slot_flip_q <= build_slot;
-      end
-      if (frame_finish_d && !frame_without_lines) begin
-        build_num_q <= build_num_q + 1'b1;
       end
     end
   end
@@ -672,7 +748,7 @@ module csd_path
 
       // Frame finish
       if (frame_finish_d) begin
-        built_q <= '{valid: 1'b1, frame: !build_frame_q, line: '0};
+        built_q <= '{valid: 1'b1, frame: build_frame_q ^ frame_end_head.flip, line: '0};
       end
       if (frame_finish_d && !frame_without_lines) begin
         for (int slot = 0; slot < 2; slot++) begin
@@ -680,13 +756,15 @@ module csd_path
             ibuf_tag_q[slot].valid <= 1'b0;
           end
         end
-        finished_q <= '{valid: 1'b1, frame: build_frame_q, line: finished_avail};
-        finished_num_q <= build_num_q;
+        finished_q <= '{valid: 1'b1, frame: frame_end_head.last_frame, line: finished_avail};
+        finished_num_q <= frame_end_head.run ? run_last_q : build_num_q;
         finished_end_q <= build_lines;
       end
 
       if (finished_held) begin
         path_synth_avail <= finished_q;
+      end else if (renderer_ahead) begin
+        path_synth_avail <= '{valid: 1'b1, frame: hold_q.frame, line: '0};
       end else if (skip_pending_q) begin
         path_synth_avail <= held_mark_q;
       end else begin

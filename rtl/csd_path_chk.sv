@@ -6,7 +6,8 @@ module csd_path_chk
   import csd_pkg::*;
 #(
     parameter int unsigned LANES_I = 4,
-    parameter int unsigned STEPS   = 4
+    parameter int unsigned STEPS   = 4,
+    parameter int unsigned NUM_W   = 8
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -54,9 +55,15 @@ module csd_path_chk
     input csd_path_mark_t               path_synth_next,
 
     // Frame ends
-    input logic frame_end_known,
-    input logic frame_end_frame,
-    input logic build_frame,
+    input logic             frame_end_known,
+    input logic             frame_end_frame,
+    input logic             frame_end_run,
+    input logic [NUM_W-1:0] frame_end_lines_count,
+    input logic             frame_end_push,
+    input logic             frame_end_full,
+    input logic             frame_end_merge,
+    input logic [NUM_W-1:0] frame_end_tail_count,
+    input logic             build_frame,
 
     // Interval start
     input logic                          first_interval,
@@ -286,6 +293,11 @@ module csd_path_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     frame_end_known |-> frame_end_frame == build_frame)
   else $error("csd_path: oldest frame end is not the frame being built");
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end_push |-> !frame_end_full)
+  else $error("csd_path: frame end pushed while the queue is full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frame_end_merge |-> frame_end_tail_count != '1)
+  else $error("csd_path: run of short frames longer than its count");
 
   // Edges and interpolation phases
   // A phase counts where its lane steps a word in which the two bases differ, and
@@ -351,7 +363,7 @@ module csd_path_chk
 
   // Frame numbers
   // The hold enters a new frame when its parity changes or its line goes back.
-  localparam int unsigned NUM_C_W = 3;
+  localparam int unsigned NUM_C_W = NUM_W;
 
   logic        [NUM_C_W-1:0] build_count_q;
   logic        [NUM_C_W-1:0] hold_count_q;
@@ -394,15 +406,26 @@ module csd_path_chk
       if (build_done) begin
         built_lines_q[build_count_q] <= avail_line_d;
       end
+      // Numbers are reused after 1 << NUM_C_W frames, so the entries just
+      // ahead of the build are cleared whenever it moves on
       if (frame_finish && !frame_without_lines) begin
-        build_count_q <= build_count_q + 1'b1;
-        built_lines_q[build_count_q+NUM_C_W'(2)] <= '0;
+        build_count_q <= build_count_q + frame_end_lines_count;
+        for (int k = 1; k < (1 << NUM_C_W) / 2; k++) begin
+          if (NUM_C_W'(k) <= frame_end_lines_count + NUM_C_W'(2)) begin
+            built_lines_q[build_count_q+NUM_C_W'(k)] <= '0;
+          end
+        end
       end
     end
   end
 
+  // The hold runs more than one frame ahead of the build only inside a run of
+  // short frames, which the builder finishes once the hold reaches its last frame
   assert property (@(posedge clk) disable iff (!rst_n)
-    hold_q.valid |-> build_ahead >= -1 && build_ahead <= 2)
+    hold_q.valid
+    |-> build_ahead <= 2
+        && (build_ahead >= -1
+            || (frame_end_known && frame_end_run && -build_ahead <= frame_end_lines_count)))
   else $error("csd_path: build %0d frames ahead of the renderer's hold", build_ahead);
   assert property (@(posedge clk) disable iff (!rst_n)
     build_start && slot_valid_q[target_slot] && hold_q.valid
@@ -500,67 +523,74 @@ endmodule
 
 bind csd_path csd_path_chk #(
     .LANES_I(LANES_I),
-    .STEPS  (STEPS)
+    .STEPS  (STEPS),
+    .NUM_W  (NUM_W)
 ) u_csd_path_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .csr_all_params     (csr_all_params),
-    .line_valid         (line_obs_valid),
-    .line_word          (line_obs_word),
-    .line_words         (words_q),
-    .base_start_valid   (start_valid),
-    .base_start_frame   (start_frame),
-    .base_start_pset    (start_pset),
-    .base_start_row     (start_row),
-    .base_start_slot    (start_slot),
-    .base_done_valid    (done_valid),
-    .base_done_frame    (done_frame),
-    .base_newest_frame  (base_frame_q[base_newest].frame),
-    .base_word_valid    (base_word_valid),
-    .base_word          (base_word),
-    .step_valid         (step_d),
-    .step_first         (step_cnt == '0),
-    .step_cmd_a         (step_cmd_a),
-    .step_cmd_b         (step_cmd_b),
-    .lane_frac          (lane_frac),
-    .lane_step_valid    (lane_step_valid),
-    .lane_step_cmd      (lane_step_cmd),
-    .lane_dev           (lane_dev),
-    .build_start        (build_start_d),
-    .build_words        (build_words),
-    .build_done         (build_done_d),
-    .build_busy         (build_busy_q),
-    .build_slot         (build_slot),
-    .skip               (skip_q),
-    .slot_a_d           (base_head.first_slot + SLOT_W'(row_a)),
-    .slot_b_d           (base_head.first_slot + SLOT_W'(row_b)),
-    .slot_a_q           (slot_a_q),
-    .slot_b_q           (slot_b_q),
-    .path_synth_avail   (path_synth_avail),
-    .path_synth_next    (path_synth_next),
-    .frame_end_known    (frame_end_known),
-    .frame_end_frame    (frame_end_frame),
-    .build_frame        (build_frame_q),
-    .first_interval     (int_id_q == '0),
-    .build_interp       (int_interp),
-    .interp             (interp_q),
-    .hold               (synth_path_hold),
-    .hold_q             (hold_q),
-    .built_q            (built_q),
-    .frame_finish       (frame_finish_d),
-    .frame_active       (frame_bases),
-    .frame_without_lines(frame_without_lines),
-    .base_push          (base_push),
-    .base_count         (base_count),
-    .int_id_q           (int_id_q),
-    .int_last           (int_last),
-    .build_rows         (build_rows),
-    .build_lines        (build_lines),
-    .int_interp         (int_interp),
-    .row_a              (row_a),
-    .row_b              (row_b),
-    .lines_q            (lines_q),
-    .avail_line_d       (avail_line_d)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .csr_all_params       (csr_all_params),
+    .line_valid           (line_obs_valid),
+    .line_word            (line_obs_word),
+    .line_words           (words_q),
+    .base_start_valid     (start_valid),
+    .base_start_frame     (start_frame),
+    .base_start_pset      (start_pset),
+    .base_start_row       (start_row),
+    .base_start_slot      (start_slot),
+    .base_done_valid      (done_valid),
+    .base_done_frame      (done_frame),
+    .base_newest_frame    (base_frame_q[base_newest].frame),
+    .base_word_valid      (base_word_valid),
+    .base_word            (base_word),
+    .step_valid           (step_d),
+    .step_first           (step_cnt == '0),
+    .step_cmd_a           (step_cmd_a),
+    .step_cmd_b           (step_cmd_b),
+    .lane_frac            (lane_frac),
+    .lane_step_valid      (lane_step_valid),
+    .lane_step_cmd        (lane_step_cmd),
+    .lane_dev             (lane_dev),
+    .build_start          (build_start_d),
+    .build_words          (build_words),
+    .build_done           (build_done_d),
+    .build_busy           (build_busy_q),
+    .build_slot           (build_slot),
+    .skip                 (skip_q),
+    .slot_a_d             (base_head.first_slot + SLOT_W'(row_a)),
+    .slot_b_d             (base_head.first_slot + SLOT_W'(row_b)),
+    .slot_a_q             (slot_a_q),
+    .slot_b_q             (slot_b_q),
+    .path_synth_avail     (path_synth_avail),
+    .path_synth_next      (path_synth_next),
+    .frame_end_known      (frame_end_known),
+    .frame_end_frame      (frame_end_frame),
+    .frame_end_run        (frame_end_head.run),
+    .frame_end_lines_count(frame_end_head.count),
+    .frame_end_push       (frame_end_push),
+    .frame_end_full       (frame_end_full),
+    .frame_end_merge      (frame_end_merge),
+    .frame_end_tail_count (tail_count),
+    .build_frame          (build_frame_q),
+    .first_interval       (int_id_q == '0),
+    .build_interp         (int_interp),
+    .interp               (interp_q),
+    .hold                 (synth_path_hold),
+    .hold_q               (hold_q),
+    .built_q              (built_q),
+    .frame_finish         (frame_finish_d),
+    .frame_active         (frame_bases),
+    .frame_without_lines  (frame_without_lines),
+    .base_push            (base_push),
+    .base_count           (base_count),
+    .int_id_q             (int_id_q),
+    .int_last             (int_last),
+    .build_rows           (build_rows),
+    .build_lines          (build_lines),
+    .int_interp           (int_interp),
+    .row_a                (row_a),
+    .row_b                (row_b),
+    .lines_q              (lines_q),
+    .avail_line_d         (avail_line_d)
 );
 
 // Ring of base paths against a plain model of it

@@ -154,6 +154,27 @@ def main():
         (64, 64, 16, None, 2),
         (64, 48, None, None),
         (96, 48, None, None),
+        # Frames closed early in a burst, each started at once after the one
+        # before, so that many are in flight: a frame of 30 lines and ten of one
+        # line, then whole frames, then short frames of mixed sizes between frames
+        # with one complete block-row
+        (64, 64, 30, None),
+        *[(64, 64, 1, None, None, True)] * 10,
+        (96, 48, None, None, None, True),
+        (64, 32, None, None, None, True),
+        (64, 64, 20, None),
+        (96, 64, 3, None, None, True),
+        (64, 64, 16, None, None, True),
+        (64, 64, 1, None, None, True),
+        (128, 64, 5, None, None, True),
+        (64, 64, 15, None, None, True),
+        (64, 64, 17, None, None, True),
+        (96, 64, 2, None, None, True),
+        (64, 64, 1, None, None, True),
+        (64, 64, 31, None, None, True),
+        *[(64, 64, 1 + n % 3, None, None, True) for n in range(12)],
+        (64, 48, None, None, None, True),
+        (96, 48, None, None),
     ]
 
     script = []
@@ -172,6 +193,7 @@ def main():
     for entry in frames:
         width, height, eof_lines, reset_after = entry[:4]
         next_late = entry[4] if len(entry) > 4 else None
+        burst = len(entry) > 5 and entry[5]
         parity ^= 1
         pset = next(
             (pset + step) % 4 for step in (1, 2, 3) if (pset + step) % 4 not in work_psets
@@ -194,7 +216,7 @@ def main():
             pset = 0
             work_psets = []
             continue
-        if done >= 2:
+        if done >= 2 and not burst:
             script.append(f"D {done - 1}")
         done += 1
         script.append(f"P {pset} {width} {height}")

@@ -46,6 +46,7 @@ module tb_csd_path;
   int render_line = 0;
   int rows_sent = 0;
   int frame_first_row[int];
+  int frame_rows[int];
   int frame_index = -1;
   int overruns = 0;
   int empty_frames_rendered = 0;
@@ -55,6 +56,8 @@ module tb_csd_path;
   int cum_lines = 0;
   int frame_line_base[int];
   int rows_frames[$];
+  int path_frames[$];
+  int most_in_flight = 0;
   string dir;
 
   // Frame sizes handed from the driver to the renderer
@@ -122,6 +125,9 @@ module tb_csd_path;
     end
     if (rst_n && evt.overrun) begin
       overruns++;
+    end
+    if (frame_index - frames_rendered > most_in_flight) begin
+      most_in_flight = frame_index - frames_rendered;
     end
   end
 
@@ -237,7 +243,11 @@ module tb_csd_path;
     if (!frame_first_row.exists(frames_rendered)) begin
       return rows_sent;
     end
+    // Lines below the last base of a cut frame copy that base
     ahead = ((render_line + 2) >> 2) - 1;
+    if (ahead >= frame_rows[frames_rendered]) begin
+      ahead = frame_rows[frames_rendered] - 1;
+    end
     return frame_first_row[frames_rendered] + ((ahead > 0) ? ahead : 0);
   endfunction
 
@@ -279,6 +289,7 @@ module tb_csd_path;
         frame_index++;
         frame_first_row[frame_index] = rows_sent;
         frame_line_base[frame_index] = cum_lines;
+        frame_rows[frame_index] = 4 * (l / 16);
         if (k != 0) begin
           cum_lines += l;
           rows_frames.push_back(frame_index);
@@ -337,13 +348,21 @@ module tb_csd_path;
         // A frame's script may be split around a cut frame held back, so its
         // first base row is only known here
         if (j == 0 && !discard) begin
-          frame_first_row[rows_frames.pop_front()] = rows_sent;
+          path_frames.push_back(rows_frames.pop_front());
+          frame_first_row[path_frames[$]] = rows_sent;
+          // Frames with bases are 16 lines or more apart, so at most three of
+          // them are in flight when a new one starts its bases
+          while (path_frames.size() > 3 && frames_rendered <= path_frames[path_frames.size()-4]) begin
+            @(posedge clk);
+          end
         end
         while (rows_sent >= oldest_needed() + 14) begin
           @(posedge clk);
         end
-        // A frame's last row never comes before the renderer has finished the frame before it
-        while (final_row != 0 && frames_rendered < frame_index - 1) begin
+        // A frame's last row never comes before the renderer has reached the frame
+        // with bases before it
+        while (final_row != 0 && !discard && path_frames.size() > 1
+               && frames_rendered < path_frames[path_frames.size()-2]) begin
           @(posedge clk);
         end
         repeat (gap) @(posedge clk);
@@ -381,10 +400,12 @@ module tb_csd_path;
       fail($sformatf("%0d overruns counted", overruns));
     end
     $display(
-        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d lines passed late, %0d resets in mid-frame",
-        mon_seen, words_read, frames_rendered, empty_frames_rendered, late_lines, resets);
+        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d lines passed late, %0d resets in mid-frame, up to %0d frames in flight",
+        mon_seen, words_read, frames_rendered, empty_frames_rendered, late_lines, resets,
+        most_in_flight + 1);
+    // The burst of short frames must have put at least ten frames in flight
     if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && late_lines > 0
-        && stale_checks > 0) begin
+        && stale_checks > 0 && most_in_flight >= 9) begin
       $display("PASS test-csd_path");
     end else begin
       $display("FAIL test-csd_path");
@@ -404,6 +425,8 @@ module tb_csd_path;
              u_dut.base_head, avail, u_dut.frame_end_count);
     $display("hold %p built %p finished %p free %0d", hold, u_dut.built_q,
              u_dut.finished_q, u_dut.slot_free);
+    $display("build number %0d hold number %0d frame end head %p", u_dut.build_num_q,
+             u_dut.hold_num_q, u_dut.frame_end_head);
     $display("FAIL test-csd_path");
     $finish;
   end
