@@ -739,19 +739,21 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count and width of the frame being built from the oldest of them, or from the parameter set until it has come. The width is taken from the parameter set when the frame ends, because after two frames closed early in a row the frame two on can overwrite the set of the frame's parity while the frame is still being built. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in and takes the line count and width of the frame being built from the oldest of them, or from the parameter set of its slot until the end has come. The width is kept with the frame end, because the slot can be given to a later frame while the frame is still being built. A frame of 16 lines or more takes a queue entry of its own. Frames of fewer lines have no base, and a run of them between two longer frames shares one entry, which keeps the parity flip over the run, the number of its frames with lines, and the parity and line count of the last of them. For example, a frame of 30 lines, ten frames of one line and a whole frame take three entries. Every frame waits for the renderer's hold to reach it before the builder moves on, and a run waits for the hold to reach its last frame with lines. A run of one frame is also finished when the hold rests at or past the end of the frame before. The lines of a frame with *G'* = 0 are never available, so they leave as late lines, black and with ``tuser[1]``.
 
-The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. One entry per parity would not do. After a frame of 30 lines and one of 4, both closed early, the third frame has the first one's parity, and its row 0 can start while the first one's last intervals still wait for their buffer slots. Frames that can have bases in flight together have at least 16 lines each, and with ``OUT_DELAY`` within its limits a frame is finished before the row 0 of the frame four on starts, so four entries are enough. The bound checker asserts that no row 0 starts while four entries are kept.
+The queue has eight entries. A frame with a complete block-row is finished once the renderer is in its last interval, which within the ``OUT_DELAY`` limit is less than 44 *P* after its end, and such frames end at least 16 line periods apart. At most three of them wait at once, and the runs between and after them take four entries more. Far above the ``OUT_DELAY`` limit more frames with a complete block-row can wait, and the bound checker asserts that no frame end comes while the queue is full.
+
+The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity and slot, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity and the frame is not a run, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Matching by parity is enough, because frames without a complete block-row never take the oldest entry, and the bases of a frame with one come before those of every later frame. A frame's row 0 starts at least 16 line periods after its line 0, and the frame is finished by the release of its last lines, so with ``OUT_DELAY`` within its limit at most three frames keep their bases at once, whatever the short frames between them. The bound checker asserts that no row 0 starts while four entries are kept.
 
 While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
 
 Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
 
-Since the marks carry only the parity, csd_path numbers the frames that have lines, modulo 4, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. The release of an interval buffer slot, the end of a frame and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to one frame ahead, after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Both are taken relative to the frame being built, where numbers modulo 4 are enough. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still publishes its empty mark.
+Since the marks carry only the parity, csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0, because the build's mark could have the parity of the hold's frame. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
 
 The bound checker asserts these frame-end rules in every simulation:
 
-- Frames are finished in input order, and the builder runs from one frame behind to two frames ahead of the hold.
+- Frames are finished in input order, the builder runs at most two frames ahead of the hold, and the hold runs more than one frame ahead of the builder only inside a run. No frame end comes while the queue is full.
 - Interval 0 copies base 0, an interval at or below the last base copies the last base (also in a frame cut after its first block-row, such as one of 20 lines with *J'* = 4), and every other interval *i* lies between bases *i* - 1 and *i*.
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
