@@ -1087,7 +1087,7 @@ Every output of ``csd_synth_eye`` leaves from a register. Its inputs are registe
    * - ``eye_tready``
      - on neither side, a chip port
 
-Registering the eye's ports adds cycles in a few places. The eye sees the time one cycle late, so it releases a line when its own copy of ``in_all_now`` reaches the release time less 3. The path mark and the deadline compare are both one cycle later, so a path that comes in the cycle of the deadline is still in time and only the start of the walk moves by a cycle. The walk, the word requests and the returned words each take one more cycle as well, all within the renderer's lead, and every eye line still leaves exactly at its release time in ``top-min_delay``. The line control reads the parameter set of a line one state after it takes the line's metadata, and it waits two cycles after each take, because ``csd_synth`` moves its queue pointer on the registered ``eye_queue_take`` and the new head reaches the eye's register a cycle after that. The line control then takes at most one line in 9 cycles, while lines come at least *W* + 64 cycles apart. A drop can start in the cycle in which the eye takes a line, before ``csd_synth`` has seen the take. That line then comes with ``abort_q`` and is counted as given up. The eye steps its request queue at once on the grant of csd_lbuf, which comes from the port's request register in csd_lbuf. ``eye_tready`` reaches the output stage, as a sink's ``tready`` reaches every stream of the tops (see above).
+Registering the eye's ports adds cycles in a few places. The eye sees the time one cycle late, so it releases a line when its own copy of ``in_all_now`` reaches the release time less 3. The path mark and the deadline compare are both one cycle later, so a path that comes in the cycle of the deadline is still in time and only the start of the walk moves by a cycle. The walk, the word requests and the returned words each take one more cycle as well, all within the renderer's lead, and every eye line still leaves exactly at its release time in ``top-min_delay``. The line control reads the output settings that a line carries one state after it takes the line's metadata, and it waits two cycles after each take, because ``csd_synth`` moves its queue pointer on the registered ``eye_queue_take`` and the new head reaches the eye's register a cycle after that. The line control then takes at most one line in 9 cycles, while lines come at least *W* + 64 cycles apart. A drop can start in the cycle in which the eye takes a line, before ``csd_synth`` has seen the take. That line then comes with ``abort_q`` and is counted as given up. The eye steps its request queue at once on the grant of csd_lbuf, which comes from the port's request register in csd_lbuf. ``eye_tready`` reaches the output stage, as a sink's ``tready`` reaches every stream of the tops (see above).
 
 ``csd_dense`` is hardened whole, as a unit of 31,524 cells in the flow's synthesis (``make pnr-synth-csd_dense``) with 32 RAM macros: two 256x32 macros for each of the two staging RAMs, three for each of the eight ring rows, and one 2048x39 macro for each row and hit RAM of the two buffers of ``csd_dense_fuse``. The macros take 23,379 of its 28,202 um2 of cells after global routing in ``make harden-csd_dense``, so its size is set by the macros and the channels to their pins rather than by its logic.
 

@@ -9,10 +9,9 @@ module csd_synth
   import csd_pkg::*;
   import csd_synth_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input csd_params_t            csr_all_params[PSETS],
-    input logic        [TS_W-1:0] in_all_now,
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] in_all_now,
 
     // Line metadata
     input  logic           lbuf_synth_meta_valid,
@@ -307,7 +306,6 @@ module csd_synth
         .clk                (clk),
         .rst_n              (rst_n),
         .synth_eye_index    (1'(e)),
-        .csr_all_params     ({csr_all_params[1], csr_all_params[0]}),
         .in_all_now         (in_all_now),
         .queue_eye_valid    (eye_valid[e]),
         .queue_eye_meta     (eye_meta[e]),
@@ -406,9 +404,8 @@ module csd_synth
         chk_seq_q <= queue_meta_q[chk_ptr_q[QA_W-1:0]].seq;
         chk_ts_q <= queue_meta_q[chk_ptr_q[QA_W-1:0]].ts;
         chk_back_q <= queue_back_q[chk_ptr_q[QA_W-1:0]];
-        chk_delay_q <= csr_all_params[queue_meta_q[chk_ptr_q[QA_W-1:0]].frame].out_delay;
-        chk_ahead_q <= TS_W'(LEAD_CYCLES + 64)
-                     + TS_W'(csr_all_params[queue_meta_q[chk_ptr_q[QA_W-1:0]].frame].width);
+        chk_delay_q <= queue_meta_q[chk_ptr_q[QA_W-1:0]].set.out_delay;
+        chk_ahead_q <= TS_W'(LEAD_CYCLES + 64) + TS_W'(queue_meta_q[chk_ptr_q[QA_W-1:0]].set.width);
       end
       CHK_RELEASE: begin
         chk_release_q  <= chk_ts_q + TS_W'(chk_delay_q);
@@ -419,9 +416,8 @@ module csd_synth
         chk_deadline_q <= chk_release_q - chk_ahead_q;
         chk_need_live_q <= !chk_need_age[QP_W-1];
         chk_need_ts_q <= queue_meta_q[chk_need_ptr_q[QA_W-1:0]].ts;
-        chk_need_delay_q <= csr_all_params[queue_meta_q[chk_need_ptr_q[QA_W-1:0]].frame].out_delay;
-        chk_need_span_q <= TS_W'(csr_all_params[queue_meta_q[chk_need_ptr_q[QA_W-1:0]].frame].width)
-                         - 1'b1;
+        chk_need_delay_q <= queue_meta_q[chk_need_ptr_q[QA_W-1:0]].set.out_delay;
+        chk_need_span_q <= TS_W'(queue_meta_q[chk_need_ptr_q[QA_W-1:0]].set.width) - 1'b1;
       end
       CHK_NEED: begin
         chk_need_release_q <= chk_need_ts_q + TS_W'(chk_need_delay_q);

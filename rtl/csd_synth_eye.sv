@@ -1,7 +1,7 @@
 // One eye generator: line control, path walker, record queue, fetch and output.
 // The control takes each line from the shared line queue, works out S, SHIFT, the
-// weights and the column bounds from the parameter set of the line's frame, and
-// starts the line once its path is available. A path still missing LEAD_CYCLES
+// weights and the column bounds from the settings the line carries, and starts
+// the line once its path is available. A path still missing LEAD_CYCLES
 // before the release time makes the line a black late line, because a walk
 // started later could not keep up one pixel per cycle. Lines are rendered ahead
 // into the record queue and released by csd_synth_out.
@@ -10,11 +10,10 @@ module csd_synth_eye
   import csd_pkg::*;
   import csd_synth_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   synth_eye_index,
-    input csd_params_t [     1:0] csr_all_params,
-    input logic        [TS_W-1:0] in_all_now,
+    input logic            clk,
+    input logic            rst_n,
+    input logic            synth_eye_index,
+    input logic [TS_W-1:0] in_all_now,
 
     // Shared line queue
     input  logic           queue_eye_valid,
@@ -81,7 +80,6 @@ module csd_synth_eye
 
   // Input registers
   logic                                          index_q;
-  csd_params_t     [                        1:0] params_q;
   logic            [                   TS_W-1:0] now_q;
   csd_path_mark_t                                avail_in_q;
   logic                                          valid_in_q;
@@ -93,7 +91,10 @@ module csd_synth_eye
   // Line control
   ctl_state_e                                    state_q;
   ctl_state_e                                    state_d;
+  // Only the rendering fields of the line's settings are read, and not its slot
+  // verilator lint_off UNUSEDSIGNAL
   csd_line_meta_t                                line_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic            [                     XW-1:0] width_q;
   logic            [                    D_W-1:0] dmax_q;
   logic            [                  DLY_W-1:0] delay_q;
@@ -123,10 +124,6 @@ module csd_synth_eye
   logic                                          bad_q;
   logic                                          first_q;
   logic                                          prev_frame_q;
-  // Only the rendering fields of the set and the descriptor are read
-  // verilator lint_off UNUSEDSIGNAL
-  csd_params_t                                   par;
-  // verilator lint_on UNUSEDSIGNAL
   logic signed     [                 SRAW_W-1:0] half_dist;
   logic signed     [                   SX_W-1:0] width_s;
   logic signed     [                   SX_W-1:0] shift_s;
@@ -208,16 +205,14 @@ module csd_synth_eye
   end
 
   always_ff @(posedge clk) begin
-    params_q   <= csr_all_params;
     meta_in_q  <= queue_eye_meta;
     rdata_in_q <= lbuf_eye_rd_data;
     miss_in_q  <= lbuf_eye_rd_miss;
   end
 
-  assign par = params_q[line_q.frame];
-  assign half_dist = SRAW_W'(par.eye_dist >> 1);
-  assign width_s = SX_W'(width_q);
-  assign shift_s = SX_W'(shift_q);
+  assign half_dist = SRAW_W'(line_q.set.eye_dist >> 1);
+  assign width_s   = SX_W'(width_q);
+  assign shift_s   = SX_W'(shift_q);
 
   // Line parameters
   always_comb begin
@@ -274,13 +269,13 @@ module csd_synth_eye
         line_q <= meta_in_q;
       end
       CTL_PARAMS: begin
-        width_q <= par.width;
-        dmax_q  <= par.dmax;
-        delay_q <= par.out_delay;
+        width_q <= line_q.set.width;
+        dmax_q  <= line_q.set.dmax;
+        delay_q <= line_q.set.out_delay;
         if (!index_q) begin
-          s_raw_q <= SRAW_W'(par.eye_x) - half_dist;
+          s_raw_q <= SRAW_W'(line_q.set.eye_x) - half_dist;
         end else begin
-          s_raw_q <= SRAW_W'(par.eye_x) + half_dist;
+          s_raw_q <= SRAW_W'(line_q.set.eye_x) + half_dist;
         end
       end
       CTL_EYEPOS: begin

@@ -13,6 +13,15 @@ module tb_csd_synth;
   typedef bit [31:0] pathline_t[WORDS_MAX];
   typedef bit [19:0] eyeline_t[W_MAX];
 
+  // Software register copy per frame
+  typedef struct {
+    int width;
+    int eye_x;
+    int eye_dist;
+    int dmax;
+    int out_delay;
+  } regs_t;
+
   // One camera line and what each eye must show for it
   typedef struct {
     longint    g;
@@ -26,21 +35,13 @@ module tb_csd_synth;
     longint    avail_at;
     int        width;
     longint    release_at;
+    regs_t     rg;
     eyeline_t  exp_pix[2];
     bit [1:0]  exp_user[2];
     pathline_t cmds;
     bit        dropped[2];
     bit        in_flight[2];
   } line_t;
-
-  // Software register copy per frame
-  typedef struct {
-    int width;
-    int eye_x;
-    int eye_dist;
-    int dmax;
-    int out_delay;
-  } regs_t;
 
   // Scenario knobs
   typedef struct {
@@ -68,7 +69,6 @@ module tb_csd_synth;
   // DUT
   logic                                clk = 1'b0;
   logic                                rst_n = 1'b0;
-  csd_params_t                         params       [2];
   logic           [TS_W-1:0]           now;
   logic                                meta_valid;
   csd_line_meta_t                      meta;
@@ -94,7 +94,6 @@ module tb_csd_synth;
   csd_synth u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
-      .csr_all_params       (params),
       .in_all_now           (now),
       .lbuf_synth_meta_valid(meta_valid),
       .lbuf_synth_meta      (meta),
@@ -373,6 +372,7 @@ module tb_csd_synth;
     ln.last = last_line;
     ln.late = (ph.late_line == line) && (ph.late_in_hold ? (fnum == drop_fnum) : (fnum % 2 == 0));
     ln.width = rg.width;
+    ln.rg = rg;
     ln.release_at = tcyc + rg.out_delay;
     if (ln.late) ln.avail_at = ln.release_at + 40;
     else ln.avail_at = tcyc + rg.width + $urandom_range(1, 120);
@@ -422,6 +422,11 @@ module tb_csd_synth;
       meta.ts = TS_W'(meta_q[0].ts - now_base);
       meta.err = meta_q[0].err;
       meta.last = meta_q[0].last;
+      meta.set.width = XW'(meta_q[0].rg.width);
+      meta.set.eye_x = EYEPOS_W'(meta_q[0].rg.eye_x);
+      meta.set.eye_dist = EYEPOS_W'(meta_q[0].rg.eye_dist);
+      meta.set.dmax = D_W'(meta_q[0].rg.dmax);
+      meta.set.out_delay = DLY_W'(meta_q[0].rg.out_delay);
     end
   end
 
@@ -920,11 +925,6 @@ module tb_csd_synth;
       int fnum;
       fnum = next_fnum++;
       frame_regs[fnum&1] = sw;
-      params[fnum&1].width = XW'(sw.width);
-      params[fnum&1].eye_x = EYEPOS_W'(sw.eye_x);
-      params[fnum&1].eye_dist = EYEPOS_W'(sw.eye_dist);
-      params[fnum&1].dmax = D_W'(sw.dmax);
-      params[fnum&1].out_delay = DLY_W'(sw.out_delay);
       if (p.hold_eye >= 0 && f == p.hold_frame) plan_hold(p, fnum);
       for (int y = p.first_line; y < p.lines; y++) begin
         new_line(fnum, y, y == p.lines - 1);
@@ -1019,13 +1019,6 @@ module tb_csd_synth;
     bad_frame = '{0, 0};
     ready_pct = 100;
     gnt_pct = 100;
-    for (int i = 0; i < 2; i++) begin
-      params[i] = '0;
-      params[i].width = XW'(W_MAX);
-      params[i].dmax = D_W'(D_MAX);
-      params[i].eye_dist = EYE_DIST_RESET;
-      params[i].out_delay = OUT_DELAY_RESET;
-    end
     // The cycle count starts close to its wrap so that every time compare crosses it
     now_base = -64'(32'hffff_f000);
     sw = '{width: W_MAX, eye_x: 0, eye_dist: 64, dmax: D_MAX, out_delay: W_MAX + LEAD + 400};
