@@ -9,10 +9,9 @@ module csd_depth_out
   import csd_pkg::*;
   import csd_depth_out_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input csd_params_t            csr_all_params[PSETS],
-    input logic        [TS_W-1:0] in_all_now,
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] in_all_now,
 
     // Line metadata
     input  logic           lbuf_synth_meta_valid,
@@ -91,16 +90,7 @@ module csd_depth_out
   // Line control
   ctl_state_e                                                state_q;
   ctl_state_e                                                state_d;
-  logic            [                     XW-1:0]             ctl_width;
-  logic signed     [               OFFSET_W-1:0]             ctl_offset;
-  logic                                                      ctl_map_en;
-  logic            [                  DLY_W-1:0]             ctl_delay;
   csd_line_meta_t                                            line_q;
-  logic                                                      ctl_frame;
-  logic            [                     XW-1:0]             width_q;
-  logic signed     [               OFFSET_W-1:0]             offset_q;
-  logic                                                      map_en_q;
-  logic            [                  DLY_W-1:0]             delay_q;
   logic            [                   TS_W-1:0]             release_q;
   logic            [                   TS_W-1:0]             lead_q;
   logic            [                   TS_W-1:0]             deadline_q;
@@ -326,12 +316,6 @@ module csd_depth_out
   end
 
   // Line control
-  assign ctl_frame  = queue_meta_q[ctl_ptr_q[QA_W-1:0]].frame;
-  assign ctl_width  = ctl_frame ? csr_all_params[1].width : csr_all_params[0].width;
-  assign ctl_offset = ctl_frame ? csr_all_params[1].offset : csr_all_params[0].offset;
-  assign ctl_map_en = ctl_frame ? csr_all_params[1].map_en : csr_all_params[0].map_en;
-  assign ctl_delay  = ctl_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
-
   always_comb begin
     state_d = state_q;
     case (state_q)
@@ -355,15 +339,11 @@ module csd_depth_out
   always_ff @(posedge clk) begin
     case (state_q)
       CTL_IDLE: begin
-        line_q   <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
-        width_q  <= ctl_width;
-        offset_q <= ctl_offset;
-        map_en_q <= ctl_map_en;
-        delay_q  <= ctl_delay;
-        lead_q   <= TS_W'(ctl_width >> 1) + TS_W'(LEAD_BASE);
+        line_q <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
       end
       CTL_RELEASE: begin
-        release_q <= line_q.ts + TS_W'(delay_q);
+        release_q <= line_q.ts + TS_W'(line_q.set.out_delay);
+        lead_q    <= TS_W'(line_q.set.width >> 1) + TS_W'(LEAD_BASE);
       end
       CTL_DEADLINE: begin
         deadline_q <= release_q - lead_q;
@@ -438,9 +418,7 @@ module csd_depth_out
           frame: line_q.frame,
           line: line_q.line,
           last: line_q.last,
-          map_en: map_en_q,
-          width: width_q,
-          offset: offset_q
+          set: line_q.set
       };
 
   assign read_d = '{
@@ -449,13 +427,13 @@ module csd_depth_out
           frame: line_q.frame,
           line: line_q.line,
           last: line_q.last,
-          words: PWORD_W'(width_q >> 4)
+          words: PWORD_W'(line_q.set.width >> 4)
       };
 
   assign disp_rel_d = '{
           release_m2: release_q - TS_W'(2),
           seq: line_q.seq,
-          beats: width_q,
+          beats: line_q.set.width,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
       };
@@ -463,7 +441,7 @@ module csd_depth_out
   assign cmd_rel_d = '{
           release_m2: release_q - TS_W'(2),
           seq: line_q.seq,
-          beats: width_q >> 4,
+          beats: line_q.set.width >> 4,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
       };
@@ -670,18 +648,19 @@ module csd_depth_out
   ) u_window (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .csr_all_params      (csr_all_params),
       .in_all_now          (in_all_now),
       .queue_win_wr_ptr    (wr_ptr_q),
       .queue_win_rt_ptr    (rt_ptr_q),
       .queue_win_retire    (retire),
       .win_queue_ptr       (chk_ptr),
-      .queue_win_frame     (queue_meta_q[chk_slot].frame),
+      .queue_win_width     (queue_meta_q[chk_slot].set.width),
+      .queue_win_delay     (queue_meta_q[chk_slot].set.out_delay),
       .queue_win_seq       (queue_meta_q[chk_slot].seq),
       .queue_win_ts        (queue_meta_q[chk_slot].ts),
       .queue_win_back      (queue_back_q[chk_slot]),
       .win_queue_need_ptr  (chk_need_ptr),
-      .queue_win_need_frame(queue_meta_q[chk_need_slot].frame),
+      .queue_win_need_width(queue_meta_q[chk_need_slot].set.width),
+      .queue_win_need_delay(queue_meta_q[chk_need_slot].set.out_delay),
       .queue_win_need_ts   (queue_meta_q[chk_need_slot].ts),
       .top_win_done_ptr    ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
       .top_win_tail        (rel_tail),
@@ -882,6 +861,6 @@ module csd_depth_out
   assign depth_csr_evt = evt_q;
 
   assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
-                       cmd_top_done_desc, need_old.seq, need_old.valid, chk_need_ptr[QA_W]};
+                       cmd_top_done_desc, need_old.seq, need_old.valid, chk_need_ptr[QA_W], line_q.pset};
 
 endmodule

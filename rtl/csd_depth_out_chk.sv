@@ -55,14 +55,15 @@ module csd_depth_out_chk
     input logic                              late_line
 );
 
-  logic [       1:0][XW-1:0] count_q;
-  logic [       1:0]         hs;
-  logic                      lbuf_seen_q;
-  logic [LSEQ_W-1:0]         lbuf_seq_q;
-  logic [LSEQ_W-1:0]         lbuf_step;
-  logic                      map_open_d;
-  logic                      map_open_q;
-  logic                      map_cut_q;
+  logic          [       1:0][XW-1:0] count_q;
+  logic          [       1:0]         hs;
+  logic                               lbuf_seen_q;
+  logic          [LSEQ_W-1:0]         lbuf_seq_q;
+  logic          [LSEQ_W-1:0]         lbuf_step;
+  logic                               map_open_d;
+  logic                               map_open_q;
+  logic                               map_cut_q;
+  csd_line_set_t                      map_set_q;
 
   // Beats per line
   for (genvar s = 0; s < 2; s++) begin : g_str
@@ -160,6 +161,20 @@ module csd_depth_out_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) map_valid && map_word.last |-> !map_cut_q)
   else $error("csd_depth_out: map line %0d cut by a drop ends with last", map_word.line);
+
+  // One set for every word of a map line, pads included
+  always_ff @(posedge clk) begin
+    if (map_valid && (map_word.index == '0)) begin
+      map_set_q <= map_word.set;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    map_valid && (map_word.index != '0) |-> (map_word.set == map_set_q))
+  else
+    $error(
+        "csd_depth_out: map line %0d changed its set at word %0d", map_word.line, map_word.index
+    );
 
   // Line queue and lbuf hold
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lineq_used) <= LINEQ_DEPTH)

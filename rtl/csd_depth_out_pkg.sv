@@ -44,14 +44,12 @@ package csd_depth_out_pkg;
 
   // Walker line descriptor
   typedef struct packed {
-    logic                       late;
-    logic [LSEQ_W-1:0]          seq;
-    logic                       frame;
-    logic [LINE_W-1:0]          line;
-    logic                       last;
-    logic                       map_en;
-    logic [XW-1:0]              width;
-    logic signed [OFFSET_W-1:0] offset;
+    logic              late;
+    logic [LSEQ_W-1:0] seq;
+    logic              frame;
+    logic [LINE_W-1:0] line;
+    logic              last;
+    csd_line_set_t     set;
   } csd_depth_walk_t;
 
   // Command reader line descriptor
@@ -78,7 +76,7 @@ package csd_depth_out_pkg;
     logic              late;
     logic              frame;
     logic [LINE_W-1:0] line;
-    logic              map_en;
+    csd_line_set_t     set;
     logic [YCW_W-1:0]  last_word;
   } csd_depth_wline_t;
 

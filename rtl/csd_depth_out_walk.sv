@@ -152,6 +152,7 @@ module csd_depth_out_walk
   logic             [     YCW_W-1:0] s4_last_word;
   logic                              map_open_q;
   logic                              map_frame_q;
+  csd_line_set_t                     map_set_q;
   logic             [    LINE_W-1:0] map_line_q;
   logic             [     YCW_W-1:0] map_index_q;
   logic             [     YCW_W-1:0] map_last_word_q;
@@ -184,10 +185,10 @@ module csd_depth_out_walk
   always_ff @(posedge clk) begin
     if (start) begin
       desc_q <= desc_walk;
-      words_q <= PWORD_W'(desc_walk.width >> 4);
-      fwords_q <= PWORD_W'(desc_walk.width >> 5);
-      last_word_q <= YCW_W'((desc_walk.width >> SUB_W) - 1'b1);
-      late_end_q <= desc_walk.width - XW'(2);
+      words_q <= PWORD_W'(desc_walk.set.width >> 4);
+      fwords_q <= PWORD_W'(desc_walk.set.width >> 5);
+      last_word_q <= YCW_W'((desc_walk.set.width >> SUB_W) - 1'b1);
+      late_end_q <= desc_walk.set.width - XW'(2);
     end
   end
 
@@ -328,7 +329,7 @@ module csd_depth_out_walk
       pos_q <= '0;
       cword_q <= '0;
       final_q <= 1'b0;
-      q_q <= -Q_W'(desc_walk.offset);
+      q_q <= -Q_W'(desc_walk.set.offset);
       l_q <= '0;
     end else if (step) begin
       q_q <= q_d;
@@ -349,7 +350,7 @@ module csd_depth_out_walk
           late: desc_q.late,
           frame: desc_q.frame,
           line: desc_q.line,
-          map_en: desc_q.map_en,
+          set: desc_q.set,
           last_word: last_word_q
       };
 
@@ -477,7 +478,7 @@ module csd_depth_out_walk
       s4_map_valid <= 1'b0;
     end else begin
       s4_valid <= s3_valid && !top_walk_abort;
-      s4_map_valid <= s3_valid && s3_line.map_en && !top_walk_abort;
+      s4_map_valid <= s3_valid && s3_line.set.map_en && !top_walk_abort;
     end
   end
 
@@ -487,6 +488,7 @@ module csd_depth_out_walk
       s4_last_word <= s3_line.last_word;
       s4_map <= '{
           frame: s3_line.frame,
+          set: s3_line.set,
           line: s3_line.line,
           index: s3_index,
           last: s3_index == s3_line.last_word,
@@ -502,6 +504,7 @@ module csd_depth_out_walk
   // at the line's last word by itself, so a pad leaves last clear
   assign pad_word = '{
           frame: map_frame_q,
+          set: map_set_q,
           line: map_line_q,
           index: map_index_q + 1'b1,
           last: 1'b0,
@@ -537,6 +540,7 @@ module csd_depth_out_walk
   always_ff @(posedge clk) begin
     if (s4_map_valid) begin
       map_frame_q <= s4_map.frame;
+      map_set_q <= s4_map.set;
       map_line_q <= s4_map.line;
       map_index_q <= s4_map.index;
       map_last_word_q <= s4_last_word;

@@ -1,6 +1,6 @@
 // Output window check of csd_depth_out.
 // A pointer walks the line queue in order. For the first line of each path
-// interval it forms the check time from the timestamp and the frame's OUT_DELAY,
+// interval it forms the check time from the timestamp and the line's own OUT_DELAY,
 // less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the last
 // line that must be done can have left on a ready sink, and waits for it. A
 // stream is then outside its window when too many lines before the line are
@@ -14,25 +14,26 @@ module csd_depth_out_window
     parameter int unsigned QP_W = 4,
     parameter int unsigned STREAMS = 2
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input csd_params_t            csr_all_params[PSETS],
-    input logic        [TS_W-1:0] in_all_now,
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] in_all_now,
 
     // Line queue
     input  logic [  QP_W-1:0] queue_win_wr_ptr,
     input  logic [  QP_W-1:0] queue_win_rt_ptr,
     input  logic              queue_win_retire,
     output logic [  QP_W-1:0] win_queue_ptr,
-    input  logic              queue_win_frame,
+    input  logic [    XW-1:0] queue_win_width,
+    input  logic [ DLY_W-1:0] queue_win_delay,
     input  logic [LSEQ_W-1:0] queue_win_seq,
     input  logic [  TS_W-1:0] queue_win_ts,
     input  logic [BACK_W-1:0] queue_win_back,
 
     // Last line that must be finished
-    output logic [QP_W-1:0] win_queue_need_ptr,
-    input  logic            queue_win_need_frame,
-    input  logic [TS_W-1:0] queue_win_need_ts,
+    output logic [ QP_W-1:0] win_queue_need_ptr,
+    input  logic [   XW-1:0] queue_win_need_width,
+    input  logic [DLY_W-1:0] queue_win_need_delay,
+    input  logic [ TS_W-1:0] queue_win_need_ts,
 
     // Streams
     input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
@@ -65,6 +66,7 @@ module csd_depth_out_window
   logic       [LSEQ_W-1:0] seq_q;
   logic       [  TS_W-1:0] ts_q;
   logic       [BACK_W-1:0] back_q;
+  logic       [    XW-1:0] width_q;
   logic       [ DLY_W-1:0] delay_q;
   logic       [  TS_W-1:0] lead_q;
   logic       [  TS_W-1:0] release_q;
@@ -86,20 +88,11 @@ module csd_depth_out_window
   logic                    fire;
   logic                    skip;
   logic       [LSEQ_W-1:0] need_seq;
-  logic       [    XW-1:0] width;
-  logic       [ DLY_W-1:0] delay;
-  logic       [    XW-1:0] need_width;
-  logic       [ DLY_W-1:0] need_delay;
 
   // A line that retires before its check was dropped on both streams
   assign skip = queue_win_retire && (queue_win_rt_ptr == ptr_q);
   assign fire = (state_q == CHK_WAIT) && (dead_q || (back_q == '0)) && !skip;
   assign diff = in_all_now - time_q;
-  assign width = queue_win_frame ? csr_all_params[1].width : csr_all_params[0].width;
-  assign delay = queue_win_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
-  assign need_width = queue_win_need_frame ? csr_all_params[1].width : csr_all_params[0].width;
-  assign need_delay = queue_win_need_frame ? csr_all_params[1].out_delay
-                                           : csr_all_params[0].out_delay;
 
   always_comb begin
     state_d = state_q;
@@ -148,11 +141,12 @@ module csd_depth_out_window
         seq_q   <= queue_win_seq;
         ts_q    <= queue_win_ts;
         back_q  <= queue_win_back;
-        delay_q <= delay;
-        lead_q  <= TS_W'(width >> 1) + TS_W'(width) + TS_W'(LEAD_BASE + 64);
+        width_q <= queue_win_width;
+        delay_q <= queue_win_delay;
       end
       CHK_RELEASE: begin
         release_q  <= ts_q + TS_W'(delay_q);
+        lead_q     <= TS_W'(width_q >> 1) + TS_W'(width_q) + TS_W'(LEAD_BASE + 64);
         need_seq   <= seq_q - LSEQ_W'(back_q);
         need_ptr_q <= ptr_q - QP_W'(back_q);
       end
@@ -160,8 +154,8 @@ module csd_depth_out_window
         deadline_q   <= release_q - lead_q;
         need_live_q  <= !need_age[QP_W-1];
         need_ts_q    <= queue_win_need_ts;
-        need_delay_q <= need_delay;
-        need_span_q  <= TS_W'(need_width) - 1'b1;
+        need_delay_q <= queue_win_need_delay;
+        need_span_q  <= TS_W'(queue_win_need_width) - 1'b1;
       end
       CHK_NEED: begin
         need_release_q <= need_ts_q + TS_W'(need_delay_q);

@@ -387,7 +387,6 @@ module csd_depth_top
   csd_depth_out u_depth_out (
       .clk                   (clk),
       .rst_n                 (pipe_rst_n),
-      .csr_all_params        (csr_all_params),
       .in_all_now            (in_all_now),
       .lbuf_synth_meta_valid (lbuf_synth_meta_valid),
       .lbuf_synth_meta       (lbuf_synth_meta),

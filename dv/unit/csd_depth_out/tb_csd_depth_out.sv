@@ -31,6 +31,7 @@ module tb_csd_depth_out;
     int        height;
     int        offset;
     bit        map_en;
+    csd_line_set_t set;
     bit        late;
     bit        sof;
     bit        bad;
@@ -82,7 +83,6 @@ module tb_csd_depth_out;
   // ---------------------------------------------------------------- DUT
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
-  csd_params_t               params       [2];
   logic           [TS_W-1:0] now;
   logic                      meta_valid;
   csd_line_meta_t            meta;
@@ -110,7 +110,6 @@ module tb_csd_depth_out;
   csd_depth_out u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .csr_all_params        (params),
       .in_all_now            (now),
       .lbuf_synth_meta_valid (meta_valid),
       .lbuf_synth_meta       (meta),
@@ -332,17 +331,26 @@ module tb_csd_depth_out;
       int nl = (f == p.frames - 1 && p.short_lines != 0) ? p.short_lines : p.lines;
       bit cut = (f < 8) && (p.cut_lines[f] != 0);
       longint t0;
+      csd_line_set_t fset;
       if (cut) nl = p.cut_lines[f];
       if (!p.fixed_timing) begin
         period = p.width + 64 + p.period_extra + (p.min_period ? 0 : $urandom_range(0, 40));
         delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
       end
-      // Parameter set of this parity is free once frame fnum - 2 has left
-      while (frames_done < fnum - 1 || (p.serial && frames_done < fnum)) @(posedge clk);
-      params[fnum&1].width <= XW'(p.width);
-      params[fnum&1].offset <= OFFSET_W'(p.offset);
-      params[fnum&1].out_delay <= DLY_W'(delay);
-      params[fnum&1].map_en <= p.map_en;
+      // Every line carries its frame's settings, so frames need not wait for
+      // one another, and the fields the unit only passes on are random
+      while (p.serial && frames_done < fnum) @(posedge clk);
+      fset = '{
+          width: XW'(p.width),
+          height: LINE_W'(p.lines),
+          out_delay: DLY_W'(delay),
+          dmax: D_W'($urandom),
+          offset: OFFSET_W'(p.offset),
+          eye_x: EYEPOS_W'($urandom),
+          eye_dist: EYEPOS_W'($urandom),
+          map_en: p.map_en,
+          map_page: (ADDR_W - 12)'($urandom)
+      };
       t0 = cyc + 4;
       if (gap_after >= 0) begin
         // After a frame closed early the next one starts where its missing
@@ -377,6 +385,7 @@ module tb_csd_depth_out;
         lines[g].height = p.lines;
         lines[g].offset = p.offset;
         lines[g].map_en = p.map_en;
+        lines[g].set = fset;
         lines[g].avail_at = -1;
         // Mode -2 alternates a line of ML then MR runs with one of MR then ML
         // runs, so every seam between lines has W - 1 MR on both sides or an
@@ -472,6 +481,8 @@ module tb_csd_depth_out;
     while (meta_next < n_lines && lines[meta_next].meta_at <= cyc) begin
       csd_line_meta_t m;
       m.frame = lines[meta_next].frame;
+      m.pset = PSET_W'(lines[meta_next].fnum);
+      m.set = lines[meta_next].set;
       m.line = LINE_W'(lines[meta_next].line);
       m.seq = lines[meta_next].seq;
       m.ts = TS_W'(lines[meta_next].ts + NOW_BASE);
@@ -663,18 +674,20 @@ module tb_csd_depth_out;
           for (int i = 0; i < 8; i++) exp[16*i+:16] = lines[map_g].disp[8*map_idx+i];
           if (map_word.frame != lines[map_g].frame || int'(map_word.line) != lines[map_g].line
               || int'(map_word.index) != map_idx || map_word.last != (map_idx == nw - 1)
-              || map_word.data != exp) begin
+              || map_word.data != exp || map_word.set != lines[map_g].set) begin
             fail($sformatf(
-                 "map word: got f%0d l%0d i%0d last %0d %h, expected f%0d l%0d i%0d %h",
+                 "map word: got f%0d l%0d i%0d last %0d %h set %h, expected f%0d l%0d i%0d %h set %h",
                  map_word.frame,
                  map_word.line,
                  map_word.index,
                  map_word.last,
                  map_word.data,
+                 map_word.set,
                  lines[map_g].frame,
                  lines[map_g].line,
                  map_idx,
-                 exp
+                 exp,
+                 lines[map_g].set
                  ));
           end
           map_checked++;
@@ -844,8 +857,6 @@ module tb_csd_depth_out;
     int     delayed_before[2];
     int     seams_from;
     longint margin;
-    params[0] = '0;
-    params[1] = '0;
     path_avail = '0;
     meta_valid = 1'b0;
     meta = '0;

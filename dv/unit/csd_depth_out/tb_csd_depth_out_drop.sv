@@ -23,7 +23,6 @@ module tb_csd_depth_out_drop;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
-  csd_params_t               params       [2];
   logic           [TS_W-1:0] now;
   logic                      meta_valid = 1'b0;
   csd_line_meta_t            meta = '0;
@@ -51,7 +50,6 @@ module tb_csd_depth_out_drop;
   csd_depth_out u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .csr_all_params        (params),
       .in_all_now            (now),
       .lbuf_synth_meta_valid (meta_valid),
       .lbuf_synth_meta       (meta),
@@ -141,6 +139,10 @@ module tb_csd_depth_out_drop;
       m.seq = 16'(meta_next);
       m.ts = TS_W'(ts_of(meta_next));
       m.last = (meta_next % H == H - 1);
+      m.set.width = XW'(W);
+      m.set.height = LINE_W'(H);
+      m.set.out_delay = DLY_W'(DELAY);
+      m.set.map_en = 1'b1;
       meta_q.push_back(m);
       meta_next++;
     end
@@ -311,12 +313,6 @@ module tb_csd_depth_out_drop;
   end
 
   initial begin
-    for (int p = 0; p < 2; p++) begin
-      params[p] = '0;
-      params[p].width = XW'(W);
-      params[p].out_delay = DLY_W'(DELAY);
-      params[p].map_en = 1'b1;
-    end
     for (int f = 0; f < FRAMES; f++) begin
       walked[f] = 0;
       pads[f] = 0;

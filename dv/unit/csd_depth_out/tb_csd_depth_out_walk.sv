@@ -107,6 +107,16 @@ module tb_csd_depth_out_walk;
     repeat (n) @(posedge clk);
   endtask
 
+  // Settings of a line, with the fields the walker only passes on random
+  function automatic csd_line_set_t random_set(int w);
+    csd_line_set_t set;
+    set = {$urandom, $urandom, $urandom, $urandom};
+    set.width = XW'(w);
+    set.offset = '0;
+    set.map_en = 1'b1;
+    return set;
+  endfunction
+
   // One line of width w, stalled after about stop words (0 for none) and
   // then dropped. Checks every map word the walker sends for the line.
   task automatic run_line(string name, int w, int line, int stop);
@@ -117,6 +127,7 @@ module tb_csd_depth_out_walk;
     int word_base = words.size();
     int done_base = dones;
     csd_map_word_t got[$];
+    csd_line_set_t lset = random_set(w);
     width = w;
     cap = (stop > 0) ? stop : 1 << 20;
     push_base = pushes;
@@ -126,9 +137,7 @@ module tb_csd_depth_out_walk;
         frame: 1'b0,
         line: LINE_W'(line),
         last: 1'b0,
-        map_en: 1'b1,
-        width: XW'(w),
-        offset: '0
+        set: lset
     };
     desc_valid <= 1'b1;
     do tick(1); while (desc_valid);
@@ -149,6 +158,9 @@ module tb_csd_depth_out_walk;
     foreach (got[i]) begin
       if (got[i].line != LINE_W'(line) || got[i].frame != 1'b0) begin
         fail($sformatf("%s: word %0d names line %0d", name, i, got[i].line));
+      end
+      if (got[i].set != lset) begin
+        fail($sformatf("%s: word %0d carries set %h, line's %h", name, i, got[i].set, lset));
       end
       if (int'(got[i].index) != i) begin
         fail($sformatf("%s: word %0d has index %0d", name, i, got[i].index));
@@ -195,6 +207,8 @@ module tb_csd_depth_out_walk;
     longint abort_at;
     longint last_pad_at = -1;
     longint prev_at = -1;
+    csd_line_set_t lset = random_set(w);
+    csd_line_set_t nset = random_set(w);
     width = w;
     cap = stop;
     push_base = pushes;
@@ -204,9 +218,7 @@ module tb_csd_depth_out_walk;
         frame: 1'b0,
         line: LINE_W'(line),
         last: 1'b0,
-        map_en: 1'b1,
-        width: XW'(w),
-        offset: '0
+        set: lset
     };
     desc_valid <= 1'b1;
     do tick(1); while (desc_valid);
@@ -225,9 +237,7 @@ module tb_csd_depth_out_walk;
         frame: 1'b0,
         line: LINE_W'(line + 1),
         last: 1'b0,
-        map_en: 1'b1,
-        width: XW'(w),
-        offset: '0
+        set: nset
     };
     desc_valid <= 1'b1;
     do tick(1); while (desc_valid);
@@ -235,6 +245,10 @@ module tb_csd_depth_out_walk;
     tick(20);
 
     for (int i = word_base; i < words.size(); i++) begin
+      if (words[i].set != ((words[i].line == LINE_W'(line)) ? lset : nset)) begin
+        fail($sformatf("%s: word %0d of line %0d carries set %h", name, i, words[i].line,
+                       words[i].set));
+      end
       if (words[i].line == LINE_W'(line)) begin
         if (words[i].data == '0) begin
           if (first_pad < 0) first_pad = i - word_base;
