@@ -58,6 +58,7 @@ module csd_depth_out
 
   localparam int unsigned QA_W = $clog2(LINEQ_DEPTH);
   localparam int unsigned QP_W = QA_W + 1;
+  localparam int unsigned FNUM_W = QA_W + 1;
   localparam int unsigned STREAMS = 2;
   localparam int unsigned S_DISP = 0;
   localparam int unsigned S_CMD = 1;
@@ -86,6 +87,18 @@ module csd_depth_out
   logic                                                      cut_mark;
   logic                                                      cut_done_now;
   logic                                                      rt_cut;
+
+  // Frame numbers
+  logic            [                 FNUM_W-1:0]             queue_fnum_q       [LINEQ_DEPTH];
+  logic            [                 FNUM_W-1:0]             push_fnum_q;
+  logic            [                 FNUM_W-1:0]             push_fnum;
+  logic            [            (1<<FNUM_W)-1:0]             short_q;
+  logic            [                 FNUM_W-1:0]             ctl_fnum_q;
+  logic            [                 LSEQ_W-1:0]             hold_seq_q;
+  logic            [                   QA_W-1:0]             hold_slot_q;
+  logic            [                 FNUM_W-1:0]             hold_ahead;
+  logic                                                      hold_far_q;
+  logic                                                      short_line_q;
 
   // Line control
   ctl_state_e                                                state_q;
@@ -281,6 +294,7 @@ module csd_depth_out
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
+      queue_fnum_q[wr_ptr_q[QA_W-1:0]] <= push_fnum;
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
@@ -315,6 +329,26 @@ module csd_depth_out
     end
   end
 
+  // Frame numbers and frames of fewer than 16 lines
+  // Every frame in the queue has its own number, so a frame is told apart from
+  // the frames two on, which have its parity. A whole frame has a multiple of 16
+  // lines, so only a frame closed early can be short, which is known once the
+  // next frame's line 0 is queued.
+  assign push_fnum = push_fnum_q + FNUM_W'(lbuf_synth_meta.line == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_fnum_q <= '0;
+      short_q <= '0;
+    end else if (push) begin
+      push_fnum_q <= push_fnum;
+      if (lbuf_synth_meta.line == '0) begin
+        short_q[push_fnum]   <= 1'b0;
+        short_q[push_fnum_q] <= cut && (push_line_q < LINE_W'(15));
+      end
+    end
+  end
+
   // Line control
   always_comb begin
     state_d = state_q;
@@ -340,6 +374,7 @@ module csd_depth_out
     case (state_q)
       CTL_IDLE: begin
         line_q <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
+        ctl_fnum_q <= queue_fnum_q[ctl_ptr_q[QA_W-1:0]];
       end
       CTL_RELEASE: begin
         release_q <= line_q.ts + TS_W'(line_q.set.out_delay);
@@ -358,17 +393,35 @@ module csd_depth_out
   end
 
   // Path check and deadline
-  assign dead_diff = in_all_now - deadline_q;
+  // The path marks name a frame by its parity. csd_path reports a finished frame
+  // while our hold is in it, and that frame has the parity of the frame two on,
+  // which the line control can reach while a slow reader still holds the older
+  // frame. A line two or more frames past the held line therefore waits for its
+  // deadline or for the hold to move. A frame of fewer than 16 lines has no path,
+  // so its lines are never taken as available, whatever the marks say. The hold
+  // is found by seq in the queue, which also places a hold just past the last
+  // line of a frame closed early in the next frame. Both flags are ready one
+  // cycle before the line control waits.
+  assign dead_diff  = in_all_now - deadline_q;
+  assign hold_ahead = ctl_fnum_q - queue_fnum_q[hold_slot_q];
+
+  always_ff @(posedge clk) begin
+    hold_seq_q   <= need_old.seq;
+    hold_slot_q  <= ctl_ptr_q[QA_W-1:0] - QA_W'(line_q.seq - hold_seq_q);
+    hold_far_q   <= (hold_ahead > FNUM_W'(1));
+    short_line_q <= short_q[ctl_fnum_q];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_q <= 1'b0;
       dead_q  <= 1'b0;
     end else begin
-      avail_q <= (path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
-                  && (line_q.line < path_synth_avail.line))
-              || (path_synth_next.valid && (path_synth_next.frame == line_q.frame)
-                  && (line_q.line < path_synth_next.line));
+      avail_q <= ((path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
+                   && (line_q.line < path_synth_avail.line))
+               || (path_synth_next.valid && (path_synth_next.frame == line_q.frame)
+                   && (line_q.line < path_synth_next.line)))
+              && !hold_far_q && !short_line_q;
       dead_q <= !dead_diff[TS_W-1];
     end
   end
@@ -861,6 +914,6 @@ module csd_depth_out
   assign depth_csr_evt = evt_q;
 
   assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
-                       cmd_top_done_desc, need_old.seq, need_old.valid, chk_need_ptr[QA_W], line_q.pset};
+                       cmd_top_done_desc, need_old.valid, chk_need_ptr[QA_W], line_q.pset};
 
 endmodule

@@ -7,7 +7,7 @@ module tb_csd_depth_out;
   localparam int unsigned LEAD_BASE = csd_depth_out_pkg::LEAD_BASE;
   localparam int unsigned WORDS_MAX = PATH_WORDS_MAX;
   localparam int unsigned FWORDS_MAX = W_MAX / 32;
-  localparam int unsigned MAX_LINES = 512;
+  localparam int unsigned MAX_LINES = 1024;
   localparam longint NOW_BASE = 64'h0000_0000_FFFF_E000;
   localparam longint WATCHDOG = 2_000_000;
 
@@ -60,11 +60,14 @@ module tb_csd_depth_out;
     // path at all (no complete block-row), paths that all come after their
     // lines' deadlines, and the line periods between the last line and the
     // next frame's first (-1 for the usual frame gap)
-    int    cut_lines[8];
-    bit    cut_err[8];
-    bit    cut_nopath[8];
-    bit    cut_late[8];
-    int    cut_gap[8];
+    int    cut_lines[16];
+    bit    cut_err[16];
+    bit    cut_nopath[16];
+    bit    cut_late[16];
+    int    cut_gap[16];
+    // Each frame with its own width (a multiple of 32 up to the phase's),
+    // offset, map enable and OUT_DELAY (up to 40 cycles above the phase's)
+    bit    vary_sets;
     bit    fixed_timing;
     // Line period at the minimum W + 64, and each line's path shown just
     // before its own deadline
@@ -181,6 +184,7 @@ module tb_csd_depth_out;
   int             map_lines_of           [int];
   int             cov_cut                [4] = '{0, 0, 0, 0};
   int             held_peak = 0;
+  int             far_wait = 0;
   longint         walk_from = 0;
   longint         walk_peak = 0;
   int             meta_taken = 0;
@@ -329,9 +333,13 @@ module tb_csd_depth_out;
     for (int f = 0; f < p.frames; f++) begin
       int fnum = fnum_next++;
       int nl = (f == p.frames - 1 && p.short_lines != 0) ? p.short_lines : p.lines;
-      bit cut = (f < 8) && (p.cut_lines[f] != 0);
+      bit cut = (f < 16) && (p.cut_lines[f] != 0);
       longint t0;
       csd_line_set_t fset;
+      int fw;
+      int foff;
+      bit fmap;
+      int fdelay;
       if (cut) nl = p.cut_lines[f];
       if (!p.fixed_timing) begin
         period = p.width + 64 + p.period_extra + (p.min_period ? 0 : $urandom_range(0, 40));
@@ -340,15 +348,25 @@ module tb_csd_depth_out;
       // Every line carries its frame's settings, so frames need not wait for
       // one another, and the fields the unit only passes on are random
       while (p.serial && frames_done < fnum) @(posedge clk);
+      fw = p.width;
+      foff = p.offset;
+      fmap = p.map_en;
+      fdelay = delay;
+      if (p.vary_sets) begin
+        fw = 32 * $urandom_range(2, p.width / 32);
+        foff = $urandom_range(0, 40) - 20;
+        fmap = ($urandom_range(0, 3) != 0);
+        fdelay = delay + $urandom_range(0, 40);
+      end
       fset = '{
-          width: XW'(p.width),
+          width: XW'(fw),
           height: LINE_W'(p.lines),
-          out_delay: DLY_W'(delay),
+          out_delay: DLY_W'(fdelay),
           dmax: D_W'($urandom),
-          offset: OFFSET_W'(p.offset),
+          offset: OFFSET_W'(foff),
           eye_x: EYEPOS_W'($urandom),
           eye_dist: EYEPOS_W'($urandom),
-          map_en: p.map_en,
+          map_en: fmap,
           map_page: (ADDR_W - 12)'($urandom)
       };
       t0 = cyc + 4;
@@ -374,17 +392,18 @@ module tb_csd_depth_out;
         lines[g].line = y;
         lines[g].seq = seq_next++;
         lines[g].ts = t0 + y * period;
-        lines[g].meta_at = lines[g].ts + p.width + $urandom_range(0, 20);
-        lines[g].release_at = lines[g].ts + delay;
+        lines[g].meta_at = lines[g].ts + fw + $urandom_range(0, 20);
+        lines[g].release_at = lines[g].ts + fdelay;
         lines[g].err = (y == p.err_line) || (cut && p.cut_err[f] && y == nl - 1);
         // csd_in marks no line of a frame closed early as last
         lines[g].last = (y == nl - 1) && !cut;
         lines[g].ends = (y == nl - 1);
-        lines[g].no_path = cut && p.cut_nopath[f];
-        lines[g].width = p.width;
+        // A frame closed before its first block-row was complete has no path
+        lines[g].no_path = cut && (p.cut_nopath[f] || nl < 16);
+        lines[g].width = fw;
         lines[g].height = p.lines;
-        lines[g].offset = p.offset;
-        lines[g].map_en = p.map_en;
+        lines[g].offset = foff;
+        lines[g].map_en = fmap;
         lines[g].set = fset;
         lines[g].avail_at = -1;
         // Mode -2 alternates a line of ML then MR runs with one of MR then ML
@@ -397,7 +416,7 @@ module tb_csd_depth_out;
           hold_to[p.hold_stream] = lines[g].release_at + p.hold_cycles;
         end
         last_release = lines[g].release_at;
-        last_width = p.width;
+        last_width = fw;
         prev_last_ts = lines[g].ts;
       end
       if (cut) begin
@@ -417,11 +436,11 @@ module tb_csd_depth_out;
         longint plan;
         if (y1 > nl) y1 = nl;
         if ($urandom_range(0, 99) < p.late_pct || (cut && p.cut_late[f])) begin
-          plan = lines[g0].release_at - lead_of(p.width) + 1 + $urandom_range(0, 40);
+          plan = lines[g0].release_at - lead_of(fw) + 1 + $urandom_range(0, 40);
         end else if (p.tight_paths) begin
-          plan = lines[g0].release_at - lead_of(p.width) - 3;
+          plan = lines[g0].release_at - lead_of(fw) - 3;
         end else begin
-          plan = lines[g0].release_at - lead_of(p.width) - 10 - $urandom_range(0, period);
+          plan = lines[g0].release_at - lead_of(fw) - 10 - $urandom_range(0, period);
         end
         for (int y = y0; y < y1; y++) lines[n_lines-nl+y].avail_plan = plan;
         y0 = y1;
@@ -781,6 +800,16 @@ module tb_csd_depth_out;
                "path hold still on line %0d after line %0d left", hold_g, oldest_out_hist[3] - 1));
         end
       end
+      // Cycles in which the line control waits with a line two or more frames
+      // past the line the hold names, whose parity the hold's frame can share
+      if (u_dut.state_q == 3'd4 && hold_g < n_lines) begin
+        for (int g = hold_g; g < n_lines; g++) begin
+          if (lines[g].seq == u_dut.line_q.seq) begin
+            if (lines[g].fnum - lines[hold_g].fnum >= 2) far_wait++;
+            break;
+          end
+        end
+      end
       if (int'(u_dut.disp_walk_held) > held_peak) held_peak = int'(u_dut.disp_walk_held);
       if (u_dut.u_walk.start) walk_from = cyc;
       if (u_dut.u_walk.line_end && cyc - walk_from + 1 > walk_peak) begin
@@ -830,7 +859,8 @@ module tb_csd_depth_out;
     p.err_line = -1;
     p.serial = 1'b0;
     p.gapless = (r0 == 100) && (r1 == 100);
-    for (int f = 0; f < 8; f++) begin
+    p.vary_sets = 1'b0;
+    for (int f = 0; f < 16; f++) begin
       p.cut_lines[f] = 0;
       p.cut_err[f] = 1'b0;
       p.cut_nopath[f] = 1'b0;
@@ -892,11 +922,12 @@ module tb_csd_depth_out;
     // Frames closed early by missing lines: only the lines that entered leave,
     // each exactly at its release time with tuser[1] from the first affected
     // line on, the frame ends at its last line that entered, and the next
-    // frame follows, unshifted. One cut frame is followed at once, its last
-    // line short; one has no path at all and leaves as late lines; one is
-    // followed after the usual gap, when its last line has long left; one
-    // leaves late and is followed at once, so the cut is learned while its
-    // last line still waits in the queue behind the line before.
+    // frame follows, unshifted. Each cut frame has fewer than 16 lines, so it
+    // has no path and all its lines leave late. One is followed at once, its
+    // last line short; one is followed after one line period; one is followed
+    // after the usual gap, when its last line has long left; one is followed
+    // at once, so the cut is learned while its last line still waits in the
+    // queue behind the line before.
     p = mk("cut", 8, 8, 128, 5, 1'b1, 100, 100, 0);
     p.fixed_timing = 1'b1;
     p.cut_lines[1] = 5;
@@ -920,7 +951,7 @@ module tb_csd_depth_out;
     end
 
     // Again under backpressure, with a frame of one line and a cut frame
-    // whose last line is still waiting for its path when the cut is learned
+    // whose last line is still waiting for its deadline when the cut is learned
     p = mk("cut-backpressure", 6, 8, 96, -7, 1'b1, 92, 88, -1);
     p.fixed_timing = 1'b1;
     p.cut_lines[0] = 1;
@@ -932,6 +963,114 @@ module tb_csd_depth_out;
     p.cut_nopath[4] = 1'b1;
     p.cut_gap[4] = 0;
     p.late_pct = 30;
+    ph_gapless = 1'b0;
+    run_phase(p);
+    drain();
+
+    // Frames closed early in a row, each with its own settings: one closed
+    // after 18 lines, five frames of one line, one closed after 17 lines,
+    // frames of one and three lines, then whole frames. Every frame follows
+    // the one before at once, so up to nine frames are in flight, and every
+    // line must leave at its own release time.
+    p = mk("burst", 12, 20, 256, 0, 1'b1, 100, 100, -1);
+    p.fixed_timing = 1'b1;
+    p.vary_sets = 1'b1;
+    p.cut_lines[0] = 18;
+    for (int f = 1; f <= 5; f++) p.cut_lines[f] = 1;
+    p.cut_lines[6] = 17;
+    p.cut_lines[7] = 1;
+    p.cut_lines[8] = 3;
+    for (int f = 0; f <= 8; f++) begin
+      p.cut_gap[f] = 0;
+      p.cut_nopath[f] = (p.cut_lines[f] < 16);
+    end
+    p.cut_err[3] = 1'b1;
+    ph_gapless = p.gapless;
+    delayed_before = delayed_releases;
+    run_phase(p);
+    drain();
+    if (delayed_releases != delayed_before) begin
+      fail($sformatf("%0d lines left after their release time in the burst of cut frames",
+                     delayed_releases[0] + delayed_releases[1] - delayed_before[0] - delayed_before[1]));
+    end
+
+    // At the widest line and the least line period, with the worst seams
+    p = mk("burst-wide", 10, 20, W_MAX, 2, 1'b1, 100, 100, -2);
+    p.fixed_timing = 1'b1;
+    p.min_period = 1'b1;
+    p.tight_paths = 1'b1;
+    p.cut_lines[0] = 17;
+    for (int f = 1; f <= 4; f++) p.cut_lines[f] = 1;
+    p.cut_lines[5] = 18;
+    p.cut_lines[6] = 1;
+    for (int f = 0; f <= 6; f++) begin
+      p.cut_gap[f] = 0;
+      p.cut_nopath[f] = (p.cut_lines[f] < 16);
+    end
+    ph_gapless = p.gapless;
+    delayed_before = delayed_releases;
+    run_phase(p);
+    drain();
+    if (delayed_releases != delayed_before) begin
+      fail($sformatf("%0d lines left after their release time in the wide burst",
+                     delayed_releases[0] + delayed_releases[1] - delayed_before[0] - delayed_before[1]));
+    end
+
+    // The command sink stops from the release of the last line of a cut frame
+    // until after the next frame's deadline, so both readers are still on that
+    // line when the line control takes up the frame after next, which has the
+    // cut frame's parity
+    p = mk("burst-held", 6, 20, W_MAX, 0, 1'b1, 100, 100, 0);
+    p.fixed_timing = 1'b1;
+    p.min_period = 1'b1;
+    p.cut_lines[0] = 17;
+    for (int f = 1; f <= 4; f++) p.cut_lines[f] = 1;
+    for (int f = 0; f <= 4; f++) begin
+      p.cut_gap[f] = 0;
+      p.cut_nopath[f] = (p.cut_lines[f] < 16);
+    end
+    p.hold_stream = 1;
+    p.hold_line = 16;
+    p.hold_cycles = 200;
+    ph_gapless = 1'b0;
+    run_phase(p);
+    drain();
+
+    // Again with a whole frame two on, whose path comes only once the hold has
+    // left the cut frame
+    p = mk("burst-held-whole", 3, 20, W_MAX, 0, 1'b1, 100, 100, 0);
+    p.fixed_timing = 1'b1;
+    p.min_period = 1'b1;
+    p.cut_lines[0] = 17;
+    p.cut_lines[1] = 1;
+    p.cut_gap[0] = 0;
+    p.cut_gap[1] = 0;
+    p.hold_stream = 1;
+    p.hold_line = 16;
+    p.hold_cycles = 200;
+    ph_gapless = 1'b0;
+    run_phase(p);
+    drain();
+
+    // The same under backpressure and late paths. Each frame of one line is
+    // an interval of its own, so the check of its line 0 needs the line two
+    // back finished W - 1 cycles after its release at the least line period.
+    // The period is stretched to keep both streams within that window.
+    p = mk("burst-backpressure", 12, 20, W_MAX, 0, 1'b1, 70, 90, -1);
+    p.fixed_timing = 1'b1;
+    p.period_extra = 192;
+    p.vary_sets = 1'b1;
+    p.late_pct = 25;
+    p.cut_lines[0] = 16;
+    for (int f = 1; f <= 4; f++) p.cut_lines[f] = 1;
+    p.cut_lines[5] = 2;
+    p.cut_lines[6] = 19;
+    p.cut_lines[7] = 1;
+    p.cut_lines[8] = 1;
+    for (int f = 0; f <= 8; f++) begin
+      p.cut_gap[f] = 0;
+      p.cut_nopath[f] = (p.cut_lines[f] < 16);
+    end
     ph_gapless = 1'b0;
     run_phase(p);
     drain();
@@ -1052,6 +1191,8 @@ module tb_csd_depth_out;
              n_lines, lines_checked[0], lines_checked[1], map_checked, late_total);
     $display("exact releases %0d/%0d, delayed after a slow previous line %0d/%0d",
              exact_releases[0], exact_releases[1], delayed_releases[0], delayed_releases[1]);
+    $display("line control waited %0d cycles two or more frames past the hold", far_wait);
+    if (far_wait == 0) fail("line control never two frames past the hold");
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL (%0d errors)", errors);
     $finish;
