@@ -92,6 +92,7 @@ module csd_depth_out
   logic            [                 FNUM_W-1:0]             queue_fnum_q       [LINEQ_DEPTH];
   logic            [                 FNUM_W-1:0]             push_fnum_q;
   logic            [                 FNUM_W-1:0]             push_fnum;
+  logic                                                      push_skip;
   logic            [            (1<<FNUM_W)-1:0]             short_q;
   logic            [                 FNUM_W-1:0]             ctl_fnum_q;
   logic            [                 LSEQ_W-1:0]             hold_seq_q;
@@ -334,7 +335,15 @@ module csd_depth_out
   // the frames two on, which have its parity. A whole frame has a multiple of 16
   // lines, so only a frame closed early can be short, which is known once the
   // next frame's line 0 is queued.
-  assign push_fnum = push_fnum_q + FNUM_W'(lbuf_synth_meta.line == '0);
+  // A line 0 with the parity of the line before follows a frame without lines
+  assign push_skip = seen_q && (lbuf_synth_meta.frame == queue_meta_q[prev_slot].frame);
+
+  always_comb begin
+    push_fnum = push_fnum_q;
+    if (lbuf_synth_meta.line == '0) begin
+      push_fnum = push_fnum_q + (push_skip ? FNUM_W'(2) : FNUM_W'(1));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -56,7 +56,7 @@ module tb_csd_depth_out;
     bit    serial;
     bit    gapless;
     // Frames closed early, by frame of the phase: lines that entered (0 for a
-    // whole frame), an error on the last of them (tuser[0] in mid-line), no
+    // whole frame, -1 for a frame without lines), an error on the last of them (tuser[0] in mid-line), no
     // path at all (no complete block-row), paths that all come after their
     // lines' deadlines, and the line periods between the last line and the
     // next frame's first (-1 for the usual frame gap)
@@ -185,6 +185,7 @@ module tb_csd_depth_out;
   int             cov_cut                [4] = '{0, 0, 0, 0};
   int             held_peak = 0;
   int             far_wait = 0;
+  int             empty_frames = 0;
   longint         walk_from = 0;
   longint         walk_peak = 0;
   int             meta_taken = 0;
@@ -341,13 +342,19 @@ module tb_csd_depth_out;
       bit fmap;
       int fdelay;
       if (cut) nl = p.cut_lines[f];
+      // A frame without lines takes its parity and leaves nothing
+      if (nl < 0) begin
+        empty_frames++;
+        $display("  frame %0d has no lines", fnum);
+        continue;
+      end
       if (!p.fixed_timing) begin
         period = p.width + 64 + p.period_extra + (p.min_period ? 0 : $urandom_range(0, 40));
         delay  = p.width + lead_of(p.width) + 2 * period + $urandom_range(0, 200);
       end
       // Every line carries its frame's settings, so frames need not wait for
       // one another, and the fields the unit only passes on are random
-      while (p.serial && frames_done < fnum) @(posedge clk);
+      while (p.serial && frames_done + empty_frames < fnum) @(posedge clk);
       fw = p.width;
       foff = p.offset;
       fmap = p.map_en;
@@ -1052,6 +1059,21 @@ module tb_csd_depth_out;
     run_phase(p);
     drain();
 
+    // Again with a frame without lines between the cut frame and a whole
+    // frame, which then has the cut frame's parity
+    p = mk("burst-held-empty", 3, 20, W_MAX, 0, 1'b1, 100, 100, 0);
+    p.fixed_timing = 1'b1;
+    p.min_period = 1'b1;
+    p.cut_lines[0] = 17;
+    p.cut_lines[1] = -1;
+    p.cut_gap[0] = 0;
+    p.hold_stream = 1;
+    p.hold_line = 16;
+    p.hold_cycles = 200;
+    ph_gapless = 1'b0;
+    run_phase(p);
+    drain();
+
     // The same under backpressure and late paths. Each frame of one line is
     // an interval of its own, so the check of its line 0 needs the line two
     // back finished W - 1 cycles after its release at the least line period.
@@ -1156,8 +1178,9 @@ module tb_csd_depth_out;
     if (map_g != n_lines || map_idx != 0) fail($sformatf("map words missing from line %0d", map_g));
     while (late_ev_g < n_lines && !lines[late_ev_g].late) late_ev_g++;
     if (late_ev_g != n_lines) fail("late_line events missing");
-    if (frames_done != fnum_next)
-      fail($sformatf("%0d frame_done events for %0d frames", frames_done, fnum_next));
+    if (frames_done + empty_frames != fnum_next)
+      fail($sformatf("%0d frame_done events for %0d frames with lines", frames_done,
+                     fnum_next - empty_frames));
     if (late_total == 0) fail("no late line was exercised");
     // Map lines per frame: every line of a whole frame, only the lines that
     // entered of a frame closed early, so csd_tstore sees fewer than H and
