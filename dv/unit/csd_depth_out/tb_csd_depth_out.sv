@@ -1078,7 +1078,7 @@ module tb_csd_depth_out;
     // an interval of its own, so the check of its line 0 needs the line two
     // back finished W - 1 cycles after its release at the least line period.
     // The period is stretched to keep both streams within that window.
-    p = mk("burst-backpressure", 12, 20, W_MAX, 0, 1'b1, 70, 90, -1);
+    p = mk("burst-backpressure", 12, 20, 128, 0, 1'b1, 93, 90, -1);
     p.fixed_timing = 1'b1;
     p.period_extra = 192;
     p.vary_sets = 1'b1;
