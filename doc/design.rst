@@ -480,6 +480,8 @@ Depth output
 
 csd_depth_out hands each line to its disparity walker as soon as the line's path is available, and at the latest ``W / 2 + 64`` cycles before the release time, the lead in ``interface.rst``. The walker takes two path commands per cycle, so a line of 2W - 2 commands needs W - 1 steps and a final step, and with the path reads at the line start the walker is busy for W + 5 cycles, which is less than the minimum line period of W + 64. It packs eight disparities to a word into a word FIFO of ``WORDQ_WORDS`` = W_MAX / 8 + 6 words, which the disparity stream reads one pixel per cycle from the release time. The walker stops when the FIFO has fewer than ``WALK_SLACK`` = 4 free words, so that the words still in its pipeline fit.
 
+csd_depth_out reads no parameter set. Its line control and window check take each line's width, offset, map enable and ``OUT_DELAY`` from the settings that csd_in put into the line's metadata, so frames of different sizes can be in flight together in any number. The walker sends the line's settings with every map word, pads included, and csd_tstore's map writer takes the map enable, map page and frame size from there.
+
 The lead is set by a path that opens with W - 1 MR commands. The walker then emits nothing for W/2 - 1 steps, and pixel 7 comes out of step W/2 + 3. When the path arrives at the deadline, the first word is written about W/2 + 13 cycles after it, or 51 cycles before the release time.
 
 The FIFO depth is set by the seam between two lines at the minimum line period. When line *n* ends with W - 1 MR commands and line *n* + 1 starts with W - 1 MR commands, the walker crosses up to W - 1 steps without emitting a pixel, so it must have emitted the last ML pixels of line *n* about W + 13 cycles before the release of line *n* + 1. At P = W + 64 that is about 50 cycles after the release of line *n*, when fewer than 64 of its pixels have been sent, so the FIFO must hold nearly a whole line. A FIFO of half a line stalls the walker in the ML part of line *n*, and line *n* + 1 leaves late.
