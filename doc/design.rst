@@ -488,6 +488,8 @@ Depth output
 
 csd_depth_out hands each line to its disparity walker as soon as the line's path is available, and at the latest ``W / 2 + 64`` cycles before the release time, the lead in ``interface.rst``. The walker takes two path commands per cycle, so a line of 2W - 2 commands needs W - 1 steps and a final step, and with the path reads at the line start the walker is busy for W + 5 cycles, which is less than the minimum line period of W + 64. It packs eight disparities to a word into a word FIFO of ``WORDQ_WORDS`` = W_MAX / 8 + 6 words, which the disparity stream reads one pixel per cycle from the release time. The walker stops when the FIFO has fewer than ``WALK_SLACK`` = 4 free words, so that the words still in its pipeline fit.
 
+csd_depth_out reads no parameter set. Its line control and window check take each line's width, offset, map enable and ``OUT_DELAY`` from the settings that csd_in put into the line's metadata, so frames of different sizes can be in flight together in any number. The walker sends the line's settings with every map word, pads included, and csd_tstore's map writer takes the map enable, map page and frame size from there.
+
 The lead is set by a path that opens with W - 1 MR commands. The walker then emits nothing for W/2 - 1 steps, and pixel 7 comes out of step W/2 + 3. When the path arrives at the deadline, the first word is written about W/2 + 13 cycles after it, or 51 cycles before the release time.
 
 The FIFO depth is set by the seam between two lines at the minimum line period. When line *n* ends with W - 1 MR commands and line *n* + 1 starts with W - 1 MR commands, the walker crosses up to W - 1 steps without emitting a pixel, so it must have emitted the last ML pixels of line *n* about W + 13 cycles before the release of line *n* + 1. At P = W + 64 that is about 50 cycles after the release of line *n*, when fewer than 64 of its pixels have been sent, so the FIFO must hold nearly a whole line. A FIFO of half a line stalls the walker in the ML part of line *n*, and line *n* + 1 leaves late.
@@ -813,6 +815,8 @@ A pause in mid-line is different, because the rest of the line may come as soon 
 A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. When it comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
 
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
+
+The opposite case needs a guard in csd_depth_out itself. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the guard the third frame's line 0 is taken as available and its path read from the cut frame's buffer. csd_depth_out therefore numbers the frames in its queue (five bits, enough for the 16 lines it holds) and finds the frame of the line its hold names by that line's ``seq``. A line 0 with the parity of the line queued before it follows a frame without lines, and its frame number goes up by two. A hold that rests just past a cut frame's last line then counts as being in the next frame. A line two or more frames past the hold takes no path mark as available and waits for its deadline or for the hold to move. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available either, whatever the marks say. The queue learns this when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. Both flags are registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29.
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 

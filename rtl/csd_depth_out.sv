@@ -9,10 +9,9 @@ module csd_depth_out
   import csd_pkg::*;
   import csd_depth_out_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input csd_params_t            csr_all_params[PSETS],
-    input logic        [TS_W-1:0] in_all_now,
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] in_all_now,
 
     // Line metadata
     input  logic           lbuf_synth_meta_valid,
@@ -59,6 +58,7 @@ module csd_depth_out
 
   localparam int unsigned QA_W = $clog2(LINEQ_DEPTH);
   localparam int unsigned QP_W = QA_W + 1;
+  localparam int unsigned FNUM_W = QA_W + 1;
   localparam int unsigned STREAMS = 2;
   localparam int unsigned S_DISP = 0;
   localparam int unsigned S_CMD = 1;
@@ -88,19 +88,23 @@ module csd_depth_out
   logic                                                      cut_done_now;
   logic                                                      rt_cut;
 
+  // Frame numbers
+  logic            [                 FNUM_W-1:0]             queue_fnum_q       [LINEQ_DEPTH];
+  logic            [                 FNUM_W-1:0]             push_fnum_q;
+  logic            [                 FNUM_W-1:0]             push_fnum;
+  logic                                                      push_skip;
+  logic            [            (1<<FNUM_W)-1:0]             short_q;
+  logic            [                 FNUM_W-1:0]             ctl_fnum_q;
+  logic            [                 LSEQ_W-1:0]             hold_seq_q;
+  logic            [                   QA_W-1:0]             hold_slot_q;
+  logic            [                 FNUM_W-1:0]             hold_ahead;
+  logic                                                      hold_far_q;
+  logic                                                      short_line_q;
+
   // Line control
   ctl_state_e                                                state_q;
   ctl_state_e                                                state_d;
-  logic            [                     XW-1:0]             ctl_width;
-  logic signed     [               OFFSET_W-1:0]             ctl_offset;
-  logic                                                      ctl_map_en;
-  logic            [                  DLY_W-1:0]             ctl_delay;
   csd_line_meta_t                                            line_q;
-  logic                                                      ctl_frame;
-  logic            [                     XW-1:0]             width_q;
-  logic signed     [               OFFSET_W-1:0]             offset_q;
-  logic                                                      map_en_q;
-  logic            [                  DLY_W-1:0]             delay_q;
   logic            [                   TS_W-1:0]             release_q;
   logic            [                   TS_W-1:0]             lead_q;
   logic            [                   TS_W-1:0]             deadline_q;
@@ -291,6 +295,7 @@ module csd_depth_out
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
+      queue_fnum_q[wr_ptr_q[QA_W-1:0]] <= push_fnum;
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
@@ -325,13 +330,35 @@ module csd_depth_out
     end
   end
 
-  // Line control
-  assign ctl_frame  = queue_meta_q[ctl_ptr_q[QA_W-1:0]].frame;
-  assign ctl_width  = ctl_frame ? csr_all_params[1].width : csr_all_params[0].width;
-  assign ctl_offset = ctl_frame ? csr_all_params[1].offset : csr_all_params[0].offset;
-  assign ctl_map_en = ctl_frame ? csr_all_params[1].map_en : csr_all_params[0].map_en;
-  assign ctl_delay  = ctl_frame ? csr_all_params[1].out_delay : csr_all_params[0].out_delay;
+  // Frame numbers and frames of fewer than 16 lines
+  // Every frame in the queue has its own number, so a frame is told apart from
+  // the frames two on, which have its parity. A whole frame has a multiple of 16
+  // lines, so only a frame closed early can be short, which is known once the
+  // next frame's line 0 is queued.
+  // A line 0 with the parity of the line before follows a frame without lines
+  assign push_skip = seen_q && (lbuf_synth_meta.frame == queue_meta_q[prev_slot].frame);
 
+  always_comb begin
+    push_fnum = push_fnum_q;
+    if (lbuf_synth_meta.line == '0) begin
+      push_fnum = push_fnum_q + (push_skip ? FNUM_W'(2) : FNUM_W'(1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_fnum_q <= '0;
+      short_q <= '0;
+    end else if (push) begin
+      push_fnum_q <= push_fnum;
+      if (lbuf_synth_meta.line == '0) begin
+        short_q[push_fnum]   <= 1'b0;
+        short_q[push_fnum_q] <= cut && (push_line_q < LINE_W'(15));
+      end
+    end
+  end
+
+  // Line control
   always_comb begin
     state_d = state_q;
     case (state_q)
@@ -355,15 +382,12 @@ module csd_depth_out
   always_ff @(posedge clk) begin
     case (state_q)
       CTL_IDLE: begin
-        line_q   <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
-        width_q  <= ctl_width;
-        offset_q <= ctl_offset;
-        map_en_q <= ctl_map_en;
-        delay_q  <= ctl_delay;
-        lead_q   <= TS_W'(ctl_width >> 1) + TS_W'(LEAD_BASE);
+        line_q <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
+        ctl_fnum_q <= queue_fnum_q[ctl_ptr_q[QA_W-1:0]];
       end
       CTL_RELEASE: begin
-        release_q <= line_q.ts + TS_W'(delay_q);
+        release_q <= line_q.ts + TS_W'(line_q.set.out_delay);
+        lead_q    <= TS_W'(line_q.set.width >> 1) + TS_W'(LEAD_BASE);
       end
       CTL_DEADLINE: begin
         deadline_q <= release_q - lead_q;
@@ -378,17 +402,35 @@ module csd_depth_out
   end
 
   // Path check and deadline
-  assign dead_diff = in_all_now - deadline_q;
+  // The path marks name a frame by its parity. csd_path reports a finished frame
+  // while our hold is in it, and that frame has the parity of the frame two on,
+  // which the line control can reach while a slow reader still holds the older
+  // frame. A line two or more frames past the held line therefore waits for its
+  // deadline or for the hold to move. A frame of fewer than 16 lines has no path,
+  // so its lines are never taken as available, whatever the marks say. The hold
+  // is found by seq in the queue, which also places a hold just past the last
+  // line of a frame closed early in the next frame. Both flags are ready one
+  // cycle before the line control waits.
+  assign dead_diff  = in_all_now - deadline_q;
+  assign hold_ahead = ctl_fnum_q - queue_fnum_q[hold_slot_q];
+
+  always_ff @(posedge clk) begin
+    hold_seq_q   <= need_old.seq;
+    hold_slot_q  <= ctl_ptr_q[QA_W-1:0] - QA_W'(line_q.seq - hold_seq_q);
+    hold_far_q   <= (hold_ahead > FNUM_W'(1));
+    short_line_q <= short_q[ctl_fnum_q];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       avail_q <= 1'b0;
       dead_q  <= 1'b0;
     end else begin
-      avail_q <= (path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
-                  && (line_q.line < path_synth_avail.line))
-              || (path_synth_next.valid && (path_synth_next.frame == line_q.frame)
-                  && (line_q.line < path_synth_next.line));
+      avail_q <= ((path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
+                   && (line_q.line < path_synth_avail.line))
+               || (path_synth_next.valid && (path_synth_next.frame == line_q.frame)
+                   && (line_q.line < path_synth_next.line)))
+              && !hold_far_q && !short_line_q;
       dead_q <= !dead_diff[TS_W-1];
     end
   end
@@ -438,9 +480,7 @@ module csd_depth_out
           frame: line_q.frame,
           line: line_q.line,
           last: line_q.last,
-          map_en: map_en_q,
-          width: width_q,
-          offset: offset_q
+          set: line_q.set
       };
 
   assign read_d = '{
@@ -449,13 +489,13 @@ module csd_depth_out
           frame: line_q.frame,
           line: line_q.line,
           last: line_q.last,
-          words: PWORD_W'(width_q >> 4)
+          words: PWORD_W'(line_q.set.width >> 4)
       };
 
   assign disp_rel_d = '{
           release_m2: release_q - TS_W'(2),
           seq: line_q.seq,
-          beats: width_q,
+          beats: line_q.set.width,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
       };
@@ -463,7 +503,7 @@ module csd_depth_out
   assign cmd_rel_d = '{
           release_m2: release_q - TS_W'(2),
           seq: line_q.seq,
-          beats: width_q >> 4,
+          beats: line_q.set.width >> 4,
           sof: first_q || (line_q.line == '0),
           bad: bad_line
       };
@@ -670,18 +710,19 @@ module csd_depth_out
   ) u_window (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .csr_all_params      (csr_all_params),
       .in_all_now          (in_all_now),
       .queue_win_wr_ptr    (wr_ptr_q),
       .queue_win_rt_ptr    (rt_ptr_q),
       .queue_win_retire    (retire),
       .win_queue_ptr       (chk_ptr),
-      .queue_win_frame     (queue_meta_q[chk_slot].frame),
+      .queue_win_width     (queue_meta_q[chk_slot].set.width),
+      .queue_win_delay     (queue_meta_q[chk_slot].set.out_delay),
       .queue_win_seq       (queue_meta_q[chk_slot].seq),
       .queue_win_ts        (queue_meta_q[chk_slot].ts),
       .queue_win_back      (queue_back_q[chk_slot]),
       .win_queue_need_ptr  (chk_need_ptr),
-      .queue_win_need_frame(queue_meta_q[chk_need_slot].frame),
+      .queue_win_need_width(queue_meta_q[chk_need_slot].set.width),
+      .queue_win_need_delay(queue_meta_q[chk_need_slot].set.out_delay),
       .queue_win_need_ts   (queue_meta_q[chk_need_slot].ts),
       .top_win_done_ptr    ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
       .top_win_tail        (rel_tail),
@@ -882,6 +923,6 @@ module csd_depth_out
   assign depth_csr_evt = evt_q;
 
   assign unused_ok = ^{walk_q_count, read_q_count, disp_beats, cmd_beats, walk_top_done_desc,
-                       cmd_top_done_desc, need_old.seq, need_old.valid, chk_need_ptr[QA_W]};
+                       cmd_top_done_desc, need_old.valid, chk_need_ptr[QA_W], line_q.pset};
 
 endmodule
