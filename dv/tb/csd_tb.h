@@ -441,6 +441,9 @@ class Env {
   // that change FRAME_W between frames
   bool per_frame_width = false;
   int frame_width(int epoch, int ordinal) const;
+  // Stage records go to frames in input order, one parity at a time, for
+  // tests with more frames in flight than the two parities tell apart
+  bool records_in_order = false;
   bool stopped = false;
   bool quiet = true;           // power-up: outputs are not checked before the first release
   int assertion_baseline = 0;  // checker failures during power-up

@@ -167,11 +167,7 @@ bool Env::compare_frames() {
       seen[stage][frame - frames.data()].push_back(tx);
     }
   }
-  if (unmapped_tx) {
-    fail("%d stage transactions arrived outside every input frame", unmapped_tx);
-  }
 
-  bool all_ok = true;
   csd::Build build;
   build.w_max = kBuildW;
   build.h_max = kBuildH;
@@ -180,8 +176,7 @@ bool Env::compare_frames() {
   csd::Model model(build);
   int model_epoch = -1;
   expected.clear();
-  for (size_t f = 0; f < frames.size(); ++f) {
-    InFrame& frame = frames[f];
+  for (const InFrame& frame : frames) {
     if (frame.epoch != model_epoch) {
       model.reset();
       model_epoch = frame.epoch;
@@ -192,7 +187,65 @@ bool Env::compare_frames() {
       fail("model refused frame %d.%d: %s", frame.epoch, frame.ordinal, error.what());
       return false;
     }
-    const csd::FrameResult& res = expected.back();
+  }
+
+  // Stage records in input order
+  //
+  // Each stage takes the frames of a parity in input order, a frame's rows
+  // from the top, so a record whose row and column move on stays with the
+  // frame of the last record of its parity. Any other record opens the next
+  // frame of its parity that has started and has records in the model, or
+  // the next one that has started when none has.
+  if (records_in_order) {
+    unmapped_tx = 0;
+    for (int stage = 0; stage < ST_COUNT; ++stage) {
+      seen[stage].assign(frames.size(), {});
+      int current[2] = {-1, -1};
+      int row[2] = {0, 0}, col[2] = {0, 0};
+      for (const Tx& tx : stage_tx[stage]) {
+        const int parity = tx.parity;
+        const InFrame* newest = frame_for(parity, tx.cycle);
+        if (!newest) {
+          ++unmapped_tx;
+          continue;
+        }
+        const int limit = static_cast<int>(newest - frames.data());
+        const bool moves_on = tx.row > row[parity] || (tx.row == row[parity] && tx.col > col[parity]);
+        if (current[parity] < 0 || !moves_on ||
+            frames[current[parity]].epoch != newest->epoch) {
+          int next = -1, started = -1;
+          for (int f = current[parity] + 1; f <= limit; ++f) {
+            if (frames[f].parity != parity || frames[f].epoch != newest->epoch) {
+              continue;
+            }
+            if (started < 0) {
+              started = f;
+            }
+            if (!model_tx(expected[f], stage).empty()) {
+              next = f;
+              break;
+            }
+          }
+          if (next < 0 && started < 0) {
+            ++unmapped_tx;
+            continue;
+          }
+          current[parity] = next >= 0 ? next : started;
+        }
+        row[parity] = tx.row;
+        col[parity] = tx.col;
+        seen[stage][current[parity]].push_back(tx);
+      }
+    }
+  }
+  if (unmapped_tx) {
+    fail("%d stage transactions arrived outside every input frame", unmapped_tx);
+  }
+
+  bool all_ok = true;
+  for (size_t f = 0; f < frames.size(); ++f) {
+    InFrame& frame = frames[f];
+    const csd::FrameResult& res = expected[f];
     if (!frame.compare) {
       std::printf("  frame %d.%d: not compared (input faults or reset)\n", frame.epoch,
                   frame.ordinal);

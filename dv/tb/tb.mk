@@ -35,7 +35,7 @@ TB_DEPTH_SV := dv/tb/csd_tb_mon.sv dv/tb/csd_tb_depth_mon.sv
 # has its own test table
 TB_TOP_ONLY_CPP := $(addprefix dv/tb/csd_tb_,tests.cpp registry.cpp scenes.cpp full.cpp \
   min_delay.cpp err_count.cpp extra.cpp cut_short.cpp layout.cpp eye_stall.cpp eye_stall_frame.cpp \
-  cnt_saturate.cpp axi_order.cpp)
+  cnt_saturate.cpp axi_order.cpp cut_run.cpp)
 TB_DEPTH_CPP := $(filter-out $(TB_TOP_ONLY_CPP),$(sort $(wildcard dv/tb/*.cpp)))
 CHK_DEPTH_SV := $(filter-out rtl/csd_synth%,$(sort $(wildcard rtl/*_chk.sv)))
 RTL_DEPTH_F := rtl/csd_depth_top.f

@@ -7,6 +7,7 @@ TOP_NAMES := smoke planes backpressure input_errors rst_pipe rst_apb rst_axi dra
 TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long eye_ring_overrun frame_sizes min_frame \
   random_regs_1 random_regs_2 random_regs_3 random_regs_4 reg_access reg_measured
 TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
+TOP_NAMES += cut_tiny_sizes cut_long_sizes cut_burst cut_random
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
