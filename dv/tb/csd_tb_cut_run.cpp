@@ -246,7 +246,7 @@ int test_cut_random(Env& env) {
   const int period = 420;
   const int widths[] = {32, 64, 96, 128};
   const int heights[] = {16, 32, 48};
-  const unsigned seeds[] = {7, 19, 31};
+  const unsigned seeds[] = {7, 19, 31, 43, 57};
   std::vector<RunFrame> run;
   for (unsigned seed : seeds) {
     std::mt19937 rng(seed);
@@ -267,7 +267,7 @@ int test_cut_random(Env& env) {
                              pick(4, std::min(63, width - 8))));
     }
   }
-  std::printf("%zu frames in %zu sequences (seeds 7, 19 and 31)\n", run.size(),
+  std::printf("%zu frames in %zu sequences (seeds 7, 19, 31, 43 and 57)\n", run.size(),
               sizeof seeds / sizeof seeds[0]);
   return run_frames(env, "cut_random", period, run);
 }
@@ -286,7 +286,7 @@ const TestRegistrar reg_cut_burst(
     "lines and two whole frames, a new size or eye set at every frame");
 const TestRegistrar reg_cut_random(
     "cut_random", test_cut_random,
-    "three seeded sequences of whole frames and frames closed early at random lines, random "
+    "five seeded sequences of whole frames and frames closed early at random lines, random "
     "sizes and eye settings per frame");
 
 }  // namespace
