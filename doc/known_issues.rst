@@ -23,7 +23,7 @@ Failing tests
    * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
    * - ``top-cut_tiny_sizes``, ``top-cut_long_sizes``, ``top-cut_burst``, ``top-cut_random``
-     - Frames closed early follow each other at once, and each has its own size, ``OFFSET``, ``EYE_X``, ``EYE_DIST`` and ``DMAX``. The output units take the parameter set of a frame's parity, which the frame two on overwrites at its start, so in the first two tests the 64 x 48 frame sends its lines from line 5 on 96 pixels wide, with the set of the 96 x 32 frame two on, and the run stops early. Every stage record that was compared equals the model. In ``top-cut_burst`` more than four frames are in flight, csd_path's queue of frame ends is pushed while full and ``csd_path_chk`` asserts that lines were reported available before they were built. ``top-cut_random`` stops in its first sequence for the same reason as the first two tests.
+     - Frames closed early follow each other at once, and each has its own size, ``OFFSET``, ``EYE_X``, ``EYE_DIST`` and ``DMAX``. The output units take the parameter set of a frame's parity, which the frame two on overwrites at its start, so in the first two tests the 64 x 48 frame sends its lines from line 5 on 96 pixels wide, with the set of the 96 x 32 frame two on, and the run stops early. Every stage record that was compared equals the model. In ``top-cut_burst`` more than four frames are in flight, csd_path's queue of frame ends is pushed while full and ``csd_path_chk`` asserts that lines were reported available before they were built. ``top-cut_random`` stops in its first sequence for the same reason as the first two tests. A copy of it that wrote one set for every frame, run once and not committed, still failed in that sequence, where frames of 11, 15, 4, 19 and 34 lines put five frames in flight. The 15-line frame sent rendered lines instead of late lines, and ``csd_path_chk`` asserted that a frame finished before all its lines were built.
 
 Targets
 -------
