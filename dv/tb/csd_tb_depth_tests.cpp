@@ -25,6 +25,11 @@ int test_depth_cut_twice(Env& env, Depth& depth);
 int test_depth_cut_twice_sizes(Env& env, Depth& depth);
 int test_depth_cut_stop(Env& env, Depth& depth);
 int test_depth_cut_mid_line(Env& env, Depth& depth);
+// csd_tb_depth_cut_run.cpp
+int test_depth_cut_tiny_sizes(Env& env, Depth& depth);
+int test_depth_cut_long_sizes(Env& env, Depth& depth);
+int test_depth_cut_burst(Env& env, Depth& depth);
+int test_depth_cut_random(Env& env, Depth& depth);
 int test_depth_map_overrun(Env& env, Depth& depth);  // csd_tb_depth_overrun.cpp
 int test_depth_late_path(Env& env, Depth& depth);    // csd_tb_depth_late.cpp
 int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cpp
@@ -1061,6 +1066,10 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_cut_twice_sizes", test_depth_cut_twice_sizes, "64 x 48 closed after 46 lines, 64 x 32 cut by a mid-line tuser[0] in line 17, then 32 x 16 and 64 x 32 whole, the first three at once"},
       {"depth_cut_stop", test_depth_cut_stop, "frames that stop after 17, 24 and 31 lines, the next frame at its usual time"},
       {"depth_cut_mid_line", test_depth_cut_mid_line, "W 96 at P 310: tuser[0] in mid-line of lines 17, 23 and 30, the next frame whole"},
+      {"depth_cut_tiny_sizes", test_depth_cut_tiny_sizes, "64 x 48 closed after 30 lines, 32 x 16 after 4, then 96 x 32 and 64 x 48 whole, the first three at once, OFFSET, DMAX, map enable and map bases changed at every frame"},
+      {"depth_cut_long_sizes", test_depth_cut_long_sizes, "as depth_cut_tiny_sizes with 32 x 32 cut by a mid-line tuser[0] in line 16 second"},
+      {"depth_cut_burst", test_depth_cut_burst, "a frame closed after 30 lines, seven frames of one to three lines of four sizes, three of them cut in mid-line, one closed after 20 lines, then two whole frames, a new set at every frame"},
+      {"depth_cut_random", test_depth_cut_random, "three seeded runs of twelve frames, each whole or closed at a random line, some in mid-line, of random size and set, each run ending with two whole frames"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_axi_sweep", test_rst_axi_sweep, "aresetn released at twelve points of the map stream at W 256, from 100 cycles before a line's first map word to past its last"},
