@@ -24,6 +24,8 @@ Failing tests
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
    * - ``top-depth_cut_tiny_sizes``, ``top-depth_cut_long_sizes``, ``top-depth_cut_burst``, ``top-depth_cut_random``
      - Runs of frames closed early at once after each other, each frame with its own size, ``OFFSET``, ``DMAX``, map enable and map buffers, and the runs ending with two whole frames. The tests require every frame to keep its own set whatever other frames are in flight, which goes past the two limits of ``interface.rst`` (Frames closed early in a row). The output units and the map writer take one set per parity, which the frame two on overwrites. In ``top-depth_cut_tiny_sizes`` lines 7 to 29 of the 64 x 48 frame closed after 30 lines leave 96 disp beats and 6 command words long, the width of the 96 x 32 frame, and the watchdog stops the run. In the other three, lines leave at other frames' widths, map lines land outside their frame's buffer, ``CNT_LINE_ERR`` and ``CNT_LATE_LINE`` miss their figures in ``top-depth_cut_burst``, and ``csd_path_chk``, ``csd_depth_out_chk`` and ``csd_tstore_axi_chk`` assert.
+   * - ``top-depth_cut_plane``
+     - A whole frame of ``const_plane`` at W = 64, P = 300 and ``OUT_DELAY`` = 47 *P*, then frames closed after 20 and 2 lines, each at once after the one before, then two whole frames, all with one set and the map off. The run keeps the limits of ``interface.rst`` (Frames closed early in a row). Sparse row 3 and every dense and fused row of the 20-line frame never reach the observation points, both whole frames after it leave all their 64 lines late, ``CNT_OVERRUN`` reads 24 and ``CNT_LATE_LINE`` 66 against 2, and ``csd_path_chk`` asserts that the build runs ahead of the renderer's hold once the frames have left. The 20-line frame's own lines equal the model, but the plane gives every frame the same paths, so they would also equal it if they were built from the next frame's rows. The same run on ``slanted_planes``, where few blocks are kept, passes. The cause has not been looked into.
 
 Targets
 -------

@@ -30,6 +30,7 @@ int test_depth_cut_tiny_sizes(Env& env, Depth& depth);
 int test_depth_cut_long_sizes(Env& env, Depth& depth);
 int test_depth_cut_burst(Env& env, Depth& depth);
 int test_depth_cut_random(Env& env, Depth& depth);
+int test_depth_cut_plane(Env& env, Depth& depth);
 int test_depth_map_overrun(Env& env, Depth& depth);  // csd_tb_depth_overrun.cpp
 int test_depth_late_path(Env& env, Depth& depth);    // csd_tb_depth_late.cpp
 int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cpp
@@ -1070,6 +1071,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_cut_long_sizes", test_depth_cut_long_sizes, "as depth_cut_tiny_sizes with 32 x 32 cut by a mid-line tuser[0] in line 16 second"},
       {"depth_cut_burst", test_depth_cut_burst, "a frame closed after 30 lines, seven frames of one to three lines of four sizes, three of them cut in mid-line, one closed after 20 lines, then two whole frames, a new set at every frame"},
       {"depth_cut_random", test_depth_cut_random, "three seeded runs of twelve frames, each whole or closed at a random line, some in mid-line, of random size and set, each run ending with two whole frames"},
+      {"depth_cut_plane", test_depth_cut_plane, "const_plane at W 64 and P 300, one set, map off: a whole frame, frames closed after 20 and 2 lines at once, then two whole frames"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_axi_sweep", test_rst_axi_sweep, "aresetn released at twelve points of the map stream at W 256, from 100 cycles before a line's first map word to past its last"},

@@ -78,7 +78,8 @@ TOP_DEPTH_NAMES := depth_smoke depth_backpressure depth_stream_stall depth_stall
   depth_map_overrun depth_late_path depth_over_max depth_over_max_band depth_axi_order
 TOP_DEPTH_NAMES += depth_cut_min_period depth_cut_twice depth_cut_twice_sizes depth_cut_stop \
   depth_cut_mid_line
-TOP_DEPTH_NAMES += depth_cut_tiny_sizes depth_cut_long_sizes depth_cut_burst depth_cut_random
+TOP_DEPTH_NAMES += depth_cut_tiny_sizes depth_cut_long_sizes depth_cut_burst depth_cut_random \
+  depth_cut_plane
 TOP_DEPTH_NAMES += depth_stress_period depth_stress_small depth_stress_dram depth_stress_backpressure \
   depth_stress_regs
 TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_random_b depth_random_small \
