@@ -411,9 +411,9 @@ int test_depth_cut_burst(Env& env, Depth& depth) {
   return run_test(env, depth, "depth_cut_burst", 320, {run});
 }
 
-// One set for every frame and the map off, so that only the run's timing
-// differs from depth_cut_twice: the plane at d 12 keeps most blocks, where
-// the slanted planes there keep few
+// One set for every frame and the map off, inside the limits of
+// interface.rst. The plane at d 12 keeps most blocks, and the same run on the
+// slanted planes, which keep few, passes.
 int test_depth_cut_plane(Env& env, Depth& depth) {
   std::vector<RunFrame> run = {whole(64, 32), closed(64, 32, 20), closed(64, 32, 2), whole(64, 32),
                                whole(64, 32)};
