@@ -438,7 +438,7 @@ std::vector<RunFrame> random_run(std::mt19937_64& rng, int max_width, int frames
   for (int f = 0; f < frames + 2; ++f) {
     RunFrame frame;
     frame.width = 32 * pick(1, max_width / 32);
-    frame.height = 16 * pick(1, 4);
+    frame.height = 16 * pick(1, kBuildH / 16);
     static const char* const scenes[] = {"const_plane", "slanted_planes", "occluding_box"};
     frame.scene = scenes[pick(0, 2)];
     frame.offset = pick(-20, 8);
@@ -463,7 +463,7 @@ std::vector<RunFrame> random_run(std::mt19937_64& rng, int max_width, int frames
 }  // namespace
 
 int test_depth_cut_random(Env& env, Depth& depth) {
-  static const uint64_t seeds[] = {0x5eed0001, 0x5eed0002, 0x5eed0003};
+  static const uint64_t seeds[] = {0x5eed0001, 0x5eed0002, 0x5eed0003, 0x5eed0004};
   std::vector<std::vector<RunFrame>> runs;
   uint64_t base = kMapBase;
   for (uint64_t seed : seeds) {

@@ -1070,7 +1070,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_cut_tiny_sizes", test_depth_cut_tiny_sizes, "64 x 48 closed after 30 lines, 32 x 16 after 4, then 96 x 32 and 64 x 48 whole, the first three at once, OFFSET, DMAX, map enable and map bases changed at every frame"},
       {"depth_cut_long_sizes", test_depth_cut_long_sizes, "as depth_cut_tiny_sizes with 32 x 32 cut by a mid-line tuser[0] in line 16 second"},
       {"depth_cut_burst", test_depth_cut_burst, "a frame closed after 30 lines, seven frames of one to three lines of four sizes, three of them cut in mid-line, one closed after 20 lines, then two whole frames, a new set at every frame"},
-      {"depth_cut_random", test_depth_cut_random, "three seeded runs of twelve frames, each whole or closed at a random line, some in mid-line, of random size and set, each run ending with two whole frames"},
+      {"depth_cut_random", test_depth_cut_random, "four seeded runs of twelve frames, each whole or closed at a random line, some in mid-line, of random size and set, each run ending with two whole frames"},
       {"depth_cut_plane", test_depth_cut_plane, "const_plane at W 64 and P 300, one set, map off: a whole frame, frames closed after 20 and 2 lines at once, then two whole frames"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
