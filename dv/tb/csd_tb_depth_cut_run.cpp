@@ -24,6 +24,7 @@ constexpr int kWriteMargin = 4;
 constexpr int kLinesShown = 4;
 constexpr uint64_t kMapBase = 0x150000000ull;
 constexpr uint64_t kMapBaseStep = 0x80000ull;
+constexpr uint64_t kMapBaseHigh = 0x100000000ull;
 
 // One frame of a run and the set it is written with. A frame with lines 0 is
 // whole and followed by the least frame blanking. Otherwise it is closed
@@ -69,12 +70,15 @@ bool is_late(const EyeLineRec& line) {
          std::all_of(line.pix.begin(), line.pix.end(), [](uint32_t beat) { return beat == 0; });
 }
 
-// Every map buffer of a run is its own, so no frame can reach another's
+// Every map buffer of a run is its own, so no frame can reach another's.
+// Every other frame has its buffers 4 GB higher, so that the HI words change
+// too.
 void give_bases(std::vector<RunFrame>& frames, uint64_t first) {
   uint64_t base = first;
-  for (RunFrame& frame : frames) {
-    frame.map_base[0] = base;
-    frame.map_base[1] = base + kMapBaseStep;
+  for (size_t f = 0; f < frames.size(); ++f) {
+    const uint64_t high = f % 2 ? kMapBaseHigh : 0;
+    frames[f].map_base[0] = base + high;
+    frames[f].map_base[1] = base + high + kMapBaseStep;
     base += 2 * kMapBaseStep;
   }
 }
