@@ -53,6 +53,7 @@ module csd_gmatch_result
   logic          [       GK_W-1:0] fin_k2_s1;
   logic                            fin_found_s1;
   logic                            fin_frame_s1;
+  logic          [     PSET_W-1:0] fin_pset_s1;
   logic                            fin_lr_unique_s1;
   logic          [   GM_THR_W-1:0] fin_thr_s1;
   logic                            fin_far_found_s1;
@@ -101,6 +102,7 @@ module csd_gmatch_result
       fin_k2_s1 <= seq_result_k2;
       fin_found_s1 <= seq_result_rl_found;
       fin_frame_s1 <= seq_result_frame;
+      fin_pset_s1 <= seq_result_pset;
       fin_lr_unique_s1 <= seq_result_lr_unique;
       fin_thr_s1 <= seq_result_rl_thr;
       fin_far_found_s1 <= seq_result_rl_far_found;
@@ -205,11 +207,13 @@ module csd_gmatch_result
       evt_q <= '0;
       if (fin_valid_s1) begin
         evt_q.frame <= fin_frame_s1;
+        evt_q.pset <= fin_pset_s1;
         evt_q.g_search <= 1'b1;
         evt_q.g_keep <= fin_kept;
         evt_q.g_reject <= fin_reject;
       end else if (seq_result_search_only) begin
         evt_q.frame <= seq_result_frame;
+        evt_q.pset <= seq_result_pset;
         evt_q.g_search <= 1'b1;
       end else if (overrun_pend_q) begin
         evt_q.frame <= overrun_frame_q;

@@ -591,8 +591,8 @@ module csd_in
         sof_frame_s1 <= next_frame_q;
         sof_pset_s1  <= next_pset;
       end
-      evt_s1   <= '{frame: frame_q, overrun: overflow_q, line_err: err_lane[CAM_L], default: 1'b0};
-      evt_r_s1 <= '{frame: frame_q, line_err: err_lane[CAM_R], default: 1'b0};
+      evt_s1   <= '{frame: frame_q, overrun: overflow_q, line_err: err_lane[CAM_L], default: '0};
+      evt_r_s1 <= '{frame: frame_q, line_err: err_lane[CAM_R], default: '0};
     end
   end
 

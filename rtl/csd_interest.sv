@@ -297,6 +297,7 @@ module csd_interest
       evt_s2 <= '0;
       if (clean_valid_s1) begin
         evt_s2.frame <= clean_frame_s1;
+        evt_s2.pset <= clean_pset_s1;
         evt_s2.textured <= clean_class;
       end
     end

@@ -281,6 +281,7 @@ module csd_lmatch_rowbuf
     end else begin
       lmatch_csr_evt <= '0;
       lmatch_csr_evt.frame <= ctrl_frame;
+      lmatch_csr_evt.pset <= ctrl_pset;
       if (w0_valid_q && w0_res_q.searched) begin
         lmatch_csr_evt.l_search <= 1'b1;
         lmatch_csr_evt.l_keep   <= w0_res_q.lr.kept;
