@@ -526,7 +526,15 @@ The last three columns are measured by the ``seams`` phase of ``make test-depth_
 Frame parameter sets
 --------------------
 
-At each input start of frame, csd_csr copies the software registers into the parameter set of that frame's parity. Every unit uses the set of the frame it is working on, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values. Two sets are enough while at most two frames are in flight. After two frames closed early in a row, the frame two on overwrites the set of a frame whose last lines are still to leave. csd_path keeps that frame's width from its frame end (see `Errors and overruns`_), and the other units take the newer set, so ``interface.rst`` asks software to keep the registers unchanged between such frames.
+At each input start of frame, csd_csr copies the software registers into a parameter set, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values.
+
+Frames closed early can follow each other at any spacing, so the frame two on may start while the units still work on a frame, and one set per parity is not enough. csd_csr therefore keeps ``PSETS`` = 4 sets in slots, and csd_in chooses the slot of each frame at its start of frame. A new frame takes the first slot after the previous frame's that is held neither by the previous frame nor by one of the last two frames with 16 or more lines. At most three slots are held, so one of the three candidates is always free. Every transaction of the matching units carries the slot (``pset``) beside the frame parity, and a unit reads the set of the slot it works on. The parity keeps its other uses, frame boundaries and the prior and map buffers.
+
+Two kinds of frame need their set for different times. A frame of fewer than 16 lines has no complete block-row, so the matching units never work on it, and csd_in, csd_lbuf and csd_interest are done with it before the next frame's start of frame. Its slot may be reused once the frame after it has ended. A frame with a complete block-row is worked on for some line periods after its end (about 7 *P* in csd_gmatch and up to 21 *P* in csd_lmatch, see `Schedule and budgets`_). Its slot is held until two more such frames have ended, and these are at least 16 line periods long each, so the slot is free 32 *P* after the frame's end at the earliest. The bound checkers of csd_gmatch, csd_lmatch and csd_dense assert that no start of frame takes a slot that a row in flight still needs.
+
+The output units are not bounded this way. Many frames of one line each can follow a frame closed early, and all their lines wait for their release times, which lie up to 50 *P* after they entered. Each line therefore carries its own output settings (``csd_line_set_t``: width, height, ``OUT_DELAY``, ``DMAX``, ``OFFSET``, ``EYE_X``, ``EYE_DIST``, map enable and the page of the frame's map buffer). csd_in fills them from the frame's set when the line enters, they travel in csd_lbuf's metadata FIFO, and csd_synth and csd_depth_out read no parameter set. This costs 124 bits a line at full size before synthesis drops the fields that a build does not read (the eye fields in the depth build, the map fields in the eye build). csd_path takes a frame's width at its frame end for the same reason (see `Errors and overruns`_).
+
+Statistics are counted per slot. csd_csr clears a slot's accumulator when a new frame takes the slot, and at the start of frame *n* + 2 it latches the accumulator of frame *n*'s slot into the ``STAT`` registers. Frame *n*'s events that come later still go to its own slot but are not latched again, and they never count toward another frame.
 
 The measured registers live on the register side too. csd_csr copies csd_in's line period when csd_in flags a new measurement and the pipeline is not quiescing, and it computes ``OUT_DELAY_MAX`` and ``DELAY_OVER`` from that copy, so they survive ``rst_n`` alone and return to 0 with ``presetn``. ``FRAME_COUNT`` is kept there as well and restarts while the pipeline quiesces. ``CTRL`` map enable exists only where the top sets csd_csr's ``HAS_MAP`` parameter, which ``csd_depth_top`` does and ``csd_top`` does not.
 
@@ -866,7 +874,7 @@ The checker also keeps its own copies of the data queues, of the write bursts in
 Unit interfaces
 ---------------
 
-Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later. DRAM errors cannot be spread out like this, because read bursts of one beat can err in consecutive cycles, and so can write responses. csd_tstore therefore sends read errors on ``EVT_TSTORE`` and write response errors, of the prior and of the map, on a second source, ``EVT_TSTORE_W``.
+Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity and the parameter set slot of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later. DRAM errors cannot be spread out like this, because read bursts of one beat can err in consecutive cycles, and so can write responses. csd_tstore therefore sends read errors on ``EVT_TSTORE`` and write response errors, of the prior and of the map, on a second source, ``EVT_TSTORE_W``.
 
 .. list-table::
    :header-rows: 1
@@ -874,7 +882,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - interface
      - rule
    * - ``in_all_sof_valid``
-     - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``). csd_csr copies the registers in that cycle, and the new set is visible from the next cycle.
+     - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``) and its slot in ``in_all_sof_pset``. csd_csr copies the registers into that slot in that cycle, and the new set is visible from the next cycle.
    * - ``in_lbuf_pix``
      - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1, also for a line cut by an input error or a skid overflow. ``in_lbuf_line`` follows the last pair of the line, not earlier, and a frame starts and ends only between lines.
    * - ``in_all_eof``

@@ -78,7 +78,7 @@ The eye streams add ``tuser[1]``, which is set on every line of a frame from the
 Line period and output delay
 ----------------------------
 
-The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period of a whole frame must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two whole frames are in flight. The rule binds whole frames only. A frame closed early (see `Input errors`_) is followed at once by the next frame, and the frames after it are covered in `Frames closed early in a row`_. ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_). Far above the maximum csd_path can also find its ring of base paths full in either build, and then sends the lines of one interval as late lines (the last row of the table in that section).
+The line period *P* is the number of cycles between the starts of consecutive left lines. It must be at least ``max(W + 64, ceil(90 W / (7 LANES)))`` cycles, and the frame period of a whole frame must be at least ``H + OUT_DELAY / P + 4`` line periods, so that at most two whole frames are in flight. The rule binds whole frames only. A frame closed early (see `Input errors`_) is followed at once by the next frame, and any number of frames closed early may follow each other (see `Frames closed early in a row`_). ``OUT_DELAY`` must lie between ``46 P`` and ``OUT_DELAY_MAX = 50 P - W - 64`` cycles. csd_csr measures *P* (``LINE_PERIOD``) and raises ``STATUS.DELAY_OVER`` and the ``DELAY_OVER`` interrupt when ``OUT_DELAY`` exceeds the maximum for the measured period. The engine then keeps running, and camera lines that are overwritten before they are read count as overruns, with the eye pixels that `Output backpressure`_ gives for them. The depth build behaves differently above the maximum (see `Delay above the maximum in the depth build`_). Far above the maximum csd_path can also find its ring of base paths full in either build, and then sends the lines of one interval as late lines (the last row of the table in that section).
 
 *P* is measured between any two consecutive left line starts, across the vertical blanking and extra lines too, so ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``DELAY_OVER`` follow the blanking during each frame's line 0. For example, after 50 lines of blanking ``LINE_PERIOD`` reads 51 *P* during line 0. A set ``DELAY_OVER`` then falls, unless ``OUT_DELAY`` is above the maximum for 51 *P* too, and rises again with a new interrupt once line 1 has started. ``DELAY_OVER`` also follows writes of ``OUT_DELAY`` and ``FRAME_W``.
 
@@ -220,7 +220,7 @@ An address that is not word aligned is unmapped, and ``pprot`` is ignored, so ac
 
 Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and neither the line it completes nor the lines it drops count a line error. Every error is counted however closely errors follow each other. Both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. ``CNT_DRAM_ERR`` counts one for every prior read burst and every write burst, of the prior or of the map, that is answered with SLVERR or DECERR, so a read error and a write error in the same cycle count two. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. For example, with the cameras in step, a clearing write whose access phase comes up to 5 cycles after the ``tlast`` beat of a short line leaves that line error counted, and a later one clears it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
-FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build), ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n*, which is finished by then, are latched into the STAT registers. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
+FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build), ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n* are latched into the STAT registers. A whole frame *n* is finished by then. When frame *n* was closed early and frame *n* + 1 is short, the latched totals can miss the events of frame *n*'s last block-rows, which never count toward another frame. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
 
 ``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``OUT_DELAY_MAX`` follows a new ``LINE_PERIOD`` 3 cycles later and ``STATUS.DELAY_OVER`` 4 cycles later. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408. After ``presetn`` the first new period is checked against ``OUT_DELAY`` and ``FRAME_W`` as they stand then, so ``DELAY_OVER`` and its interrupt rise again when the reset ``OUT_DELAY`` is above the new maximum and software has not written a smaller one before the next camera line.
 
@@ -358,9 +358,7 @@ A skid overflow before both cameras have started a frame drops that frame whole.
 Frames closed early in a row
 ----------------------------
 
-A frame closed early is not followed by the vertical blanking of a whole frame, so a second frame closed early can start the frame after it while the lines of the first are still waiting for their release times. Three or more frames are then in flight. This is allowed, and every frame leaves as it would alone. Each line that entered leaves at its own release time with the pixels of the reference model, a frame of fewer than 16 lines leaves all its lines as late lines (black on the eyes, zero on the depth streams, ``tuser[1]`` set, one ``CNT_LATE_LINE`` each), and the first frame without an error after them is whole and equal to the model. For example, at *W* = 64, *H* = 32 and *P* = 300, a frame of which 30 lines are sent, followed at once by one of 4 lines and then by a whole frame, leaves its 30 lines equal to the model (lines 14 to 29 copy base 3), the 4 lines late, and the whole frame equal to the model.
-
-Two limits apply. A frame must start at least ``OUT_DELAY + 2 P`` cycles after the start of the frame three before it, because csd_path keeps the ends of at most four frames that have not left. And each unit takes the parameter set of a frame's parity (see `Registers`_), which the frame two on overwrites at its start. The frames in flight together must therefore have the same configuration, and software must not change the configuration registers between frames closed early in a row. Only csd_path keeps the width of each frame on its own, taken at the frame's end.
+A frame closed early is not followed by the vertical blanking of a whole frame, so further frames closed early can follow it at any spacing while the lines of the first are still waiting for their release times. Three or more frames are then in flight, and every frame leaves as it would alone, with its own parameter set. Each line that entered leaves at its own release time with the pixels of the reference model, a frame of fewer than 16 lines leaves all its lines as late lines (black on the eyes, zero on the depth streams, ``tuser[1]`` set, one ``CNT_LATE_LINE`` each), and the first frame without an error after them is whole and equal to the model. Software may change the configuration registers between any two frames. For example, at *W* = 64, *H* = 32 and *P* = 300, a frame of which 30 lines are sent, followed at once by one of 4 lines and then by a whole frame, leaves its 30 lines equal to the model (lines 14 to 29 copy base 3), the 4 lines late, and the whole frame equal to the model. A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut in its line 17 and a 32 x 16 frame, each started at once after the one before, leave every line at its own frame's width.
 
 Simultaneous requests
 ---------------------
