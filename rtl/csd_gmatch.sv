@@ -713,6 +713,7 @@ module csd_gmatch
       .seq_result_search_only  (evt_search_only),
       .seq_result_overrun      (peak_overrun),
       .seq_result_overrun_frame(interest_gmatch_peak.frame),
+      .seq_result_overrun_pset (interest_gmatch_peak.pset),
       .seq_result_release      (result_release),
       .seq_result_blocks       (result_blocks),
       .seq_result_brow         (result_brow),

@@ -25,6 +25,7 @@ module csd_gmatch_result
     input logic              seq_result_search_only,
     input logic              seq_result_overrun,
     input logic              seq_result_overrun_frame,
+    input logic [PSET_W-1:0] seq_result_overrun_pset,
 
     // Uniqueness, the left-to-right verdict, and for the right-to-left result s1 +
     // MARGIN_G and the lowest SAD at least two positions from k2
@@ -84,6 +85,7 @@ module csd_gmatch_result
   csd_evt_t                        evt_q;
   logic                            overrun_pend_q;
   logic                            overrun_frame_q;
+  logic          [     PSET_W-1:0] overrun_pset_q;
 
   // Consistency check
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,13 +198,14 @@ module csd_gmatch_result
   assign gmatch_lmatch_gres = gres_q;
 
   // Events
-  // A block's events leave together, so one frame bit serves them. An overrun waits
+  // A block's events leave together, so one frame and slot serve them. An overrun waits
   // for a cycle without block events.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_q <= '0;
       overrun_pend_q <= 1'b0;
       overrun_frame_q <= 1'b0;
+      overrun_pset_q <= '0;
     end else begin
       evt_q <= '0;
       if (fin_valid_s1) begin
@@ -217,12 +220,14 @@ module csd_gmatch_result
         evt_q.g_search <= 1'b1;
       end else if (overrun_pend_q) begin
         evt_q.frame <= overrun_frame_q;
+        evt_q.pset <= overrun_pset_q;
         evt_q.overrun <= 1'b1;
         overrun_pend_q <= 1'b0;
       end
       if (seq_result_overrun) begin
         overrun_pend_q  <= 1'b1;
         overrun_frame_q <= seq_result_overrun_frame;
+        overrun_pset_q  <= seq_result_overrun_pset;
       end
     end
   end

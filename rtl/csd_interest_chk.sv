@@ -114,7 +114,8 @@ module csd_interest_chk
       interest_csr_evt.textured |-> interest_gmatch_peak_valid)
   else $error("csd_interest: textured event without its block");
   assert property (@(posedge clk) disable iff (!rst_n)
-      interest_csr_evt.textured |-> interest_csr_evt.frame == interest_gmatch_peak.frame)
+      interest_csr_evt.textured |-> interest_csr_evt.frame == interest_gmatch_peak.frame
+          && interest_csr_evt.pset == interest_gmatch_peak.pset)
   else $error("csd_interest: textured event with the wrong frame");
 
   // Frames in flight

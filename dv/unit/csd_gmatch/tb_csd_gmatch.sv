@@ -900,6 +900,9 @@ module tb_csd_gmatch;
       if (evt.g_reject) got_reject[evt.frame]++;
       if (evt.overrun) got_overrun++;
       if (evt.g_keep && evt.g_reject) fail("keep and reject in one event");
+      if (evt.g_search && int'(evt.pset) != frm_pset[evt.frame])
+        fail($sformatf("search event of slot %0d, frame in slot %0d", evt.pset,
+                       frm_pset[evt.frame]));
       if (gres_valid) begin
         csd_gres_row_t want;
         csd_gres_t want_rl;

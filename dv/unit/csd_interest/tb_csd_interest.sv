@@ -288,6 +288,10 @@ module tb_csd_interest;
   // Monitor
   always @(negedge clk) begin
     if (rst_n) begin
+      if (evt.textured && evt.pset !== peak.pset) begin
+        $display("ERROR textured event of slot %0d with a peak of slot %0d", evt.pset, peak.pset);
+        errors++;
+      end
       if (evt.textured && !peak_valid) begin
         $display("ERROR textured event without a peak beat");
         errors++;
