@@ -101,7 +101,7 @@ csd_gmatch keeps each block-row it has taken in one of two banks. A bank is one 
 
 Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank.
 
-A bank also keeps the frame parity, the parameter slot and the first line (``seq``) of its block-row, and the row queue keeps parity and slot for every block-row it holds, lost ones included. The row parameters are read from the slot when the block-row starts, and the result row carries the slot. The prior request carries only parity and row, and ``csd_gmatch_chk`` asserts that the answer comes with the slot of the requesting bank. The first line of each frame is kept per parity only, from the latest line of that parity, and a block-row takes it with its first peak. That is safe because the peaks of a frame's last complete block-row come a few cycles after its line 16g + 15, and the next frame of the same parity starts at least two lines later, after a frame of at least one line in between. ``csd_gmatch_chk`` asserts that every first peak finds the lines of its own slot there. Block-rows arrive at least 16 line periods apart, also across frames closed early, and each takes at most 7 P, so a frame's last block-row leaves within about 7 P of its last line plus the wait for its prior, long before its slot can be given to a new frame. The checker counts the block-rows of each slot from their first peak to the last beat of their result row and asserts that no start of frame takes a slot that still has one.
+A bank also keeps the frame parity, the parameter slot and the first line (``seq``) of its block-row, and the row queue keeps parity and slot for every block-row it holds, lost ones included. The row parameters are read from the slot when the block-row starts, and the result row carries the slot. The prior request carries only parity and row, and ``csd_gmatch_chk`` asserts that the answer comes with the slot of the requesting bank. The first line of each frame is kept per parity only, from the latest line of that parity, and a block-row takes it with its first peak. That is safe because the peaks of a frame's last complete block-row come a few cycles after its line 16g + 15, and the next frame of the same parity starts at least two lines later, after a frame of at least one line in between. ``csd_gmatch_chk`` asserts that every first peak finds the lines of its own slot there. Block-rows arrive at least 16 line periods apart, also across frames closed early, so at most one waits while another is searched. The checker counts the block-rows of each slot from their first peak to the last beat of their result row, the time for which `Frame parameter sets`_ keeps the slot, and asserts that no start of frame takes a slot that still has one.
 
 Each bank takes its writes from registers of csd_gmatch, a cycle after the peak or the prior beat comes in, so that no input port drives a macro pin. A write straight from a port times its hold against an input delay that the constraints hang on one flop of the parent's clock tree. With the registers, both ends of every path into the macro hang on the unit's own clock tree, and the registers can be placed beside the macros. The registered path is no longer than the port path. Both are a flop's clock-to-output and the address multiplexer, measured against the macro's 50 ps hold time, 20 ps of uncertainty and the 40 ps margin, so the layout still adds hold buffers on every address and data bit of both banks (``known_issues.rst``). The delay does not meet a read, because a bank's last write lands in the first cycle in which its prior is marked done, and the block-row can start in that cycle at the earliest and reads the bank from the next one.
 
