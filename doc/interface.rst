@@ -369,7 +369,7 @@ Simultaneous requests
    * - case
      - outcome
    * - APB write at a start-of-frame copy
-     - a write whose access phase ends at most 2 cycles after the later camera's ``tuser[0]`` beat goes into that frame's set, and a later one into the next frame's
+     - a write whose access phase ends at most 2 cycles after the later camera's ``tuser[0]`` beat goes into that frame's set, and a later one into the next frame's. When the ``tuser[0]`` closes a frame early, the copy waits until csd_in has completed the cut line and closed the frame. The limit is then 6 cycles after the beat, plus one for every pixel still waiting in the later camera's skid and one for every black pixel that completes a line cut by the ``tuser[0]``. The skid holds at most 65 pixels with the black ones, so a write whose access phase ends 72 or more cycles after the beat always goes into the next frame's set. For example, with the cameras in step and nothing waiting, a ``tuser[0]`` after 50 pixels of a line at *W* = 96 takes writes up to 52 cycles after its beat
    * - error-counter event in the cycle of a write that clears it
      - the counter reads 1 afterwards (the event wins over the clear)
    * - interrupt event in the cycle of a write of one to its status bit

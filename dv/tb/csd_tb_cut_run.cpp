@@ -60,15 +60,23 @@ void apply_set(csd::Regs* regs, const EyeSet& set) {
   regs->dmax = set.dmax;
 }
 
+// Last cycle after a frame's tuser[0] in which a write may still go into that
+// frame's set: 2, or 71 when the tuser[0] closes the frame before early
+uint64_t copy_limit(const std::vector<RunFrame>& run, size_t f) {
+  return f == 0 || run[f - 1].step.lines == 0 ? 2 : 71;
+}
+
 // Writes the size and eye settings of frame f while frame f - 1 comes in.
 // The writes start a quarter of the way to the next start of frame, at most
-// 200 cycles in, and must end 3 cycles before it, so that every write lands
-// in the set of frame f on either side of the 2-cycle rule.
+// 200 cycles in and never before frame f - 1's set is copied, and must end 3
+// cycles before the next start of frame, so that every write lands in the set
+// of frame f.
 void write_sets(Env& env, const std::vector<RunFrame>& run) {
   for (size_t f = 1; f < run.size() && f < env.plans.size() && !env.stopped; ++f) {
     const uint64_t from = env.plans[f - 1].start;
     const uint64_t to = env.plans[f].start;
-    const uint64_t at = from + std::clamp<uint64_t>((to - from) / 4, 4, 200);
+    const uint64_t at = from + std::max(std::clamp<uint64_t>((to - from) / 4, 4, 200),
+                                        copy_limit(run, f - 1) + 1);
     while (env.cycle < at && !env.stopped) {
       env.tick();
     }

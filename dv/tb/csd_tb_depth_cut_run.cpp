@@ -182,12 +182,15 @@ bool play_run(Env& env, Depth& depth, const std::vector<RunFrame>& run, RunState
   env.cfg.width = base.width;
   env.cfg.height = base.height;
 
-  // Each write ends after the later tuser[0] of the frame before and ahead
-  // of the frame's own, so it goes into that frame's set only
+  // Each write ends after the copy of the frame before and ahead of the
+  // frame's own, so it goes into that frame's set only. The copy takes writes
+  // up to 2 cycles after the tuser[0], and up to 71 when that tuser[0] closes
+  // a frame early.
   for (size_t f = 1; f < run.size() && !env.stopped; ++f) {
     const FramePlan& before = env.plans[state.first_plan + f - 1];
     const FramePlan& own = env.plans[state.first_plan + f];
-    const uint64_t from = before.start + kWriteAfterSof;
+    const uint64_t limit = f >= 2 && is_closed(run[f - 2]) ? 71 : 2;
+    const uint64_t from = before.start + std::max<uint64_t>(kWriteAfterSof, limit + 1);
     while (env.cycle < from && !env.stopped) {
       depth.take_due();
       env.tick();
