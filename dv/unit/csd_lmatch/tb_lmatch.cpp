@@ -495,6 +495,7 @@ struct Tb {
   int parity = 0;
   int pset = 0;            // parameter set slot of the frame being run
   bool sof_done = false;   // this frame's start was sent during the frame before
+  bool gres0_done = false; // and so was its global block-row 0
   // Slots as csd_in hands them out: the first after the previous frame's that
   // neither the previous frame nor the last two frames with a complete block-row hold
   int slot_last = 0;
@@ -560,6 +561,7 @@ struct Tb {
     parity = 0;
     pset = 0;
     sof_done = false;
+    gres0_done = false;
     slot_last = 0;
     slot_work.clear();
   }
@@ -611,6 +613,9 @@ struct Tb {
     uint64_t next_line_cycle = cycle + 4;
     bool eof_sent = false;
     std::vector<int> gres_sent(G, 0);
+    if (gres0_done && G > 0) gres_sent[0] = 1;
+    gres0_done = false;
+    int next_gres_col = -1;
     int gres_row = -1, gres_col = 0;
     uint64_t gres_wait = 0, gres_next = 0;
     std::deque<TileReq> tiles;
@@ -725,8 +730,28 @@ struct Tb {
           top->sof_pset = pset;
           sof_done = true;
           after_step = -1;
+          // the next frame's block-row 0 follows while our last rows are matched
+          if (next->lines >= 16) next_gres_col = 0;
         } else {
           after_step = -1;
+        }
+      }
+
+      if (next_gres_col >= 0 && gres_row < 0 &&
+          std::all_of(gres_sent.begin(), gres_sent.end(), [](int v) { return v != 0; })) {
+        const int next_ng = next->w / 32;
+        top->gres_valid = 1;
+        top->gres_frame = after_parity;
+        top->gres_pset = pset;
+        top->gres_brow = 0;
+        top->gres_block = next_gres_col;
+        top->gres_last = next_gres_col == next_ng - 1;
+        top->gres_kept = next->gres[0][next_gres_col].kept;
+        top->gres_amb = next->gres[0][next_gres_col].amb;
+        top->gres_k = next->gres[0][next_gres_col].k;
+        if (++next_gres_col == next_ng) {
+          next_gres_col = -1;
+          gres0_done = true;
         }
       }
 
@@ -965,6 +990,9 @@ struct Tb {
       return true;
     }
     if (after_wanted && after_step >= 0) error("rows out before the frames after this one started");
+    if (next_gres_col >= 0) error("rows out before the next frame's block-row 0 was sent");
+    if (f.next_early && next && next->lines >= 16 && !gres0_done)
+      error("next frame's block-row 0 not sent during this frame");
     seq = (uint16_t)(seq0 + f.lines + extra_lines);
     parity = sof_done ? after_parity : after_parity ^ 1;
     if (ev_search != m.st.search || ev_keep != m.st.keep || ev_reject != m.st.reject) {
@@ -1142,8 +1170,8 @@ int main(int argc, char** argv) {
 
     // Frames closed early in a row. The next frame, with other parameters in its
     // own slot, starts while the last rows of a cut frame are still matched, after
-    // short frames with parameters of their own. With one short frame in between it
-    // has the parity of the cut frame.
+    // short frames with parameters of their own, and its global block-row 0 comes
+    // then too. With one short frame in between it has the parity of the cut frame.
     {
       Frame f = base_frame("inflight_cut30", 256, 48, 5);
       std::vector<int> bands = {7, 19, 12};
