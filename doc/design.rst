@@ -57,6 +57,8 @@ Isolated blocks are then cleaned up against the raw classes of the left and righ
 
 The cleaned classes are counted over the frame. The mask is on for a frame when the previous frame's count lies in [``MASK_MIN``, ``MASK_MAX``] of the new frame's set. The first frame after ``rst_n`` has no previous count, so its mask is off. A block is searched when it is textured or the mask is off.
 
+The previous frame is the one before in input order, whatever its length. A frame closed early counts the blocks of its complete block-rows, and one of fewer than 16 lines counts 0, so after it the mask depends on whether 0 lies in the new frame's range. csd_interest keeps one open count and one pending decision. A frame's count is final once its end has come and its last complete block-row has been walked, and only then is the next frame's mask decided, from the limits in the new frame's slot. The walk of a block-row ends about *W*/32 + 4 cycles after the last column of its line 16g + 15, so the count is final well within the next frame's first line. That frame has at least one line, so its end never finds the count of the frame before still open, and the next start of frame never finds a decision pending. ``csd_interest_chk`` asserts both, and that no new frame takes the slot of a block-row being walked.
+
 Global matching
 ---------------
 
@@ -98,6 +100,8 @@ csd_gmatch keeps each block-row it has taken in one of two banks. A bank is one 
      - 256 words of 18 bits each, one macro 256x32 each
 
 Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank.
+
+A bank also keeps the frame parity, the parameter slot and the first line (``seq``) of its block-row, and the row queue keeps parity and slot for every block-row it holds, lost ones included. The row parameters are read from the slot when the block-row starts, and the result row carries the slot. The prior request carries only parity and row, and ``csd_gmatch_chk`` asserts that the answer comes with the slot of the requesting bank. The first line of each frame is kept per parity only, from the latest line of that parity, and a block-row takes it with its first peak. That is safe because the peaks of a frame's last complete block-row come a few cycles after its line 16g + 15, and the next frame of the same parity starts at least two lines later, after a frame of at least one line in between. ``csd_gmatch_chk`` asserts that every first peak finds the lines of its own slot there. Block-rows arrive at least 16 line periods apart, also across frames closed early, and each takes at most 7 P, so a frame's last block-row leaves within about 7 P of its last line plus the wait for its prior, long before its slot can be given to a new frame. The checker counts the block-rows of each slot from their first peak to the last beat of their result row and asserts that no start of frame takes a slot that still has one.
 
 Each bank takes its writes from registers of csd_gmatch, a cycle after the peak or the prior beat comes in, so that no input port drives a macro pin. A write straight from a port times its hold against an input delay that the constraints hang on one flop of the parent's clock tree. With the registers, both ends of every path into the macro hang on the unit's own clock tree, and the registers can be placed beside the macros. The registered path is no longer than the port path. Both are a flop's clock-to-output and the address multiplexer, measured against the macro's 50 ps hold time, 20 ps of uncertainty and the 40 ps margin, so the layout still adds hold buffers on every address and data bit of both banks (``known_issues.rst``). The delay does not meet a read, because a bank's last write lands in the first cycle in which its prior is marked done, and the block-row can start in that cycle at the earliest and reads the bank from the next one.
 
@@ -271,15 +275,19 @@ Last frame's two median-filtered fields, sampled on the 4x4 grid, are the tempor
 Prior storage
 -------------
 
-csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
+csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. A frame writes at the base in its own parameter set and reads at the base that the newest frame of the other parity took from its set, so the prior is read where it was written, also when software moves a buffer between the two frames. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
 
 Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is late as `Prior`_ describes, and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. When DRAM answers so slowly that the queue is still full at the next row's fetch, the row's remaining bursts are never queued, so the row is read no further and counts one ``late_prior`` when a matcher asks for it. A read burst answered with an error counts one ``dram_err``, and its row counts one ``late_prior`` as well when a matcher asks for it. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set. The first frame after ``rst_n`` has no prior, so it issues no prior read and counts no ``late_prior``.
 
-At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows of a frame without a prior, the rows whose frame before has a failed prior write, and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
+At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows whose frame before has a failed prior write and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). A frame without a prior takes no slot at all (see below). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
 
-A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
+A row of a frame with a prior takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
 
-``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that frame and row, complete and without an error at the first lookup of the row.
+Frames closed early can follow each other at any spacing, so the matchers may still ask for the rows of one frame while the next two have started. Each slot therefore keeps the parameter set slot (pset) of the frame that fetched it beside the parity, and a request is answered from a slot only when both match the asking frame and that frame has a prior. Requests carry only the parity, so csd_tstore takes the pset of the asking frame from its own record for each parity. A frame with a prior asks from its start of frame, and any other frame asks only after its line 15 is in, because it has no block-row before. Until then the requests of that parity are taken as the last frame's that could ask. A frame without a prior takes no slot, so a frame closed early keeps its rows while short frames follow it. The next frame never has a prior, because the closed frame did not reach its last line, and neither does a frame after one of fewer than 16 lines. A frame with a prior starts at least 16 *P* after the end of the frame two before it, since the frame between them is whole.
+
+For example, take a frame of parity 0 closed after 16 lines, then a frame of one line and a frame of parity 0 again. The matchers ask for rows 0 to 3 of the first frame after both short frames have started. Neither short frame has a prior, so rows 0 to 3 are still in slots 0 to 3 and are served, and the requests of parity 0 are taken as the first frame's until the third frame's line 15 is in (``make test-csd_tstore``). This relies on the budgets of `Schedule and budgets`_, and they leave a small gap. A frame's last fine row starts up to 17.5 *P* after its last block-row is complete, while the frame two on can reach its line 15 about 16 *P* after that. A request of the old frame that comes after that line 15 is taken as the new frame's and gets no prior, without a count.
+
+``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that pset and row, complete and without an error at the first lookup of the row.
 
 The eight row slots share two one-port RAMs through ``csd_ram_sp``, so that they map to the platform's macros at the full and the layout size. A slot holds up to ``W_MAX / 32`` words of 128 bits (one AXI beat, eight columns). Word *k* of slot *s* is kept in bank ``k[0] ^ b(s)`` at address ``{s, k >> 1}``, where ``b(s)`` is a bit that the slot takes when the first beat of its row arrives. A bank therefore holds half of every slot.
 
@@ -480,6 +488,8 @@ Depth output
 
 csd_depth_out hands each line to its disparity walker as soon as the line's path is available, and at the latest ``W / 2 + 64`` cycles before the release time, the lead in ``interface.rst``. The walker takes two path commands per cycle, so a line of 2W - 2 commands needs W - 1 steps and a final step, and with the path reads at the line start the walker is busy for W + 5 cycles, which is less than the minimum line period of W + 64. It packs eight disparities to a word into a word FIFO of ``WORDQ_WORDS`` = W_MAX / 8 + 6 words, which the disparity stream reads one pixel per cycle from the release time. The walker stops when the FIFO has fewer than ``WALK_SLACK`` = 4 free words, so that the words still in its pipeline fit.
 
+csd_depth_out reads no parameter set. Its line control and window check take each line's width, offset, map enable and ``OUT_DELAY`` from the settings that csd_in put into the line's metadata, so frames of different sizes can be in flight together in any number. The walker sends the line's settings with every map word, pads included, and csd_tstore's map writer takes the map enable, map page and frame size from there.
+
 The lead is set by a path that opens with W - 1 MR commands. The walker then emits nothing for W/2 - 1 steps, and pixel 7 comes out of step W/2 + 3. When the path arrives at the deadline, the first word is written about W/2 + 13 cycles after it, or 51 cycles before the release time.
 
 The FIFO depth is set by the seam between two lines at the minimum line period. When line *n* ends with W - 1 MR commands and line *n* + 1 starts with W - 1 MR commands, the walker crosses up to W - 1 steps without emitting a pixel, so it must have emitted the last ML pixels of line *n* about W + 13 cycles before the release of line *n* + 1. At P = W + 64 that is about 50 cycles after the release of line *n*, when fewer than 64 of its pixels have been sent, so the FIFO must hold nearly a whole line. A FIFO of half a line stalls the walker in the ML part of line *n*, and line *n* + 1 leaves late.
@@ -516,7 +526,15 @@ The last three columns are measured by the ``seams`` phase of ``make test-depth_
 Frame parameter sets
 --------------------
 
-At each input start of frame, csd_csr copies the software registers into the parameter set of that frame's parity. Every unit uses the set of the frame it is working on, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values. Two sets are enough while at most two frames are in flight. After two frames closed early in a row, the frame two on overwrites the set of a frame whose last lines are still to leave. csd_path keeps that frame's width from its frame end (see `Errors and overruns`_), and the other units take the newer set, so ``interface.rst`` asks software to keep the registers unchanged between such frames.
+At each input start of frame, csd_csr copies the software registers into a parameter set, so a register written mid-frame takes effect at the next frame, exactly. The sets are reset by ``rst_n`` to the register reset values. While the register side is in reset, a start-of-frame copy repeats the previous frame's set instead of taking half-reset values.
+
+Frames closed early can follow each other at any spacing, so the frame two on may start while the units still work on a frame, and one set per parity is not enough. csd_csr therefore keeps ``PSETS`` = 4 sets in slots, and csd_in chooses the slot of each frame at its start of frame. A new frame takes the first slot after the previous frame's that is held neither by the previous frame nor by one of the last two frames with 16 or more lines. At most three slots are held, so one of the three candidates is always free. Every transaction of the matching units carries the slot (``pset``) beside the frame parity, and a unit reads the set of the slot it works on. The parity keeps its other uses, frame boundaries and the prior and map buffers.
+
+Two kinds of frame need their set for different times. A frame of fewer than 16 lines has no complete block-row, so the matching units never work on it, and csd_in, csd_lbuf and csd_interest are done with it before the next frame's start of frame. Its slot may be reused once the frame after it has ended. A frame with a complete block-row is worked on for some line periods after its end (about 7 *P* in csd_gmatch and up to 21 *P* in csd_lmatch, see `Schedule and budgets`_). Its slot is held until two more such frames have ended, and these are at least 16 line periods long each, so the slot is free 32 *P* after the frame's end at the earliest. The bound checkers of csd_gmatch, csd_lmatch and csd_dense assert that no start of frame takes a slot that a row in flight still needs.
+
+The output units are not bounded this way. Many frames of one line each can follow a frame closed early, and all their lines wait for their release times, which lie up to 50 *P* after they entered. Each line therefore carries its own output settings (``csd_line_set_t``: width, height, ``OUT_DELAY``, ``DMAX``, ``OFFSET``, ``EYE_X``, ``EYE_DIST``, map enable and the page of the frame's map buffer). csd_in fills them from the frame's set when the line enters, they travel in csd_lbuf's metadata FIFO, and csd_synth and csd_depth_out read no parameter set. This costs 124 bits a line at full size before synthesis drops the fields that a build does not read (the eye fields in the depth build, the map fields in the eye build). csd_path takes a frame's width at its frame end for the same reason (see `Errors and overruns`_).
+
+Statistics are counted per slot. csd_csr clears a slot's accumulator when a new frame takes the slot, and at the start of frame *n* + 2 it latches the accumulator of frame *n*'s slot into the ``STAT`` registers. Frame *n*'s events that come later still go to its own slot but are not latched again, and they never count toward another frame.
 
 The measured registers live on the register side too. csd_csr copies csd_in's line period when csd_in flags a new measurement and the pipeline is not quiescing, and it computes ``OUT_DELAY_MAX`` and ``DELAY_OVER`` from that copy, so they survive ``rst_n`` alone and return to 0 with ``presetn``. ``FRAME_COUNT`` is kept there as well and restarts while the pipeline quiesces. ``CTRL`` map enable exists only where the top sets csd_csr's ``HAS_MAP`` parameter, which ``csd_depth_top`` does and ``csd_top`` does not.
 
@@ -728,7 +746,7 @@ A stream is outside its window when at least that many lines before the checked 
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the frame's width, so a response counts a line only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
+A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below), whose deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
 
@@ -745,19 +763,21 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count and width of the frame being built from the oldest of them, or from the parameter set until it has come. The width is taken from the parameter set when the frame ends, because after two frames closed early in a row the frame two on can overwrite the set of the frame's parity while the frame is still being built. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in and takes the line count and width of the frame being built from the oldest of them, or from the parameter set of its slot until the end has come. The width is kept with the frame end, because the slot can be given to a later frame while the frame is still being built. A frame of 16 lines or more takes a queue entry of its own. Frames of fewer lines have no base, and a run of them between two longer frames shares one entry, which keeps the parity flip over the run, the number of its frames with lines, and the parity and line count of the last of them. For example, a frame of 30 lines, ten frames of one line and a whole frame take three entries. Every frame waits for the renderer's hold to reach it before the builder moves on, and a run waits for the hold to reach its last frame with lines. A run of one frame is also finished when the hold rests at or past the end of the frame before. The lines of a frame with *G'* = 0 are never available, so they leave as late lines, black and with ``tuser[1]``.
 
-The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. One entry per parity would not do. After a frame of 30 lines and one of 4, both closed early, the third frame has the first one's parity, and its row 0 can start while the first one's last intervals still wait for their buffer slots. Frames that can have bases in flight together have at least 16 lines each, and with ``OUT_DELAY`` within its limits a frame is finished before the row 0 of the frame four on starts, so four entries are enough. The bound checker asserts that no row 0 starts while four entries are kept.
+The queue has eight entries. A frame with a complete block-row is finished once the renderer is in its last interval, which within the ``OUT_DELAY`` limit is less than 44 *P* after its end, and such frames end at least 16 line periods apart. At most three of them wait at once, and the runs between and after them take four entries more. Far above the ``OUT_DELAY`` limit more frames with a complete block-row can wait, and the bound checker asserts that no frame end comes while the queue is full.
+
+The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity and slot, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity and the frame is not a run, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Matching by parity is enough, because frames without a complete block-row never take the oldest entry, and the bases of a frame with one come before those of every later frame. A frame's row 0 starts at least 16 line periods after its line 0, and the frame is finished by the release of its last lines, so with ``OUT_DELAY`` within its limit at most three frames keep their bases at once, whatever the short frames between them. The bound checker asserts that no row 0 starts while four entries are kept.
 
 While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
 
 Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
 
-Since the marks carry only the parity, csd_path numbers the frames that have lines, modulo 4, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. The release of an interval buffer slot, the end of a frame and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to one frame ahead, after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Both are taken relative to the frame being built, where numbers modulo 4 are enough. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still publishes its empty mark.
+Since the marks carry only the parity, csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0, because the build's mark could have the parity of the hold's frame. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
 
 The bound checker asserts these frame-end rules in every simulation:
 
-- Frames are finished in input order, and the builder runs from one frame behind to two frames ahead of the hold.
+- Frames are finished in input order, the builder runs at most two frames ahead of the hold, and the hold runs more than one frame ahead of the builder only inside a run. No frame end comes while the queue is full.
 - Interval 0 copies base 0, an interval at or below the last base copies the last base (also in a frame cut after its first block-row, such as one of 20 lines with *J'* = 4), and every other interval *i* lies between bases *i* - 1 and *i*.
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
@@ -804,6 +824,8 @@ A skid overflow flushes both skids and drops both cameras until each sends ``tus
 
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 
+The opposite case needs a guard in csd_depth_out itself. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the guard the third frame's line 0 is taken as available and its path read from the cut frame's buffer. csd_depth_out therefore numbers the frames in its queue (five bits, enough for the 16 lines it holds) and finds the frame of the line its hold names by that line's ``seq``. A line 0 with the parity of the line queued before it follows a frame without lines, and its frame number goes up by two. A hold that rests just past a cut frame's last line then counts as being in the next frame. A line two or more frames past the hold takes no path mark as available and waits for its deadline or for the hold to move. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available either, whatever the marks say. The queue learns this when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. Both flags are registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29.
+
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 
 AXI reset
@@ -815,11 +837,11 @@ csd_tstore_axi sends the write bursts of both sources in one order on AW and W. 
 
 Both writers, the prior writer and the map writer, push a burst's words into their source's data queue and the burst's job together with its last word. The W channel takes each job's beats from the head of that queue, so a job must follow exactly its own words. If it does not, every later burst of the source is written with the words of another burst, and the error persists until the next reset. A writer therefore decides at the first word of a burst whether the whole burst fits, and then takes or drops all of it. A burst dropped there cannot take back the bursts of its line already queued or written, so the map writer drops only from that burst to the end of the line. This holds for a line of any length, from the 4 words of *W* = 32, of which the 32-word queue holds several, to the 240 words of *W* = 1920. During the quiesce the writers take nothing and drop the burst they were in, because its first words went with the queues. The map writer finds a burst from the word index alone, as its bursts sit at multiples of 16 words in the line, so after the release it starts again at the first burst that begins. For example, a line of 32 words whose words 3 to 5 fall in the quiesce loses words 0 to 15 and writes words 16 to 31.
 
-The prior writer keeps a failed flag and an open flag per buffer. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
+The prior writer keeps a failed flag, an open flag and the rows written per buffer, for the newest frame of the buffer's parity. Behind frames closed early, the frame two before may still be writing its last rows when that frame starts, so every write job carries the pset of its frame, and an answer or an overrun of another pset than the owner's changes nothing. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
 
 The prior writer counts the words of a row and forms the row address at column 0. After a quiesce it drops every beat until the next column 0. Without that, a row whose column 0 fell in the quiesce would be written at the previous row's address, and for row 0 that is the other buffer, which the current frame is reading.
 
-The map writer keeps one failed flag per buffer. The quiesce sets both in each of its cycles, not once, so a line 0 word can clear its buffer's flag only while the AXI side is out of reset. The map writer ignores a response taken at the cut, although the flags are set only in the cycle after it, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean.
+The map writer decides at the push whether a frame's map is whole, because the answers of one frame can come after the next frames of either parity have started. A frame starts with the word of line 0, index 0, taken while the AXI side is out of reset. Its map stays whole while its lines go out whole and in order, and none of its bursts finds no room or meets the quiesce. The job that ends line *H* - 1 of a map that is still whole is marked done, and the first job of every frame is marked first. The answers return in job order, so one failed flag is enough. A first answer sets it to its own error, every later answer adds its error, and a done answer without an error raises MAP_DONE when the flag is clear. The quiesce sets the flag and ends the whole map of the frame being written, and the writer ignores a response taken at the cut, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean. For example, a frame closed after 5 lines, a frame of 2 lines and a whole frame raise MAP_DONE once, for the whole frame and after its last answer, even when the answers of the first frame come after the whole frame's line 0 and one of them is an error (``make test-csd_tstore``).
 
 Under ``rst_n`` alone csd_tstore_axi stays out of reset, while both writers are reset behind it. When ``pipe_quiesce`` rises, every job, word, burst and response in csd_tstore_axi belongs to the old pipeline. The AXI side drops the queued jobs, one a cycle. A legal ``rst_n`` of 8 cycles gives a quiesce of at least 11 cycles, which is more than the 8 jobs a queue can hold, so no old job is left at the release. The data queues hold up to 32 words each, and up to 8 committed bursts may still be waiting for their W beats, for example while the DRAM holds ``WREADY`` low. A burst shown on either channel must be finished on both, since the slave may already hold part of it. So the AXI side counts, for each queue, the entries that were there during the quiesce and works them off after the release too:
 
@@ -852,7 +874,7 @@ The checker also keeps its own copies of the data queues, of the write bursts in
 Unit interfaces
 ---------------
 
-Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later. DRAM errors cannot be spread out like this, because read bursts of one beat can err in consecutive cycles, and so can write responses. csd_tstore therefore sends read errors on ``EVT_TSTORE`` and write response errors, of the prior and of the map, on a second source, ``EVT_TSTORE_W``.
+Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one beat per cycle, with no backpressure except where noted. Rows go in order, beats in column order, and ``last`` marks the final beat of a row. Event outputs (``csd_evt_t``) are one-cycle pulses, one count each, tagged with the parity and the parameter set slot of the frame they belong to. csd_in has two event sources, ``EVT_IN`` for overruns, frames closed by missing lines and left camera line errors, and ``EVT_IN_R`` for right camera line errors. Each camera errs at most once a cycle, and a frame closed by missing lines never shares a cycle with a left camera error, so every line error leaves as its own pulse in the cycle after it is found, with no queue that a burst could overflow. csd_tstore has one source for two kinds of overrun, the prior writer's and the map writer's. Each comes only at the first word of a burst, so two of a kind are at least four cycles apart, and a map overrun that meets a prior overrun is sent one cycle later. DRAM errors cannot be spread out like this, because read bursts of one beat can err in consecutive cycles, and so can write responses. csd_tstore therefore sends read errors on ``EVT_TSTORE`` and write response errors, of the prior and of the map, on a second source, ``EVT_TSTORE_W``.
 
 .. list-table::
    :header-rows: 1
@@ -860,7 +882,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - interface
      - rule
    * - ``in_all_sof_valid``
-     - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``). csd_csr copies the registers in that cycle, and the new set is visible from the next cycle.
+     - pulses in the cycle before the first pixel pair of a frame, with the new frame's parity in ``in_all_sof_frame`` (0 for the first frame after ``rst_n``) and its slot in ``in_all_sof_pset``. csd_csr copies the registers into that slot in that cycle, and the new set is visible from the next cycle.
    * - ``in_lbuf_pix``
      - pixel pairs of each line, *x* from 0 to W - 1, ``eol`` at W - 1, also for a line cut by an input error or a skid overflow. ``in_lbuf_line`` follows the last pair of the line, not earlier, and a frame starts and ends only between lines.
    * - ``in_all_eof``
@@ -1093,7 +1115,7 @@ Every output of ``csd_synth_eye`` leaves from a register. Its inputs are registe
    * - ``eye_tready``
      - on neither side, a chip port
 
-Registering the eye's ports adds cycles in a few places. The eye sees the time one cycle late, so it releases a line when its own copy of ``in_all_now`` reaches the release time less 3. The path mark and the deadline compare are both one cycle later, so a path that comes in the cycle of the deadline is still in time and only the start of the walk moves by a cycle. The walk, the word requests and the returned words each take one more cycle as well, all within the renderer's lead, and every eye line still leaves exactly at its release time in ``top-min_delay``. The line control reads the parameter set of a line one state after it takes the line's metadata, and it waits two cycles after each take, because ``csd_synth`` moves its queue pointer on the registered ``eye_queue_take`` and the new head reaches the eye's register a cycle after that. The line control then takes at most one line in 9 cycles, while lines come at least *W* + 64 cycles apart. A drop can start in the cycle in which the eye takes a line, before ``csd_synth`` has seen the take. That line then comes with ``abort_q`` and is counted as given up. The eye steps its request queue at once on the grant of csd_lbuf, which comes from the port's request register in csd_lbuf. ``eye_tready`` reaches the output stage, as a sink's ``tready`` reaches every stream of the tops (see above).
+Registering the eye's ports adds cycles in a few places. The eye sees the time one cycle late, so it releases a line when its own copy of ``in_all_now`` reaches the release time less 3. The path mark and the deadline compare are both one cycle later, so a path that comes in the cycle of the deadline is still in time and only the start of the walk moves by a cycle. The walk, the word requests and the returned words each take one more cycle as well, all within the renderer's lead, and every eye line still leaves exactly at its release time in ``top-min_delay``. The line control reads the output settings that a line carries one state after it takes the line's metadata, and it waits two cycles after each take, because ``csd_synth`` moves its queue pointer on the registered ``eye_queue_take`` and the new head reaches the eye's register a cycle after that. The line control then takes at most one line in 9 cycles, while lines come at least *W* + 64 cycles apart. A drop can start in the cycle in which the eye takes a line, before ``csd_synth`` has seen the take. That line then comes with ``abort_q`` and is counted as given up. The eye steps its request queue at once on the grant of csd_lbuf, which comes from the port's request register in csd_lbuf. ``eye_tready`` reaches the output stage, as a sink's ``tready`` reaches every stream of the tops (see above).
 
 ``csd_dense`` is hardened whole, as a unit of 31,524 cells in the flow's synthesis (``make pnr-synth-csd_dense``) with 32 RAM macros: two 256x32 macros for each of the two staging RAMs, three for each of the eight ring rows, and one 2048x39 macro for each row and hit RAM of the two buffers of ``csd_dense_fuse``. The macros take 23,379 of its 28,202 um2 of cells after global routing in ``make harden-csd_dense``, so its size is set by the macros and the channels to their pins rather than by its logic.
 

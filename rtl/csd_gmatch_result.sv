@@ -14,16 +14,17 @@ module csd_gmatch_result
     input logic rst_n,
 
     // Finished searches
-    input logic            seq_result_rl_valid,
-    input logic            seq_result_rl_found,
-    input logic [GK_W-1:0] seq_result_k1,
-    input logic [GK_W-1:0] seq_result_k2,
-    input logic [GB_W-1:0] seq_result_block,
-    input logic [GB_W-1:0] seq_result_rblock,
-    input logic            seq_result_frame,
-    input logic            seq_result_search_only,
-    input logic            seq_result_overrun,
-    input logic            seq_result_overrun_frame,
+    input logic              seq_result_rl_valid,
+    input logic              seq_result_rl_found,
+    input logic [  GK_W-1:0] seq_result_k1,
+    input logic [  GK_W-1:0] seq_result_k2,
+    input logic [  GB_W-1:0] seq_result_block,
+    input logic [  GB_W-1:0] seq_result_rblock,
+    input logic              seq_result_frame,
+    input logic [PSET_W-1:0] seq_result_pset,
+    input logic              seq_result_search_only,
+    input logic              seq_result_overrun,
+    input logic              seq_result_overrun_frame,
 
     // Uniqueness, the left-to-right verdict, and for the right-to-left result s1 +
     // MARGIN_G and the lowest SAD at least two positions from k2
@@ -52,6 +53,7 @@ module csd_gmatch_result
   logic          [       GK_W-1:0] fin_k2_s1;
   logic                            fin_found_s1;
   logic                            fin_frame_s1;
+  logic          [     PSET_W-1:0] fin_pset_s1;
   logic                            fin_lr_unique_s1;
   logic          [   GM_THR_W-1:0] fin_thr_s1;
   logic                            fin_far_found_s1;
@@ -73,6 +75,7 @@ module csd_gmatch_result
   logic          [       GB_W-1:0] out_block_q;
   logic          [       GB_W-1:0] out_blocks_q;
   logic                            out_frame_q;
+  logic          [     PSET_W-1:0] out_pset_q;
   logic          [     BROW_W-1:0] out_brow_q;
   logic                            out_last;
   logic                            gres_valid_q;
@@ -99,6 +102,7 @@ module csd_gmatch_result
       fin_k2_s1 <= seq_result_k2;
       fin_found_s1 <= seq_result_rl_found;
       fin_frame_s1 <= seq_result_frame;
+      fin_pset_s1 <= seq_result_pset;
       fin_lr_unique_s1 <= seq_result_lr_unique;
       fin_thr_s1 <= seq_result_rl_thr;
       fin_far_found_s1 <= seq_result_rl_far_found;
@@ -173,10 +177,12 @@ module csd_gmatch_result
     if (seq_result_release) begin
       out_blocks_q <= seq_result_blocks;
       out_frame_q  <= seq_result_frame;
+      out_pset_q   <= seq_result_pset;
       out_brow_q   <= seq_result_brow;
     end
     if (out_busy_q) begin
       gres_q.frame <= out_frame_q;
+      gres_q.pset <= out_pset_q;
       gres_q.brow <= out_brow_q;
       gres_q.block <= out_block_q;
       gres_q.last <= out_last;
@@ -201,11 +207,13 @@ module csd_gmatch_result
       evt_q <= '0;
       if (fin_valid_s1) begin
         evt_q.frame <= fin_frame_s1;
+        evt_q.pset <= fin_pset_s1;
         evt_q.g_search <= 1'b1;
         evt_q.g_keep <= fin_kept;
         evt_q.g_reject <= fin_reject;
       end else if (seq_result_search_only) begin
         evt_q.frame <= seq_result_frame;
+        evt_q.pset <= seq_result_pset;
         evt_q.g_search <= 1'b1;
       end else if (overrun_pend_q) begin
         evt_q.frame <= overrun_frame_q;

@@ -137,17 +137,42 @@ bool Env::compare_frames() {
   // from line 0 up, so a path record stays with the frame of the record before
   // it while its parity is the same and its line does not go back, and a new
   // frame is the next one of its parity with a complete block-row.
+  //
+  // The last sparse, dense and fused rows of a frame closed early can also
+  // come after that start, when the frame between has only a few lines. Each
+  // of these stages sends a parity's rows in frame order and row by row, so
+  // a record stays with the last frame of its parity while its row and column
+  // go on from that frame's last record, and otherwise goes to the next frame
+  // of that parity with a complete block-row.
   std::vector<std::vector<Tx>> seen[ST_COUNT];
   for (int stage = 0; stage < ST_COUNT; ++stage) {
     seen[stage].resize(frames.size());
     InFrame* path_frame = nullptr;
     int path_line = 0;
+    InFrame* last_frame[2] = {nullptr, nullptr};
+    std::pair<int, int> last_key[2];
     for (const Tx& tx : stage_tx[stage]) {
       InFrame* frame = frame_for(tx.parity, tx.cycle);
       if (!frame) {
         ++unmapped_tx;
         continue;
       }
+      InFrame*& before = last_frame[tx.parity & 1];
+      const std::pair<int, int> key = {tx.row, tx.col};
+      if (stage != ST_PATH && before && before < frame && before->epoch == frame->epoch) {
+        if (key > last_key[tx.parity & 1]) {
+          frame = before;
+        } else {
+          for (InFrame* next = before + 1; next < frame; ++next) {
+            if (next->parity == tx.parity && next->repaired.lines >= 16) {
+              frame = next;
+              break;
+            }
+          }
+        }
+      }
+      before = frame;
+      last_key[tx.parity & 1] = key;
       if (stage == ST_PATH && path_frame && path_frame->epoch == frame->epoch) {
         if (path_frame->parity == tx.parity && tx.row >= path_line) {
           frame = path_frame;
@@ -167,11 +192,7 @@ bool Env::compare_frames() {
       seen[stage][frame - frames.data()].push_back(tx);
     }
   }
-  if (unmapped_tx) {
-    fail("%d stage transactions arrived outside every input frame", unmapped_tx);
-  }
 
-  bool all_ok = true;
   csd::Build build;
   build.w_max = kBuildW;
   build.h_max = kBuildH;
@@ -180,8 +201,7 @@ bool Env::compare_frames() {
   csd::Model model(build);
   int model_epoch = -1;
   expected.clear();
-  for (size_t f = 0; f < frames.size(); ++f) {
-    InFrame& frame = frames[f];
+  for (const InFrame& frame : frames) {
     if (frame.epoch != model_epoch) {
       model.reset();
       model_epoch = frame.epoch;
@@ -192,7 +212,65 @@ bool Env::compare_frames() {
       fail("model refused frame %d.%d: %s", frame.epoch, frame.ordinal, error.what());
       return false;
     }
-    const csd::FrameResult& res = expected.back();
+  }
+
+  // Stage records in input order
+  //
+  // Each stage takes the frames of a parity in input order, a frame's rows
+  // from the top, so a record whose row and column move on stays with the
+  // frame of the last record of its parity. Any other record opens the next
+  // frame of its parity that has started and has records in the model, or
+  // the next one that has started when none has.
+  if (records_in_order) {
+    unmapped_tx = 0;
+    for (int stage = 0; stage < ST_COUNT; ++stage) {
+      seen[stage].assign(frames.size(), {});
+      int current[2] = {-1, -1};
+      int row[2] = {0, 0}, col[2] = {0, 0};
+      for (const Tx& tx : stage_tx[stage]) {
+        const int parity = tx.parity;
+        const InFrame* newest = frame_for(parity, tx.cycle);
+        if (!newest) {
+          ++unmapped_tx;
+          continue;
+        }
+        const int limit = static_cast<int>(newest - frames.data());
+        const bool moves_on = tx.row > row[parity] || (tx.row == row[parity] && tx.col > col[parity]);
+        if (current[parity] < 0 || !moves_on ||
+            frames[current[parity]].epoch != newest->epoch) {
+          int next = -1, started = -1;
+          for (int f = current[parity] + 1; f <= limit; ++f) {
+            if (frames[f].parity != parity || frames[f].epoch != newest->epoch) {
+              continue;
+            }
+            if (started < 0) {
+              started = f;
+            }
+            if (!model_tx(expected[f], stage).empty()) {
+              next = f;
+              break;
+            }
+          }
+          if (next < 0 && started < 0) {
+            ++unmapped_tx;
+            continue;
+          }
+          current[parity] = next >= 0 ? next : started;
+        }
+        row[parity] = tx.row;
+        col[parity] = tx.col;
+        seen[stage][current[parity]].push_back(tx);
+      }
+    }
+  }
+  if (unmapped_tx) {
+    fail("%d stage transactions arrived outside every input frame", unmapped_tx);
+  }
+
+  bool all_ok = true;
+  for (size_t f = 0; f < frames.size(); ++f) {
+    InFrame& frame = frames[f];
+    const csd::FrameResult& res = expected[f];
     if (!frame.compare) {
       std::printf("  frame %d.%d: not compared (input faults or reset)\n", frame.epoch,
                   frame.ordinal);
