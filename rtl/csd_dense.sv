@@ -237,6 +237,7 @@ module csd_dense
   always_comb begin
     dense_csr_evt = '0;
     dense_csr_evt.frame = sparse.frame;
+    dense_csr_evt.pset = sparse.pset;
     dense_csr_evt.overrun = overrun_d;
   end
 
