@@ -21,6 +21,7 @@ module csd_dense_chk
     input logic                         free_frame,
     input logic            [PSET_W-1:0] work_pset,
     input logic            [FROW_W-1:0] free_next_row,
+    input logic                         frame_start,
 
     // Outputs
     input logic            dense_path_fused_valid,
@@ -75,12 +76,42 @@ module csd_dense_chk
     lmatch_dense_sparse_valid |-> lmatch_dense_sparse.col == sparse_col_q)
   else $error("csd_dense: sparse beats out of column order");
 
+  // Widths of the frame in work and of the one before, taken when each started,
+  // because a dropped frame's slot can get a new set while its last rows leave
+  logic [PSET_W:0] tag_now_q;
+  logic [PSET_W:0] tag_before_q;
+  logic [  XW-1:0] width_now_q;
+  logic [  XW-1:0] width_before_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_now_q <= '0;
+      tag_before_q <= '0;
+      width_now_q <= '0;
+      width_before_q <= '0;
+    end else if (frame_start) begin
+      tag_now_q <= {lmatch_dense_sparse.pset, lmatch_dense_sparse.frame};
+      tag_before_q <= tag_now_q;
+      width_now_q <= csr_all_params[lmatch_dense_sparse.pset].width;
+      width_before_q <= width_now_q;
+    end
+  end
+
+  function automatic logic [XW-1:0] width_of(input logic [PSET_W-1:0] pset, input logic frame);
+    return ({pset, frame} == tag_now_q) ? width_now_q : width_before_q;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dense_path_fused_valid |-> {dense_path_fused.pset, dense_path_fused.frame} == tag_now_q
+                               || {dense_path_fused.pset, dense_path_fused.frame} == tag_before_q)
+  else $error("csd_dense: fused beat of a frame that is neither in work nor the one before");
+
   // Fused rows: x in order, last at W - 1, r monotone inside [0, W - 1]
   logic [XW-1:0] fused_x_q;
   logic [XW-1:0] fused_r_q;
   logic [XW-1:0] fused_width;
 
-  assign fused_width = csr_all_params[dense_path_fused.pset].width;
+  assign fused_width = width_of(dense_path_fused.pset, dense_path_fused.frame);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +137,7 @@ module csd_dense_chk
   logic [FB_W-1:0] prior_col_q;
   logic [  XW-1:0] prior_width;
 
-  assign prior_width = csr_all_params[dense_tstore_prior.pset].width;
+  assign prior_width = width_of(dense_tstore_prior.pset, dense_tstore_prior.frame);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,6 +226,7 @@ bind csd_dense csd_dense_chk #(
     .free_frame(cur_frame_q),
     .work_pset(cur_pset_q),
     .free_next_row(fill_next_q),
+    .frame_start(frame_start_d),
     .dense_path_fused_valid(dense_path_fused_valid),
     .dense_path_fused(dense_path_fused),
     .dense_tstore_prior_valid(dense_tstore_prior_valid),

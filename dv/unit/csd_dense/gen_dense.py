@@ -143,7 +143,9 @@ def main():
 
     # (width, height, offset, eof lines or None, empty-row probability, rows sent before
     # a reset in mid-frame or None, lines of the short frames that follow at once);
-    # None alone is a reset once every frame is out. Short frames have no complete
+    # None alone is a reset once every frame is out, and "drop" a frame whose slot the
+    # next frame takes after five of its rows, as if csd_lmatch had given it up. Short
+    # frames have no complete
     # block-row, so they only start and end, in their own slots, while the rows of the
     # frame before are still being sent, and so does the next frame's start.
     frames = [
@@ -158,6 +160,7 @@ def main():
         (96, 32, -7, 17, 0.3, None, [1, 1, 15]),
         (128, 32, 11, 31, 0.1, None, [1]),
         (32, 32, 0, 16, 0.2, None, [3, 1]),
+        "drop",
         (64, 32, -3, None, 0.2, None, []),
     ]
     styles = ["dense", "dense", "sparse", "edge", "single"]
@@ -170,6 +173,24 @@ def main():
     slots = Slots()
     started = None
     for index, entry in enumerate(frames):
+        if entry == "drop":
+            # Its outputs are skipped; the next frame reuses its slot
+            parity ^= 1
+            slot = slots.start()
+            width, height, offset = 96, 64, 4
+            cols = width // 4
+            script.append(f"D {done}")
+            script.append(f"P {slot} {width} {height} {offset}")
+            script.append(f"F {parity} {slot} 0")
+            for j in range(5):
+                script.append(f"S {parity} {slot} {j} {cols} 0")
+                for c in range(cols):
+                    script.append(f"1 {rng.randrange(D_MAX + 1):x} {rng.randrange(2)} {rng.randrange(D_MAX + 1):x}")
+            script.append(f"K {parity + 2 * slot}")
+            script.append(f"W {rng.randrange(1, 600)}")
+            slots.last = (slot + 3) % 4
+            slots.work = []
+            continue
         if entry is None:
             # Idle reset, the next frame has parity 0
             script.append(f"D {done}")
@@ -219,7 +240,7 @@ def main():
                 tail.append(f"E {next_parity} {short_slot} {short}")
                 slots.end(short)
             following = frames[index + 1] if index + 1 < len(frames) else None
-            if following is not None and following[5] is None:
+            if isinstance(following, tuple) and following[5] is None:
                 next_parity ^= 1
                 next_slot = slots.start()
                 f_lines = following[3] if following[3] is not None else following[1]

@@ -78,11 +78,26 @@ module tb_csd_dense;
   // No output between a reset and the first sparse beat after it
   logic quiet = 1'b0;
 
+  // Outputs of a dropped frame are skipped up to the first beat of another frame
+  int drop_tag = -1;
+  logic drop_fused = 1'b0;
+  logic drop_prior = 1'b0;
+  int dropped_beats = 0;
+  int drops = 0;
+
   always @(posedge clk) begin
     if (rst_n && quiet && (fused_valid || prior_valid)) begin
       fail("output after reset before any sparse beat");
     end
-    if (rst_n && fused_valid && !discard) begin
+    if (drop_fused && fused_valid && int'({fused.pset, fused.frame}) != drop_tag) begin
+      drop_fused = 1'b0;
+    end
+    if (drop_prior && prior_valid && int'({prior.pset, prior.frame}) != drop_tag) begin
+      drop_prior = 1'b0;
+    end
+    if (rst_n && fused_valid && drop_fused) begin
+      dropped_beats++;
+    end else if (rst_n && fused_valid && !discard) begin
       int p, j, x, l, r, f;
       if ($fscanf(fused_fd, "%d %h %h %d %h %d\n", p, j, x, l, r, f) != 6) begin
         fail("fused beat past the expected stream");
@@ -124,7 +139,9 @@ module tb_csd_dense;
         end
       end
     end
-    if (rst_n && prior_valid && !discard) begin
+    if (rst_n && prior_valid && drop_prior) begin
+      dropped_beats++;
+    end else if (rst_n && prior_valid && !discard) begin
       int p, j, b, l, lv, ld, rv, rd;
       if ($fscanf(prior_fd, "%d %h %h %d %d %h %d %h\n", p, j, b, l, lv, ld, rv, rd) != 8) begin
         fail("prior beat past the expected stream");
@@ -227,6 +244,16 @@ module tb_csd_dense;
         eof <= '{frame: 1'(p), pset: PSET_W'(s), lines: LINE_W'(l), bad: 1'b0};
         @(posedge clk);
         eof_valid <= 1'b0;
+      end else if (op == "K") begin
+        // The next start of frame takes this frame's slot
+        void'($fscanf(fd, "%d\n", drop_tag));
+        drop_fused = 1'b1;
+        drop_prior = 1'b1;
+        drops++;
+      end else if (op == "W") begin
+        int n;
+        void'($fscanf(fd, "%d\n", n));
+        repeat (n) @(posedge clk);
       end else if (op == "I") begin
         discard = 1'b1;
       end else if (op == "Z") begin
@@ -307,10 +334,12 @@ module tb_csd_dense;
     end
     $display("csd_dense: %0d fused beats, %0d prior beats, %0d frames, %0d resets",
              fused_seen, prior_seen, frames_done, resets);
+    $display("csd_dense: %0d frames dropped for their slot, %0d of their beats skipped", drops,
+             dropped_beats);
     $display(
         "csd_dense: longest latency from the last needed sparse beat to the last fused beat %0d cycles (W = %0d)",
         latency_max, latency_width);
-    if (errors == 0 && fused_seen > 0 && resets > 0) begin
+    if (errors == 0 && fused_seen > 0 && resets > 0 && drops > 0) begin
       $display("PASS test-csd_dense");
     end else begin
       $display("FAIL test-csd_dense");
