@@ -569,7 +569,7 @@ csd_lmatch and csd_dense work on one frame at a time, in input order, and find a
 
 A frame keeps its slot until two more frames with a complete block-row have ended, which is at least 32 P after its own end. A frame closed after 16 *G'* + *k* lines has its last sparse row sent by 16 *G'* + 21 P after its line 0 in the worst case of the table above (see `Errors and overruns`_), and csd_dense finishes the frame within a few line periods of that, so both units are done with a frame long before its slot is handed out again. If csd_lmatch still matches a frame when its slot is taken, it gives up the rest of that frame, and csd_dense drops the frame too once its fill and median are idle.
 
-The two units hand frames over through the free mark. Between frames csd_dense shows a mark that is not valid, with row 2, and the first beat of row 0 of any frame starts its next frame. csd_lmatch sends rows 0 and 1 of a new frame only to that mark, and from the first beat of the frame on only to a valid mark of the frame's parity. Before that first beat, a valid mark still belongs to the frame that csd_dense is finishing, which can have the new frame's parity. For example, after a frame closed at 30 lines (parity 0), one of 4 lines and a whole frame (parity 0), csd_lmatch can have rows of the whole frame ready while csd_dense still runs the median of the first frame's last rows under a mark of parity 0 and row 6. The whole frame's row 0 waits until csd_dense shows the mark between frames. csd_dense keeps each slot's frame end and takes the bottom row of the frame in work from it, or from ``FRAME_H`` of the frame's set until the end has come. ``csd_dense_chk`` asserts the mark against csd_dense's frame state and that no beat of another slot arrives while a frame is in work, and ``csd_lmatch_chk`` asserts the hand-over rule and that the queue never holds a slot twice or the slot being matched.
+The two units hand frames over through the free mark. Between frames csd_dense shows a mark that is not valid, with row 2, and the first beat of row 0 of any frame starts its next frame. csd_lmatch sends rows 0 and 1 of a new frame only to that mark, and from the first beat of the frame on only to a valid mark of the frame's parity. Before that first beat, a valid mark still belongs to the frame that csd_dense is finishing, which can have the new frame's parity. For example, after a frame closed at 30 lines (parity 0), one of 4 lines and a whole frame (parity 0), the whole frame's row 0 can be ready in csd_lmatch while csd_dense still runs the median of the first frame's last rows under a mark of parity 0 and row 6. The whole frame's row 0 waits until csd_dense shows the mark between frames. csd_dense keeps each slot's frame end and takes the bottom row of the frame in work from it, or from ``FRAME_H`` of the frame's set until the end has come. ``csd_dense_chk`` asserts the mark against csd_dense's frame state and that no beat of another slot arrives while a frame is in work, and ``csd_lmatch_chk`` asserts the hand-over rule and that the queue never holds a slot twice or the slot being matched. ``make test-lmatch`` and ``make test-csd_dense`` send the short frames, the next start of frame and, in ``make test-lmatch``, its block-row 0 before a cut frame's last rows, and ``make test-csd_dense`` also drops a frame whose slot is taken.
 
 Line memory
 -----------
@@ -900,7 +900,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. csd_tstore registers each request and answers one at a time. It chooses the next answer in the cycle in which the last beat of the one before is at the port, which is the cycle after that beat has left the answer logic for the output register, or in any later cycle while it is idle. It chooses among the requests registered by then, csd_gmatch's first. The chosen answer's first beat is at the port 5 cycles after the choice (3 for the one beat of a row without prior), and its last beat W/4 + 4 cycles after it. A request pulsed in the cycle of a choice waits for the next one. csd_gmatch's first beat therefore comes at most ``W_MAX/4 + 9`` cycles after its ``req``. The longest wait is behind a csd_lmatch answer chosen in the cycle of the request, whose last beat and the next choice come W/4 + 4 cycles later, followed by 5 cycles for csd_gmatch's own answer. csd_lmatch's first beat comes at most ``W_MAX/4 + 10`` cycles after its ``req``. The longest wait is behind a csd_gmatch answer requested in the same cycle, because both requests are registered a cycle later and csd_gmatch's is chosen first (1 cycle, then W/4 + 4 for the csd_gmatch answer and 5 for csd_lmatch's own). For example, at W = 256 with both requests in cycle 0, csd_gmatch's answer is chosen in cycle 1 and its beats are at the port in cycles 6 to 69, so csd_lmatch's answer is chosen in cycle 69 and its first beat is at the port in cycle 74. No second csd_gmatch answer can go ahead of a waiting csd_lmatch request, because csd_gmatch pulses its next ``req`` 2 cycles after the last beat of its answer at the earliest, and csd_tstore chooses the csd_lmatch request in the cycle of that beat.
    * - ``gmatch_lmatch_gres``
-     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each value of ``brow mod 4``, with the frame's parity and slot.
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps the four latest block-rows, with their frame's parity and slot (see `Local matcher storage`_).
    * - ``dense_lmatch_free``
      - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which *j* is below ``row`` and either ``valid`` is clear and no beat of *f* has left yet, or ``valid`` is set, ``frame`` is *f* and a beat of *f* has left. The beat reaches csd_dense from a register in the next cycle. ``valid`` is clear, with ``row`` 2, only between frames, and the first beat of row 0 starts the next frame in csd_dense. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
