@@ -71,12 +71,17 @@ module csd_synth
   logic            [     BACK_W-1:0]             queue_back_q    [LINEQ_DEPTH];
   logic            [     BACK_W-1:0]             push_back;
   logic            [     LINE_W-1:0]             push_line_q;
+  logic            [      NUM_W-1:0]             queue_num_q     [LINEQ_DEPTH];
+  logic            [      NUM_W-1:0]             push_num;
+  logic            [      NUM_W-1:0]             last_num_q;
   logic            [     LINE_W-1:0]             line_count;
   logic            [     BACK_W-1:0]             line_count_tail;
 
   // Eye links
   logic            [       EYES-1:0]             eye_valid;
   csd_line_meta_t  [       EYES-1:0]             eye_meta;
+  logic            [       EYES-1:0][ NUM_W-1:0] ctl_num;
+  logic            [       EYES-1:0]             far_q;
   logic            [       EYES-1:0]             eye_take;
   logic            [       EYES-1:0]             eye_late;
   logic            [       EYES-1:0]             eye_line_done;
@@ -99,8 +104,6 @@ module csd_synth
     CHK_IDLE,
     CHK_RELEASE,
     CHK_DEADLINE,
-    CHK_NEED,
-    CHK_DUE,
     CHK_PICK,
     CHK_SETTLE,
     CHK_WAIT
@@ -119,10 +122,6 @@ module csd_synth
   logic            [  QP_W-1:0] chk_need_ptr_q;
   logic            [  QP_W-1:0] chk_need_age;
   logic                         chk_need_live_q;
-  logic            [  TS_W-1:0] chk_need_ts_q;
-  logic            [ DLY_W-1:0] chk_need_delay_q;
-  logic            [  TS_W-1:0] chk_need_span_q;
-  logic            [  TS_W-1:0] chk_need_release_q;
   logic            [  TS_W-1:0] chk_need_due_q;
   logic            [  TS_W-1:0] chk_due_diff;
   logic            [  TS_W-1:0] chk_time_q;
@@ -140,15 +139,15 @@ module csd_synth
   logic            [  EYES-1:0] drop_start;
   logic            [  EYES-1:0] abort_q;
   logic            [  EYES-1:0] passed_q;
-  logic            [  QP_W-1:0] drop_ptr_q         [EYES];
+  logic            [  QP_W-1:0] drop_ptr_q       [EYES];
   logic            [  EYES-1:0] skip;
   logic            [  EYES-1:0] skip_end;
-  logic            [  QP_W-1:0] ctl_next           [EYES];
-  logic            [  QP_W-1:0] done_now           [EYES];
+  logic            [  QP_W-1:0] ctl_next         [EYES];
+  logic            [  QP_W-1:0] done_now         [EYES];
   csd_line_meta_t  [  EYES-1:0] ctl_meta;
   csd_synth_need_t [  EYES-1:0] take_need_q;
-  logic            [LSEQ_W-1:0] tail_seq_q         [EYES];
-  logic            [OWED_W-1:0] owed_q             [EYES];
+  logic            [LSEQ_W-1:0] tail_seq_q       [EYES];
+  logic            [OWED_W-1:0] owed_q           [EYES];
   logic            [  EYES-1:0] owed_pay;
 
   // Holds
@@ -159,6 +158,17 @@ module csd_synth
   csd_synth_need_t              init_need_q;
   logic                         path_old_frame;
   logic            [LINE_W-1:0] path_old_line;
+  logic            [ NUM_W-1:0] path_old_num;
+  logic            [LSEQ_W-1:0] path_old_seq;
+  logic            [ NUM_W-1:0] hold_step;
+  logic            [ NUM_W-1:0] hold_num_q;
+  logic            [LSEQ_W-1:0] hold_seq_q;
+  logic                         hold_exact_q;
+  logic            [  QP_W-1:0] hold_ahead;
+  logic            [  QA_W-1:0] hold_pos_q;
+  logic                         hold_in_q;
+  logic            [ NUM_W-1:0] hold_num_d1_q;
+  logic            [ NUM_W-1:0] hold_frame_num_q;
   logic            [LSEQ_W-1:0] lbuf_old_seq;
   csd_path_mark_t               path_hold_q;
   csd_hold_t                    lbuf_hold_q;
@@ -254,6 +264,7 @@ module csd_synth
     if (push) begin
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
+      queue_num_q[wr_ptr_q[QA_W-1:0]]  <= push_num;
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
@@ -283,8 +294,75 @@ module csd_synth
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_line_q <= '0;
+      last_num_q  <= '0;
     end else if (push) begin
       push_line_q <= lbuf_synth_meta.line;
+      last_num_q  <= push_num;
+    end
+  end
+
+  // Frame numbers
+  // Each line 0 starts a new frame. Every frame has its line 0, because csd_in
+  // completes every line it starts, so these numbers count the frames as
+  // csd_path counts those of the hold.
+  assign push_num = seen_q ? last_num_q + NUM_W'(lbuf_synth_meta.line == '0) : '0;
+
+  // Due time of each line
+  // A line is due until a ready sink takes its last beat. That is its release
+  // time plus W - 1, or W cycles after the line before is due when it starts
+  // later, as a line 0 does that enters less than W cycles after a line cut by
+  // tuser[0]. A frame of one line cut this way can follow another, so the wait
+  // builds up from line to line. The three steps fit between two pushes, and
+  // due_live_q keeps a due time that has passed from being mistaken for a later
+  // one once the time wraps.
+  logic            due_s1_q;
+  logic            due_s2_q;
+  logic [QA_W-1:0] due_slot_s1_q;
+  logic [QA_W-1:0] due_slot_s2_q;
+  logic [TS_W-1:0] due_rel_s1_q;
+  logic [  XW-1:0] due_width_s1_q;
+  logic [TS_W-1:0] due_own_s2_q;
+  logic [TS_W-1:0] due_chain_s2_q;
+  logic [TS_W-1:0] due_diff;
+  logic [TS_W-1:0] due_pick;
+  logic [TS_W-1:0] due_left;
+  logic [TS_W-1:0] last_due_q;
+  logic            due_live_q;
+  logic [TS_W-1:0] queue_due_q    [LINEQ_DEPTH];
+
+  assign due_diff = due_own_s2_q - due_chain_s2_q;
+  assign due_pick = (due_live_q && due_diff[TS_W-1]) ? due_chain_s2_q : due_own_s2_q;
+  assign due_left = last_due_q - in_all_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_s1_q   <= 1'b0;
+      due_s2_q   <= 1'b0;
+      due_live_q <= 1'b0;
+      last_due_q <= '0;
+    end else begin
+      due_s1_q   <= push;
+      due_s2_q   <= due_s1_q;
+      due_live_q <= !due_left[TS_W-1];
+      if (due_s2_q) begin
+        last_due_q <= due_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      due_slot_s1_q  <= wr_ptr_q[QA_W-1:0];
+      due_rel_s1_q   <= lbuf_synth_meta.ts + TS_W'(lbuf_synth_meta.set.out_delay);
+      due_width_s1_q <= lbuf_synth_meta.set.width;
+    end
+    if (due_s1_q) begin
+      due_slot_s2_q  <= due_slot_s1_q;
+      due_own_s2_q   <= due_rel_s1_q + TS_W'(due_width_s1_q) - 1'b1;
+      due_chain_s2_q <= last_due_q + TS_W'(due_width_s1_q);
+    end
+    if (due_s2_q) begin
+      queue_due_q[due_slot_s2_q] <= due_pick;
     end
   end
 
@@ -293,12 +371,14 @@ module csd_synth
           valid: 1'b1,
           seq: lbuf_synth_meta.seq,
           frame: lbuf_synth_meta.frame,
+          num: push_num,
           line: lbuf_synth_meta.line
       };
 
   // Eyes
   for (genvar e = 0; e < EYES; e++) begin : g_eye
     assign ctl_meta[e]  = queue_meta_q[ctl_ptr_q[e][QA_W-1:0]];
+    assign ctl_num[e]   = queue_num_q[ctl_ptr_q[e][QA_W-1:0]];
     assign eye_valid[e] = (ctl_ptr_q[e] != wr_ptr_q) && !drop_q[e];
     assign eye_meta[e]  = ctl_meta[e];
 
@@ -309,6 +389,8 @@ module csd_synth
         .in_all_now         (in_all_now),
         .queue_eye_valid    (eye_valid[e]),
         .queue_eye_meta     (eye_meta[e]),
+        .queue_eye_num      (ctl_num[e]),
+        .queue_eye_far      (far_q[e]),
         .eye_queue_take     (eye_take[e]),
         .eye_queue_late     (eye_late[e]),
         .queue_eye_drop     (drop_q[e]),
@@ -359,9 +441,7 @@ module csd_synth
         end
       end
       CHK_RELEASE: chk_state_d = CHK_DEADLINE;
-      CHK_DEADLINE: chk_state_d = CHK_NEED;
-      CHK_NEED: chk_state_d = CHK_DUE;
-      CHK_DUE: chk_state_d = CHK_PICK;
+      CHK_DEADLINE: chk_state_d = CHK_PICK;
       CHK_PICK: chk_state_d = CHK_SETTLE;
       CHK_SETTLE: chk_state_d = CHK_WAIT;
       CHK_WAIT: begin
@@ -413,17 +493,9 @@ module csd_synth
         chk_need_ptr_q <= chk_ptr_q - QP_W'(chk_back_q);
       end
       CHK_DEADLINE: begin
-        chk_deadline_q <= chk_release_q - chk_ahead_q;
+        chk_deadline_q  <= chk_release_q - chk_ahead_q;
         chk_need_live_q <= !chk_need_age[QP_W-1];
-        chk_need_ts_q <= queue_meta_q[chk_need_ptr_q[QA_W-1:0]].ts;
-        chk_need_delay_q <= queue_meta_q[chk_need_ptr_q[QA_W-1:0]].set.out_delay;
-        chk_need_span_q <= TS_W'(queue_meta_q[chk_need_ptr_q[QA_W-1:0]].set.width) - 1'b1;
-      end
-      CHK_NEED: begin
-        chk_need_release_q <= chk_need_ts_q + TS_W'(chk_need_delay_q);
-      end
-      CHK_DUE: begin
-        chk_need_due_q <= chk_need_release_q + chk_need_span_q;
+        chk_need_due_q  <= queue_due_q[chk_need_ptr_q[QA_W-1:0]];
       end
       CHK_PICK: begin
         chk_time_q <= (chk_need_live_q && !chk_due_diff[TS_W-1]) ? chk_need_due_q : chk_deadline_q;
@@ -513,6 +585,7 @@ module csd_synth
               valid: 1'b1,
               seq: ctl_meta[e].seq + 1'b1,
               frame: ctl_meta[e].frame ^ ctl_meta[e].last,
+              num: ctl_num[e] + NUM_W'(ctl_meta[e].last),
               line: ctl_meta[e].last ? '0 : ctl_meta[e].line + 1'b1
           };
         end
@@ -537,6 +610,8 @@ module csd_synth
   assign lbuf_diff = lbuf_seq[0] - lbuf_seq[1];
   assign path_old_frame = path_diff[LSEQ_W-1] ? path_need[0].frame : path_need[1].frame;
   assign path_old_line = path_diff[LSEQ_W-1] ? path_need[0].line : path_need[1].line;
+  assign path_old_num = path_diff[LSEQ_W-1] ? path_need[0].num : path_need[1].num;
+  assign path_old_seq = path_diff[LSEQ_W-1] ? path_need[0].seq : path_need[1].seq;
   assign lbuf_old_seq = lbuf_diff[LSEQ_W-1] ? lbuf_seq[0] : lbuf_seq[1];
 
   // The first line reaches the eyes from a register, so for one cycle the
@@ -557,16 +632,38 @@ module csd_synth
     end
   end
 
+  // The path hold enters one frame a cycle, at its line 0. csd_path counts
+  // frames by the hold's parity changes, and the eye further behind can jump
+  // over whole frames, when it drops the lines it has taken or walks a frame of
+  // one line that was marked last after the line before. A hold that falls a
+  // frame behind, when the two eyes differ only in that mark, stays where it
+  // is, because the eye behind needs nothing of its own frame then.
+  assign hold_step = path_old_num - hold_num_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      path_hold_q <= '0;
-      lbuf_hold_q <= '0;
+      path_hold_q  <= '0;
+      lbuf_hold_q  <= '0;
+      hold_num_q   <= '0;
+      hold_seq_q   <= '0;
+      hold_exact_q <= 1'b0;
     end else if (hold_eyes_q) begin
-      path_hold_q <= '{valid: 1'b1, frame: path_old_frame, line: path_old_line};
+      if (hold_step == '0) begin
+        path_hold_q  <= '{valid: 1'b1, frame: path_old_frame, line: path_old_line};
+        hold_seq_q   <= path_old_seq;
+        hold_exact_q <= 1'b1;
+      end else if (!hold_step[NUM_W-1]) begin
+        path_hold_q  <= '{valid: 1'b1, frame: !path_hold_q.frame, line: '0};
+        hold_num_q   <= hold_num_q + 1'b1;
+        hold_exact_q <= 1'b0;
+      end
       lbuf_hold_q <= '{valid: 1'b1, seq: lbuf_old_seq};
     end else if (seen_q) begin
-      path_hold_q <= '{valid: 1'b1, frame: init_need_q.frame, line: init_need_q.line};
-      lbuf_hold_q <= '{valid: 1'b1, seq: init_need_q.seq};
+      path_hold_q  <= '{valid: 1'b1, frame: init_need_q.frame, line: init_need_q.line};
+      lbuf_hold_q  <= '{valid: 1'b1, seq: init_need_q.seq};
+      hold_num_q   <= init_need_q.num;
+      hold_seq_q   <= init_need_q.seq;
+      hold_exact_q <= 1'b1;
     end else begin
       path_hold_q <= '{
           valid: lbuf_synth_meta_valid,
@@ -574,6 +671,35 @@ module csd_synth
           line: lbuf_synth_meta.line
       };
       lbuf_hold_q <= '{valid: lbuf_synth_meta_valid, seq: lbuf_synth_meta.seq};
+      hold_num_q <= '0;
+      hold_exact_q <= 1'b0;
+    end
+  end
+
+  // Lines too far past the hold
+  // The frame of the line that the hold names next is one past the hold's own
+  // when the hold rests past the end of a frame whose last line was not marked.
+  // It is looked up by seq, and a hold stepping over frames names line 0 of its
+  // own. The lookup and far_q take three cycles and the eye registers far_q
+  // once more, so the eye compares a mark with the hold that csd_path had when
+  // it made that mark, or an older one, which can only hold a line back longer.
+  assign hold_ahead = QP_W'(hold_seq_q - queue_meta_q[rt_ptr_q[QA_W-1:0]].seq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_pos_q <= '0;
+      hold_in_q <= 1'b0;
+      hold_num_d1_q <= '0;
+      hold_frame_num_q <= '0;
+      far_q <= '0;
+    end else begin
+      hold_pos_q <= rt_ptr_q[QA_W-1:0] + hold_ahead[QA_W-1:0];
+      hold_in_q <= hold_exact_q && (hold_ahead < wr_ptr_q - rt_ptr_q);
+      hold_num_d1_q <= hold_num_q;
+      hold_frame_num_q <= hold_in_q ? queue_num_q[hold_pos_q] : hold_num_d1_q;
+      for (int e = 0; e < EYES; e++) begin
+        far_q[e] <= hold_eyes_q && (ctl_num[e] - hold_frame_num_q > NUM_W'(1));
+      end
     end
   end
 

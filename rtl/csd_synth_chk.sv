@@ -40,7 +40,12 @@ module csd_synth_chk
     input logic chk_fire,
     input logic [BACK_W-1:0] chk_back,
     input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] unfinished,
-    input logic late_line
+    input logic late_line,
+    input logic push_start,
+    input logic push_frame,
+    input logic prev_frame,
+    input logic hold_eyes,
+    input logic [NUM_W-1:0] hold_step
 );
 
   logic [EYES-1:0][XW-1:0] count_q;
@@ -192,6 +197,23 @@ module csd_synth_chk
   cov_synth_done_at_drop :
   cover property (@(posedge clk) disable iff (!rst_n) |done_at_drop);
 
+  // Frames in flight
+  // Frame numbers and the path hold's steps rely on frames alternating in
+  // parity, and the eye behind lags the published hold by at most the one
+  // frame of a line marked last after the other eye took it.
+  assert property (@(posedge clk) disable iff (!rst_n) push_start |-> push_frame != prev_frame)
+  else $error("csd_synth: a frame has the parity of the frame before");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_eyes |-> (hold_step == '1) || !hold_step[NUM_W-1])
+  else $error("csd_synth: path hold ahead of the eye behind by more than a frame");
+
+  cov_synth_hold_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hold_eyes && (hold_step != '0) && !hold_step[NUM_W-1]);
+  cov_synth_hold_skip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hold_eyes && (hold_step > NUM_W'(1)) && !hold_step[NUM_W-1]);
+
   // Drops and late lines
   cov_synth_eye0_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop_start[0]);
@@ -212,8 +234,21 @@ module csd_synth_eye_chk (
     input logic eyepos,
     input logic first_line,
     input logic s_above,
-    input logic s_below
+    input logic s_below,
+    input logic line_wait,
+    input logic far,
+    input logic mark_covers
 );
+
+  // A line held back because the mark of its parity belongs to an older frame
+  logic far_mark;
+
+  assign far_mark = line_wait && far && mark_covers;
+
+  cov_synth_eye0_far_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) far_mark && !eye_index);
+  cov_synth_eye1_far_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) far_mark && eye_index);
 
   // A change of S shows at the first line of a frame, after a line on the
   // other side of 1/2
@@ -283,15 +318,23 @@ bind csd_synth csd_synth_chk u_csd_synth_chk (
     .chk_fire      (chk_fire),
     .chk_back      (chk_back_q),
     .unfinished    ({g_window[1].unfinished, g_window[0].unfinished}),
-    .late_line     (evt_q.late_line)
+    .late_line     (evt_q.late_line),
+    .push_start    (push && seen_q && (lbuf_synth_meta.line == '0)),
+    .push_frame    (lbuf_synth_meta.frame),
+    .prev_frame    (queue_meta_q[prev_slot].frame),
+    .hold_eyes     (hold_eyes_q),
+    .hold_step     (hold_step)
 );
 
 bind csd_synth_eye csd_synth_eye_chk u_csd_synth_eye_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .eye_index (index_q),
-    .eyepos    (state_q == CTL_EYEPOS),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eye_index(index_q),
+    .eyepos(state_q == CTL_EYEPOS),
     .first_line(line_q.line == '0),
-    .s_above   (s_raw_q > S_MAX),
-    .s_below   (s_raw_q < S_MIN)
+    .s_above(s_raw_q > S_MAX),
+    .s_below(s_raw_q < S_MIN),
+    .line_wait(state_q == CTL_WAIT),
+    .far(far_in_q),
+    .mark_covers(avail_in_q.valid && (avail_in_q.frame == line_q.frame) && (line_q.line < avail_in_q.line))
 );

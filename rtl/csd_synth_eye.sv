@@ -16,10 +16,12 @@ module csd_synth_eye
     input logic [TS_W-1:0] in_all_now,
 
     // Shared line queue
-    input  logic           queue_eye_valid,
-    input  csd_line_meta_t queue_eye_meta,
-    output logic           eye_queue_take,
-    output logic           eye_queue_late,
+    input  logic                       queue_eye_valid,
+    input  csd_line_meta_t             queue_eye_meta,
+    input  logic           [NUM_W-1:0] queue_eye_num,
+    input  logic                       queue_eye_far,
+    output logic                       eye_queue_take,
+    output logic                       eye_queue_late,
 
     // Drops
     input  logic                         queue_eye_drop,
@@ -84,6 +86,8 @@ module csd_synth_eye
   csd_path_mark_t                                avail_in_q;
   logic                                          valid_in_q;
   csd_line_meta_t                                meta_in_q;
+  logic            [                  NUM_W-1:0] num_in_q;
+  logic                                          far_in_q;
   logic            [                   CAMS-1:0] rvalid_in_q;
   csd_ycword_t     [                   CAMS-1:0] rdata_in_q;
   logic            [                   CAMS-1:0] miss_in_q;
@@ -95,6 +99,7 @@ module csd_synth_eye
   // verilator lint_off UNUSEDSIGNAL
   csd_line_meta_t                                line_q;
   // verilator lint_on UNUSEDSIGNAL
+  logic            [                  NUM_W-1:0] line_num_q;
   logic            [                     XW-1:0] width_q;
   logic            [                    D_W-1:0] dmax_q;
   logic            [                  DLY_W-1:0] delay_q;
@@ -194,18 +199,21 @@ module csd_synth_eye
       now_q <= '0;
       avail_in_q <= '0;
       valid_in_q <= 1'b0;
+      far_in_q <= 1'b0;
       rvalid_in_q <= '0;
     end else begin
       index_q <= synth_eye_index;
       now_q <= in_all_now;
       avail_in_q <= path_synth_avail;
       valid_in_q <= queue_eye_valid;
+      far_in_q <= queue_eye_far;
       rvalid_in_q <= lbuf_eye_rd_rvalid;
     end
   end
 
   always_ff @(posedge clk) begin
     meta_in_q  <= queue_eye_meta;
+    num_in_q   <= queue_eye_num;
     rdata_in_q <= lbuf_eye_rd_data;
     miss_in_q  <= lbuf_eye_rd_miss;
   end
@@ -267,6 +275,7 @@ module csd_synth_eye
     unique case (state_q)
       CTL_IDLE: begin
         line_q <= meta_in_q;
+        line_num_q <= num_in_q;
       end
       CTL_PARAMS: begin
         width_q <= line_q.set.width;
@@ -311,6 +320,10 @@ module csd_synth_eye
   end
 
   // Path check and deadline
+  // The mark names its frame by parity only, and csd_path never marks a frame
+  // more than one past the frame of the hold. A line two or more frames past the
+  // hold (queue_eye_far) is therefore never taken as available, since a mark of
+  // its parity belongs to an older frame.
   assign dead_diff = now_q - deadline_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -319,7 +332,7 @@ module csd_synth_eye
       dead_q  <= 1'b0;
     end else begin
       avail_q <= avail_in_q.valid && (avail_in_q.frame == line_q.frame)
-              && (line_q.line < avail_in_q.line);
+              && (line_q.line < avail_in_q.line) && !far_in_q;
       dead_q <= !dead_diff[TS_W-1];
     end
   end
@@ -364,6 +377,7 @@ module csd_synth_eye
           black: late,
           seq: line_q.seq,
           frame: line_q.frame,
+          num: line_num_q,
           line: line_q.line,
           last: line_q.last,
           width: width_q,
@@ -568,6 +582,7 @@ module csd_synth_eye
         if (walk_eye_done) begin
           path_need_q.seq   <= walk_eye_done_desc.seq + 1'b1;
           path_need_q.frame <= walk_eye_done_desc.frame ^ walk_eye_done_desc.last;
+          path_need_q.num   <= walk_eye_done_desc.num + NUM_W'(walk_eye_done_desc.last);
           path_need_q.line  <= walk_eye_done_desc.last ? '0 : walk_eye_done_desc.line + 1'b1;
         end
         if (fetch_eye_done) begin

@@ -18,6 +18,10 @@ package csd_synth_pkg;
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned LINEQ_DEPTH = 16;
 
+  // Frame numbers, enough for every frame between the path hold and the newest
+  // queued line and a sign
+  localparam int unsigned NUM_W = $clog2(LINEQ_DEPTH) + 2;
+
   // Stream drops, emptying time and window
   localparam int unsigned ABORT_CYCLES = PEND_DEPTH + 4;
   localparam int unsigned BACK_W = 3;
@@ -59,6 +63,7 @@ package csd_synth_pkg;
     logic                   black;
     logic [LSEQ_W-1:0]      seq;
     logic                   frame;
+    logic [NUM_W-1:0]       num;
     logic [LINE_W-1:0]      line;
     logic                   last;
     logic [XW-1:0]          width;
@@ -135,11 +140,13 @@ package csd_synth_pkg;
     logic [PIX_W-1:0] cr_r;
   } csd_synth_samp_t;
 
-  // Oldest line an eye still needs
+  // Oldest line an eye still needs, with the number of its frame counted as
+  // csd_path counts the frames of the hold
   typedef struct packed {
     logic              valid;
     logic [LSEQ_W-1:0] seq;
     logic              frame;
+    logic [NUM_W-1:0]  num;
     logic [LINE_W-1:0] line;
   } csd_synth_need_t;
 

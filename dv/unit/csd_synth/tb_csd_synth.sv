@@ -43,6 +43,17 @@ module tb_csd_synth;
     bit        in_flight[2];
   } line_t;
 
+  // One frame of a run of frames closed early. A frame without paths leaves
+  // all its lines late, and gap, when not 0, is the time from its last line to
+  // the next frame's line 0.
+  typedef struct {
+    int    lines;
+    bit    whole;
+    bit    paths;
+    int    gap;
+    regs_t rg;
+  } cut_frame_t;
+
   // Scenario knobs
   typedef struct {
     int frames;
@@ -168,6 +179,8 @@ module tb_csd_synth;
   int                               hits_take_abort = 0;
   int                               hits_done_at_check = 0;
   int                               hits_done_at_drop = 0;
+  int                               hits_hold_skip = 0;
+  int                               hits_far_mark = 0;
 
   line_t                            lines                  [    $];
   longint                           next_g = 0;
@@ -175,6 +188,7 @@ module tb_csd_synth;
   bit          [    15:0]           next_seq = 16'hfff0;
   camline_t                         cam_mem                [int];
   pathline_t                        path_slot              [H_MAX];
+  longint                           path_owner             [H_MAX];
   bit          [     1:0]           bad_frame              [    2];
   bit                               first_after_reset;
   regs_t                            sw;
@@ -188,6 +202,17 @@ module tb_csd_synth;
   int                               avail_frame;
   int                               avail_line;
   bit                               avail_valid;
+
+  // csd_path's marks, from the frame the renderer's hold is in
+  int                               frame_avail            [int];
+  int                               frame_len              [int];
+  bit                               frame_paths            [int];
+  bit                               frame_no_path = 1'b0;
+  int                               hold_fnum = -1;
+  bit                               hold_prev_valid = 1'b0;
+  bit                               hold_prev_frame;
+  int                               hold_prev_line;
+  int                               hold_frames = 0;
 
   // per eye monitor
   longint                           mon_idx                [    2];
@@ -370,7 +395,8 @@ module tb_csd_synth;
     ln.ts = tcyc;
     ln.err = (ph.err_line == line) && (fnum % 2 == 1);
     ln.last = last_line;
-    ln.late = (ph.late_line == line) && (ph.late_in_hold ? (fnum == drop_fnum) : (fnum % 2 == 0));
+    ln.late = frame_no_path
+           || ((ph.late_line == line) && (ph.late_in_hold ? (fnum == drop_fnum) : (fnum % 2 == 0)));
     ln.width = rg.width;
     ln.rg = rg;
     ln.release_at = tcyc + rg.out_delay;
@@ -403,7 +429,7 @@ module tb_csd_synth;
     if (last_line) fdone_expected++;
     lines.push_back(ln);
     meta_q.push_back(ln);
-    avail_q.push_back(ln.g);
+    if (!frame_no_path) avail_q.push_back(ln.g);
   endfunction
 
   // Drivers
@@ -627,6 +653,11 @@ module tb_csd_synth;
       if (|u_dut.u_csd_synth_chk.take_abort) hits_take_abort++;
       if (|u_dut.u_csd_synth_chk.done_at_check) hits_done_at_check++;
       if (|u_dut.u_csd_synth_chk.done_at_drop) hits_done_at_drop++;
+      if (u_dut.hold_eyes_q && !u_dut.hold_step[csd_synth_pkg::NUM_W-1] && u_dut.hold_step > 1)
+        hits_hold_skip++;
+      if (u_dut.g_eye[0].u_eye.u_csd_synth_eye_chk.far_mark
+          || u_dut.g_eye[1].u_eye.u_csd_synth_eye_chk.far_mark)
+        hits_far_mark++;
     end
   end
 
@@ -650,14 +681,18 @@ module tb_csd_synth;
                lines[0].seq,
                lbuf_hold.seq
                ));
-        if (!path_hold.valid || (path_hold.frame == lines[0].fnum[0] && int'(path_hold.line) <= lines[0].line))
+        if (!path_hold.valid || hold_fnum < lines[0].fnum
+            || (hold_fnum == lines[0].fnum && int'(path_hold.line) <= lines[0].line))
           fail($sformatf(
                "line %0d has left both eyes but the path hold is %0d/%0d",
                lines[0].line,
                path_hold.frame,
                path_hold.line
                ));
-        for (int i = 0; i < WORDS_MAX; i++) path_slot[lines[0].line][i] = 32'($urandom());
+        // A slot is cleared only for the line that wrote it, because a later
+        // frame's line can have taken it while lines without a path leave
+        if (path_owner[lines[0].line] == lines[0].g)
+          for (int i = 0; i < WORDS_MAX; i++) path_slot[lines[0].line][i] = 32'($urandom());
         cam_mem.delete({16'd0, lines[0].seq, 1'b0});
         cam_mem.delete({16'd0, lines[0].seq, 1'b1});
         lines.pop_front();
@@ -677,7 +712,10 @@ module tb_csd_synth;
   always @(negedge clk) begin
     if (pop_seen) void'(meta_q.pop_front());
     meta_ready_n = 0;
-    foreach (meta_q[i]) if (meta_q[i].ts + meta_q[i].width <= tcyc) meta_ready_n++;
+    foreach (meta_q[i]) begin
+      if (meta_q[i].ts + meta_q[i].width > tcyc) break;
+      meta_ready_n++;
+    end
     while (avail_q.size() > 0) begin
       int li;
       li = -1;
@@ -685,16 +723,56 @@ module tb_csd_synth;
       if (li < 0) begin
         void'(avail_q.pop_front());
       end else if (lines[li].avail_at <= tcyc) begin
-        path_slot[lines[li].line] = lines[li].cmds;
-        avail_valid = 1'b1;
-        avail_frame = lines[li].fnum;
-        avail_line = lines[li].line + 1;
+        path_slot[lines[li].line]   = lines[li].cmds;
+        path_owner[lines[li].line]  = lines[li].g;
+        frame_avail[lines[li].fnum] = lines[li].line + 1;
         void'(avail_q.pop_front());
       end else begin
         break;
       end
     end
+    follow_hold();
   end
+
+  // The hold enters a new frame when its parity changes or its line goes back,
+  // as csd_path counts it. The mark is the hold's frame while that frame is
+  // being built or still held, and otherwise the next frame's progress, so it
+  // never names a frame more than one past the hold's.
+  function automatic int avail_of(input int f);
+    return frame_avail.exists(f) ? frame_avail[f] : 0;
+  endfunction
+
+  function automatic void follow_hold();
+    int h;
+    bit built;
+    if (!rst_n || !path_hold.valid) return;
+    if (!hold_prev_valid) begin
+      hold_fnum = (meta_q.size() > 0) ? meta_q[0].fnum : next_fnum;
+    end else if (path_hold.frame != hold_prev_frame || int'(path_hold.line) < hold_prev_line) begin
+      hold_fnum++;
+      hold_frames++;
+    end
+    hold_prev_valid = 1'b1;
+    hold_prev_frame = path_hold.frame;
+    hold_prev_line  = int'(path_hold.line);
+    if (hold_fnum[0] != path_hold.frame)
+      fail($sformatf(
+           "path hold %0d/%0d does not have the parity of frame %0d",
+           path_hold.frame,
+           path_hold.line,
+           hold_fnum
+           ));
+    h = hold_fnum;
+    built = frame_len.exists(h) && avail_of(h) >= frame_len[h];
+    avail_valid = 1'b1;
+    if (frame_paths.exists(h) && frame_paths[h] && (!built || hold_prev_line < frame_len[h])) begin
+      avail_frame = h;
+      avail_line  = avail_of(h);
+    end else begin
+      avail_frame = h + 1;
+      avail_line  = (frame_paths.exists(h + 1) && frame_paths[h+1]) ? avail_of(h + 1) : 0;
+    end
+  endfunction
 
   // Window rule
   // From the release times and the sink's hold, the finish time of every line
@@ -925,6 +1003,8 @@ module tb_csd_synth;
       int fnum;
       fnum = next_fnum++;
       frame_regs[fnum&1] = sw;
+      frame_paths[fnum] = 1'b1;
+      frame_len[fnum] = p.lines;
       if (p.hold_eye >= 0 && f == p.hold_frame) plan_hold(p, fnum);
       for (int y = p.first_line; y < p.lines; y++) begin
         new_line(fnum, y, y == p.lines - 1);
@@ -938,6 +1018,35 @@ module tb_csd_synth;
         end
       end
       repeat (p.blank * p.period) @(negedge clk);
+    end
+    wait_drain();
+  endtask
+
+  // Frames closed early in a row, each with its own settings. A frame that is
+  // not whole has no line marked last, and its end is found from the next
+  // frame's line 0.
+  task automatic run_cuts(input cut_frame_t fr[], input int period);
+    ph = base_phase();
+    ph.period = period;
+    ready_pct = 100;
+    gnt_pct = 100;
+    hold_eye = -1;
+    edge_case = 1'b0;
+    drop_fnum = -1;
+    foreach (fr[i]) begin
+      int fnum;
+      fnum = next_fnum++;
+      frame_regs[fnum&1] = fr[i].rg;
+      frame_paths[fnum] = fr[i].paths;
+      frame_no_path = !fr[i].paths;
+      for (int y = 0; y < fr[i].lines; y++) begin
+        new_line(fnum, y, fr[i].whole && (y == fr[i].lines - 1));
+        repeat ((y == fr[i].lines - 1 && fr[i].gap > 0) ? fr[i].gap : period) @(negedge clk);
+      end
+      frame_no_path   = 1'b0;
+      frame_len[fnum] = fr[i].lines;
+      if (!fr[i].whole) fdone_expected++;
+      else repeat (3 * period) @(negedge clk);
     end
     wait_drain();
   endtask
@@ -965,7 +1074,12 @@ module tb_csd_synth;
     cam_mem.delete();
     avail_valid = 1'b0;
     avail_frame = 0;
-    avail_line = 0;
+    avail_line  = 0;
+    frame_avail.delete();
+    frame_len.delete();
+    frame_paths.delete();
+    hold_prev_valid = 1'b0;
+    hold_fnum = -1;
     mon_idx[0] = next_g;
     mon_idx[1] = next_g;
     mon_in_line = '{0, 0};
@@ -1006,6 +1120,7 @@ module tb_csd_synth;
 
   initial begin
     phase_t p;
+    foreach (path_owner[i]) path_owner[i] = -1;
     mon_idx = '{0, 0};
     mon_pix = '{0, 0};
     mon_in_line = '{0, 0};
@@ -1176,6 +1291,97 @@ module tb_csd_synth;
            ));
     $display("phase 7 done: %0d lines, %0d errors, late reports met %0d %0d %0d", checked_lines,
              errors, hits_take_abort, hits_done_at_check, hits_done_at_drop);
+
+    // Phase 8: frames closed early in a row at any spacing, each with its own
+    // width, eye position and DMAX. After a frame of 24 lines come frames of one
+    // to three lines, which have no path and leave late, then a frame of 18
+    // lines with paths, and whole frames. In the second run some frames follow
+    // their last line after fewer than W cycles, as after a tuser[0] in
+    // mid-line, so their line 0 waits for that line on both eyes.
+    begin
+      cut_frame_t fr[];
+      int overruns_before;
+      int late_before;
+      int lines_before;
+      int frames_before;
+      regs_t rg[4];
+      rg[0] = '{
+          width: W_MAX,
+          eye_x: 0,
+          eye_dist: 64,
+          dmax: D_MAX,
+          out_delay: W_MAX + LEAD + 400
+      };
+      rg[1] = '{
+          width: W_MAX / 2,
+          eye_x: 40,
+          eye_dist: 100,
+          dmax: 20,
+          out_delay: W_MAX + LEAD + 400
+      };
+      rg[2] = '{
+          width: 3 * W_MAX / 4,
+          eye_x: -50,
+          eye_dist: 30,
+          dmax: 9,
+          out_delay: W_MAX + LEAD + 420
+      };
+      rg[3] = '{
+          width: W_MAX,
+          eye_x: 90,
+          eye_dist: 300,
+          dmax: 33,
+          out_delay: W_MAX + LEAD + 440
+      };
+      fr = new[12];
+      fr[0] = '{lines: 24, whole: 0, paths: 1, gap: 0, rg: rg[0]};
+      fr[1] = '{lines: 1, whole: 0, paths: 0, gap: 0, rg: rg[1]};
+      fr[2] = '{lines: 1, whole: 0, paths: 0, gap: 0, rg: rg[2]};
+      fr[3] = '{lines: 1, whole: 0, paths: 0, gap: 0, rg: rg[3]};
+      fr[4] = '{lines: 3, whole: 0, paths: 0, gap: 0, rg: rg[1]};
+      fr[5] = '{lines: 1, whole: 0, paths: 0, gap: 0, rg: rg[0]};
+      fr[6] = '{lines: 18, whole: 0, paths: 1, gap: 0, rg: rg[2]};
+      fr[7] = '{lines: 1, whole: 0, paths: 0, gap: 0, rg: rg[3]};
+      fr[8] = '{lines: 2, whole: 0, paths: 0, gap: 0, rg: rg[1]};
+      fr[9] = '{lines: 8, whole: 1, paths: 1, gap: 0, rg: rg[3]};
+      fr[10] = '{lines: 8, whole: 1, paths: 1, gap: 0, rg: rg[0]};
+      fr[11] = '{lines: 8, whole: 1, paths: 1, gap: 0, rg: rg[2]};
+      for (int run = 0; run < 2; run++) begin
+        overruns_before = overrun_seen;
+        late_before = late_seen;
+        lines_before = checked_lines;
+        frames_before = hold_frames;
+        if (run == 1) begin
+          fr[0].gap = 30;
+          fr[1].gap = 60;
+          fr[2].gap = 150;
+          fr[5].gap = 40;
+          fr[6].gap = 100;
+          fr[7].gap = 70;
+        end
+        run_cuts(fr, W_MAX + 64);
+        if (overrun_seen != overruns_before)
+          fail($sformatf(
+               "run %0d of frames closed early: %0d overruns with ready sinks",
+               run,
+               overrun_seen - overruns_before
+               ));
+        $display(
+            "frames closed early, run %0d: %0d eye lines, %0d late lines, %0d frames seen by the path hold",
+            run, checked_lines - lines_before, late_seen - late_before,
+            hold_frames - frames_before);
+      end
+    end
+    // The path hold must have stepped over a frame of one line, and an eye must
+    // have held back a line whose mark belonged to an older frame
+    if (hits_hold_skip == 0 || hits_far_mark == 0)
+      fail($sformatf(
+           "path hold skips %0d, lines held back from an older mark %0d",
+           hits_hold_skip,
+           hits_far_mark
+           ));
+    $display("phase 8 done: %0d lines, %0d errors, hold skips %0d, older marks %0d cycles",
+             checked_lines, errors, hits_hold_skip, hits_far_mark);
 
     if (late_seen != late_expected)
       fail($sformatf("late_line events %0d, expected %0d", late_seen, late_expected));
