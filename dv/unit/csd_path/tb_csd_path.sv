@@ -8,7 +8,7 @@ module tb_csd_path;
 
   logic                      clk = 1'b0;
   logic                      rst_n = 1'b0;
-  csd_params_t               params             [2];
+  csd_params_t               params             [PSETS];
   logic                      eof_valid = 1'b0;
   csd_frame_end_t            eof = '0;
   logic                      fused_valid = 1'b0;
@@ -46,6 +46,7 @@ module tb_csd_path;
   int render_line = 0;
   int rows_sent = 0;
   int frame_first_row[int];
+  int frame_rows[int];
   int frame_index = -1;
   int overruns = 0;
   int empty_frames_rendered = 0;
@@ -55,6 +56,8 @@ module tb_csd_path;
   int cum_lines = 0;
   int frame_line_base[int];
   int rows_frames[$];
+  int path_frames[$];
+  int most_in_flight = 0;
   string dir;
 
   // Frame sizes handed from the driver to the renderer
@@ -122,6 +125,9 @@ module tb_csd_path;
     end
     if (rst_n && evt.overrun) begin
       overruns++;
+    end
+    if (frame_index - frames_rendered > most_in_flight) begin
+      most_in_flight = frame_index - frames_rendered;
     end
   end
 
@@ -237,7 +243,11 @@ module tb_csd_path;
     if (!frame_first_row.exists(frames_rendered)) begin
       return rows_sent;
     end
+    // Lines below the last base of a cut frame copy that base
     ahead = ((render_line + 2) >> 2) - 1;
+    if (ahead >= frame_rows[frames_rendered]) begin
+      ahead = frame_rows[frames_rendered] - 1;
+    end
     return frame_first_row[frames_rendered] + ((ahead > 0) ? ahead : 0);
   endfunction
 
@@ -255,7 +265,7 @@ module tb_csd_path;
       $display("FAIL test-csd_path: missing input files in %s", dir);
       $finish;
     end
-    for (int f = 0; f < 2; f++) begin
+    for (int f = 0; f < PSETS; f++) begin
       params[f] = '0;
       params[f].width = XW'(W_MAX);
       params[f].height = LINE_W'(H_MAX);
@@ -279,6 +289,7 @@ module tb_csd_path;
         frame_index++;
         frame_first_row[frame_index] = rows_sent;
         frame_line_base[frame_index] = cum_lines;
+        frame_rows[frame_index] = 4 * (l / 16);
         if (k != 0) begin
           cum_lines += l;
           rows_frames.push_back(frame_index);
@@ -289,11 +300,11 @@ module tb_csd_path;
         fq_paths.push_back(k);
         fq_late.push_back(late);
       end else if (op == "E") begin
-        int p, l;
-        void'($fscanf(fd, "%d %d\n", p, l));
+        int p, s, l;
+        void'($fscanf(fd, "%d %d %d\n", p, s, l));
         @(posedge clk);
         eof_valid <= 1'b1;
-        eof <= '{frame: 1'(p), lines: LINE_W'(l), bad: 1'b0};
+        eof <= '{frame: 1'(p), pset: PSET_W'(s), lines: LINE_W'(l), bad: 1'b0};
         @(posedge clk);
         eof_valid <= 1'b0;
       end else if (op == "I") begin
@@ -332,18 +343,26 @@ module tb_csd_path;
           @(posedge clk);
         end
       end else if (op == "R") begin
-        int p, j, w, gap, final_row;
-        void'($fscanf(fd, "%d %d %d %d %d\n", p, j, w, gap, final_row));
+        int p, s, j, w, gap, final_row;
+        void'($fscanf(fd, "%d %d %d %d %d %d\n", p, s, j, w, gap, final_row));
         // A frame's script may be split around a cut frame held back, so its
         // first base row is only known here
         if (j == 0 && !discard) begin
-          frame_first_row[rows_frames.pop_front()] = rows_sent;
+          path_frames.push_back(rows_frames.pop_front());
+          frame_first_row[path_frames[$]] = rows_sent;
+          // Frames with bases are 16 lines or more apart, so at most three of
+          // them are in flight when a new one starts its bases
+          while (path_frames.size() > 3 && frames_rendered <= path_frames[path_frames.size()-4]) begin
+            @(posedge clk);
+          end
         end
         while (rows_sent >= oldest_needed() + 14) begin
           @(posedge clk);
         end
-        // A frame's last row never comes before the renderer has finished the frame before it
-        while (final_row != 0 && frames_rendered < frame_index - 1) begin
+        // A frame's last row never comes before the renderer has reached the frame
+        // with bases before it
+        while (final_row != 0 && !discard && path_frames.size() > 1
+               && frames_rendered < path_frames[path_frames.size()-2]) begin
           @(posedge clk);
         end
         repeat (gap) @(posedge clk);
@@ -354,6 +373,7 @@ module tb_csd_path;
           fused_valid <= 1'b1;
           fused <= '{
               frame: 1'(p),
+              pset: PSET_W'(s),
               row: FROW_W'(j),
               x: XW'(x),
               last: x == w - 1,
@@ -380,10 +400,12 @@ module tb_csd_path;
       fail($sformatf("%0d overruns counted", overruns));
     end
     $display(
-        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d lines passed late, %0d resets in mid-frame",
-        mon_seen, words_read, frames_rendered, empty_frames_rendered, late_lines, resets);
+        "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d lines passed late, %0d resets in mid-frame, up to %0d frames in flight",
+        mon_seen, words_read, frames_rendered, empty_frames_rendered, late_lines, resets,
+        most_in_flight + 1);
+    // The burst of short frames must have put at least ten frames in flight
     if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && late_lines > 0
-        && stale_checks > 0) begin
+        && stale_checks > 0 && most_in_flight >= 9) begin
       $display("PASS test-csd_path");
     end else begin
       $display("FAIL test-csd_path");
@@ -403,6 +425,8 @@ module tb_csd_path;
              u_dut.base_head, avail, u_dut.frame_end_count);
     $display("hold %p built %p finished %p free %0d", hold, u_dut.built_q,
              u_dut.finished_q, u_dut.slot_free);
+    $display("build number %0d hold number %0d frame end head %p", u_dut.build_num_q,
+             u_dut.hold_num_q, u_dut.frame_end_head);
     $display("FAIL test-csd_path");
     $finish;
   end
