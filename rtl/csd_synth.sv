@@ -139,15 +139,15 @@ module csd_synth
   logic            [  EYES-1:0] drop_start;
   logic            [  EYES-1:0] abort_q;
   logic            [  EYES-1:0] passed_q;
-  logic            [  QP_W-1:0] drop_ptr_q       [EYES];
+  logic            [  QP_W-1:0] drop_ptr_q       [    EYES];
   logic            [  EYES-1:0] skip;
   logic            [  EYES-1:0] skip_end;
-  logic            [  QP_W-1:0] ctl_next         [EYES];
-  logic            [  QP_W-1:0] done_now         [EYES];
+  logic            [  QP_W-1:0] ctl_next         [    EYES];
+  logic            [  QP_W-1:0] done_now         [    EYES];
   csd_line_meta_t  [  EYES-1:0] ctl_meta;
   csd_synth_need_t [  EYES-1:0] take_need_q;
-  logic            [LSEQ_W-1:0] tail_seq_q       [EYES];
-  logic            [OWED_W-1:0] owed_q           [EYES];
+  logic            [LSEQ_W-1:0] tail_seq_q       [    EYES];
+  logic            [OWED_W-1:0] owed_q           [    EYES];
   logic            [  EYES-1:0] owed_pay;
 
   // Holds
@@ -156,7 +156,6 @@ module csd_synth
   logic                         hold_init_q;
   logic                         hold_eyes_q;
   csd_synth_need_t              init_need_q;
-  logic                         path_old_frame;
   logic            [LINE_W-1:0] path_old_line;
   logic            [ NUM_W-1:0] path_old_num;
   logic            [LSEQ_W-1:0] path_old_seq;
@@ -169,6 +168,10 @@ module csd_synth
   logic                         hold_in_q;
   logic            [ NUM_W-1:0] hold_num_d1_q;
   logic            [ NUM_W-1:0] hold_frame_num_q;
+  logic                         hold_frame_par_q;
+  logic                         frame_par_q      [2**NUM_W];
+  logic            [ NUM_W-1:0] step_num;
+  logic            [ NUM_W-1:0] step_left;
   logic            [LSEQ_W-1:0] lbuf_old_seq;
   csd_path_mark_t               path_hold_q;
   csd_hold_t                    lbuf_hold_q;
@@ -266,6 +269,9 @@ module csd_synth
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
       queue_num_q[wr_ptr_q[QA_W-1:0]]  <= push_num;
     end
+    if (push && (!seen_q || (lbuf_synth_meta.line == '0))) begin
+      frame_par_q[push_num] <= lbuf_synth_meta.frame;
+    end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
     end
@@ -302,9 +308,10 @@ module csd_synth
   end
 
   // Frame numbers
-  // Each line 0 starts a new frame. Every frame has its line 0, because csd_in
-  // completes every line it starts, so these numbers count the frames as
-  // csd_path counts those of the hold.
+  // Each line 0 starts a new frame, so these numbers count the frames that have
+  // lines, as csd_path counts those of the hold. A frame without lines (closed
+  // at a line start) takes no number, and the frames on either side of it then
+  // have the same parity, so the parity of every numbered frame is kept.
   assign push_num = seen_q ? last_num_q + NUM_W'(lbuf_synth_meta.line == '0) : '0;
 
   // Due time of each line
@@ -608,7 +615,6 @@ module csd_synth
   // one it took or dropped.
   assign path_diff = path_need[0].seq - path_need[1].seq;
   assign lbuf_diff = lbuf_seq[0] - lbuf_seq[1];
-  assign path_old_frame = path_diff[LSEQ_W-1] ? path_need[0].frame : path_need[1].frame;
   assign path_old_line = path_diff[LSEQ_W-1] ? path_need[0].line : path_need[1].line;
   assign path_old_num = path_diff[LSEQ_W-1] ? path_need[0].num : path_need[1].num;
   assign path_old_seq = path_diff[LSEQ_W-1] ? path_need[0].seq : path_need[1].seq;
@@ -632,13 +638,19 @@ module csd_synth
     end
   end
 
-  // The path hold enters one frame a cycle, at its line 0. csd_path counts
-  // frames by the hold's parity changes, and the eye further behind can jump
-  // over whole frames, when it drops the lines it has taken or walks a frame of
-  // one line that was marked last after the line before. A hold that falls a
-  // frame behind, when the two eyes differ only in that mark, stays where it
-  // is, because the eye behind needs nothing of its own frame then.
+  // The path hold enters one frame a cycle, at its line 0, and only a frame
+  // whose line 0 is queued. csd_path counts frames by the hold's parity changes,
+  // and the eye further behind can jump over whole frames, when it drops the
+  // lines it has taken or walks a frame of one line that was marked last after
+  // the line before. A hold that falls a frame behind, when the two eyes differ
+  // only in that mark, stays where it is, because the eye behind needs nothing
+  // of its own frame then. The parity is taken from the frame itself, because
+  // the need after a frame's last line guesses the other parity. Until the next
+  // frame's line 0 is queued, a hold past the newest frame's last line rests
+  // just past that line, as after a frame whose last line was not marked.
   assign hold_step = path_old_num - hold_num_q;
+  assign step_num  = hold_num_q + 1'b1;
+  assign step_left = last_num_q - step_num;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -649,13 +661,17 @@ module csd_synth
       hold_exact_q <= 1'b0;
     end else if (hold_eyes_q) begin
       if (hold_step == '0) begin
-        path_hold_q  <= '{valid: 1'b1, frame: path_old_frame, line: path_old_line};
+        path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[hold_num_q], line: path_old_line};
         hold_seq_q   <= path_old_seq;
         hold_exact_q <= 1'b1;
-      end else if (!hold_step[NUM_W-1]) begin
-        path_hold_q  <= '{valid: 1'b1, frame: !path_hold_q.frame, line: '0};
-        hold_num_q   <= hold_num_q + 1'b1;
+      end else if (!hold_step[NUM_W-1] && !step_left[NUM_W-1]) begin
+        path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[step_num], line: '0};
+        hold_num_q   <= step_num;
         hold_exact_q <= 1'b0;
+      end else if (!hold_step[NUM_W-1]) begin
+        path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[hold_num_q], line: push_line_q + 1'b1};
+        hold_seq_q   <= path_old_seq;
+        hold_exact_q <= 1'b1;
       end
       lbuf_hold_q <= '{valid: 1'b1, seq: lbuf_old_seq};
     end else if (seen_q) begin
@@ -679,6 +695,8 @@ module csd_synth
   // Lines too far past the hold
   // The frame of the line that the hold names next is one past the hold's own
   // when the hold rests past the end of a frame whose last line was not marked.
+  // The next frame with the same parity is too far as well, which is the next
+  // numbered frame when a frame without lines lies between.
   // It is looked up by seq, and a hold stepping over frames names line 0 of its
   // own. The lookup and far_q take three cycles and the eye registers far_q
   // once more, so the eye compares a mark with the hold that csd_path had when
@@ -691,14 +709,18 @@ module csd_synth
       hold_in_q <= 1'b0;
       hold_num_d1_q <= '0;
       hold_frame_num_q <= '0;
+      hold_frame_par_q <= 1'b0;
       far_q <= '0;
     end else begin
       hold_pos_q <= rt_ptr_q[QA_W-1:0] + hold_ahead[QA_W-1:0];
       hold_in_q <= hold_exact_q && (hold_ahead < wr_ptr_q - rt_ptr_q);
       hold_num_d1_q <= hold_num_q;
       hold_frame_num_q <= hold_in_q ? queue_num_q[hold_pos_q] : hold_num_d1_q;
+      hold_frame_par_q <= frame_par_q[hold_in_q?queue_num_q[hold_pos_q] : hold_num_d1_q];
       for (int e = 0; e < EYES; e++) begin
-        far_q[e] <= hold_eyes_q && (ctl_num[e] - hold_frame_num_q > NUM_W'(1));
+        far_q[e] <= hold_eyes_q && ((ctl_num[e] - hold_frame_num_q > NUM_W'(1))
+                 || ((ctl_num[e] - hold_frame_num_q == NUM_W'(1))
+                 && (ctl_meta[e].frame == hold_frame_par_q)));
       end
     end
   end

@@ -41,9 +41,6 @@ module csd_synth_chk
     input logic [BACK_W-1:0] chk_back,
     input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] unfinished,
     input logic late_line,
-    input logic push_start,
-    input logic push_frame,
-    input logic prev_frame,
     input logic hold_eyes,
     input logic [NUM_W-1:0] hold_step
 );
@@ -198,11 +195,8 @@ module csd_synth_chk
   cover property (@(posedge clk) disable iff (!rst_n) |done_at_drop);
 
   // Frames in flight
-  // Frame numbers and the path hold's steps rely on frames alternating in
-  // parity, and the eye behind lags the published hold by at most the one
-  // frame of a line marked last after the other eye took it.
-  assert property (@(posedge clk) disable iff (!rst_n) push_start |-> push_frame != prev_frame)
-  else $error("csd_synth: a frame has the parity of the frame before");
+  // The eye behind lags the published hold by at most the one frame of a line
+  // marked last after the other eye took it
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_eyes |-> (hold_step == '1) || !hold_step[NUM_W-1])
   else $error("csd_synth: path hold ahead of the eye behind by more than a frame");
@@ -319,9 +313,6 @@ bind csd_synth csd_synth_chk u_csd_synth_chk (
     .chk_back      (chk_back_q),
     .unfinished    ({g_window[1].unfinished, g_window[0].unfinished}),
     .late_line     (evt_q.late_line),
-    .push_start    (push && seen_q && (lbuf_synth_meta.line == '0)),
-    .push_frame    (lbuf_synth_meta.frame),
-    .prev_frame    (queue_meta_q[prev_slot].frame),
     .hold_eyes     (hold_eyes_q),
     .hold_step     (hold_step)
 );
