@@ -724,7 +724,9 @@ Camera 0's Y/C banks fill the left half of the core and camera 1's the mirror im
 Output backpressure
 -------------------
 
-Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes eight cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
+Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes at most eight cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
+
+csd_synth keeps a due time for each queued line in place of the release time plus *W* - 1. It is worked out in three steps after the line is queued, as the later of the release time plus *W* - 1 and the due time of the line before plus *W*. A line 0 that enters less than *W* cycles after a line cut by ``tuser[0]`` waits for that line on a ready sink, and frames of one line cut this way build the wait up from frame to frame. With the release time alone, checks in ``make test-synth`` (phase 8, second run) found both eyes of ready sinks outside their windows and dropped lines. Reading the stored time takes two states out of the walk, which then takes six cycles a line.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
 
@@ -755,6 +757,10 @@ From then on the stream skips queued lines up to the first line 0 after the chec
 A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and is held for 9 cycles, 305 cycles before its deadline (1,969 at full size, where line 6 has 240 words and is padded to the end of its second burst all the same). Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
+
+csd_path counts the renderer's frames by the parity changes of the hold, so csd_synth's path hold must enter every frame that has lines. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
+
+The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
 
 The window check, the drops and the 16-line queues cost area, which the synthesis figures of ``implementation.rst`` include.
 
@@ -1102,10 +1108,12 @@ Every output of ``csd_synth_eye`` leaves from a register. Its inputs are registe
 
    * - eye inputs
      - registered
-   * - ``csr_all_params``, ``in_all_now``, ``path_synth_avail``, ``synth_eye_index``
+   * - ``in_all_now``, ``path_synth_avail``, ``synth_eye_index``
      - in the eye
-   * - ``queue_eye_valid``, ``queue_eye_meta``
+   * - ``queue_eye_valid``, ``queue_eye_meta``, ``queue_eye_num``
      - in the eye
+   * - ``queue_eye_far``
+     - on both sides (``far_q`` in ``csd_synth``, ``far_in_q`` in the eye)
    * - ``lbuf_eye_rd_rvalid``, ``lbuf_eye_rd_data``, ``path_eye_rd_data``
      - in the eye
    * - ``queue_eye_drop``, ``queue_eye_abort``, ``queue_eye_need``, ``queue_eye_hold_init``, ``queue_eye_init_need``
