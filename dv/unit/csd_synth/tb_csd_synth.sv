@@ -1392,16 +1392,19 @@ module tb_csd_synth;
     if (late_expected == 0) fail("no late line was scheduled");
     if (gap_cycles != 0)
       fail($sformatf("%0d cycles without a pixel inside lines at full rate", gap_cycles));
-    $display("checked %0d pixels in %0d lines, %0d release times, %0d clipped-S eye lines",
-             checked_pix, checked_lines, timed_lines, clipped_lines);
+    $display(
+        "checked %0d pixels in %0d lines, %0d release times, %0d clipped-S eye lines, %0d cycles",
+        checked_pix, checked_lines, timed_lines, clipped_lines, tcyc);
     if (errors == 0 && checked_lines > 100) $display("TB PASS");
     else $display("TB FAIL (%0d errors)", errors);
     $finish;
   end
 
   // Cycle watchdog
+  // The phases take about 2,000 line periods of W_MAX + 64 cycles, so the limit
+  // follows the build size.
   always @(posedge clk) begin
-    if (tcyc > 64'd3_000_000) begin
+    if (tcyc > 64'(4_000 * (W_MAX + 64))) begin
       $display("TB FAIL watchdog");
       $finish;
     end
