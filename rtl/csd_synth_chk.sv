@@ -231,13 +231,16 @@ module csd_synth_eye_chk (
     input logic s_below,
     input logic line_wait,
     input logic far,
-    input logic mark_covers
+    input csd_pkg::csd_path_mark_t mark,
+    input logic line_frame,
+    input logic [csd_pkg::LINE_W-1:0] line_y
 );
 
   // A line held back because the mark of its parity belongs to an older frame
   logic far_mark;
 
-  assign far_mark = line_wait && far && mark_covers;
+  assign far_mark = line_wait && far && mark.valid && (mark.frame == line_frame)
+                 && (line_y < mark.line);
 
   cov_synth_eye0_far_mark :
   cover property (@(posedge clk) disable iff (!rst_n) far_mark && !eye_index);
@@ -327,5 +330,7 @@ bind csd_synth_eye csd_synth_eye_chk u_csd_synth_eye_chk (
     .s_below(s_raw_q < S_MIN),
     .line_wait(state_q == CTL_WAIT),
     .far(far_in_q),
-    .mark_covers(avail_in_q.valid && (avail_in_q.frame == line_q.frame) && (line_q.line < avail_in_q.line))
+    .mark(avail_in_q),
+    .line_frame(line_q.frame),
+    .line_y(line_q.line)
 );
