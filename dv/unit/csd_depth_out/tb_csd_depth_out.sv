@@ -73,6 +73,11 @@ module tb_csd_depth_out;
     // before its own deadline
     bit    min_period;
     bit    tight_paths;
+    // Paths built as the frame comes in, 20 line periods after each interval's
+    // last line started, and the next-frame mark shown as csd_path shows it
+    // while the hold is in a finished frame followed by frames without paths
+    bit    early_paths;
+    bit    model_next;
     // Cycles added to every line period
     int    period_extra;
     // OUT_DELAY in line periods (0 for a short delay), and one sink held off
@@ -95,6 +100,7 @@ module tb_csd_depth_out;
   csd_path_addr_t [EYES-1:0] path_rd_addr;
   csd_path_data_t [EYES-1:0] path_rd_data;
   csd_path_mark_t            path_avail;
+  csd_path_mark_t            path_next;
   csd_path_mark_t            path_hold;
   logic                      disp_tvalid;
   logic                      disp_tready;
@@ -122,7 +128,7 @@ module tb_csd_depth_out;
       .synth_path_rd_addr    (path_rd_addr),
       .path_synth_rd_data    (path_rd_data),
       .path_synth_avail      (path_avail),
-      .path_synth_next       ('0),
+      .path_synth_next       (path_next),
       .synth_path_hold       (path_hold),
       .disp_tvalid           (disp_tvalid),
       .disp_tready           (disp_tready),
@@ -186,6 +192,7 @@ module tb_csd_depth_out;
   int             held_peak = 0;
   int             far_wait = 0;
   int             empty_frames = 0;
+  int             next_shown = 0;
   longint         walk_from = 0;
   longint         walk_peak = 0;
   int             meta_taken = 0;
@@ -444,6 +451,8 @@ module tb_csd_depth_out;
         if (y1 > nl) y1 = nl;
         if ($urandom_range(0, 99) < p.late_pct || (cut && p.cut_late[f])) begin
           plan = lines[g0].release_at - lead_of(fw) + 1 + $urandom_range(0, 40);
+        end else if (p.early_paths) begin
+          plan = t0 + (y1 + 20) * period;
         end else if (p.tight_paths) begin
           plan = lines[g0].release_at - lead_of(fw) - 3;
         end else begin
@@ -552,6 +561,32 @@ module tb_csd_depth_out;
       avail_next++;
     end
     avail_g = avail_next;
+
+    // csd_path reports the frame it builds beside a finished frame that the
+    // hold is in. After frames without paths that frame is two or more frames
+    // on, and when its parity is that of the frame after the held one, the
+    // mark names that frame's parity with lines that frame does not have.
+    path_next <= '0;
+    if (ph.model_next && hold_g < n_lines) begin
+      int yg = -1;
+      for (int g = hold_g; g < n_lines; g++) begin
+        if (lines[g].fnum > lines[hold_g].fnum && !lines[g].no_path) begin
+          yg = g;
+          break;
+        end
+      end
+      if (yg >= 0 && lines[yg].fnum >= lines[hold_g].fnum + 2
+          && lines[yg].frame != lines[hold_g].frame) begin
+        int k = 0;
+        for (int g = yg; g < n_lines && lines[g].fnum == lines[yg].fnum; g++) begin
+          if (lines[g].avail_plan <= cyc) k = lines[g].line + 1;
+        end
+        if (k > 0) begin
+          path_next <= '{valid: 1'b1, frame: lines[yg].frame, line: LINE_W'(k)};
+          next_shown++;
+        end
+      end
+    end
 
     // Read ports, one cycle of latency, junk when idle
     for (int p = 0; p < EYES; p++) begin
@@ -877,6 +912,8 @@ module tb_csd_depth_out;
     p.fixed_timing = 1'b0;
     p.min_period = 1'b0;
     p.tight_paths = 1'b0;
+    p.early_paths = 1'b0;
+    p.model_next = 1'b0;
     p.period_extra = 0;
     p.delay_periods = 0;
     p.hold_stream = -1;
@@ -895,6 +932,7 @@ module tb_csd_depth_out;
     int     seams_from;
     longint margin;
     path_avail = '0;
+    path_next = '0;
     meta_valid = 1'b0;
     meta = '0;
     disp_tready = 1'b1;
@@ -1073,6 +1111,28 @@ module tb_csd_depth_out;
     ph_gapless = 1'b0;
     run_phase(p);
     drain();
+
+    // A frame closed after 17 lines, two frames of one line, and a whole frame
+    // at OUT_DELAY 46 P, with paths built as the lines come in. The line
+    // control waits at the first frame of one line while the hold is still in
+    // the cut frame, and the next-frame mark then names the whole frame, which
+    // has the parity of the frame of one line.
+    p = mk("burst-next", 4, 20, W_MAX, 0, 1'b1, 100, 100, 0);
+    p.fixed_timing = 1'b1;
+    p.min_period = 1'b1;
+    p.delay_periods = 46;
+    p.early_paths = 1'b1;
+    p.model_next = 1'b1;
+    p.cut_lines[0] = 17;
+    p.cut_lines[1] = 1;
+    p.cut_lines[2] = 1;
+    for (int f = 0; f <= 2; f++) p.cut_gap[f] = 0;
+    ph_gapless = p.gapless;
+    next_shown = 0;
+    run_phase(p);
+    drain();
+    $display("burst-next: next-frame mark of the frame three on shown for %0d cycles", next_shown);
+    if (next_shown == 0) fail("burst-next: the next-frame mark never named the frame three on");
 
     // The same under backpressure and late paths. Each frame of one line is
     // an interval of its own, so the check of its line 0 needs the line two
