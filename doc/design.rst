@@ -57,6 +57,8 @@ Isolated blocks are then cleaned up against the raw classes of the left and righ
 
 The cleaned classes are counted over the frame. The mask is on for a frame when the previous frame's count lies in [``MASK_MIN``, ``MASK_MAX``] of the new frame's set. The first frame after ``rst_n`` has no previous count, so its mask is off. A block is searched when it is textured or the mask is off.
 
+The previous frame is the one before in input order, whatever its length. A frame closed early counts the blocks of its complete block-rows, and one of fewer than 16 lines counts 0, so after it the mask depends on whether 0 lies in the new frame's range. csd_interest keeps one open count and one pending decision. A frame's count is final once its end has come and its last complete block-row has been walked, and only then is the next frame's mask decided, from the limits in the new frame's slot. The walk of a block-row ends about *W*/32 + 4 cycles after the last column of its line 16g + 15, so the count is final well within the next frame's first line. That frame has at least one line, so its end never finds the count of the frame before still open, and the next start of frame never finds a decision pending. ``csd_interest_chk`` asserts both, and that no new frame takes the slot of a block-row being walked.
+
 Global matching
 ---------------
 
@@ -98,6 +100,8 @@ csd_gmatch keeps each block-row it has taken in one of two banks. A bank is one 
      - 256 words of 18 bits each, one macro 256x32 each
 
 Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank.
+
+A bank also keeps the frame parity, the parameter slot and the first line (``seq``) of its block-row, and the row queue keeps parity and slot for every block-row it holds, lost ones included. The row parameters are read from the slot when the block-row starts, and the result row carries the slot. The prior request carries only parity and row, and ``csd_gmatch_chk`` asserts that the answer comes with the slot of the requesting bank. The first line of each frame is kept per parity only, from the latest line of that parity, and a block-row takes it with its first peak. That is safe because the peaks of a frame's last complete block-row come a few cycles after its line 16g + 15, and the next frame of the same parity starts at least two lines later, after a frame of at least one line in between. ``csd_gmatch_chk`` asserts that every first peak finds the lines of its own slot there. Block-rows arrive at least 16 line periods apart, also across frames closed early, and each takes at most 7 P, so a frame's last block-row leaves within about 7 P of its last line plus the wait for its prior, long before its slot can be given to a new frame. The checker counts the block-rows of each slot from their first peak to the last beat of their result row and asserts that no start of frame takes a slot that still has one.
 
 Each bank takes its writes from registers of csd_gmatch, a cycle after the peak or the prior beat comes in, so that no input port drives a macro pin. A write straight from a port times its hold against an input delay that the constraints hang on one flop of the parent's clock tree. With the registers, both ends of every path into the macro hang on the unit's own clock tree, and the registers can be placed beside the macros. The registered path is no longer than the port path. Both are a flop's clock-to-output and the address multiplexer, measured against the macro's 50 ps hold time, 20 ps of uncertainty and the 40 ps margin, so the layout still adds hold buffers on every address and data bit of both banks (``known_issues.rst``). The delay does not meet a read, because a bank's last write lands in the first cycle in which its prior is marked done, and the block-row can start in that cycle at the earliest and reads the bank from the next one.
 
@@ -211,7 +215,7 @@ The rule costs time only in rows that finish early. Take a frame without texture
 
 The ``row_start`` frame of ``make test-lmatch`` drives this case. Its block-row 1 is ambiguous, so rows 4 to 7 have no valid block, the first beat of the prior of row 5 comes ``W_MAX/4 + 10`` cycles after its request, and the prior of row 8 comes at one beat every 64 cycles, slower than csd_tstore ever sends, so that it is the last thing row 8 waits for. Row 5 is held by the sweep of row 3. At W = 256, row 4 is done 165 cycles after it started and row 5 starts 323 cycles after row 4 (5 NB is 320). At W = 1920 the figures are 1,203 and 2,403 cycles (5 NB is 2,400). A row that waits for its lines also waits for the prior answer that follows them, and the sparse row times that ``make top-full`` measures include that wait.
 
-The dispatcher keeps the global rows in four banks of flops, block-row *g* in bank ``g mod 4``. A bank holds 64 blocks of a result and an ambiguity bit at full size (9 bits a block, 2,304 bits in all, and 896 at the layout size). Each advancing cycle reads three neighbouring global blocks of each of two block-rows and an ambiguity bit, while csd_gmatch may write a later block-row, which a one-port RAM cannot give. Fine rows of block-row *g* read banks ``g mod 4`` and ``(g - 1) mod 4``, and csd_gmatch writes block-row *g* + 1 or *g* + 2 into the other two, so a block-row that runs ahead never overwrites one still read. The row start waits for both block-rows, and ``csd_lmatch_chk`` asserts that the bank of block-row *g* - 1 still holds it at every row start.
+The dispatcher keeps the global rows in four banks of flops, block-row *g* of a frame in bank ``(b + g) mod 4``, where the base *b* is the bank after the last block-row written before the frame's block-row 0. A bank holds 64 blocks of a result and an ambiguity bit at full size (9 bits a block, 2,304 bits in all, and 896 at the layout size). Each advancing cycle reads three neighbouring global blocks of each of two block-rows and an ambiguity bit, while csd_gmatch may write a later block-row, which a one-port RAM cannot give. Fine rows of block-row *g* read the banks of *g* and *g* - 1, and csd_gmatch writes block-row *g* + 1 or *g* + 2 into the other two, so a block-row that runs ahead never overwrites one still read. The base carries this across frames. After a frame closed early, block-row 0 of the next frame with rows can come as early as 16 P after the cut frame's last complete block-row, while that block-row's last fine rows may run until 21 P after it, and with banks by ``g mod 4`` alone it could land in one of the two banks they read. Each bank also keeps the block-row's number, the frame's parity and its slot. The row start waits for both block-rows under these tags, and ``csd_lmatch_chk`` asserts it at every row start and that no global row is written into a bank that the dispatcher is reading.
 
 Lane window buffers
 -------------------
@@ -271,15 +275,19 @@ Last frame's two median-filtered fields, sampled on the 4x4 grid, are the tempor
 Prior storage
 -------------
 
-csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
+csd_tstore keeps the prior in two DRAM buffers at ``PRIOR_BASE0`` and ``PRIOR_BASE1``. The frame of parity *p* writes buffer *p* and reads buffer 1 - *p*. A frame writes at the base in its own parameter set and reads at the base that the newest frame of the other parity took from its set, so the prior is read where it was written, also when software moves a buffer between the two frames. Fine row *j* starts at ``base + j * PRIOR_STRIDE``, with ``PRIOR_STRIDE`` the smallest power of two that holds ``W_MAX / 2`` bytes (1,024 bytes at full size, 128 in the test build), so no burst crosses a 4 KB boundary. Byte ``2c`` of a row is the left-to-right sample of column *c* and byte ``2c + 1`` the right-to-left one, so a 128-bit beat carries eight columns and a row is *W*/32 beats, sent in bursts of at most 16 beats.
 
 Row *j* of the next frame is read when the input reaches line ``4j - 4`` (row 0 at the start of frame) into on-chip row slot ``j mod 8``. The first matcher to ask for a row decides its fate, at the cycle csd_tstore looks up that request. When the row is complete it is served to both matchers. When it is not, it is late as `Prior`_ describes, and its data is dropped when it arrives. A row counts as being read from its fetch time, even while its bursts still wait for room in the read queue, so a request in that time finds it late. When DRAM answers so slowly that the queue is still full at the next row's fetch, the row's remaining bursts are never queued, so the row is read no further and counts one ``late_prior`` when a matcher asks for it. A read burst answered with an error counts one ``dram_err``, and its row counts one ``late_prior`` as well when a matcher asks for it. Writes and reads are issued only while ``CTRL`` prior enable is set in the frame's parameter set. The first frame after ``rst_n`` has no prior, so it issues no prior read and counts no ``late_prior``.
 
-At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows of a frame without a prior, the rows whose frame before has a failed prior write, and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
+At its fetch time each row takes one of three states in its slot. A row that can be read starts filling. A row that cannot be read only because its write in the frame before has not been answered yet is marked skipped, and the first request for it counts one ``late_prior``. Every other row is left empty and counts nothing. These are the rows whose frame before has a failed prior write and the rows that fall due while the AXI side is in reset (``interface.rst``, Resets). A frame without a prior takes no slot at all (see below). The prior decision at the start of frame does not look at the AXI reset, so a frame that starts inside the reset uses the frame before, when that frame's prior was answered before the cut, from the first row that falls due after the reset.
 
-A row takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
+A row of a frame with a prior takes its slot at its fetch time, whatever the slot still holds, and nothing waits for a slot. This matters when DRAM answers more than eight rows late. The read of row *j* is then still out when row *j* + 8 takes the slot at line ``4j + 28``, and its answer must not complete the new row. Because reads return in order, csd_tstore counts the read bursts in flight for each slot, and when a new row takes a slot it drops exactly that many bursts for the slot before it accepts beats again. Row *j* + 8 is read behind row *j* and is served only when its own answer is complete at its first request, so it usually counts late as well. For example, with every row from row 8 on answered 40 line periods late (frame 1 of ``top-stress_dram``), rows 8 to 31 each count one ``late_prior`` and none of them is used. The counters need not be wider than the 16 bursts that csd_tstore_axi holds, 8 queued and 8 issued.
 
-``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that frame and row, complete and without an error at the first lookup of the row.
+Frames closed early can follow each other at any spacing, so the matchers may still ask for the rows of one frame while the next two have started. Each slot therefore keeps the parameter set slot (pset) of the frame that fetched it beside the parity, and a request is answered from a slot only when both match the asking frame and that frame has a prior. Requests carry only the parity, so csd_tstore takes the pset of the asking frame from its own record for each parity. A frame with a prior asks from its start of frame, and any other frame asks only after its line 15 is in, because it has no block-row before. Until then the requests of that parity are taken as the last frame's that could ask. A frame without a prior takes no slot, so a frame closed early keeps its rows while short frames follow it. The next frame never has a prior, because the closed frame did not reach its last line, and neither does a frame after one of fewer than 16 lines. A frame with a prior starts at least 16 *P* after the end of the frame two before it, since the frame between them is whole.
+
+For example, take a frame of parity 0 closed after 16 lines, then a frame of one line and a frame of parity 0 again. The matchers ask for rows 0 to 3 of the first frame after both short frames have started. Neither short frame has a prior, so rows 0 to 3 are still in slots 0 to 3 and are served, and the requests of parity 0 are taken as the first frame's until the third frame's line 15 is in (``make test-csd_tstore``). This relies on the budgets of `Schedule and budgets`_, and they leave a small gap. A frame's last fine row starts up to 17.5 *P* after its last block-row is complete, while the frame two on can reach its line 15 about 16 *P* after that. A request of the old frame that comes after that line 15 is taken as the new frame's and gets no prior, without a count.
+
+``csd_tstore_chk`` numbers every row fetch and follows the number through a copy of csd_tstore_axi's read queues, so it knows which fetch wrote every slot word. It asserts that a row answered as present holds only words of the latest fetch of that pset and row, complete and without an error at the first lookup of the row.
 
 The eight row slots share two one-port RAMs through ``csd_ram_sp``, so that they map to the platform's macros at the full and the layout size. A slot holds up to ``W_MAX / 32`` words of 128 bits (one AXI beat, eight columns). Word *k* of slot *s* is kept in bank ``k[0] ^ b(s)`` at address ``{s, k >> 1}``, where ``b(s)`` is a bit that the slot takes when the first beat of its row arrives. A bank therefore holds half of every slot.
 
@@ -549,6 +557,12 @@ The matchers' budgets are 7 P per block-row for csd_gmatch and 3.5 P per fine ro
 
 csd_lmatch starts fine row *j* only when csd_dense has released the sparse slot that row *j* overwrites, and only under the row start rule of `Local matcher storage`_. The wait is bounded, because csd_dense needs one line period per row against 3.5 for csd_lmatch, so an easy scene never overwrites rows that are still read.
 
+csd_lmatch and csd_dense work on one frame at a time, in input order, and find a frame's parameters and state by its parameter set slot (``pset``), never by its parity. After frames closed early in a row, the frame two on has the parity of a frame whose last rows may still be matched, so anything kept per parity would be overwritten. csd_lmatch keeps the line count, first ``seq`` and frame end of each slot, cleared at the slot's next start of frame, and a queue of the frames that have started but are not yet matched. A frame that has ended with fewer than 16 lines gives no row and is dropped when it reaches the head of the queue. The next start of frame also takes its entry when it was the last one queued, so a run of one-line frames holds a single entry. A start of frame drops a waiting frame of its own slot as well, so the entries have different slots and four entries never overflow.
+
+A frame keeps its slot until two more frames with a complete block-row have ended, which is at least 32 P after its own end. A frame closed after 16 *G'* + *k* lines has its last sparse row sent by 16 *G'* + 21 P after its line 0 in the worst case of the table above (see `Errors and overruns`_), and csd_dense finishes the frame within a few line periods of that, so both units are done with a frame long before its slot is handed out again. If csd_lmatch still matches a frame when its slot is taken, it gives up the rest of that frame, and csd_dense drops the frame too once its fill and median are idle.
+
+The two units hand frames over through the free mark. Between frames csd_dense shows a mark that is not valid, with row 2, and the first beat of row 0 of any frame starts its next frame. csd_lmatch sends rows 0 and 1 of a new frame only to that mark, and from the first beat of the frame on only to a valid mark of the frame's parity. Before that first beat, a valid mark still belongs to the frame that csd_dense is finishing, which can have the new frame's parity. For example, after a frame closed at 30 lines (parity 0), one of 4 lines and a whole frame (parity 0), csd_lmatch can have rows of the whole frame ready while csd_dense still runs the median of the first frame's last rows under a mark of parity 0 and row 6. The whole frame's row 0 waits until csd_dense shows the mark between frames. csd_dense keeps each slot's frame end and takes the bottom row of the frame in work from it, or from ``FRAME_H`` of the frame's set until the end has come. ``csd_dense_chk`` asserts the mark against csd_dense's frame state and that no beat of another slot arrives while a frame is in work, and ``csd_lmatch_chk`` asserts the hand-over rule and that the queue never holds a slot twice or the slot being matched.
+
 Line memory
 -----------
 
@@ -724,7 +738,7 @@ A stream is outside its window when at least that many lines before the checked 
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the frame's width, so a response counts a line only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
+A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below), whose deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
 
@@ -741,19 +755,21 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in, up to four, and takes the line count and width of the frame being built from the oldest of them, or from the parameter set until it has come. The width is taken from the parameter set when the frame ends, because after two frames closed early in a row the frame two on can overwrite the set of the frame's parity while the frame is still being built. Every frame waits for the renderer's hold to reach it before the builder moves on. A frame with *G'* = 0 has no base, so it is finished with no line built once its end is known and the hold has reached it (or rests at or past the end of the frame before). Its lines are never available, so they leave as late lines, black and with ``tuser[1]``.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in and takes the line count and width of the frame being built from the oldest of them, or from the parameter set of its slot until the end has come. The width is kept with the frame end, because the slot can be given to a later frame while the frame is still being built. A frame of 16 lines or more takes a queue entry of its own. Frames of fewer lines have no base, and a run of them between two longer frames shares one entry, which keeps the parity flip over the run, the number of its frames with lines, and the parity and line count of the last of them. For example, a frame of 30 lines, ten frames of one line and a whole frame take three entries. Every frame waits for the renderer's hold to reach it before the builder moves on, and a run waits for the hold to reach its last frame with lines. A run of one frame is also finished when the hold rests at or past the end of the frame before. The lines of a frame with *G'* = 0 are never available, so they leave as late lines, black and with ``tuser[1]``.
 
-The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. One entry per parity would not do. After a frame of 30 lines and one of 4, both closed early, the third frame has the first one's parity, and its row 0 can start while the first one's last intervals still wait for their buffer slots. Frames that can have bases in flight together have at least 16 lines each, and with ``OUT_DELAY`` within its limits a frame is finished before the row 0 of the frame four on starts, so four entries are enough. The bound checker asserts that no row 0 starts while four entries are kept.
+The queue has eight entries. A frame with a complete block-row is finished once the renderer is in its last interval, which within the ``OUT_DELAY`` limit is less than 44 *P* after its end, and such frames end at least 16 line periods apart. At most three of them wait at once, and the runs between and after them take four entries more. Far above the ``OUT_DELAY`` limit more frames with a complete block-row can wait, and the bound checker asserts that no frame end comes while the queue is full.
+
+The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity and slot, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity and the frame is not a run, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Matching by parity is enough, because frames without a complete block-row never take the oldest entry, and the bases of a frame with one come before those of every later frame. A frame's row 0 starts at least 16 line periods after its line 0, and the frame is finished by the release of its last lines, so with ``OUT_DELAY`` within its limit at most three frames keep their bases at once, whatever the short frames between them. The bound checker asserts that no row 0 starts while four entries are kept.
 
 While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
 
 Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
 
-Since the marks carry only the parity, csd_path numbers the frames that have lines, modulo 4, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. The release of an interval buffer slot, the end of a frame and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to one frame ahead, after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Both are taken relative to the frame being built, where numbers modulo 4 are enough. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still publishes its empty mark.
+Since the marks carry only the parity, csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0, because the build's mark could have the parity of the hold's frame. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
 
 The bound checker asserts these frame-end rules in every simulation:
 
-- Frames are finished in input order, and the builder runs from one frame behind to two frames ahead of the hold.
+- Frames are finished in input order, the builder runs at most two frames ahead of the hold, and the hold runs more than one frame ahead of the builder only inside a run. No frame end comes while the queue is full.
 - Interval 0 copies base 0, an interval at or below the last base copies the last base (also in a frame cut after its first block-row, such as one of 20 lines with *J'* = 4), and every other interval *i* lies between bases *i* - 1 and *i*.
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
@@ -813,11 +829,11 @@ csd_tstore_axi sends the write bursts of both sources in one order on AW and W. 
 
 Both writers, the prior writer and the map writer, push a burst's words into their source's data queue and the burst's job together with its last word. The W channel takes each job's beats from the head of that queue, so a job must follow exactly its own words. If it does not, every later burst of the source is written with the words of another burst, and the error persists until the next reset. A writer therefore decides at the first word of a burst whether the whole burst fits, and then takes or drops all of it. A burst dropped there cannot take back the bursts of its line already queued or written, so the map writer drops only from that burst to the end of the line. This holds for a line of any length, from the 4 words of *W* = 32, of which the 32-word queue holds several, to the 240 words of *W* = 1920. During the quiesce the writers take nothing and drop the burst they were in, because its first words went with the queues. The map writer finds a burst from the word index alone, as its bursts sit at multiples of 16 words in the line, so after the release it starts again at the first burst that begins. For example, a line of 32 words whose words 3 to 5 fall in the quiesce loses words 0 to 15 and writes words 16 to 31.
 
-The prior writer keeps a failed flag and an open flag per buffer. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
+The prior writer keeps a failed flag, an open flag and the rows written per buffer, for the newest frame of the buffer's parity. Behind frames closed early, the frame two before may still be writing its last rows when that frame starts, so every write job carries the pset of its frame, and an answer or an overrun of another pset than the owner's changes nothing. A buffer is open from its frame's start of frame until the response to its last prior row, which comes after every other response of the frame because responses return in order. In each cycle of the quiesce, every open buffer is marked failed, and a buffer that is not open keeps its state. A frame whose prior was answered whole before the cut is therefore still the next frame's prior. For example, ``aresetn`` 4 line periods before the next start of frame, with the last row answered, costs the next frame nothing (``top-rst_axi_idle``).
 
 The prior writer counts the words of a row and forms the row address at column 0. After a quiesce it drops every beat until the next column 0. Without that, a row whose column 0 fell in the quiesce would be written at the previous row's address, and for row 0 that is the other buffer, which the current frame is reading.
 
-The map writer keeps one failed flag per buffer. The quiesce sets both in each of its cycles, not once, so a line 0 word can clear its buffer's flag only while the AXI side is out of reset. The map writer ignores a response taken at the cut, although the flags are set only in the cycle after it, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean.
+The map writer decides at the push whether a frame's map is whole, because the answers of one frame can come after the next frames of either parity have started. A frame starts with the word of line 0, index 0, taken while the AXI side is out of reset. Its map stays whole while its lines go out whole and in order, and none of its bursts finds no room or meets the quiesce. The job that ends line *H* - 1 of a map that is still whole is marked done, and the first job of every frame is marked first. The answers return in job order, so one failed flag is enough. A first answer sets it to its own error, every later answer adds its error, and a done answer without an error raises MAP_DONE when the flag is clear. The quiesce sets the flag and ends the whole map of the frame being written, and the writer ignores a response taken at the cut, so the cut is one cycle for lost bursts and for MAP_DONE alike. A frame in flight at the cut therefore raises no MAP_DONE, and the next frame starts clean. For example, a frame closed after 5 lines, a frame of 2 lines and a whole frame raise MAP_DONE once, for the whole frame and after its last answer, even when the answers of the first frame come after the whole frame's line 0 and one of them is an error (``make test-csd_tstore``).
 
 Under ``rst_n`` alone csd_tstore_axi stays out of reset, while both writers are reset behind it. When ``pipe_quiesce`` rises, every job, word, burst and response in csd_tstore_axi belongs to the old pipeline. The AXI side drops the queued jobs, one a cycle. A legal ``rst_n`` of 8 cycles gives a quiesce of at least 11 cycles, which is more than the 8 jobs a queue can hold, so no old job is left at the release. The data queues hold up to 32 words each, and up to 8 committed bursts may still be waiting for their W beats, for example while the DRAM holds ``WREADY`` low. A burst shown on either channel must be finished on both, since the slave may already hold part of it. So the AXI side counts, for each queue, the entries that were there during the quiesce and works them off after the release too:
 
@@ -876,9 +892,9 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. csd_tstore registers each request and answers one at a time. It chooses the next answer in the cycle in which the last beat of the one before is at the port, which is the cycle after that beat has left the answer logic for the output register, or in any later cycle while it is idle. It chooses among the requests registered by then, csd_gmatch's first. The chosen answer's first beat is at the port 5 cycles after the choice (3 for the one beat of a row without prior), and its last beat W/4 + 4 cycles after it. A request pulsed in the cycle of a choice waits for the next one. csd_gmatch's first beat therefore comes at most ``W_MAX/4 + 9`` cycles after its ``req``. The longest wait is behind a csd_lmatch answer chosen in the cycle of the request, whose last beat and the next choice come W/4 + 4 cycles later, followed by 5 cycles for csd_gmatch's own answer. csd_lmatch's first beat comes at most ``W_MAX/4 + 10`` cycles after its ``req``. The longest wait is behind a csd_gmatch answer requested in the same cycle, because both requests are registered a cycle later and csd_gmatch's is chosen first (1 cycle, then W/4 + 4 for the csd_gmatch answer and 5 for csd_lmatch's own). For example, at W = 256 with both requests in cycle 0, csd_gmatch's answer is chosen in cycle 1 and its beats are at the port in cycles 6 to 69, so csd_lmatch's answer is chosen in cycle 69 and its first beat is at the port in cycle 74. No second csd_gmatch answer can go ahead of a waiting csd_lmatch request, because csd_gmatch pulses its next ``req`` 2 cycles after the last beat of its answer at the earliest, and csd_tstore chooses the csd_lmatch request in the cycle of that beat.
    * - ``gmatch_lmatch_gres``
-     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each value of ``brow mod 4``.
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each value of ``brow mod 4``, with the frame's parity and slot.
    * - ``dense_lmatch_free``
-     - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which ``valid`` is set, ``frame`` is *f* and *j* is below ``row``, and the beat reaches csd_dense from a register in the next cycle. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
+     - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which *j* is below ``row`` and either ``valid`` is clear and no beat of *f* has left yet, or ``valid`` is set, ``frame`` is *f* and a beat of *f* has left. The beat reaches csd_dense from a register in the next cycle. ``valid`` is clear, with ``row`` 2, only between frames, and the first beat of row 0 starts the next frame in csd_dense. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
      - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds, and only csd_depth_out reads it. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
    * - ``csr_all_params[p]``
@@ -983,7 +999,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
 
 ``csr_all_params`` and ``in_all_now`` are broadcast registers. They fan out to every unit that reads them, and we count them as registered at the source, although the fan-out itself is a long wire that the top-level layout must buffer. The frame pulses of csd_in, the synchronized resets and csd_csr's mask flag are treated the same way. The tops contain no logic of their own between the units, only the synchronizers and constants: the map inputs of csd_tstore in ``csd_top`` and the word requests of the closed renderer ports in ``csd_depth_top``.
 
-Four interfaces that would have logic on both sides are registered at their source. csd_dense drives ``dense_lmatch_free`` from a register that follows the next values of its frame bit and fill counter, so the mark changes in the same cycle as the counter. csd_lmatch registers its sparse beats on the way out, and they reach csd_dense a cycle after they leave the row buffer. csd_tstore registers its prior beats, which the prior latency under `Unit interfaces`_ includes. csd_depth_out registers the DRAM map words of its walker, one cycle after the walker sends them. csd_lmatch also registers its clamped tile word addresses along with the burst words they come from, so its tile request leaves from flops without a cycle more.
+Four interfaces that would have logic on both sides are registered at their source. csd_dense drives ``dense_lmatch_free`` from a register that follows the next values of its frame state and fill counter, so the mark changes in the same cycle as they do. csd_lmatch registers its sparse beats on the way out, and they reach csd_dense a cycle after they leave the row buffer. csd_tstore registers its prior beats, which the prior latency under `Unit interfaces`_ includes. csd_depth_out registers the DRAM map words of its walker, one cycle after the walker sends them. csd_lmatch also registers its clamped tile word addresses along with the burst words they come from, so its tile request leaves from flops without a cycle more.
 
 The camera word requests of csd_synth and the path reads of both renderers are registered too. Each eye issues its word requests from a register at the head of its request queue. The register is loaded when the queue holds a request and the word FIFO has room for the answer, and it keeps the request until csd_lbuf takes it, by the port rule of the tile and word ports above. The room is taken when the register is loaded. Every path reader (the walker of each eye, and the disparity walker and command reader of csd_depth_out) sends its enable and address from registers. csd_path returns the word ``PATH_RD_LAT`` = 1 cycle after the enable at its port, so a reader gets its word two cycles after it decides to read. An eye's walker reads one word ahead, which is enough because it takes 16 cycles to walk a word. The readers of csd_depth_out count a read in either cycle against the room in their word FIFOs.
 
@@ -1091,7 +1107,7 @@ Every output of ``csd_synth_eye`` leaves from a register. Its inputs are registe
    * - ``eye_tready``
      - on neither side, a chip port
 
-Registering the eye's ports adds cycles in a few places. The eye sees the time one cycle late, so it releases a line when its own copy of ``in_all_now`` reaches the release time less 3. The path mark and the deadline compare are both one cycle later, so a path that comes in the cycle of the deadline is still in time and only the start of the walk moves by a cycle. The walk, the word requests and the returned words each take one more cycle as well, all within the renderer's lead, and every eye line still leaves exactly at its release time in ``top-min_delay``. The line control reads the parameter set of a line one state after it takes the line's metadata, and it waits two cycles after each take, because ``csd_synth`` moves its queue pointer on the registered ``eye_queue_take`` and the new head reaches the eye's register a cycle after that. The line control then takes at most one line in 9 cycles, while lines come at least *W* + 64 cycles apart. A drop can start in the cycle in which the eye takes a line, before ``csd_synth`` has seen the take. That line then comes with ``abort_q`` and is counted as given up. The eye steps its request queue at once on the grant of csd_lbuf, which comes from the port's request register in csd_lbuf. ``eye_tready`` reaches the output stage, as a sink's ``tready`` reaches every stream of the tops (see above).
+Registering the eye's ports adds cycles in a few places. The eye sees the time one cycle late, so it releases a line when its own copy of ``in_all_now`` reaches the release time less 3. The path mark and the deadline compare are both one cycle later, so a path that comes in the cycle of the deadline is still in time and only the start of the walk moves by a cycle. The walk, the word requests and the returned words each take one more cycle as well, all within the renderer's lead, and every eye line still leaves exactly at its release time in ``top-min_delay``. The line control reads the output settings that a line carries one state after it takes the line's metadata, and it waits two cycles after each take, because ``csd_synth`` moves its queue pointer on the registered ``eye_queue_take`` and the new head reaches the eye's register a cycle after that. The line control then takes at most one line in 9 cycles, while lines come at least *W* + 64 cycles apart. A drop can start in the cycle in which the eye takes a line, before ``csd_synth`` has seen the take. That line then comes with ``abort_q`` and is counted as given up. The eye steps its request queue at once on the grant of csd_lbuf, which comes from the port's request register in csd_lbuf. ``eye_tready`` reaches the output stage, as a sink's ``tready`` reaches every stream of the tops (see above).
 
 ``csd_dense`` is hardened whole, as a unit of 31,524 cells in the flow's synthesis (``make pnr-synth-csd_dense``) with 32 RAM macros: two 256x32 macros for each of the two staging RAMs, three for each of the eight ring rows, and one 2048x39 macro for each row and hit RAM of the two buffers of ``csd_dense_fuse``. The macros take 23,379 of its 28,202 um2 of cells after global routing in ``make harden-csd_dense``, so its size is set by the macros and the channels to their pins rather than by its logic.
 

@@ -11,13 +11,13 @@ module csd_gmatch
   import csd_pkg::*;
   import csd_gmatch_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input csd_params_t   csr_all_params     [PSETS],
-    input logic          in_all_sof_valid,
-    input logic          in_all_sof_frame,
-    input logic          lbuf_all_line_valid,
-    input csd_line_seq_t lbuf_all_line,
+    input logic                       clk,
+    input logic                       rst_n,
+    input csd_params_t                csr_all_params     [PSETS],
+    input logic                       in_all_sof_valid,
+    input logic          [PSET_W-1:0] in_all_sof_pset,
+    input logic                       lbuf_all_line_valid,
+    input csd_line_seq_t              lbuf_all_line,
 
     // Block peaks
     input logic      interest_gmatch_peak_valid,
@@ -76,6 +76,7 @@ module csd_gmatch
     logic              lost;
     logic              bank;
     logic              frame;
+    logic [PSET_W-1:0] pset;
     logic [BROW_W-1:0] brow;
   } row_entry_t;
 
@@ -105,6 +106,7 @@ module csd_gmatch
   logic        [        BANKS-1:0] bank_complete_q;
   logic        [        BANKS-1:0] bank_gen_q;
   logic        [        BANKS-1:0] bank_frame_q;
+  logic        [       PSET_W-1:0] bank_pset_q        [     BANKS];
   logic        [       BROW_W-1:0] bank_brow_q        [     BANKS];
   logic        [       LSEQ_W-1:0] bank_seq_q         [     BANKS];
   logic        [       LSEQ_W-1:0] bank_seq_diff;
@@ -154,6 +156,7 @@ module csd_gmatch
   seq_state_e                      seq_state_q;
   logic        [         GB_W-1:0] blk_q;
   logic                            row_frame_q;
+  logic        [       PSET_W-1:0] row_pset_q;
   logic        [       BROW_W-1:0] row_brow_q;
   logic        [       LSEQ_W-1:0] row_seq_q;
   logic        [         GB_W-1:0] row_blocks_q;
@@ -167,6 +170,7 @@ module csd_gmatch
   logic                            row_start;
   logic                            result_release;
   logic                            result_frame;
+  logic        [       PSET_W-1:0] result_pset;
   logic        [         GB_W-1:0] result_blocks;
   logic        [       BROW_W-1:0] result_brow;
   csd_params_t                     row_params;
@@ -257,6 +261,8 @@ module csd_gmatch
       bank_complete_q <= '0;
       bank_gen_q <= '0;
       bank_frame_q <= '0;
+      bank_pset_q[0] <= '0;
+      bank_pset_q[1] <= '0;
       bank_brow_q[0] <= '0;
       bank_brow_q[1] <= '0;
       bank_seq_q[0] <= '0;
@@ -274,6 +280,7 @@ module csd_gmatch
         bank_complete_q[alloc_bank] <= 1'b0;
         bank_gen_q[alloc_bank] <= !bank_gen_q[alloc_bank];
         bank_frame_q[alloc_bank] <= interest_gmatch_peak.frame;
+        bank_pset_q[alloc_bank] <= interest_gmatch_peak.pset;
         bank_brow_q[alloc_bank] <= interest_gmatch_peak.brow;
         bank_seq_q[alloc_bank] <= frame_seq0_q[interest_gmatch_peak.frame]
             + LSEQ_W'({interest_gmatch_peak.brow, 4'b0000});
@@ -296,6 +303,7 @@ module csd_gmatch
   assign rowq_new.lost = !alloc_ok;
   assign rowq_new.bank = alloc_bank;
   assign rowq_new.frame = interest_gmatch_peak.frame;
+  assign rowq_new.pset = interest_gmatch_peak.pset;
   assign rowq_new.brow = interest_gmatch_peak.brow;
   assign rowq_head = rowq_q[rowq_rd_q];
 
@@ -440,7 +448,7 @@ module csd_gmatch
   assign prior_sample = prior_pair_t'(bank_rdata[work_bank_q][PRIOR_W-1:0]);
 
   // Sequencer arithmetic
-  assign row_params = csr_all_params[bank_frame_q[rowq_head.bank]];
+  assign row_params = csr_all_params[bank_pset_q[rowq_head.bank]];
   assign blk_entry = peak_entry_t'(bank_rdata[work_bank_q][PEAK_W-1:0]);
   assign blk_xp = DXW'({blk_q, blk_entry.col});
   assign lr_result = best_valid && !best.dir;
@@ -560,6 +568,7 @@ module csd_gmatch
   always_ff @(posedge clk) begin
     if (row_start) begin
       row_frame_q <= bank_frame_q[rowq_head.bank];
+      row_pset_q <= bank_pset_q[rowq_head.bank];
       row_brow_q <= bank_brow_q[rowq_head.bank];
       row_seq_q <= bank_seq_q[rowq_head.bank];
       row_blocks_q <= GB_W'(row_params.width >> 5);
@@ -669,11 +678,12 @@ module csd_gmatch
   assign lost_release = (seq_state_q == SEQ_IDLE) && (rowq_count_q != '0) && rowq_head.lost
       && !result_busy;
   assign rowq_pop = row_start || lost_release;
-  assign lost_params = csr_all_params[rowq_head.frame];
+  assign lost_params = csr_all_params[rowq_head.pset];
   assign row_release = (seq_state_q == SEQ_DRAIN) && !rl_ctx_valid_q && !result_busy;
   assign evt_search_only = (seq_state_q == SEQ_LR_WAIT) && lr_result && !best.found;
   assign result_release = row_release || lost_release;
   assign result_frame = lost_release ? rowq_head.frame : row_frame_q;
+  assign result_pset = lost_release ? rowq_head.pset : row_pset_q;
   assign result_blocks = lost_release ? GB_W'(lost_params.width >> 5) : row_blocks_q;
   assign result_brow = lost_release ? rowq_head.brow : row_brow_q;
 
@@ -699,6 +709,7 @@ module csd_gmatch
       .seq_result_block        (rl_ctx_block_q),
       .seq_result_rblock       (rl_ctx_rblock_q),
       .seq_result_frame        (result_frame),
+      .seq_result_pset         (result_pset),
       .seq_result_search_only  (evt_search_only),
       .seq_result_overrun      (peak_overrun),
       .seq_result_overrun_frame(interest_gmatch_peak.frame),
@@ -728,8 +739,8 @@ module csd_gmatch
 
   // Inputs and fields the matcher does not use
   logic unused_fields;
-  assign unused_fields = ^{in_all_sof_valid, in_all_sof_frame,
-      tstore_gmatch_prior.frame, tstore_gmatch_prior.row,
+  assign unused_fields = ^{in_all_sof_valid, in_all_sof_pset, lbuf_all_line.pset,
+      tstore_gmatch_prior.frame, tstore_gmatch_prior.pset, tstore_gmatch_prior.row,
       row_params, lost_params, best.valid, best.cost, best.low_sad, bank_seq_diff};
 
 endmodule
