@@ -96,7 +96,9 @@ module csd_depth_out
   logic            [            (1<<FNUM_W)-1:0]             short_q;
   logic            [                 FNUM_W-1:0]             ctl_fnum_q;
   logic            [                 LSEQ_W-1:0]             hold_seq_q;
+  logic            [                 LSEQ_W-1:0]             hold_back;
   logic            [                   QA_W-1:0]             hold_slot_q;
+  logic                                                      hold_gone_q;
   logic            [                 FNUM_W-1:0]             hold_ahead;
   logic                                                      hold_far_q;
   logic                                                      short_line_q;
@@ -412,12 +414,16 @@ module csd_depth_out
   // line of a frame closed early in the next frame. Both flags are ready one
   // cycle before the line control waits.
   assign dead_diff  = in_all_now - deadline_q;
+  assign hold_back  = line_q.seq - hold_seq_q;
   assign hold_ahead = ctl_fnum_q - queue_fnum_q[hold_slot_q];
 
+  // For a cycle or two after a drop the hold can name a line that has already
+  // retired, whose slot may hold a new line. It then counts as far behind.
   always_ff @(posedge clk) begin
     hold_seq_q   <= need_old.seq;
-    hold_slot_q  <= ctl_ptr_q[QA_W-1:0] - QA_W'(line_q.seq - hold_seq_q);
-    hold_far_q   <= (hold_ahead > FNUM_W'(1));
+    hold_slot_q  <= ctl_ptr_q[QA_W-1:0] - QA_W'(hold_back);
+    hold_gone_q  <= (hold_back > LSEQ_W'(ctl_ptr_q - rt_ptr_q));
+    hold_far_q   <= hold_gone_q || (hold_ahead > FNUM_W'(1));
     short_line_q <= short_q[ctl_fnum_q];
   end
 
