@@ -60,10 +60,19 @@ void apply_set(csd::Regs* regs, const EyeSet& set) {
   regs->dmax = set.dmax;
 }
 
-// Last cycle after a frame's tuser[0] in which a write may still go into that
-// frame's set: 2, or 71 when the tuser[0] closes the frame before early
-uint64_t copy_limit(const std::vector<RunFrame>& run, size_t f) {
-  return f == 0 || run[f - 1].step.lines == 0 ? 2 : 71;
+// Last cycle after the tuser[0] of frame f in which a write still goes into
+// the set of frame f. When that tuser[0] closes frame f - 1 early, the copy
+// waits 6 cycles and one more for every black pixel that completes frame
+// f - 1's cut line. The cameras run in step, so no pixel waits in a skid then.
+uint64_t copy_limit(const Env& env, const std::vector<RunFrame>& run, size_t f) {
+  if (f == 0) {
+    return 2;
+  }
+  const CloseStep& before = run[f - 1].step;
+  if (before.pixels >= 0) {
+    return 6 + static_cast<uint64_t>(close_width(env, before) - before.pixels);
+  }
+  return before.lines > 0 && before.at_once ? 6 : 2;
 }
 
 // Writes the size and eye settings of frame f while frame f - 1 comes in.
@@ -76,7 +85,7 @@ void write_sets(Env& env, const std::vector<RunFrame>& run) {
     const uint64_t from = env.plans[f - 1].start;
     const uint64_t to = env.plans[f].start;
     const uint64_t at = from + std::max(std::clamp<uint64_t>((to - from) / 4, 4, 200),
-                                        copy_limit(run, f - 1) + 1);
+                                        copy_limit(env, run, f - 1) + 1);
     while (env.cycle < at && !env.stopped) {
       env.tick();
     }
@@ -270,6 +279,13 @@ int test_cut_random(Env& env) {
         const int lines = pick(0, 2) == 0 ? pick(1, std::min(15, height - 1)) : pick(1, height - 1);
         step = pick(0, 2) == 0 ? sof_mid_line(lines, pick(std::max(24, width - 64), width - 1))
                                : missing_lines(lines, true);
+        // A one-line frame cut in mid-line right after another cut in
+        // mid-line would start its successor while the first cut line is
+        // still being completed, so it is closed at its line end instead
+        if (step.pixels >= 0 && lines == 1 && !run.empty() && f > 0 &&
+            run.back().step.pixels >= 0) {
+          step = missing_lines(1, true);
+        }
       }
       run.push_back(frame_of(step, width, height, pick(-4, 4), pick(-160, 160), pick(0, 256),
                              pick(4, std::min(63, width - 8))));
