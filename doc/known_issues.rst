@@ -20,10 +20,6 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
-     - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
-   * - ``top-cut_tiny_sizes``, ``top-cut_long_sizes``, ``top-cut_burst``, ``top-cut_random``
-     - Frames closed early follow each other at once, and each has its own size, ``OFFSET``, ``EYE_X``, ``EYE_DIST`` and ``DMAX``. The output units take the parameter set of a frame's parity, which the frame two on overwrites at its start, so in the first two tests the 64 x 48 frame sends its lines from line 5 on 96 pixels wide, with the set of the 96 x 32 frame two on, and the run stops early. Every stage record that was compared equals the model. In ``top-cut_burst`` more than four frames are in flight, csd_path's queue of frame ends is pushed while full and ``csd_path_chk`` asserts that lines were reported available before they were built. ``top-cut_random`` stops in its first sequence for the same reason as the first two tests. A copy of it that wrote one set for every frame, run once and not committed, still failed in that sequence, where frames of 11, 15, 4, 19 and 34 lines put five frames in flight. The 15-line frame sent rendered lines instead of late lines, and ``csd_path_chk`` asserted that a frame finished before all its lines were built.
    * - ``top-depth_cut_tiny_sizes``, ``top-depth_cut_long_sizes``, ``top-depth_cut_burst``, ``top-depth_cut_random``
      - Runs of frames closed early at once after each other, each frame with its own size, ``OFFSET``, ``DMAX``, map enable and map buffers, and the runs ending with two whole frames. The tests require every frame to keep its own set whatever other frames are in flight, which goes past the two limits of ``interface.rst`` (Frames closed early in a row). The output units and the map writer take one set per parity, which the frame two on overwrites. In ``top-depth_cut_tiny_sizes`` lines 7 to 29 of the 64 x 48 frame closed after 30 lines leave 96 disp beats and 6 command words long, the width of the 96 x 32 frame, and the watchdog stops the run. In the other three, lines leave at other frames' widths, map lines land outside their frame's buffer, ``CNT_LINE_ERR`` and ``CNT_LATE_LINE`` miss their figures in ``top-depth_cut_burst``, and ``csd_path_chk``, ``csd_depth_out_chk`` and ``csd_tstore_axi_chk`` assert.
    * - ``top-depth_cut_plane``
