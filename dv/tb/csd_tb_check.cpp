@@ -137,42 +137,17 @@ bool Env::compare_frames() {
   // from line 0 up, so a path record stays with the frame of the record before
   // it while its parity is the same and its line does not go back, and a new
   // frame is the next one of its parity with a complete block-row.
-  //
-  // The last sparse, dense and fused rows of a frame closed early can also
-  // come after that start, when the frame between has only a few lines. Each
-  // of these stages sends a parity's rows in frame order and row by row, so
-  // a record stays with the last frame of its parity while its row and column
-  // go on from that frame's last record, and otherwise goes to the next frame
-  // of that parity with a complete block-row.
   std::vector<std::vector<Tx>> seen[ST_COUNT];
   for (int stage = 0; stage < ST_COUNT; ++stage) {
     seen[stage].resize(frames.size());
     InFrame* path_frame = nullptr;
     int path_line = 0;
-    InFrame* last_frame[2] = {nullptr, nullptr};
-    std::pair<int, int> last_key[2];
     for (const Tx& tx : stage_tx[stage]) {
       InFrame* frame = frame_for(tx.parity, tx.cycle);
       if (!frame) {
         ++unmapped_tx;
         continue;
       }
-      InFrame*& before = last_frame[tx.parity & 1];
-      const std::pair<int, int> key = {tx.row, tx.col};
-      if (stage != ST_PATH && before && before < frame && before->epoch == frame->epoch) {
-        if (key > last_key[tx.parity & 1]) {
-          frame = before;
-        } else {
-          for (InFrame* next = before + 1; next < frame; ++next) {
-            if (next->parity == tx.parity && next->repaired.lines >= 16) {
-              frame = next;
-              break;
-            }
-          }
-        }
-      }
-      before = frame;
-      last_key[tx.parity & 1] = key;
       if (stage == ST_PATH && path_frame && path_frame->epoch == frame->epoch) {
         if (path_frame->parity == tx.parity && tx.row >= path_line) {
           frame = path_frame;
