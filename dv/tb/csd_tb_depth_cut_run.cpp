@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <exception>
 #include <map>
 #include <random>
 #include <set>
@@ -207,8 +208,35 @@ bool play_run(Env& env, Depth& depth, const std::vector<RunFrame>& run, RunState
 }
 
 // Lines of both streams: every line of a frame of fewer than 16 lines is
-// late, and no other line is. Returns the late lines of the disp stream.
+// late, and no other line is. A line cut by a tuser[0] in mid-line carries
+// tuser[1] and can have no valid pixel, so in a frame with a complete
+// block-row a line counts as late only where it differs from the model.
+// Needs Env::expected, so it runs after Env::compare_frames.
 size_t check_run_lines(Env& env, Depth& depth, const RunState& state) {
+  csd::Build build;
+  build.w_max = kBuildW;
+  build.h_max = kBuildH;
+  build.d_max = kBuildD;
+  build.lanes = kBuildLanes;
+  std::map<int, csd::DepthFrame> model;
+  auto model_line = [&](int index, int line) -> const csd::DepthLine* {
+    if (index >= static_cast<int>(env.expected.size())) {
+      return nullptr;
+    }
+    auto it = model.find(index);
+    if (it == model.end()) {
+      const InFrame& frame = env.frames[index];
+      try {
+        it = model.emplace(index, csd::depth_frame(build, frame.regs, env.expected[index],
+                                                   frame.ctl)).first;
+      } catch (const std::exception&) {
+        return nullptr;
+      }
+    }
+    const auto& lines = it->second.lines;
+    return line < static_cast<int>(lines.size()) ? &lines[line] : nullptr;
+  };
+
   size_t late_disp = 0;
   std::vector<std::pair<int, int>> late_of[DS_COUNT];
   for (int s = 0; s < DS_COUNT; ++s) {
@@ -225,7 +253,12 @@ size_t check_run_lines(Env& env, Depth& depth, const RunState& state) {
         continue;
       }
       const bool tiny = lines_in(it->second) < 16;
-      const bool late = is_late(line);
+      bool late = is_late(line);
+      if (late && !tiny) {
+        const csd::DepthLine* want = model_line(index, line.line);
+        late = !want || want->err != line.err ||
+               (s == DS_DISP ? want->disp : want->cmds) != line.pix;
+      }
       if (late) {
         late_of[s].push_back({index, line.line});
       }
@@ -349,6 +382,7 @@ int run_test(Env& env, Depth& depth, const char* name, int period,
   write_set(env, depth, runs.front().front(), nullptr);
   depth.write(REG_IRQ_ENABLE, kIrqMapDone);
   env.per_frame_width = true;
+  env.records_in_order = true;
   std::printf("P %d, OUT_DELAY %d (47 P), prior off, both sinks ready\n", cfg.period,
               cfg.out_delay);
 
@@ -367,10 +401,10 @@ int run_test(Env& env, Depth& depth, const char* name, int period,
     std::printf("lines and counters of the last run not checked, because the run stopped early\n");
   }
 
+  env.compare_frames();
   check_run_lines(env, depth, state);
   check_maps_kept(env, depth);
   depth.check_latency(cfg, false);
-  env.compare_frames();
   depth.compare();
   return env.finish(name);
 }
@@ -452,8 +486,14 @@ std::vector<RunFrame> random_run(std::mt19937_64& rng, int max_width, int frames
       frame.lines = pick(0, 2) == 0 ? pick(1, std::min(3, frame.height - 1))
                                     : pick(1, frame.height - 1);
       // A tuser[0] at most 64 pixels before the end of the line, and late
-      // enough in a one-line frame to write the next set in between
-      const int low = std::max(frame.width - 64, frame.lines == 1 ? 40 : 1);
+      // enough in a one-line frame to write the next set in between. The
+      // skids drain only in blanking, so a one-line frame right after a
+      // mid-line cut adds its missing pixels to those still held.
+      int room = 64;
+      if (frame.lines == 1 && !run.empty() && run.back().pixels >= 0) {
+        room -= run.back().width - run.back().pixels;
+      }
+      const int low = std::max(frame.width - room, frame.lines == 1 ? 40 : 1);
       if (pick(0, 2) == 0 && low < frame.width) {
         frame.pixels = pick(low, frame.width - 1);
       }
