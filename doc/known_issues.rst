@@ -24,10 +24,8 @@ Failing tests
      - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
    * - ``top-cut_tiny_sizes``, ``top-cut_long_sizes``, ``top-cut_burst``, ``top-cut_random``
      - Frames closed early follow each other at once, and each has its own size, ``OFFSET``, ``EYE_X``, ``EYE_DIST`` and ``DMAX``. The output units take the parameter set of a frame's parity, which the frame two on overwrites at its start, so in the first two tests the 64 x 48 frame sends its lines from line 5 on 96 pixels wide, with the set of the 96 x 32 frame two on, and the run stops early. Every stage record that was compared equals the model. In ``top-cut_burst`` more than four frames are in flight, csd_path's queue of frame ends is pushed while full and ``csd_path_chk`` asserts that lines were reported available before they were built. ``top-cut_random`` stops in its first sequence for the same reason as the first two tests. A copy of it that wrote one set for every frame, run once and not committed, still failed in that sequence, where frames of 11, 15, 4, 19 and 34 lines put five frames in flight. The 15-line frame sent rendered lines instead of late lines, and ``csd_path_chk`` asserted that a frame finished before all its lines were built.
-   * - ``top-depth_cut_tiny_sizes``, ``top-depth_cut_long_sizes``, ``top-depth_cut_burst``, ``top-depth_cut_random``
-     - Runs of frames closed early at once after each other, each frame with its own size, ``OFFSET``, ``DMAX``, map enable and map buffers, and the runs ending with two whole frames. The tests require every frame to keep its own set whatever other frames are in flight, which goes past the two limits of ``interface.rst`` (Frames closed early in a row). The output units and the map writer take one set per parity, which the frame two on overwrites. In ``top-depth_cut_tiny_sizes`` lines 7 to 29 of the 64 x 48 frame closed after 30 lines leave 96 disp beats and 6 command words long, the width of the 96 x 32 frame, and the watchdog stops the run. In the other three, lines leave at other frames' widths, map lines land outside their frame's buffer, ``CNT_LINE_ERR`` and ``CNT_LATE_LINE`` miss their figures in ``top-depth_cut_burst``, and ``csd_path_chk``, ``csd_depth_out_chk`` and ``csd_tstore_axi_chk`` assert.
-   * - ``top-depth_cut_plane``
-     - A whole frame of ``const_plane`` at W = 64, P = 300 and ``OUT_DELAY`` = 47 *P*, then frames closed after 20 and 2 lines, each at once after the one before, then two whole frames, all with one set and the map off. The run keeps the limits of ``interface.rst`` (Frames closed early in a row). Sparse row 3 and every dense and fused row of the 20-line frame never reach the observation points, both whole frames after it leave all their 64 lines late, ``CNT_OVERRUN`` reads 24 and ``CNT_LATE_LINE`` 66 against 2, and ``csd_path_chk`` asserts that the build runs ahead of the renderer's hold once the frames have left. The 20-line frame's own lines equal the model, but the plane gives every frame the same paths, so they would also equal it if they were built from the next frame's rows. The same run on ``slanted_planes``, where few blocks are kept, passes. The cause has not been looked into.
+   * - ``top-depth_cut_long_sizes``, ``top-depth_cut_burst``, ``top-depth_cut_random``
+     - Runs of frames closed early at once after each other, each frame with its own size, ``OFFSET``, ``DMAX``, map enable and map buffers, with every frame's set written from 8 cycles after the ``tuser[0]`` of the frame before. ``interface.rst`` (Simultaneous requests) puts a write that ends more than 2 cycles after the later camera's ``tuser[0]`` beat into the next frame's set. When that ``tuser[0]`` cuts a line in mid-line, these writes go into the frame it starts instead. In ``top-depth_cut_long_sizes`` the 96 x 32 frame after a 32 x 32 frame cut in its line 16 runs with the 64 x 48 set of the frame after it, so it leaves 64 disp beats and 4 command words a line and ``CNT_LINE_ERR`` reads 69 against 4. In ``top-depth_cut_burst`` the three frames after a frame cut in mid-line do the same, and one writes its map at the next frame's ``MAP_BASE1``. In ``top-depth_cut_random`` the 160 x 96 frame of the first run takes a set with ``FRAME_H`` 48 and the watchdog stops the test. With these writes placed 80 cycles after such a ``tuser[0]``, in a local copy of the tests, all three pass on the merged RTL, which fits a copy of the set taken when csd_in takes the ``tuser[0]`` from its skid after completing the cut line with black, up to 64 cycles after the beat. The RTL of that copy has not been read.
 
 Targets
 -------
