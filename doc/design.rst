@@ -105,7 +105,7 @@ A bank also keeps the frame parity, the parameter slot and the first line (``seq
 
 Each bank takes its writes from registers of csd_gmatch, a cycle after the peak or the prior beat comes in, so that no input port drives a macro pin. A write straight from a port times its hold against an input delay that the constraints hang on one flop of the parent's clock tree. With the registers, both ends of every path into the macro hang on the unit's own clock tree, and the registers can be placed beside the macros. The registered path is no longer than the port path. Both are a flop's clock-to-output and the address multiplexer, measured against the macro's 50 ps hold time, 20 ps of uncertainty and the 40 ps margin, so the layout still adds hold buffers on every address and data bit of both banks (``known_issues.rst``). The delay does not meet a read, because a bank's last write lands in the first cycle in which its prior is marked done, and the block-row can start in that cycle at the earliest and reads the bank from the next one.
 
-For every block the sequencer reads the peak, then the left-to-right prior sample at ``xp >> 1`` and, after the left-to-right search, the right-to-left sample at ``xr >> 1``. The peak read costs one cycle per block, but it falls into the right-to-left search of the block before, so the array's rate does not change. At full size a block-row of 60 searched blocks takes 18,098 cycles against the 22,036 cycles of 7 P (``make test-gmatch-full``).
+For every block the sequencer reads the peak, then the left-to-right prior sample at ``xp >> 1`` and, after the left-to-right search, the right-to-left sample at ``xr >> 1``. The peak read costs one cycle per block, but it falls into the right-to-left search of the block before, so the array's rate does not change. At full size a block-row of 60 searched blocks takes 18,139 cycles against the 22,036 cycles of 7 P (``make test-gmatch-full``).
 
 The other arrays of the unit stay in flops:
 
@@ -641,7 +641,7 @@ Decimated slot *s* of a camera is kept in bank *s* mod ``DEC_BANKS``, at word ad
 
 The writer and a tile can meet on one bank. A decimated word is formed once every 16 pixel pairs, so words come at least 16 cycles apart, also across a line end because W is a multiple of 32. A word whose bank is used by a tile granted in the same cycle waits in a one-word buffer and is written in the next cycle in which no granted tile uses that bank. Once it has waited ``2 WORD_PIX - 2`` = 14 cycles it is due, and a tile that needs its bank is refused for that cycle. A word is therefore written at most 15 cycles after it came, before the next word can come, so one word of buffer is enough at every line period, the minimum one included. Because the buffered word can belong to a line that has just been announced, a tile is refused as well while the buffered or arriving word belongs to one of its eight lines, so a tile never reads a word before it is written.
 
-A word becomes due only after csd_gmatch has been granted its bank in 15 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,098 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,305, against the budget of 22,036. In ``top-smoke``, ``top-backpressure``, ``top-min_delay`` and ``top-cut_short``, counted with a print added to the checker for that run only, csd_gmatch was granted at most four cycles in a row, 93 decimated words waited in the buffer, none became due and no tile was refused, so the grants were those of a ring with one RAM per line. The bound checker counts the words owed to the decimated RAMs apart from the buffer. It asserts that a word arrives at most once per 16 cycles and never while the buffer is full, and that it goes to the bank of its slot and is written within 15 cycles. It also asserts that no bank has two clients in a cycle and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
+A word becomes due only after csd_gmatch has been granted its bank in 15 consecutive cycles, and csd_gmatch needs one tile word per eight columns that it feeds, with at most four words ahead. A due word costs the tile port one cycle in 16 at most. Even if csd_gmatch were limited by tile reads alone, that would turn the 18,139 cycles per block-row measured at full size (``make test-gmatch-full``) into at most 19,349, against the budget of 22,036. In ``top-smoke``, ``top-backpressure``, ``top-min_delay`` and ``top-cut_short``, counted with a print added to the checker for that run only, csd_gmatch was granted at most four cycles in a row, 93 decimated words waited in the buffer, none became due and no tile was refused, so the grants were those of a ring with one RAM per line. The bound checker counts the words owed to the decimated RAMs apart from the buffer. It asserts that a word arrives at most once per 16 cycles and never while the buffer is full, and that it goes to the bank of its slot and is written within 15 cycles. It also asserts that no bank has two clients in a cycle and that a tile is refused only for the two reasons above. ``make test-csd_lbuf`` predicts every decimated grant with the same rule, and asks for a tile in every cycle of eight lines, where every one of the 128 decimated words takes one cycle from the tile port.
 
 The line metadata FIFO (``META_DEPTH`` = 64 entries of ``csd_line_meta_t``, 3,840 bits at the layout size and 3,968 at full size) stays in flops. It is below the 4,096 bits from which ``csd_ram_sp`` uses a macro at both sizes. The 64x256 macro that a 64-entry RAM would take is 1,556 um² (33.25 by 46.8 um in its LEF), against 1,120 um² for 3,840 flops of 0.2916 um², and the FIFO's head register, loaded in the cycle of a push or pop, would need a prefetch stage in front of a one-port RAM.
 
