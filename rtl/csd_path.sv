@@ -12,7 +12,10 @@
 
 module csd_path
   import csd_pkg::*;
-(
+#(
+    // Frame number width, reduced only by the frame-end proof
+    parameter int unsigned NUM_W = 8
+) (
     input logic           clk,
     input logic           rst_n,
     input csd_params_t    csr_all_params  [PSETS],
@@ -53,7 +56,6 @@ module csd_path
   // the hold, which moves to a new frame when its parity changes or its line goes
   // back. Many short frames can lie between the hold and the builder, so the numbers
   // are wide enough for every frame whose lines can be in flight.
-  localparam int unsigned NUM_W = 8;
 
   // Frame ends in input order
   // A frame of 16 lines or more takes an entry of its own. Frames of fewer lines
