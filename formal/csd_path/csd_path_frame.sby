@@ -18,20 +18,19 @@ mode prove
 abc pdr
 
 [script]
-order: read_slang -DCSD_CFG_TEST -DFV_ORDER csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
-intervals: read_slang -DCSD_CFG_TEST -DFV_INTERVALS csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
-finish: read_slang -DCSD_CFG_TEST -DFV_FINISH -DFV_USE_BASES csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
-no_bases: read_slang -DCSD_CFG_TEST -DFV_NO_BASES -DFV_USE_BASES csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
-lines: read_slang -DCSD_CFG_TEST -DFV_LINES csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
-bases: read_slang -DCSD_CFG_TEST -DFV_BASES csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
-render: read_slang -DCSD_CFG_TEST -DFV_RENDER -DFV_USE_BASES csd_pkg.sv csd_fifo.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+order: read_slang -DCSD_CFG_TEST -DFV_ORDER csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+intervals: read_slang -DCSD_CFG_TEST -DFV_INTERVALS csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+finish: read_slang -DCSD_CFG_TEST -DFV_FINISH -DFV_USE_BASES csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+no_bases: read_slang -DCSD_CFG_TEST -DFV_NO_BASES -DFV_USE_BASES csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+lines: read_slang -DCSD_CFG_TEST -DFV_LINES csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+bases: read_slang -DCSD_CFG_TEST -DFV_BASES csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
+render: read_slang -DCSD_CFG_TEST -DFV_RENDER -DFV_USE_BASES csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv
 prep -top csd_path_frame_fv
 flatten
 setundef -undriven -anyseq
 
 [files]
 ../../rtl/csd_pkg.sv
-../../rtl/csd_fifo.sv
 ../../rtl/csd_path_interp.sv
 ../../rtl/csd_path.sv
 csd_path_base_stub.sv

@@ -43,7 +43,9 @@ module csd_path_frame_fv
   assign rd_en   = '0;
   assign rd_addr = '0;
 
-  csd_path u_dut (
+  csd_path #(
+      .NUM_W(4)
+  ) u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .csr_all_params        (params),
@@ -86,7 +88,9 @@ endmodule
 // the renderer's hold.
 module csd_path_frame_props
   import csd_pkg::*;
-(
+#(
+    parameter int unsigned QE_W = 4 + 4 + LINE_W + XW
+) (
     input logic                          clk,
     input logic                          rst_n,
     input csd_params_t                   params,
@@ -99,15 +103,21 @@ module csd_path_frame_props
     input csd_path_mark_t                avail,
     input csd_path_mark_t                built_q,
     input logic                          frame_end_full,
-    input logic           [         2:0] frame_end_count,
     input logic                          frame_end_known,
+    input logic                          frame_end_run,
+    input logic           [         3:0] frame_end_run_count,
+    input logic           [ 8*QE_W-1:0] frame_end_q,
+    input logic           [         3:0] frame_end_wr_q,
+    input logic           [         3:0] frame_end_rd_q,
+    input logic                          frame_end_push,
+    input logic                          frame_end_merge,
     input logic                          frame_finish,
     input logic                          frame_without_bases,
     input logic                          build_start,
     input logic                          build_done,
     input logic                          build_frame_q,
-    input logic           [         1:0] build_num_q,
-    input logic           [         1:0] hold_num_q,
+    input logic           [         3:0] build_num_q,
+    input logic           [         3:0] hold_num_q,
     input logic                          frame_bases,
     input logic                          later_bases,
     input logic                          build_slot,
@@ -124,7 +134,11 @@ module csd_path_frame_props
     input logic           [  LINE_W-1:0] avail_line_d
 );
 
+`ifdef FV_IDX_W
+  localparam int unsigned IDX_W = `FV_IDX_W;
+`else
   localparam int unsigned IDX_W = 3;
+`endif
   localparam int unsigned FRAMES = 1 << IDX_W;
   localparam int unsigned INT_ID_W = FROW_W + 1;
 
@@ -146,8 +160,39 @@ module csd_path_frame_props
     return (idx == in_idx_q) ? in_lines_q : frame_lines_q[idx];
   endfunction
 
-  // Base rows, in frame order
+  // Frames with a complete block-row that have ended and are not finished
+  // before frame last, and the frames of the run at the head of the builder
   idx_t              build_idx_q;
+
+  function automatic int long_waiting(idx_t last);
+    int n;
+    n = 0;
+    for (int k = 0; k < FRAMES; k++) begin
+      if (idx_t'(k) < idx_t'(last - build_idx_q) && idx_t'(build_idx_q + idx_t'(k)) != in_idx_q
+          && frame_lines_q[idx_t'(build_idx_q+idx_t'(k))] >= LINE_W'(16)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic idx_t run_length();
+    idx_t n;
+    logic open;
+    n = '0;
+    open = 1'b1;
+    for (int k = 0; k < FRAMES; k++) begin
+      if (open && idx_t'(k) < idx_t'(in_idx_q - build_idx_q)
+          && frame_lines_q[idx_t'(build_idx_q+idx_t'(k))] < LINE_W'(16)) begin
+        n = n + 1'b1;
+      end else begin
+        open = 1'b0;
+      end
+    end
+    return (n == '0) ? idx_t'(1) : n;
+  endfunction
+
+  // Base rows, in frame order
   idx_t              row_idx_q;
   logic [FROW_W-1:0] row_next_q;
   logic              in_row_q;
@@ -158,7 +203,7 @@ module csd_path_frame_props
   assign row_frame_lines = lines_of(row_idx_q);
   assign row_frame_rows = FROW_W'({row_frame_lines >> 4, 2'b00});
   assign row_ready = (LINE_W + 2)'(row_frame_lines) >= (LINE_W + 2)'({row_next_q[FROW_W-1:2] + 1'b1, 4'b0000})
-                     && idx_t'(row_idx_q - build_idx_q) <= idx_t'(1);
+                     && (row_next_q != '0 || long_waiting(row_idx_q) <= 2);
 
   // Renderer
   idx_t              ren_idx_q;
@@ -224,8 +269,12 @@ module csd_path_frame_props
         built_lines_q[build_idx_q] <= avail_line_d;
       end
       if (frame_finish) begin
-        build_idx_q <= build_idx_q + 1'b1;
-        built_lines_q[build_idx_q+2'd2] <= '0;
+        build_idx_q <= build_idx_q + run_length();
+        for (int k = 1; k < FRAMES; k++) begin
+          if (idx_t'(k) <= run_length() + 1'b1) begin
+            built_lines_q[idx_t'(build_idx_q+idx_t'(k))] <= '0;
+          end
+        end
       end
     end
   end
@@ -233,18 +282,25 @@ module csd_path_frame_props
   // Environment
   always @(posedge clk) begin
     if (rst_n) begin
-      // Frame ends alternate in parity, carry the lines that entered, at
-      // least one, and never find the queue of four full
+      // Frame ends alternate in parity and carry the lines that entered, at
+      // least one. A frame with a complete block-row never ends while three
+      // such frames wait, and the input stays less than half the index range
+      // ahead of the build and of the hold, so that the index names every
+      // frame and their distances.
       if (eof_valid) begin
         assume (eof.frame == in_idx_q[0]);
         assume (eof.lines == in_lines_q);
         assume (in_lines_q != '0);
-        assume (!frame_end_full);
+        if (in_lines_q >= LINE_W'(16)) begin
+          assume (long_waiting(in_idx_q) <= 2);
+        end
+        assume (idx_t'(in_idx_q - build_idx_q) < idx_t'(FRAMES / 2 - 1));
+        assume (idx_t'(in_idx_q - ren_idx_q) < idx_t'(FRAMES / 2 - 1));
       end
 
       // A row starts with x = 0 and ends with its last sample, rows of a
-      // frame in order from 0, row j once its block-row has entered and never
-      // before the frame two back has been finished
+      // frame in order from 0, row j once its block-row has entered, and row 0
+      // only while at most two earlier frames with a complete block-row wait
       if (fused_valid) begin
         assume (fused.frame == row_idx_q[0]);
         assume (fused.row == row_next_q);
@@ -256,15 +312,45 @@ module csd_path_frame_props
       end
 
       // The hold is valid from reset, moves forward within a frame up to the
-      // frame's end, and enters the next frame only once it has started and
-      // at most one frame ahead of the build (the schedule of design.rst)
+      // frame's end, and enters the next frame only once it has started. It
+      // runs more than one frame ahead of the build only into a run of short
+      // frames at the head of the builder.
       assume (hold.valid);
       assume (hold.line <= lines_of(ren_idx_d));
       if (ren_idx_d != ren_idx_q) begin
         assume (ren_idx_q != in_idx_q);
-        assume (ahead(ren_idx_d, build_idx_q) <= 1);
+        assume (ahead(ren_idx_d, build_idx_q) <= 1
+                || (frame_end_known && frame_end_run
+                    && int'(ahead(ren_idx_d, build_idx_q)) <= int'(run_length())));
       end else if (ren_valid_q) begin
         assume (hold.line >= ren_line_q);
+      end
+    end
+  end
+
+  // Shadow of the frame-end queue: the first frame and the number of frames of
+  // every entry, following the pushes and merges
+  idx_t              sh_first_q[8];
+  idx_t              sh_count_q[8];
+  logic [QE_W-1:0]   entry      [8];
+
+  for (genvar e = 0; e < 8; e++) begin : g_entry
+    assign entry[e] = frame_end_q[e*QE_W+:QE_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int e = 0; e < 8; e++) begin
+        sh_first_q[e] <= '0;
+        sh_count_q[e] <= '0;
+      end
+    end else begin
+      if (frame_end_merge) begin
+        sh_count_q[3'(frame_end_wr_q-1'b1)] <= sh_count_q[3'(frame_end_wr_q-1'b1)] + 1'b1;
+      end
+      if (frame_end_push) begin
+        sh_first_q[3'(frame_end_wr_q)] <= in_idx_q;
+        sh_count_q[3'(frame_end_wr_q)] <= idx_t'(1);
       end
     end
   end
@@ -276,19 +362,62 @@ module csd_path_frame_props
       // them. The other groups take these as assumptions, which is sound
       // because the order group proves them with no assumption of theirs.
       `FV_ORDER_CHECK(build_frame_q == build_idx_q[0]);
-      `FV_ORDER_CHECK(build_num_q == build_idx_q[1:0]);
-      `FV_ORDER_CHECK(frame_end_count == 3'(in_idx_q - build_idx_q));
+      `FV_ORDER_CHECK(build_num_q[IDX_W-1:0] == build_idx_q);
+      `FV_ORDER_CHECK(frame_end_known == (in_idx_q != build_idx_q));
+      `FV_ORDER_CHECK(!frame_end_full);
+      // Every entry holds the frames that follow those of the entry before,
+      // a run only frames of fewer than 16 lines
+      if (frame_end_known) begin
+        `FV_ORDER_CHECK(sh_first_q[3'(frame_end_rd_q)] == build_idx_q);
+      end
+      `FV_ORDER_CHECK(frame_end_wr_q - frame_end_rd_q <= 4'(idx_t'(in_idx_q - build_idx_q)));
+      for (int k = 0; k < 8; k++) begin
+        if (4'(k) < frame_end_wr_q - frame_end_rd_q) begin
+          `FV_ORDER_CHECK(sh_count_q[3'(frame_end_rd_q+4'(k))] != '0);
+          `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-1]
+                          == sh_first_q[3'(frame_end_rd_q+4'(k))][0]);
+          `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-2]
+                          == (frame_lines_q[sh_first_q[3'(frame_end_rd_q+4'(k))]] < LINE_W'(16)));
+          `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-3]
+                          == sh_count_q[3'(frame_end_rd_q+4'(k))][0]);
+          `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][XW+LINE_W+:4]
+                          == 4'(sh_count_q[3'(frame_end_rd_q+4'(k))]));
+          `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][XW+:LINE_W]
+                          == frame_lines_q[idx_t'(sh_first_q[3'(frame_end_rd_q+4'(k))]
+                                                  + sh_count_q[3'(frame_end_rd_q+4'(k))] - 1'b1)]);
+          if (sh_count_q[3'(frame_end_rd_q+4'(k))] != idx_t'(1)) begin
+            `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-2]);
+          end
+          if (4'(k) + 1'b1 < frame_end_wr_q - frame_end_rd_q) begin
+            `FV_ORDER_CHECK(sh_first_q[3'(frame_end_rd_q+4'(k)+1'b1)]
+                            == sh_first_q[3'(frame_end_rd_q+4'(k))]
+                               + sh_count_q[3'(frame_end_rd_q+4'(k))]);
+          end else begin
+            `FV_ORDER_CHECK(in_idx_q == sh_first_q[3'(frame_end_rd_q+4'(k))]
+                                        + sh_count_q[3'(frame_end_rd_q+4'(k))]);
+          end
+        end
+      end
+      if (frame_end_known) begin
+        `FV_ORDER_CHECK(frame_end_run == (frame_lines_q[build_idx_q] < LINE_W'(16)));
+        if (frame_end_run) begin
+          `FV_ORDER_CHECK(frame_end_run_count == 4'(run_length()));
+        end
+      end
       if (hold_q.valid) begin
         `FV_ORDER_CHECK(hold_q.frame == ren_idx_q[0]);
-        `FV_ORDER_CHECK(hold_num_q == ren_idx_q[1:0]);
-        `FV_ORDER_CHECK(ahead(build_idx_q, ren_idx_q) >= -1 && ahead(build_idx_q, ren_idx_q) <= 2);
+        `FV_ORDER_CHECK(hold_num_q - build_num_q == 4'($signed(ahead(ren_idx_q, build_idx_q))));
+        `FV_ORDER_CHECK(ahead(build_idx_q, ren_idx_q) <= 2);
+        `FV_ORDER_CHECK(ahead(build_idx_q, ren_idx_q) >= -1
+                        || (frame_end_known && frame_end_run
+                            && int'(ahead(ren_idx_q, build_idx_q)) <= int'(run_length())));
       end
 
       // The line count of the frame being built is that frame's own, proved
       // with the order group assumed and assumed by the groups after it
 `ifndef FV_ORDER
       if (frame_end_known) begin
-        `FV_LINES_CHECK(build_lines == frame_lines_q[build_idx_q]);
+        `FV_LINES_CHECK(build_lines == frame_lines_q[idx_t'(build_idx_q+run_length()-1'b1)]);
       end
 `endif
 
@@ -387,8 +516,14 @@ bind csd_path csd_path_frame_props u_frame_props (
     .avail              (path_synth_avail),
     .built_q            (built_q),
     .frame_end_full     (frame_end_full),
-    .frame_end_count    (frame_end_count),
     .frame_end_known    (frame_end_known),
+    .frame_end_run      (frame_end_head.run),
+    .frame_end_run_count(frame_end_head.count),
+    .frame_end_q        (frame_end_q),
+    .frame_end_wr_q     (frame_end_wr_q),
+    .frame_end_rd_q     (frame_end_rd_q),
+    .frame_end_push     (frame_end_push),
+    .frame_end_merge    (frame_end_merge),
     .frame_finish       (frame_finish_d),
     .frame_without_bases(frame_without_bases),
     .build_start        (build_start_d),
