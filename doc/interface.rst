@@ -358,7 +358,7 @@ A skid overflow before both cameras have started a frame drops that frame whole.
 Frames closed early in a row
 ----------------------------
 
-A frame closed early is not followed by the vertical blanking of a whole frame, so further frames closed early can follow it at any spacing while the lines of the first are still waiting for their release times. Three or more frames are then in flight, and every frame leaves as it would alone, with its own parameter set. Each line that entered leaves at its own release time with the pixels of the reference model, a frame of fewer than 16 lines leaves all its lines as late lines (black on the eyes, zero on the depth streams, ``tuser[1]`` set, one ``CNT_LATE_LINE`` each), and the first frame without an error after them is whole and equal to the model. Software may change the configuration registers between any two frames. For example, at *W* = 64, *H* = 32 and *P* = 300, a frame of which 30 lines are sent, followed at once by one of 4 lines and then by a whole frame, leaves its 30 lines equal to the model (lines 14 to 29 copy base 3), the 4 lines late, and the whole frame equal to the model. A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut in its line 17 and a 32 x 16 frame, each started at once after the one before, leave every line at its own frame's width.
+A frame closed early is not followed by the vertical blanking of a whole frame, so further frames closed early can follow it at any spacing while the lines of the first are still waiting for their release times. Three or more frames are then in flight, and every frame leaves as it would alone, with its own parameter set. Each line that entered leaves at its own release time with the pixels of the reference model, a frame of fewer than 16 lines leaves all its lines as late lines (black on the eyes, zero on the depth streams, ``tuser[1]`` set, one ``CNT_LATE_LINE`` each), and the first frame without an error after them is whole and equal to the model. Software may change the configuration registers between any two frames, within two rules that keep the lines in order. A frame that starts while earlier frames are in flight must not have a smaller ``OUT_DELAY`` than theirs, or its first lines can be due before their last lines have left, and *P* must meet the line period rule of `Line period and output delay`_ for the widest frame in flight. For example, at *W* = 64, *H* = 32 and *P* = 300, a frame of which 30 lines are sent, followed at once by one of 4 lines and then by a whole frame, leaves its 30 lines equal to the model (lines 14 to 29 copy base 3), the 4 lines late, and the whole frame equal to the model. A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut in its line 17 and a 32 x 16 frame, each started at once after the one before, leave every line at its own frame's width.
 
 Simultaneous requests
 ---------------------
