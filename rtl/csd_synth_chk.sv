@@ -40,7 +40,9 @@ module csd_synth_chk
     input logic chk_fire,
     input logic [BACK_W-1:0] chk_back,
     input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] unfinished,
-    input logic late_line
+    input logic late_line,
+    input logic hold_eyes,
+    input logic [NUM_W-1:0] hold_step
 );
 
   logic [EYES-1:0][XW-1:0] count_q;
@@ -192,6 +194,20 @@ module csd_synth_chk
   cov_synth_done_at_drop :
   cover property (@(posedge clk) disable iff (!rst_n) |done_at_drop);
 
+  // Frames in flight
+  // The eye behind lags the published hold by at most the one frame of a line
+  // marked last after the other eye took it
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_eyes |-> (hold_step == '1) || !hold_step[NUM_W-1])
+  else $error("csd_synth: path hold ahead of the eye behind by more than a frame");
+
+  cov_synth_hold_step :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hold_eyes && (hold_step != '0) && !hold_step[NUM_W-1]);
+  cov_synth_hold_skip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    hold_eyes && (hold_step > NUM_W'(1)) && !hold_step[NUM_W-1]);
+
   // Drops and late lines
   cov_synth_eye0_drop :
   cover property (@(posedge clk) disable iff (!rst_n) drop_start[0]);
@@ -212,8 +228,24 @@ module csd_synth_eye_chk (
     input logic eyepos,
     input logic first_line,
     input logic s_above,
-    input logic s_below
+    input logic s_below,
+    input logic line_wait,
+    input logic far,
+    input csd_pkg::csd_path_mark_t mark,
+    input logic line_frame,
+    input logic [csd_pkg::LINE_W-1:0] line_y
 );
+
+  // A line held back because the mark of its parity belongs to an older frame
+  logic far_mark;
+
+  assign far_mark = line_wait && far && mark.valid && (mark.frame == line_frame)
+                 && (line_y < mark.line);
+
+  cov_synth_eye0_far_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) far_mark && !eye_index);
+  cov_synth_eye1_far_mark :
+  cover property (@(posedge clk) disable iff (!rst_n) far_mark && eye_index);
 
   // A change of S shows at the first line of a frame, after a line on the
   // other side of 1/2
@@ -283,15 +315,22 @@ bind csd_synth csd_synth_chk u_csd_synth_chk (
     .chk_fire      (chk_fire),
     .chk_back      (chk_back_q),
     .unfinished    ({g_window[1].unfinished, g_window[0].unfinished}),
-    .late_line     (evt_q.late_line)
+    .late_line     (evt_q.late_line),
+    .hold_eyes     (hold_eyes_q),
+    .hold_step     (hold_step)
 );
 
 bind csd_synth_eye csd_synth_eye_chk u_csd_synth_eye_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .eye_index (index_q),
-    .eyepos    (state_q == CTL_EYEPOS),
+    .clk(clk),
+    .rst_n(rst_n),
+    .eye_index(index_q),
+    .eyepos(state_q == CTL_EYEPOS),
     .first_line(line_q.line == '0),
-    .s_above   (s_raw_q > S_MAX),
-    .s_below   (s_raw_q < S_MIN)
+    .s_above(s_raw_q > S_MAX),
+    .s_below(s_raw_q < S_MIN),
+    .line_wait(state_q == CTL_WAIT),
+    .far(far_in_q),
+    .mark(avail_in_q),
+    .line_frame(line_q.frame),
+    .line_y(line_q.line)
 );

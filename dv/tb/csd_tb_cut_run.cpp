@@ -60,15 +60,32 @@ void apply_set(csd::Regs* regs, const EyeSet& set) {
   regs->dmax = set.dmax;
 }
 
+// Last cycle after the tuser[0] of frame f in which a write still goes into
+// the set of frame f. When that tuser[0] closes frame f - 1 early, the copy
+// waits 6 cycles and one more for every black pixel that completes frame
+// f - 1's cut line. The cameras run in step, so no pixel waits in a skid then.
+uint64_t copy_limit(const Env& env, const std::vector<RunFrame>& run, size_t f) {
+  if (f == 0) {
+    return 2;
+  }
+  const CloseStep& before = run[f - 1].step;
+  if (before.pixels >= 0) {
+    return 6 + static_cast<uint64_t>(close_width(env, before) - before.pixels);
+  }
+  return before.lines > 0 && before.at_once ? 6 : 2;
+}
+
 // Writes the size and eye settings of frame f while frame f - 1 comes in.
 // The writes start a quarter of the way to the next start of frame, at most
-// 200 cycles in, and must end 3 cycles before it, so that every write lands
-// in the set of frame f on either side of the 2-cycle rule.
+// 200 cycles in and never before frame f - 1's set is copied, and must end 3
+// cycles before the next start of frame, so that every write lands in the set
+// of frame f.
 void write_sets(Env& env, const std::vector<RunFrame>& run) {
   for (size_t f = 1; f < run.size() && f < env.plans.size() && !env.stopped; ++f) {
     const uint64_t from = env.plans[f - 1].start;
     const uint64_t to = env.plans[f].start;
-    const uint64_t at = from + std::clamp<uint64_t>((to - from) / 4, 4, 200);
+    const uint64_t at = from + std::max(std::clamp<uint64_t>((to - from) / 4, 4, 200),
+                                        copy_limit(env, run, f - 1) + 1);
     while (env.cycle < at && !env.stopped) {
       env.tick();
     }
@@ -262,6 +279,13 @@ int test_cut_random(Env& env) {
         const int lines = pick(0, 2) == 0 ? pick(1, std::min(15, height - 1)) : pick(1, height - 1);
         step = pick(0, 2) == 0 ? sof_mid_line(lines, pick(std::max(24, width - 64), width - 1))
                                : missing_lines(lines, true);
+        // A one-line frame cut in mid-line right after another cut in
+        // mid-line would start its successor while the first cut line is
+        // still being completed, so it is closed at its line end instead
+        if (step.pixels >= 0 && lines == 1 && !run.empty() && f > 0 &&
+            run.back().step.pixels >= 0) {
+          step = missing_lines(1, true);
+        }
       }
       run.push_back(frame_of(step, width, height, pick(-4, 4), pick(-160, 160), pick(0, 256),
                              pick(4, std::min(63, width - 8))));
