@@ -130,6 +130,8 @@ Weaknesses
      - Assertion is synchronized too, so after power-up a domain holds its random state until its reset has been seen for 6 cycles of a running clock. The testbench enables assertions only after that.
    * - APB wait states after ``presetn``
      - The harness's APB master takes any number of wait states for 16 cycles after ``presetn`` and fails an access with wait states only after that. The exact count in the first cycles after the release (``interface.rst``, Resets) is checked only by ``top-apb_after_reset`` and ``top-depth_apb_after_reset``, for setups in cycles 1 to 8 after a release aligned to ``clk``.
+   * - start-of-frame copy after a frame closed early
+     - The copy waits for pixels still in the skid (``interface.rst``, Simultaneous requests), which software cannot see. In ``top-cut_burst`` the one-line frame cut after 40 of its 64 pixels starts after a frame closed at a line end, so its own copy may take 6 cycles. At the next ``tuser[0]`` the RTL took into the closed frame's set a write whose access phase ended 34 cycles after that beat, and into the next set one that ended 35 cycles after it, where 6 cycles and 24 black pixels alone give 30. The 4 cycles more match the pixels that the copy at the frame's own start held in the skid, which the line never drains because it has no blanking. This was seen once with the write start moved in a copy of the test that was not committed. The run tests place their writes after the limit with the waiting pixels counted and at least a quarter of the way to the next start of frame.
    * - random configurations
      - ``top-random_regs_1`` to ``top-random_regs_4`` run six frames each, with a random set every frame and a new size in most of them, written in two parts at random cycles but at least 200 cycles away from every start of frame, because the cycle of the copy cannot be seen at the ports. ``OUT_DELAY`` stays within the limit of the wider of each pair of neighbouring frames, no frame is faulty, and the sinks are ready 55% to 100% of the cycles with bursts of up to 64 cycles held off, which in these runs delayed no eye line past its release time, so catching up is not exercised. On seed 1 the four runs have the mask on in one frame of 24 and a prior in 9, and the scenes were made for the reset registers, so many blocks are ambiguous under the random margins. ``TEX_THRESH`` written 8 higher in the harness's copy of the set than in the engine went unnoticed on ``top-random_regs_1``, so a small change of the threshold need not show in these scenes.
    * - random configurations, depth build

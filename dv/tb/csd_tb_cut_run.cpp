@@ -62,15 +62,18 @@ void apply_set(csd::Regs* regs, const EyeSet& set) {
 
 // Last cycle after the tuser[0] of frame f in which a write still goes into
 // the set of frame f. When that tuser[0] closes frame f - 1 early, the copy
-// waits 6 cycles and one more for every black pixel that completes frame
-// f - 1's cut line. The cameras run in step, so no pixel waits in a skid then.
+// waits 6 cycles, one more for every black pixel that completes frame f - 1's
+// cut line and one for every pixel still waiting in the skid. Pixels wait
+// there when frame f - 1's own start was held by such a copy, and only a
+// one-line frame has no blanking to drain them before its cut.
 uint64_t copy_limit(const Env& env, const std::vector<RunFrame>& run, size_t f) {
   if (f == 0) {
     return 2;
   }
   const CloseStep& before = run[f - 1].step;
   if (before.pixels >= 0) {
-    return 6 + static_cast<uint64_t>(close_width(env, before) - before.pixels);
+    const uint64_t waiting = before.lines == 1 ? copy_limit(env, run, f - 1) - 2 : 0;
+    return 6 + static_cast<uint64_t>(close_width(env, before) - before.pixels) + waiting;
   }
   return before.lines > 0 && before.at_once ? 6 : 2;
 }
