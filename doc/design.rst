@@ -101,7 +101,7 @@ csd_gmatch keeps each block-row it has taken in one of two banks. A bank is one 
 
 Every bank RAM follows one rule, which the bound checker asserts. In any cycle its port serves at most one of a peak write, a prior write and a search read. The block peaks of a block-row arrive first and are written into the bank taken at block 0. The bank asks csd_tstore for its prior row only after its last peak is in, so the answer, which cannot be stalled, never meets a peak write. A block-row starts only when both are complete, and from then on its bank is only read, while the peaks and prior of the next block-row go to the other bank.
 
-A bank also keeps the frame parity, the parameter slot and the first line (``seq``) of its block-row, and the row queue keeps parity and slot for every block-row it holds, lost ones included. The row parameters are read from the slot when the block-row starts, and the result row carries the slot. The prior request carries only parity and row, and ``csd_gmatch_chk`` asserts that the answer comes with the slot of the requesting bank. The first line of each frame is kept per parity only, from the latest line of that parity, and a block-row takes it with its first peak. That is safe because the peaks of a frame's last complete block-row come a few cycles after its line 16g + 15, and the next frame of the same parity starts at least two lines later, after a frame of at least one line in between. ``csd_gmatch_chk`` asserts that every first peak finds the lines of its own slot there. Block-rows arrive at least 16 line periods apart, also across frames closed early, and each takes at most 7 P, so a frame's last block-row leaves within about 7 P of its last line plus the wait for its prior, long before its slot can be given to a new frame. The checker counts the block-rows of each slot from their first peak to the last beat of their result row and asserts that no start of frame takes a slot that still has one.
+A bank also keeps the frame parity, the parameter slot and the first line (``seq``) of its block-row, and the row queue keeps parity and slot for every block-row it holds, lost ones included. The row parameters are read from the slot when the block-row starts, and the result row carries the slot. The prior request carries only parity and row, and ``csd_gmatch_chk`` asserts that the answer comes with the slot of the requesting bank. The first line of each frame is kept per parity only, from the latest line of that parity, and a block-row takes it with its first peak. That is safe because the peaks of a frame's last complete block-row come a few cycles after its line 16g + 15, and the next frame of the same parity starts at least two lines later, after a frame of at least one line in between. ``csd_gmatch_chk`` asserts that every first peak finds the lines of its own slot there. Block-rows arrive at least 16 line periods apart, also across frames closed early, so at most one waits while another is searched. The checker counts the block-rows of each slot from their first peak to the last beat of their result row, the time for which `Frame parameter sets`_ keeps the slot, and asserts that no start of frame takes a slot that still has one.
 
 Each bank takes its writes from registers of csd_gmatch, a cycle after the peak or the prior beat comes in, so that no input port drives a macro pin. A write straight from a port times its hold against an input delay that the constraints hang on one flop of the parent's clock tree. With the registers, both ends of every path into the macro hang on the unit's own clock tree, and the registers can be placed beside the macros. The registered path is no longer than the port path. Both are a flop's clock-to-output and the address multiplexer, measured against the macro's 50 ps hold time, 20 ps of uncertainty and the 40 ps margin, so the layout still adds hold buffers on every address and data bit of both banks (``known_issues.rst``). The delay does not meet a read, because a bank's last write lands in the first cycle in which its prior is marked done, and the block-row can start in that cycle at the earliest and reads the bank from the next one.
 
@@ -569,7 +569,7 @@ csd_lmatch and csd_dense work on one frame at a time, in input order, and find a
 
 A frame keeps its slot until two more frames with a complete block-row have ended, which is at least 32 P after its own end. A frame closed after 16 *G'* + *k* lines has its last sparse row sent by 16 *G'* + 21 P after its line 0 in the worst case of the table above (see `Errors and overruns`_), and csd_dense finishes the frame within a few line periods of that, so both units are done with a frame long before its slot is handed out again. If csd_lmatch still matches a frame when its slot is taken, it gives up the rest of that frame, and csd_dense drops the frame too once its fill and median are idle.
 
-The two units hand frames over through the free mark. Between frames csd_dense shows a mark that is not valid, with row 2, and the first beat of row 0 of any frame starts its next frame. csd_lmatch sends rows 0 and 1 of a new frame only to that mark, and from the first beat of the frame on only to a valid mark of the frame's parity. Before that first beat, a valid mark still belongs to the frame that csd_dense is finishing, which can have the new frame's parity. For example, after a frame closed at 30 lines (parity 0), one of 4 lines and a whole frame (parity 0), csd_lmatch can have rows of the whole frame ready while csd_dense still runs the median of the first frame's last rows under a mark of parity 0 and row 6. The whole frame's row 0 waits until csd_dense shows the mark between frames. csd_dense keeps each slot's frame end and takes the bottom row of the frame in work from it, or from ``FRAME_H`` of the frame's set until the end has come. ``csd_dense_chk`` asserts the mark against csd_dense's frame state and that no beat of another slot arrives while a frame is in work, and ``csd_lmatch_chk`` asserts the hand-over rule and that the queue never holds a slot twice or the slot being matched.
+The two units hand frames over through the free mark. Between frames csd_dense shows a mark that is not valid, with row 2, and the first beat of row 0 of any frame starts its next frame. csd_lmatch sends rows 0 and 1 of a new frame only to that mark, and from the first beat of the frame on only to a valid mark of the frame's parity. Before that first beat, a valid mark still belongs to the frame that csd_dense is finishing, which can have the new frame's parity. For example, after a frame closed at 30 lines (parity 0), one of 4 lines and a whole frame (parity 0), the whole frame's row 0 can be ready in csd_lmatch while csd_dense still runs the median of the first frame's last rows under a mark of parity 0 and row 6. The whole frame's row 0 waits until csd_dense shows the mark between frames. csd_dense keeps each slot's frame end and takes the bottom row of the frame in work from it, or from ``FRAME_H`` of the frame's set until the end has come. ``csd_dense_chk`` asserts the mark against csd_dense's frame state and that no beat of another slot arrives while a frame is in work, and ``csd_lmatch_chk`` asserts the hand-over rule and that the queue never holds a slot twice or the slot being matched. ``make test-lmatch`` and ``make test-csd_dense`` send the short frames, the next start of frame and, in ``make test-lmatch``, its block-row 0 before a cut frame's last rows, and ``make test-csd_dense`` also drops a frame whose slot is taken.
 
 Line memory
 -----------
@@ -724,7 +724,9 @@ Camera 0's Y/C banks fill the left half of the core and camera 1's the mirror im
 Output backpressure
 -------------------
 
-Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes eight cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
+Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes at most eight cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
+
+csd_synth keeps a due time for each queued line in place of the release time plus *W* - 1. It is worked out in three steps after the line is queued, as the later of the release time plus *W* - 1 and the due time of the line before plus *W*. A line 0 that enters less than *W* cycles after a line cut by ``tuser[0]`` waits for that line on a ready sink, and frames of one line cut this way build the wait up from frame to frame. With the release time alone, checks in ``make test-synth`` (phase 8, second run) found both eyes of ready sinks outside their windows and dropped lines. Reading the stored time takes two states out of the walk, which then takes six cycles a line.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
 
@@ -755,6 +757,10 @@ From then on the stream skips queued lines up to the first line 0 after the chec
 A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and is held for 9 cycles, 305 cycles before its deadline (1,969 at full size, where line 6 has 240 words and is padded to the end of its second burst all the same). Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
+
+csd_path counts the renderer's frames by the parity changes of the hold, so csd_synth's path hold must enter every frame that has lines. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
+
+The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
 
 The window check, the drops and the 16-line queues cost area, which the synthesis figures of ``implementation.rst`` include.
 
@@ -824,7 +830,7 @@ A skid overflow flushes both skids and drops both cameras until each sends ``tus
 
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 
-The opposite case needs a guard in csd_depth_out itself. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the guard the third frame's line 0 is taken as available and its path read from the cut frame's buffer. csd_depth_out therefore numbers the frames in its queue (five bits, enough for the 16 lines it holds) and finds the frame of the line its hold names by that line's ``seq``. A line 0 with the parity of the line queued before it follows a frame without lines, and its frame number goes up by two. A hold that rests just past a cut frame's last line then counts as being in the next frame. A line two or more frames past the hold takes no path mark as available and waits for its deadline or for the hold to move. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available either, whatever the marks say. The queue learns this when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. Both flags are registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29.
+The opposite case needs a guard in csd_depth_out itself. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the guard the third frame's line 0 is taken as available and its path read from the cut frame's buffer. csd_depth_out therefore numbers the frames in its queue (five bits, enough for the 16 lines it holds) and finds the frame of the line its hold names by that line's ``seq``. A line 0 with the parity of the line queued before it follows a frame without lines, and its frame number goes up by two. A hold that rests just past a cut frame's last line then counts as being in the next frame. A line two or more frames past the hold takes no path mark as available and waits for its deadline or for the hold to move. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available either, whatever the marks say. This matters for ``path_synth_next``, which names the frame csd_path builds. After frames without paths that can be the frame three on, whose parity is that of the frame after the held one. The queue learns that a frame is short when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. Both flags are registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29. In its phase ``burst-next`` the bench shows the frame three on beside a held cut frame for 6,733 cycles while the line control waits at a frame of one line.
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 
@@ -900,7 +906,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - prior requests
      - a matcher pulses ``req`` with frame and fine row, at most one request outstanding. csd_tstore answers with *W*/4 beats (columns 0 to W/4 - 1), or with one beat that has ``none`` and ``last`` set when the row has no prior. csd_tstore registers each request and answers one at a time. It chooses the next answer in the cycle in which the last beat of the one before is at the port, which is the cycle after that beat has left the answer logic for the output register, or in any later cycle while it is idle. It chooses among the requests registered by then, csd_gmatch's first. The chosen answer's first beat is at the port 5 cycles after the choice (3 for the one beat of a row without prior), and its last beat W/4 + 4 cycles after it. A request pulsed in the cycle of a choice waits for the next one. csd_gmatch's first beat therefore comes at most ``W_MAX/4 + 9`` cycles after its ``req``. The longest wait is behind a csd_lmatch answer chosen in the cycle of the request, whose last beat and the next choice come W/4 + 4 cycles later, followed by 5 cycles for csd_gmatch's own answer. csd_lmatch's first beat comes at most ``W_MAX/4 + 10`` cycles after its ``req``. The longest wait is behind a csd_gmatch answer requested in the same cycle, because both requests are registered a cycle later and csd_gmatch's is chosen first (1 cycle, then W/4 + 4 for the csd_gmatch answer and 5 for csd_lmatch's own). For example, at W = 256 with both requests in cycle 0, csd_gmatch's answer is chosen in cycle 1 and its beats are at the port in cycles 6 to 69, so csd_lmatch's answer is chosen in cycle 69 and its first beat is at the port in cycle 74. No second csd_gmatch answer can go ahead of a waiting csd_lmatch request, because csd_gmatch pulses its next ``req`` 2 cycles after the last beat of its answer at the earliest, and csd_tstore chooses the csd_lmatch request in the cycle of that beat.
    * - ``gmatch_lmatch_gres``
-     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps them for the latest block-row of each value of ``brow mod 4``, with the frame's parity and slot.
+     - one beat per global block of the block-row, in block order. ``lr`` and ``amb`` belong to left block ``block``. csd_lmatch keeps the four latest block-rows, with their frame's parity and slot (see `Local matcher storage`_).
    * - ``dense_lmatch_free``
      - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which *j* is below ``row`` and either ``valid`` is clear and no beat of *f* has left yet, or ``valid`` is set, ``frame`` is *f* and a beat of *f* has left. The beat reaches csd_dense from a register in the next cycle. ``valid`` is clear, with ``row`` 2, only between frames, and the first beat of row 0 starts the next frame in csd_dense. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
@@ -1102,10 +1108,12 @@ Every output of ``csd_synth_eye`` leaves from a register. Its inputs are registe
 
    * - eye inputs
      - registered
-   * - ``csr_all_params``, ``in_all_now``, ``path_synth_avail``, ``synth_eye_index``
+   * - ``in_all_now``, ``path_synth_avail``, ``synth_eye_index``
      - in the eye
-   * - ``queue_eye_valid``, ``queue_eye_meta``
+   * - ``queue_eye_valid``, ``queue_eye_meta``, ``queue_eye_num``
      - in the eye
+   * - ``queue_eye_far``
+     - on both sides (``far_q`` in ``csd_synth``, ``far_in_q`` in the eye)
    * - ``lbuf_eye_rd_rvalid``, ``lbuf_eye_rd_data``, ``path_eye_rd_data``
      - in the eye
    * - ``queue_eye_drop``, ``queue_eye_abort``, ``queue_eye_need``, ``queue_eye_hold_init``, ``queue_eye_init_need``
