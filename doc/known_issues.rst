@@ -20,6 +20,8 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-frame_sizes``
+     - The test passed with the harness of this branch on the RTL before the parameter set slots, and fails on the merged RTL. Frame 4, 256 x 16 after a 128 x 64 frame with the prior enabled, differs from the model from its sparse row 0, where columns 15 and 39 carry a right-to-left disparity one above the model's (13 against 12, 21 against 20). Its dense, fused and path rows and 5 lines of eye0 follow, the other frames equal the model, no checker asserts and the counters read as expected.
    * - ``top-depth_cut_tiny_sizes``, ``top-depth_cut_long_sizes``, ``top-depth_cut_burst``, ``top-depth_cut_random``
      - Runs of frames closed early at once after each other, each frame with its own size, ``OFFSET``, ``DMAX``, map enable and map buffers, and the runs ending with two whole frames. The tests require every frame to keep its own set whatever other frames are in flight, which goes past the two limits of ``interface.rst`` (Frames closed early in a row). The output units and the map writer take one set per parity, which the frame two on overwrites. In ``top-depth_cut_tiny_sizes`` lines 7 to 29 of the 64 x 48 frame closed after 30 lines leave 96 disp beats and 6 command words long, the width of the 96 x 32 frame, and the watchdog stops the run. In the other three, lines leave at other frames' widths, map lines land outside their frame's buffer, ``CNT_LINE_ERR`` and ``CNT_LATE_LINE`` miss their figures in ``top-depth_cut_burst``, and ``csd_path_chk``, ``csd_depth_out_chk`` and ``csd_tstore_axi_chk`` assert.
    * - ``top-depth_cut_plane``
