@@ -127,6 +127,25 @@ void write_set(Env& env, Depth& depth, const RunFrame& frame, const RunFrame* be
   }
 }
 
+// Last cycle after the tuser[0] of frame f in which a write still goes into
+// frame f's set. When that tuser[0] closes frame f - 1 early, the copy waits
+// 6 cycles, one more for every black pixel that completes a cut line and one
+// for every pixel still waiting in the skid. Pixels wait only when frame
+// f - 1 is one line cut in mid-line, because its own start was copied late
+// and it had no blanking since: the copy of frame f - 1 less the usual 2.
+// The runs never cut such a frame right after another mid-line cut.
+uint64_t copy_limit(const std::vector<RunFrame>& run, size_t f) {
+  if (f == 0) {
+    return 2;
+  }
+  const RunFrame& before = run[f - 1];
+  if (before.pixels < 0) {
+    return is_closed(before) ? 6 : 2;
+  }
+  const uint64_t waiting = before.lines == 1 ? copy_limit(run, f - 1) - 2 : 0;
+  return 6 + waiting + static_cast<uint64_t>(before.width - before.pixels);
+}
+
 struct RunState {
   int first_plan = 0;
   std::map<int, RunFrame> by_plan;
@@ -184,13 +203,11 @@ bool play_run(Env& env, Depth& depth, const std::vector<RunFrame>& run, RunState
   env.cfg.height = base.height;
 
   // Each write ends after the copy of the frame before and ahead of the
-  // frame's own, so it goes into that frame's set only. The copy takes writes
-  // up to 2 cycles after the tuser[0], and up to 71 when that tuser[0] closes
-  // a frame early.
+  // frame's own, so it goes into that frame's set only
   for (size_t f = 1; f < run.size() && !env.stopped; ++f) {
     const FramePlan& before = env.plans[state.first_plan + f - 1];
     const FramePlan& own = env.plans[state.first_plan + f];
-    const uint64_t limit = f >= 2 && is_closed(run[f - 2]) ? 71 : 2;
+    const uint64_t limit = copy_limit(run, f - 1);
     const uint64_t from = before.start + std::max<uint64_t>(kWriteAfterSof, limit + 1);
     while (env.cycle < from && !env.stopped) {
       depth.take_due();
@@ -491,13 +508,11 @@ std::vector<RunFrame> random_run(std::mt19937_64& rng, int max_width, int frames
       // A tuser[0] at most 64 pixels before the end of the line, and late
       // enough in a one-line frame to write the next set in between. The
       // skids drain only in blanking, so a one-line frame right after a
-      // mid-line cut adds its missing pixels to those still held.
-      int room = 64;
-      if (frame.lines == 1 && !run.empty() && run.back().pixels >= 0) {
-        room -= run.back().width - run.back().pixels;
-      }
-      const int low = std::max(frame.width - room, frame.lines == 1 ? 40 : 1);
-      if (pick(0, 2) == 0 && low < frame.width) {
+      // mid-line cut is closed at its line end, which leaves no pixel waiting
+      // at any tuser[0].
+      const int low = std::max(frame.width - 64, frame.lines == 1 ? 40 : 1);
+      const bool after_cut = !run.empty() && run.back().pixels >= 0;
+      if (pick(0, 2) == 0 && low < frame.width && !(frame.lines == 1 && after_cut)) {
         frame.pixels = pick(low, frame.width - 1);
       }
     }
