@@ -20,10 +20,6 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-depth_cut_tiny_sizes``, ``top-depth_cut_long_sizes``, ``top-depth_cut_burst``, ``top-depth_cut_random``
-     - Runs of frames closed early at once after each other, each frame with its own size, ``OFFSET``, ``DMAX``, map enable and map buffers, and the runs ending with two whole frames. The tests require every frame to keep its own set whatever other frames are in flight, which goes past the two limits of ``interface.rst`` (Frames closed early in a row). The output units and the map writer take one set per parity, which the frame two on overwrites. In ``top-depth_cut_tiny_sizes`` lines 7 to 29 of the 64 x 48 frame closed after 30 lines leave 96 disp beats and 6 command words long, the width of the 96 x 32 frame, and the watchdog stops the run. In the other three, lines leave at other frames' widths, map lines land outside their frame's buffer, ``CNT_LINE_ERR`` and ``CNT_LATE_LINE`` miss their figures in ``top-depth_cut_burst``, and ``csd_path_chk``, ``csd_depth_out_chk`` and ``csd_tstore_axi_chk`` assert.
-   * - ``top-depth_cut_plane``
-     - A whole frame of ``const_plane`` at W = 64, P = 300 and ``OUT_DELAY`` = 47 *P*, then frames closed after 20 and 2 lines, each at once after the one before, then two whole frames, all with one set and the map off. The run keeps the limits of ``interface.rst`` (Frames closed early in a row). Sparse row 3 and every dense and fused row of the 20-line frame never reach the observation points, both whole frames after it leave all their 64 lines late, ``CNT_OVERRUN`` reads 24 and ``CNT_LATE_LINE`` 66 against 2, and ``csd_path_chk`` asserts that the build runs ahead of the renderer's hold once the frames have left. The 20-line frame's own lines equal the model, but the plane gives every frame the same paths, so they would also equal it if they were built from the next frame's rows. The same run on ``slanted_planes``, where few blocks are kept, passes. The cause has not been looked into.
 
 Targets
 -------
