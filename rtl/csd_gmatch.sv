@@ -34,6 +34,7 @@ module csd_gmatch
     // Prior rows
     output logic                         gmatch_tstore_prior_req,
     output logic                         gmatch_tstore_prior_frame,
+    output logic            [PSET_W-1:0] gmatch_tstore_prior_pset,
     output logic            [FROW_W-1:0] gmatch_tstore_prior_row,
     input  logic                         tstore_gmatch_prior_valid,
     input  csd_prior_beat_t              tstore_gmatch_prior,
@@ -142,6 +143,7 @@ module csd_gmatch
   logic                            prior_gen_q;
   logic                            prior_req_q;
   logic                            prior_frame_q;
+  logic        [       PSET_W-1:0] prior_pset_q;
   logic        [       FROW_W-1:0] prior_row_q;
   logic                            prior_issue;
   logic                            prior_pick;
@@ -348,6 +350,7 @@ module csd_gmatch
       prior_gen_q   <= 1'b0;
       prior_req_q   <= 1'b0;
       prior_frame_q <= 1'b0;
+      prior_pset_q  <= '0;
       prior_row_q   <= '0;
     end else begin
       prior_req_q <= prior_issue;
@@ -357,6 +360,7 @@ module csd_gmatch
         prior_bank_q <= prior_pick;
         prior_gen_q <= bank_gen_q[prior_pick];
         prior_frame_q <= bank_frame_q[prior_pick];
+        prior_pset_q <= bank_pset_q[prior_pick];
         prior_row_q <= FROW_W'({bank_brow_q[prior_pick], 2'b10});
       end
       if (prior_beat && tstore_gmatch_prior.last) begin
@@ -378,6 +382,7 @@ module csd_gmatch
 
   assign gmatch_tstore_prior_req = prior_req_q;
   assign gmatch_tstore_prior_frame = prior_frame_q;
+  assign gmatch_tstore_prior_pset = prior_pset_q;
   assign gmatch_tstore_prior_row = prior_row_q;
 
   // Bank RAMs, written by the peaks and then the prior answer of the filling block-row,

@@ -37,6 +37,7 @@ module csd_lmatch
     // Prior rows
     output logic                         lmatch_tstore_prior_req,
     output logic                         lmatch_tstore_prior_frame,
+    output logic            [PSET_W-1:0] lmatch_tstore_prior_pset,
     output logic            [FROW_W-1:0] lmatch_tstore_prior_row,
     input  logic                         tstore_lmatch_prior_valid,
     input  csd_prior_beat_t              tstore_lmatch_prior,
@@ -470,6 +471,7 @@ module csd_lmatch
       .rst_n                    (rst_n),
       .ctrl_prior_start         (frame_go),
       .ctrl_prior_frame         (frame_q),
+      .ctrl_prior_pset          (pset_q),
       .ctrl_prior_go            (prior_go),
       .ctrl_prior_bank          (row_bank_q),
       .prior_ctrl_next_row      (prior_next_row),
@@ -477,6 +479,7 @@ module csd_lmatch
       .prior_ctrl_row           (prior_row),
       .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
       .lmatch_tstore_prior_frame(lmatch_tstore_prior_frame),
+      .lmatch_tstore_prior_pset (lmatch_tstore_prior_pset),
       .lmatch_tstore_prior_row  (lmatch_tstore_prior_row),
       .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
       .tstore_lmatch_prior      (tstore_lmatch_prior),

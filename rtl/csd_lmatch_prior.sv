@@ -15,6 +15,7 @@ module csd_lmatch_prior
     // Row control
     input  logic                          ctrl_prior_start,
     input  logic                          ctrl_prior_frame,
+    input  logic [PSET_W-1:0]             ctrl_prior_pset,
     input  logic                          ctrl_prior_go,
     input  logic                          ctrl_prior_bank,
     output logic [FROW_W-1:0]             prior_ctrl_next_row,
@@ -24,6 +25,7 @@ module csd_lmatch_prior
     // Temporal store
     output logic                         lmatch_tstore_prior_req,
     output logic                         lmatch_tstore_prior_frame,
+    output logic            [PSET_W-1:0] lmatch_tstore_prior_pset,
     output logic            [FROW_W-1:0] lmatch_tstore_prior_row,
     input  logic                         tstore_lmatch_prior_valid,
     input  csd_prior_beat_t              tstore_lmatch_prior,
@@ -70,6 +72,7 @@ module csd_lmatch_prior
       prior_ctrl_row <= '0;
       lmatch_tstore_prior_req <= 1'b0;
       lmatch_tstore_prior_frame <= 1'b0;
+      lmatch_tstore_prior_pset <= '0;
       lmatch_tstore_prior_row <= '0;
     end else begin
       lmatch_tstore_prior_req <= 1'b0;
@@ -86,6 +89,7 @@ module csd_lmatch_prior
         prior_ctrl_row[next_row_q[0]] <= next_row_q;
         lmatch_tstore_prior_req <= 1'b1;
         lmatch_tstore_prior_frame <= ctrl_prior_frame;
+        lmatch_tstore_prior_pset <= ctrl_prior_pset;
         lmatch_tstore_prior_row <= next_row_q;
       end
       if (tstore_lmatch_prior_valid && outstanding_q) begin

@@ -147,6 +147,7 @@ module csd_top
   logic                                   interest_csr_mask_on;
   logic                                   gmatch_tstore_prior_req;
   logic                                   gmatch_tstore_prior_frame;
+  logic            [PSET_W-1:0]           gmatch_tstore_prior_pset;
   logic            [FROW_W-1:0]           gmatch_tstore_prior_row;
   logic                                   tstore_gmatch_prior_valid;
   csd_prior_beat_t                        tstore_gmatch_prior;
@@ -154,6 +155,7 @@ module csd_top
   csd_gres_row_t                          gmatch_lmatch_gres;
   logic                                   lmatch_tstore_prior_req;
   logic                                   lmatch_tstore_prior_frame;
+  logic            [PSET_W-1:0]           lmatch_tstore_prior_pset;
   logic            [FROW_W-1:0]           lmatch_tstore_prior_row;
   logic                                   tstore_lmatch_prior_valid;
   csd_prior_beat_t                        tstore_lmatch_prior;
@@ -303,6 +305,7 @@ module csd_top
       .gmatch_lbuf_hold          (gmatch_lbuf_hold),
       .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
       .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
+      .gmatch_tstore_prior_pset  (gmatch_tstore_prior_pset),
       .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
       .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
       .tstore_gmatch_prior       (tstore_gmatch_prior),
@@ -332,6 +335,7 @@ module csd_top
       .lmatch_lbuf_hold         (lmatch_lbuf_hold),
       .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
       .lmatch_tstore_prior_frame(lmatch_tstore_prior_frame),
+      .lmatch_tstore_prior_pset (lmatch_tstore_prior_pset),
       .lmatch_tstore_prior_row  (lmatch_tstore_prior_row),
       .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
       .tstore_lmatch_prior      (tstore_lmatch_prior),
@@ -426,11 +430,13 @@ module csd_top
       .depth_tstore_map         ('0),
       .gmatch_tstore_prior_req  (gmatch_tstore_prior_req),
       .gmatch_tstore_prior_frame(gmatch_tstore_prior_frame),
+      .gmatch_tstore_prior_pset (gmatch_tstore_prior_pset),
       .gmatch_tstore_prior_row  (gmatch_tstore_prior_row),
       .tstore_gmatch_prior_valid(tstore_gmatch_prior_valid),
       .tstore_gmatch_prior      (tstore_gmatch_prior),
       .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
       .lmatch_tstore_prior_frame(lmatch_tstore_prior_frame),
+      .lmatch_tstore_prior_pset (lmatch_tstore_prior_pset),
       .lmatch_tstore_prior_row  (lmatch_tstore_prior_row),
       .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
       .tstore_lmatch_prior      (tstore_lmatch_prior),

@@ -34,11 +34,13 @@ module csd_tstore
     // Prior rows to the matchers
     input  logic                         gmatch_tstore_prior_req,
     input  logic                         gmatch_tstore_prior_frame,
+    input  logic            [PSET_W-1:0] gmatch_tstore_prior_pset,
     input  logic            [FROW_W-1:0] gmatch_tstore_prior_row,
     output logic                         tstore_gmatch_prior_valid,
     output csd_prior_beat_t              tstore_gmatch_prior,
     input  logic                         lmatch_tstore_prior_req,
     input  logic                         lmatch_tstore_prior_frame,
+    input  logic            [PSET_W-1:0] lmatch_tstore_prior_pset,
     input  logic            [FROW_W-1:0] lmatch_tstore_prior_row,
     output logic                         tstore_lmatch_prior_valid,
     output csd_prior_beat_t              tstore_lmatch_prior,
@@ -181,10 +183,6 @@ module csd_tstore
   logic        [           1:0][   PSET_W-1:0] owner_pset_q;
   logic        [           1:0][   PSET_W-1:0] owner_pset;
   logic        [           1:0][  ADDR_W-13:0] buf_page_q;
-  logic        [           1:0][   PSET_W-1:0] newest_pset_q;
-  logic        [           1:0]                newest_go_q;
-  logic        [           1:0][   PSET_W-1:0] older_pset_q;
-  logic        [           1:0][   PSET_W-1:0] asker_pset;
   logic        [     PSETS-1:0][   LINE_W-1:0] height_m1_q;
   logic        [           1:0]                complete_q;
   logic        [           1:0]                wfail_q;
@@ -281,36 +279,6 @@ module csd_tstore
       buf_page_q[in_frame_q] <= in_frame_q ? in_params.prior_base1[ADDR_W-1:12] :
                                              in_params.prior_base0[ADDR_W-1:12];
     end
-  end
-
-  // Frame of each parity that the matchers ask for
-  // Requests carry only the parity. A frame with a prior asks from its start,
-  // and any other frame asks only once its line 15 is in. Until then the
-  // requests of that parity still come from the last frame that could ask,
-  // for example a frame closed early whose last block-row is still matched
-  // while two short frames come in.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      newest_pset_q <= '0;
-      newest_go_q   <= '0;
-      older_pset_q  <= '0;
-    end else begin
-      if (lbuf_all_line_valid && (lbuf_all_line.line == LINE_W'(15)) &&
-          (lbuf_all_line.pset == newest_pset_q[lbuf_all_line.frame])) begin
-        newest_go_q[lbuf_all_line.frame] <= 1'b1;
-      end
-      if (sof_seen_q) begin
-        if (newest_go_q[in_frame_q]) begin
-          older_pset_q[in_frame_q] <= newest_pset_q[in_frame_q];
-        end
-        newest_pset_q[in_frame_q] <= in_pset_q;
-        newest_go_q[in_frame_q]   <= prior_use;
-      end
-    end
-  end
-
-  for (genvar f = 0; f < 2; f++) begin : g_asker
-    assign asker_pset[f] = newest_go_q[f] ? newest_pset_q[f] : older_pset_q[f];
   end
 
   // Prefetch schedule
@@ -568,7 +536,7 @@ module csd_tstore
         g_req_q <= '{
             valid: 1'b1,
             frame: gmatch_tstore_prior_frame,
-            pset: asker_pset[gmatch_tstore_prior_frame],
+            pset: gmatch_tstore_prior_pset,
             row: gmatch_tstore_prior_row
         };
       end else if (serve_done && !serve_lmatch_q) begin
@@ -578,7 +546,7 @@ module csd_tstore
         l_req_q <= '{
             valid: 1'b1,
             frame: lmatch_tstore_prior_frame,
-            pset: asker_pset[lmatch_tstore_prior_frame],
+            pset: lmatch_tstore_prior_pset,
             row: lmatch_tstore_prior_row
         };
       end else if (serve_done && serve_lmatch_q) begin

@@ -41,6 +41,7 @@ module tb_csd_tstore;
   // Each frame takes the next parameter set slot, as csd_in may give them
   logic [PSET_W-1:0] frame_pset [2] = '{default: '0};
   int pset_next = 0;
+  logic [PSET_W-1:0] closed_pset = '0;
   logic            line_valid = 1'b0;
   csd_line_seq_t   line_meta = '0;
   logic            map_valid = 1'b0;
@@ -49,6 +50,10 @@ module tb_csd_tstore;
   csd_prior_beat_t dense_beat = '0;
   logic            g_req = 1'b0, l_req = 1'b0;
   logic            g_frame = 1'b0, l_frame = 1'b0;
+  logic [PSET_W-1:0] g_pset = '0, l_pset = '0;
+  // Slot that the matchers ask with, per parity: the newest frame's unless a
+  // case asks for an older frame
+  logic [PSET_W-1:0] ask_pset [2] = '{default: '0};
   logic [FROW_W-1:0] g_row = '0, l_row = '0;
   logic            g_valid, l_valid;
   csd_prior_beat_t g_beat, l_beat;
@@ -84,11 +89,13 @@ module tb_csd_tstore;
     .depth_tstore_map          (map_word),
     .gmatch_tstore_prior_req   (g_req),
     .gmatch_tstore_prior_frame (g_frame),
+    .gmatch_tstore_prior_pset  (g_pset),
     .gmatch_tstore_prior_row   (g_row),
     .tstore_gmatch_prior_valid (g_valid),
     .tstore_gmatch_prior       (g_beat),
     .lmatch_tstore_prior_req   (l_req),
     .lmatch_tstore_prior_frame (l_frame),
+    .lmatch_tstore_prior_pset  (l_pset),
     .lmatch_tstore_prior_row   (l_row),
     .tstore_lmatch_prior_valid (l_valid),
     .tstore_lmatch_prior       (l_beat),
@@ -407,14 +414,14 @@ module tb_csd_tstore;
     csd_prior_beat_t got [$];
     if (lmatch) begin
       l_got.delete();
-      l_req = 1'b1; l_frame = frame; l_row = FROW_W'(row);
+      l_req = 1'b1; l_frame = frame; l_pset = ask_pset[frame]; l_row = FROW_W'(row);
       tick();
       l_req = 1'b0;
       wait (l_got.size() > 0 && l_got[$].last);
       got = l_got;
     end else begin
       g_got.delete();
-      g_req = 1'b1; g_frame = frame; g_row = FROW_W'(row);
+      g_req = 1'b1; g_frame = frame; g_pset = ask_pset[frame]; g_row = FROW_W'(row);
       tick();
       g_req = 1'b0;
       wait (g_got.size() > 0 && g_got[$].last);
@@ -446,8 +453,8 @@ module tb_csd_tstore;
     int g_wait, l_wait;
     g_got.delete();
     l_got.delete();
-    g_req = 1'b1; g_frame = frame; g_row = FROW_W'(row);
-    l_req = 1'b1; l_frame = frame; l_row = FROW_W'(row);
+    g_req = 1'b1; g_frame = frame; g_pset = ask_pset[frame]; g_row = FROW_W'(row);
+    l_req = 1'b1; l_frame = frame; l_pset = ask_pset[frame]; l_row = FROW_W'(row);
     tick();
     g_req = 1'b0;
     l_req = 1'b0;
@@ -527,6 +534,7 @@ module tb_csd_tstore;
     frame_pset[frame] = PSET_W'(pset_next);
     pset_next = (pset_next + 1) % PSETS;
     sof_valid = 1'b1; sof_frame = frame; sof_pset = frame_pset[frame];
+    ask_pset[frame] = frame_pset[frame];
     tick();
     sof_valid = 1'b0;
   endtask
@@ -796,9 +804,11 @@ module tb_csd_tstore;
     // served from its own fetches.
     late_count = 0;
     run_lines(1'b0, 16);
+    closed_pset = frame_pset[0];
     tick(LINE);
     run_lines(1'b1, 1);
     run_lines(1'b0, 1);
+    ask_pset[0] = closed_pset;
     foreach (had[j]) had[j] = 1'b0;
     for (int j = 0; j < 4; j++) begin
       bit got_g;
@@ -813,8 +823,8 @@ module tb_csd_tstore;
     end
     if (late_count != 0) fail($sformatf("closed frame: %0d rows counted late", late_count));
 
-    // A frame without a prior takes the requests of its parity once its line
-    // 15 is in, and gets none of the rows left in the slots
+    // A frame without a prior gets none of the rows left in the slots
+    ask_pset[0] = frame_pset[0];
     run_lines(1'b0, 20);
     for (int j = 0; j < 4; j++) begin
       ask(1'b1, 1'b0, j, had[j]);
