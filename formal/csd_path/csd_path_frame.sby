@@ -13,6 +13,8 @@ render
 
 [options]
 mode prove
+# An undecided group ends as a failure after 40 minutes instead of holding up make formal
+timeout 2400
 
 [engines]
 abc pdr
