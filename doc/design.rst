@@ -801,7 +801,7 @@ The bound checker asserts these frame-end rules in every simulation:
      - state
    * - ``order``
      - frames finished in input order, every frame-end entry holding the frames after those of the entry before (a run only frames of fewer than 16 lines, with their count, parity flip and last line count), the numbers of the builder and of the hold equal to the true ones, and the builder at most two frames ahead of the hold and more than one behind it only inside a run
-     - open, undecided after 26 minutes of PDR
+     - open, undecided when PDR was stopped after 35 minutes
    * - ``lines``
      - the line count of the frame being built taken from that frame's own end, or from the last frame of a run
      - proved with ``order`` assumed, in under a minute
