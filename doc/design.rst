@@ -530,7 +530,7 @@ At each input start of frame, csd_csr copies the software registers into a param
 
 Frames closed early can follow each other at any spacing, so the frame two on may start while the units still work on a frame, and one set per parity is not enough. csd_csr therefore keeps ``PSETS`` = 4 sets in slots, and csd_in chooses the slot of each frame at its start of frame. A new frame takes the first slot after the previous frame's that is held neither by the previous frame nor by one of the last two frames with 16 or more lines. At most three slots are held, so one of the three candidates is always free. Every transaction of the matching units carries the slot (``pset``) beside the frame parity, and a unit reads the set of the slot it works on. The parity keeps its other uses, frame boundaries and the prior and map buffers.
 
-Two kinds of frame need their set for different times. A frame of fewer than 16 lines has no complete block-row, so the matching units never work on it, and csd_in, csd_lbuf and csd_interest are done with it before the next frame's start of frame. Its slot may be reused once the frame after it has ended. A frame with a complete block-row is worked on for some line periods after its end (about 7 *P* in csd_gmatch and up to 21 *P* in csd_lmatch, see `Schedule and budgets`_). Its slot is held until two more such frames have ended, and these are at least 16 line periods long each, so the slot is free 32 *P* after the frame's end at the earliest. The bound checkers of csd_gmatch, csd_lmatch and csd_dense assert that no start of frame takes a slot that a row in flight still needs.
+Two kinds of frame need their set for different times. A frame of fewer than 16 lines has no complete block-row, so the matching units never work on it, and csd_in, csd_lbuf and csd_interest are done with it before the next frame's start of frame. Its slot may be reused once the frame after it has ended. A frame with a complete block-row is worked on for some line periods after its end (about 7 *P* in csd_gmatch and up to 21 *P* in csd_lmatch, see `Schedule and budgets`_). Its slot is held until two more such frames have ended, and these are at least 16 line periods long each, so the slot is free 32 *P* after the frame's end at the earliest. csd_gmatch's bound checker asserts that no start of frame takes a slot that one of its block-rows still needs, and csd_lmatch and csd_dense drop a frame whose slot is taken back, which the schedule never lets happen.
 
 The output units are not bounded this way. Many frames of one line each can follow a frame closed early, and all their lines wait for their release times, which lie up to 50 *P* after they entered. Each line therefore carries its own output settings (``csd_line_set_t``: width, height, ``OUT_DELAY``, ``DMAX``, ``OFFSET``, ``EYE_X``, ``EYE_DIST``, map enable and the page of the frame's map buffer). csd_in fills them from the frame's set when the line enters, they travel in csd_lbuf's metadata FIFO, and csd_synth and csd_depth_out read no parameter set. This costs 124 bits a line at full size before synthesis drops the fields that a build does not read (the eye fields in the depth build, the map fields in the eye build). csd_path takes a frame's width at its frame end for the same reason (see `Errors and overruns`_).
 

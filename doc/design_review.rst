@@ -449,8 +449,8 @@ The rules for frames closed early, the output window, the prior store and the er
    * - 2
      - a frame closed after 30 lines, one of 4 lines and a whole frame, each at once after the one before. The third frame took the base state of the first, which had the same parity, so lines of the first frame left late or with paths from the third frame's slots
      - high
-     - csd_path keeps the base state of up to four frames in a queue in frame order and stores each frame's width with its frame end. ``interface.rst`` (frames closed early in a row) gives the spacing limit and asks for one configuration across such frames, because the output units still take one parameter set per parity
-     - ``top-cut_twice``, ``top-depth_cut_twice``. Frames of different sizes are not handled, and ``top-cut_twice_sizes`` and ``top-depth_cut_twice_sizes`` fail (``known_issues.rst``)
+     - every frame has a parameter set slot of its own, which the matching units find by the slot that every transaction carries, and every line carries its output settings (``design.rst``, frame parameter sets). csd_path keeps its frames in a queue in frame order, in which a run of frames of fewer than 16 lines takes one entry, and stores each frame's width with its frame end
+     - ``top-cut_twice``, ``top-depth_cut_twice``, ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``, ``top-cut_tiny_sizes``, ``top-cut_long_sizes``, ``top-cut_burst``, ``top-cut_random`` and their ``top-depth_`` twins
    * - 3
      - ``csd_depth_top`` with a frame cut by ``tuser[0]`` after 43 pixels of its line 17 at *W* = 96. The next frame's line 0 reached its deadline before csd_path had let go of the cut frame, so it left as a late line and ``tuser[1]`` stayed set on the whole frame
      - medium
