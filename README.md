@@ -89,7 +89,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | current |
 | at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (92.5% within one pixel, 75.9% valid), `tiled_wall` (92.8%, 70.2%) and `box_aligned` (70.7% valid), at 256x64 by `slanted_planes` (94.3% within one pixel), `tiled_wall` (94.5%, 66.2%) and `box_aligned` (79.2% valid), at 256x128 by `tiled_wall` (78.7% valid) and at every size by `repeated_texture` (10.0% to 11.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
-| global matcher, 7 line periods per block-row at W = 1920 | 18,098 cycles against 22,036 | `make test-gmatch-full` | 2c1fc1e |
+| global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
 | 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +344.4 ps at full size and +410.5 ps at the layout size (both `csd_tstore`) | `make synth`, `make synth SYN_SIZE=layout` | current |
 | the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | current |
