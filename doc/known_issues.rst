@@ -202,6 +202,8 @@ Weaknesses
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
      - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
+   * - unit mutants of csd_lmatch
+     - The fault ``guard_on_split`` of ``dv/unit/csd_lmatch/mutants.py`` (``make mutants-lmatch``, outside CI) looks for text that ``csd_lmatch_disp.sv`` has not held since the guard of a one-window range was reworked, so that fault no longer applies. ``make mutants-lmatch`` was not run this time.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line

@@ -84,15 +84,15 @@ Simulation runs use the test build unless the row says otherwise, and the target
 
 | target | measured | make target | RTL |
 |---|---|---|---|
-| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.20 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | current |
+| full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.20 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | 49bd38d |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
-| the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | current |
+| the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | 49bd38d |
 | at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (92.5% within one pixel, 75.9% valid), `tiled_wall` (92.8%, 70.2%) and `box_aligned` (70.7% valid), at 256x64 by `slanted_planes` (94.3% within one pixel), `tiled_wall` (94.5%, 66.2%) and `box_aligned` (79.2% valid), at 256x128 by `tiled_wall` (78.7% valid) and at every size by `repeated_texture` (10.0% to 11.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +344.4 ps at full size and +410.5 ps at the layout size (both `csd_tstore`) | `make synth`, `make synth SYN_SIZE=layout` | current |
-| the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | current |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup, worst +344.4 ps at full size and +410.5 ps at the layout size (both `csd_tstore`) | `make synth`, `make synth SYN_SIZE=layout` | 49bd38d |
+| the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 49bd38d |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
 | line and branch coverage at least 90% | 98.3% of line points (1,182 of 1,203) and 98.3% of branch points (2,000 of 2,034), every unit at 93.2% or more, over the passing top-level tests of the CI run | `make coverage` | current |
 | every cover point of the test plan hit | 77 of 79 in `dv/tests/cover_plan.tsv`. Two corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | current |
@@ -111,16 +111,16 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_lbuf_decbank | 29,007 | 32 | 13,668 | 45.6% | +241.0 / +617.6 | +101.5 / +24.2 | 0 | pass | current |
 | csd_in | 27,126 | 0 | | 44.4% | +634.8 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_synth_eye | 40,827 | 1 | | 45.4% | +442.7 | +40.0 | | global routing passed, not routed | 04b9d3a |
-| csd_interest | 11,257 | 0 | 1,478 | 43.4% | +698.4 / +1204.9 | +75.1 / +35.8 | 0 | pass | current |
+| csd_interest | 11,257 | 0 | 1,478 | 43.4% | +698.4 / +1204.9 | +75.1 / +35.8 | 0 | pass | 49bd38d |
 | csd_csr | 16,595 | 0 | | 50.1% | +586.3 | +40.3 | | global routing passed, not routed | 04b9d3a |
 | csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | 294d88a |
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
-| csd_gmatch | 61,031 | 34 | | 52.1% | +390.0 | +25.4 | | global routing passed, not routed, above the 40,000-cell aim | current |
+| csd_gmatch | 61,031 | 34 | | 52.1% | +390.0 | +25.4 | | global routing passed, not routed, above the 40,000-cell aim | 49bd38d |
 | csd_dense | 47,475 | 32 | | 64.7% | +243.1 | +35.8 | | global routing passed, not routed, above the 40,000-cell aim | 294d88a |
 | csd_lmatch_lane | | | | | | | | global routing running when the runs were stopped | current |
 | csd_synth | | | | | | | | missed in two attempts: the flow's macro placer failed (MPL-0045), then global placement diverged (GPL-0305) with the eyes placed by macro_place.tcl | 04b9d3a |
-| csd_lbuf | | | | | | | | in placement when the runs were stopped, on abstracts of its blocks from clock tree synthesis and global routing | current |
+| csd_lbuf | | | | | | | | in placement when the runs were stopped, on abstracts of its blocks from clock tree synthesis and global routing | 49bd38d |
 | csd_lmatch, csd_top | | | | | | | | not run | |
 
 Accuracy of the reference model per scene, valid disparities within one pixel / textured unoccluded pixels valid, in percent, over every line of the depth build's disparity stream (`make accuracy`). Figures in bold miss the target.
