@@ -15,9 +15,12 @@ render
 mode prove
 # An undecided group ends as a failure after 40 minutes instead of holding up make formal
 timeout 2400
+# The order group is inductive at depth 8 with its helper invariants
+order: depth 8
 
 [engines]
-abc pdr
+order: smtbmc yices
+~order: abc pdr
 
 [script]
 order: read_slang -DCSD_CFG_TEST -DFV_ORDER csd_pkg.sv csd_path_interp.sv csd_path_base_stub.sv csd_path_ibuf_stub.sv csd_path.sv csd_path_frame_fv.sv --top csd_path_frame_fv

@@ -131,7 +131,11 @@ module csd_path_frame_props
     input logic           [  FROW_W-1:0] row_a,
     input logic           [  FROW_W-1:0] row_b,
     input logic           [  LINE_W-1:0] lines_q,
-    input logic           [  LINE_W-1:0] avail_line_d
+    input logic           [  LINE_W-1:0] avail_line_d,
+    input logic           [         3:0] run_last_q,
+    input logic                          run_stable_q,
+    input csd_path_mark_t                finished_q,
+    input logic           [         3:0] finished_num_q
 );
 
 `ifdef FV_IDX_W
@@ -364,6 +368,27 @@ module csd_path_frame_props
       `FV_ORDER_CHECK(build_frame_q == build_idx_q[0]);
       `FV_ORDER_CHECK(build_num_q[IDX_W-1:0] == build_idx_q);
       `FV_ORDER_CHECK(frame_end_known == (in_idx_q != build_idx_q));
+
+      // Helper invariants that make the group inductive: the distances the
+      // environment keeps, the lines of every waiting frame, the renderer's
+      // copy of the hold and the frame numbers the finish logic keeps
+      `FV_ORDER_CHECK(idx_t'(in_idx_q - build_idx_q) <= idx_t'(FRAMES / 2 - 1));
+      `FV_ORDER_CHECK(idx_t'(in_idx_q - ren_idx_q) <= idx_t'(FRAMES / 2 - 1));
+      `FV_ORDER_CHECK(in_lines_q <= params.height);
+      for (int k = 0; k < FRAMES; k++) begin
+        if (idx_t'(k) < idx_t'(in_idx_q - build_idx_q)) begin
+          `FV_ORDER_CHECK(frame_lines_q[idx_t'(build_idx_q+idx_t'(k))] != '0
+                          && frame_lines_q[idx_t'(build_idx_q+idx_t'(k))] <= params.height);
+        end
+      end
+      `FV_ORDER_CHECK(hold_q.valid == ren_valid_q && hold_q.line == ren_line_q);
+      if (run_stable_q) begin
+        `FV_ORDER_CHECK(run_last_q == build_num_q + frame_end_run_count - 1'b1);
+      end
+      if (finished_q.valid) begin
+        `FV_ORDER_CHECK(finished_num_q == build_num_q - 1'b1);
+      end
+
       `FV_ORDER_CHECK(!frame_end_full);
       // Every entry holds the frames that follow those of the entry before,
       // a run only frames of fewer than 16 lines
@@ -374,6 +399,9 @@ module csd_path_frame_props
       for (int k = 0; k < 8; k++) begin
         if (4'(k) < frame_end_wr_q - frame_end_rd_q) begin
           `FV_ORDER_CHECK(sh_count_q[3'(frame_end_rd_q+4'(k))] != '0);
+          `FV_ORDER_CHECK(int'(idx_t'(sh_first_q[3'(frame_end_rd_q+4'(k))] - build_idx_q))
+                          + int'(sh_count_q[3'(frame_end_rd_q+4'(k))])
+                          <= int'(idx_t'(in_idx_q - build_idx_q)));
           `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-1]
                           == sh_first_q[3'(frame_end_rd_q+4'(k))][0]);
           `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-2]
@@ -388,7 +416,16 @@ module csd_path_frame_props
           if (sh_count_q[3'(frame_end_rd_q+4'(k))] != idx_t'(1)) begin
             `FV_ORDER_CHECK(entry[3'(frame_end_rd_q+4'(k))][QE_W-2]);
           end
+          for (int j = 0; j < FRAMES; j++) begin
+            if (idx_t'(j) < sh_count_q[3'(frame_end_rd_q+4'(k))]
+                && entry[3'(frame_end_rd_q+4'(k))][QE_W-2]) begin
+              `FV_ORDER_CHECK(frame_lines_q[idx_t'(sh_first_q[3'(frame_end_rd_q+4'(k))]+idx_t'(j))]
+                              < LINE_W'(16));
+            end
+          end
           if (4'(k) + 1'b1 < frame_end_wr_q - frame_end_rd_q) begin
+            `FV_ORDER_CHECK(!(entry[3'(frame_end_rd_q+4'(k))][QE_W-2]
+                              && entry[3'(frame_end_rd_q+4'(k)+1'b1)][QE_W-2]));
             `FV_ORDER_CHECK(sh_first_q[3'(frame_end_rd_q+4'(k)+1'b1)]
                             == sh_first_q[3'(frame_end_rd_q+4'(k))]
                                + sh_count_q[3'(frame_end_rd_q+4'(k))]);
@@ -544,5 +581,9 @@ bind csd_path csd_path_frame_props u_frame_props (
     .row_a              (row_a),
     .row_b              (row_b),
     .lines_q            (lines_q),
-    .avail_line_d       (avail_line_d)
+    .avail_line_d       (avail_line_d),
+    .run_last_q         (run_last_q),
+    .run_stable_q       (run_stable_q),
+    .finished_q         (finished_q),
+    .finished_num_q     (finished_num_q)
 );
