@@ -793,7 +793,7 @@ The bound checker asserts these frame-end rules in every simulation:
 
 ``make formal`` proves part of them without a bound on csd_path at *W* = 32 and *H* of 16 or 32 lines. The proof keeps csd_path whole but reduces the base builder to its row events and the interval buffer to nothing, since the path words do not steer the frame-end logic, and it sets the frame numbers to 4 bits. Its harness follows every frame by a true number modulo 8 at the input, in the base rows, in the builder and in the renderer's hold, keeps a copy of the first frame and the frame count of every frame-end entry, and splits the rules into groups, each in a task of its own. ``order`` is proved by k-induction of depth 8 (smtbmc with Yices) and the other groups by PDR. ``make formal`` runs ``order``, ``lines`` and ``intervals``, each with a limit of 40 minutes, and ``make formal-csd_path_frame`` proves all three in 14 s of wall time. The open groups are in ``known_issues.rst``. Each group assumes the groups listed before it in the table below, which is sound because no group assumes one after it, and a group counts as proved only when the groups before it are proved too. The harness lets the inputs do most of what the rest of the chip can do. Frame ends alternate in parity and carry the lines that entered, at any spacing, and a frame with a complete block-row never ends while three such frames wait. A frame's rows come in order from row 0, row *j* only once block-row *j*/4 has entered, and row 0 only while at most two earlier frames with a complete block-row wait, as the schedule above keeps it. The hold is valid from reset, moves forward within a frame, enters a frame only once the frame has started, and runs more than one frame ahead of the builder only into the run at the head of the queue. The input stays at most three frames ahead of the builder and of the hold, so that the numbers modulo 8 give every distance, and runs of up to three frames are covered. Every frame has at least one line, because a frame without lines right after a frame of one line is not seen by the hold (see ``known_issues.rst``).
 
-PDR alone did not decide ``order``, so the group also asserts helper invariants that make it inductive, and the groups after it assume them like its other rules. The input stays at most three frames ahead of the builder and of the hold, and every frame waiting to be built has between 1 and *H* lines. No entry reaches past the input, every frame of a run entry has fewer than 16 lines, and no two run entries are next to each other, because a short frame joins the run at the tail unless that run is finished in the same cycle. The harness's copy of the hold equals the registered hold. The registered number of the last frame of the head run equals the builder's number plus the run's count minus one whenever it is trusted, and after the first finish the number of the last finished frame is the builder's number minus one.
+PDR alone did not decide ``order``, so the group also asserts helper invariants that make it inductive, and the groups after it assume them like its other rules. The distances that the inputs keep at a frame end hold in every cycle, and every frame waiting to be built has between 1 and *H* lines. No entry reaches past the input, every frame of a run entry has fewer than 16 lines, and no two run entries are next to each other, because a short frame joins the run at the tail unless that run is finished in the same cycle. The harness's copy of the hold equals the registered hold. The registered number of the last frame of the head run equals the builder's number plus the run's count minus one whenever it is trusted, and after the first finish the number of the last finished frame is the builder's number minus one.
 
 .. list-table::
    :header-rows: 1
