@@ -20,8 +20,6 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-cut_twice_sizes``, ``top-depth_cut_twice_sizes``
-     - A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut by ``tuser[0]`` in its line 17 and a 32 x 16 frame, each at once after the one before, have three frames of different sizes in flight, which ``interface.rst`` (Frames closed early in a row) leaves out. csd_path builds every path at its frame's own width, but the output units take the third frame's set for the rest of the first frame. On ``csd_top`` lines 22 to 41 of the first frame leave 32 pixels wide and the other frames equal the model. On ``csd_depth_top`` lines 26 to 45 leave 32 disp beats and 2 command words long, the disp lines of the three frames after it differ from the model, and ``csd_depth_out_chk`` asserts that path flags were not fetched in time.
 
 Targets
 -------
@@ -103,7 +101,7 @@ Proofs and netlist runs
    * - sizes of the ``csd_tstore`` proof
      - ``make formal`` proves the AXI channel logic without a bound at reduced sizes: words of two bits, data queues of 4 words rather than 32, bursts of up to 4 beats rather than 16, 4 jobs and 4 bursts a queue rather than 8, and read jobs of one beat. With 8 jobs and bursts a queue (``AW_MAX`` 8 in the harness) PDR had proved 14 of the 18 assertions when it was stopped after 40 minutes. ``pipe_quiesce`` is held low, so the dropping of old jobs, words, bursts and responses after a pipeline reset is checked only by ``csd_tstore_axi_chk`` in simulation. ``csd_fifo_ram`` is proved at its real depth of 32 words by k-induction with invariants in its harness, because PDR at that depth had not finished after 20 minutes.
    * - frame-end proof of ``csd_path``
-     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order``, ``lines`` and ``intervals``, 35 to 81 s). ``bases``, ``finish``, ``no_bases`` and ``render`` were still open when PDR was stopped after 20 minutes (``bases``) or 40 minutes (assuming ``order`` and ``lines`` but not the ``bases`` lemmas), with two of the three properties of ``no_bases`` proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
+     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
    * - the whole top on the netlist
      - ``make gls-top`` has run the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame, and both pass. ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. Verilator's conversion of several netlists together spends its time in module inlining, whose work grows with the square of the instance count of each cell type, so a build with all ten was stopped after 35 minutes at 5.0 GB (``implementation.rst``, netlist top-level test). ``csd_top`` synthesized whole was not simulated.
    * - ``make gls-reset``
@@ -128,6 +126,8 @@ Weaknesses
      - Assertion is synchronized too, so after power-up a domain holds its random state until its reset has been seen for 6 cycles of a running clock. The testbench enables assertions only after that.
    * - APB wait states after ``presetn``
      - The harness's APB master takes any number of wait states for 16 cycles after ``presetn`` and fails an access with wait states only after that. The exact count in the first cycles after the release (``interface.rst``, Resets) is checked only by ``top-apb_after_reset`` and ``top-depth_apb_after_reset``, for setups in cycles 1 to 8 after a release aligned to ``clk``.
+   * - start-of-frame copy after a frame closed early
+     - The copy waits for pixels still in the skid (``interface.rst``, Simultaneous requests), which software cannot see. In ``top-cut_burst`` the one-line frame cut after 40 of its 64 pixels starts after a frame closed at a line end, so its own copy may take 6 cycles. At the next ``tuser[0]`` the RTL took into the closed frame's set a write whose access phase ended 34 cycles after that beat, and into the next set one that ended 35 cycles after it, where 6 cycles and 24 black pixels alone give 30. The 4 cycles more match the pixels that the copy at the frame's own start held in the skid, which the line never drains because it has no blanking. This was seen once with the write start moved in a copy of the test that was not committed. The run tests place their writes after the limit with the waiting pixels counted and at least a quarter of the way to the next start of frame.
    * - random configurations
      - ``top-random_regs_1`` to ``top-random_regs_4`` run six frames each, with a random set every frame and a new size in most of them, written in two parts at random cycles but at least 200 cycles away from every start of frame, because the cycle of the copy cannot be seen at the ports. ``OUT_DELAY`` stays within the limit of the wider of each pair of neighbouring frames, no frame is faulty, and the sinks are ready 55% to 100% of the cycles with bursts of up to 64 cycles held off, which in these runs delayed no eye line past its release time, so catching up is not exercised. On seed 1 the four runs have the mask on in one frame of 24 and a prior in 9, and the scenes were made for the reset registers, so many blocks are ambiguous under the random margins. ``TEX_THRESH`` written 8 higher in the harness's copy of the set than in the engine went unnoticed on ``top-random_regs_1``, so a small change of the threshold need not show in these scenes.
    * - random configurations, depth build
@@ -189,7 +189,21 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. A frame with no complete line between a frame cut at one line and the next frame is not seen, and at most four frame ends can wait, so a frame must start at least ``OUT_DELAY + 2 P`` after the frame three before it (``interface.rst``, Frames closed early in a row), and longer runs of frames shorter than 16 lines are not supported. The frame two on overwrites the parameter set of a frame closed early while that frame's lines still leave, and only csd_path keeps the frame's own width, so the other units use the newer set for the rest of the frame, and ``interface.rst`` asks software not to change the registers between such frames. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it, as with the parity entries before. The hold may run at most one frame ahead of the builder, which holds while a cut frame's bases arrive within about a frame. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, and the unit test the same cuts with the top level's timing.
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
+   * - parameter set slots
+     - The four slots rest on the schedule: a frame with a complete block-row keeps its slot until two more such frames have ended, at least 32 *P* later, and the matching units finish it within about 21 *P*. csd_gmatch's bound checker asserts that no start of frame takes a slot with a block-row in flight, and csd_lmatch and csd_dense drop a frame whose slot is taken back. csd_tstore can still see a frame later through DRAM, because a prior write answer that comes after the frame's slot has been reused by a frame of the same parity would count as a row of the new frame (found by reading ``csd_tstore``, not run). The frame drop of csd_lmatch and csd_dense when a slot is taken back, and the cross-frame placement of csd_lmatch's global-row banks, are reached only by their unit tests.
+   * - statistics after frames closed early
+     - When frame *n* was closed early and frame *n* + 1 is short, the ``STAT`` registers latched at the start of frame *n* + 2 can miss the events of frame *n*'s last block-rows (``interface.rst``, Registers). No test checks the statistics of such a run.
+   * - line settings in the metadata
+     - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
+   * - window checks of the depth streams after cut lines
+     - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream could be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``, not run).
+   * - frames closed early with the prior on
+     - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
+   * - ``test-synth-full``
+     - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
+   * - unit mutants of csd_lmatch
+     - The fault ``guard_on_split`` of ``dv/unit/csd_lmatch/mutants.py`` (``make mutants-lmatch``, outside CI) looks for text that ``csd_lmatch_disp.sv`` has not held since the guard of a one-window range was reworked, so that fault no longer applies. ``make mutants-lmatch`` was not run this time.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line

@@ -14,16 +14,18 @@ module csd_gmatch_result
     input logic rst_n,
 
     // Finished searches
-    input logic            seq_result_rl_valid,
-    input logic            seq_result_rl_found,
-    input logic [GK_W-1:0] seq_result_k1,
-    input logic [GK_W-1:0] seq_result_k2,
-    input logic [GB_W-1:0] seq_result_block,
-    input logic [GB_W-1:0] seq_result_rblock,
-    input logic            seq_result_frame,
-    input logic            seq_result_search_only,
-    input logic            seq_result_overrun,
-    input logic            seq_result_overrun_frame,
+    input logic              seq_result_rl_valid,
+    input logic              seq_result_rl_found,
+    input logic [  GK_W-1:0] seq_result_k1,
+    input logic [  GK_W-1:0] seq_result_k2,
+    input logic [  GB_W-1:0] seq_result_block,
+    input logic [  GB_W-1:0] seq_result_rblock,
+    input logic              seq_result_frame,
+    input logic [PSET_W-1:0] seq_result_pset,
+    input logic              seq_result_search_only,
+    input logic              seq_result_overrun,
+    input logic              seq_result_overrun_frame,
+    input logic [PSET_W-1:0] seq_result_overrun_pset,
 
     // Uniqueness, the left-to-right verdict, and for the right-to-left result s1 +
     // MARGIN_G and the lowest SAD at least two positions from k2
@@ -52,6 +54,7 @@ module csd_gmatch_result
   logic          [       GK_W-1:0] fin_k2_s1;
   logic                            fin_found_s1;
   logic                            fin_frame_s1;
+  logic          [     PSET_W-1:0] fin_pset_s1;
   logic                            fin_lr_unique_s1;
   logic          [   GM_THR_W-1:0] fin_thr_s1;
   logic                            fin_far_found_s1;
@@ -73,6 +76,7 @@ module csd_gmatch_result
   logic          [       GB_W-1:0] out_block_q;
   logic          [       GB_W-1:0] out_blocks_q;
   logic                            out_frame_q;
+  logic          [     PSET_W-1:0] out_pset_q;
   logic          [     BROW_W-1:0] out_brow_q;
   logic                            out_last;
   logic                            gres_valid_q;
@@ -81,6 +85,7 @@ module csd_gmatch_result
   csd_evt_t                        evt_q;
   logic                            overrun_pend_q;
   logic                            overrun_frame_q;
+  logic          [     PSET_W-1:0] overrun_pset_q;
 
   // Consistency check
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,6 +104,7 @@ module csd_gmatch_result
       fin_k2_s1 <= seq_result_k2;
       fin_found_s1 <= seq_result_rl_found;
       fin_frame_s1 <= seq_result_frame;
+      fin_pset_s1 <= seq_result_pset;
       fin_lr_unique_s1 <= seq_result_lr_unique;
       fin_thr_s1 <= seq_result_rl_thr;
       fin_far_found_s1 <= seq_result_rl_far_found;
@@ -173,10 +179,12 @@ module csd_gmatch_result
     if (seq_result_release) begin
       out_blocks_q <= seq_result_blocks;
       out_frame_q  <= seq_result_frame;
+      out_pset_q   <= seq_result_pset;
       out_brow_q   <= seq_result_brow;
     end
     if (out_busy_q) begin
       gres_q.frame <= out_frame_q;
+      gres_q.pset <= out_pset_q;
       gres_q.brow <= out_brow_q;
       gres_q.block <= out_block_q;
       gres_q.last <= out_last;
@@ -190,31 +198,36 @@ module csd_gmatch_result
   assign gmatch_lmatch_gres = gres_q;
 
   // Events
-  // A block's events leave together, so one frame bit serves them. An overrun waits
+  // A block's events leave together, so one frame and slot serve them. An overrun waits
   // for a cycle without block events.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_q <= '0;
       overrun_pend_q <= 1'b0;
       overrun_frame_q <= 1'b0;
+      overrun_pset_q <= '0;
     end else begin
       evt_q <= '0;
       if (fin_valid_s1) begin
         evt_q.frame <= fin_frame_s1;
+        evt_q.pset <= fin_pset_s1;
         evt_q.g_search <= 1'b1;
         evt_q.g_keep <= fin_kept;
         evt_q.g_reject <= fin_reject;
       end else if (seq_result_search_only) begin
         evt_q.frame <= seq_result_frame;
+        evt_q.pset <= seq_result_pset;
         evt_q.g_search <= 1'b1;
       end else if (overrun_pend_q) begin
         evt_q.frame <= overrun_frame_q;
+        evt_q.pset <= overrun_pset_q;
         evt_q.overrun <= 1'b1;
         overrun_pend_q <= 1'b0;
       end
       if (seq_result_overrun) begin
         overrun_pend_q  <= 1'b1;
         overrun_frame_q <= seq_result_overrun_frame;
+        overrun_pset_q  <= seq_result_overrun_pset;
       end
     end
   end

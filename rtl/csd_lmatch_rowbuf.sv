@@ -15,15 +15,16 @@ module csd_lmatch_rowbuf
     input logic rst_n,
 
     // Row control
-    input  logic            ctrl_frame,
-    input  logic [FB_W-1:0] ctrl_blocks,
-    input  logic            ctrl_clear_start,
-    input  logic            ctrl_row_start,
-    input  logic            ctrl_row_bank,
-    input  logic            ctrl_abort,
-    output logic            rowbuf_ctrl_clear_busy,
-    output logic            rowbuf_ctrl_row_done,
-    output logic            rowbuf_ctrl_idle,
+    input  logic              ctrl_frame,
+    input  logic [PSET_W-1:0] ctrl_pset,
+    input  logic [  FB_W-1:0] ctrl_blocks,
+    input  logic              ctrl_clear_start,
+    input  logic              ctrl_row_start,
+    input  logic              ctrl_row_bank,
+    input  logic              ctrl_abort,
+    output logic              rowbuf_ctrl_clear_busy,
+    output logic              rowbuf_ctrl_row_done,
+    output logic              rowbuf_ctrl_idle,
 
     // Spatial bounds of each job
     input logic              [LANES-1:0] disp_lane_job_valid,
@@ -280,6 +281,7 @@ module csd_lmatch_rowbuf
     end else begin
       lmatch_csr_evt <= '0;
       lmatch_csr_evt.frame <= ctrl_frame;
+      lmatch_csr_evt.pset <= ctrl_pset;
       if (w0_valid_q && w0_res_q.searched) begin
         lmatch_csr_evt.l_search <= 1'b1;
         lmatch_csr_evt.l_keep   <= w0_res_q.lr.kept;
@@ -362,6 +364,7 @@ module csd_lmatch_rowbuf
   always_ff @(posedge clk) begin
     if ((send_state_q == S_CLEAR) && sweep_gnt) begin
       beat_q.frame <= ctrl_frame;
+      beat_q.pset <= ctrl_pset;
       beat_q.row <= send_row_q;
       beat_q.col <= send_col_q;
       beat_q.last <= send_last;

@@ -1,7 +1,7 @@
 // One eye generator: line control, path walker, record queue, fetch and output.
 // The control takes each line from the shared line queue, works out S, SHIFT, the
-// weights and the column bounds from the parameter set of the line's frame, and
-// starts the line once its path is available. A path still missing LEAD_CYCLES
+// weights and the column bounds from the settings the line carries, and starts
+// the line once its path is available. A path still missing LEAD_CYCLES
 // before the release time makes the line a black late line, because a walk
 // started later could not keep up one pixel per cycle. Lines are rendered ahead
 // into the record queue and released by csd_synth_out.
@@ -10,17 +10,18 @@ module csd_synth_eye
   import csd_pkg::*;
   import csd_synth_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   synth_eye_index,
-    input csd_params_t [     1:0] csr_all_params,
-    input logic        [TS_W-1:0] in_all_now,
+    input logic            clk,
+    input logic            rst_n,
+    input logic            synth_eye_index,
+    input logic [TS_W-1:0] in_all_now,
 
     // Shared line queue
-    input  logic           queue_eye_valid,
-    input  csd_line_meta_t queue_eye_meta,
-    output logic           eye_queue_take,
-    output logic           eye_queue_late,
+    input  logic                       queue_eye_valid,
+    input  csd_line_meta_t             queue_eye_meta,
+    input  logic           [NUM_W-1:0] queue_eye_num,
+    input  logic                       queue_eye_far,
+    output logic                       eye_queue_take,
+    output logic                       eye_queue_late,
 
     // Drops
     input  logic                         queue_eye_drop,
@@ -81,11 +82,12 @@ module csd_synth_eye
 
   // Input registers
   logic                                          index_q;
-  csd_params_t     [                        1:0] params_q;
   logic            [                   TS_W-1:0] now_q;
   csd_path_mark_t                                avail_in_q;
   logic                                          valid_in_q;
   csd_line_meta_t                                meta_in_q;
+  logic            [                  NUM_W-1:0] num_in_q;
+  logic                                          far_in_q;
   logic            [                   CAMS-1:0] rvalid_in_q;
   csd_ycword_t     [                   CAMS-1:0] rdata_in_q;
   logic            [                   CAMS-1:0] miss_in_q;
@@ -93,7 +95,11 @@ module csd_synth_eye
   // Line control
   ctl_state_e                                    state_q;
   ctl_state_e                                    state_d;
+  // Only the rendering fields of the line's settings are read, and not its slot
+  // verilator lint_off UNUSEDSIGNAL
   csd_line_meta_t                                line_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic            [                  NUM_W-1:0] line_num_q;
   logic            [                     XW-1:0] width_q;
   logic            [                    D_W-1:0] dmax_q;
   logic            [                  DLY_W-1:0] delay_q;
@@ -123,10 +129,6 @@ module csd_synth_eye
   logic                                          bad_q;
   logic                                          first_q;
   logic                                          prev_frame_q;
-  // Only the rendering fields of the set and the descriptor are read
-  // verilator lint_off UNUSEDSIGNAL
-  csd_params_t                                   par;
-  // verilator lint_on UNUSEDSIGNAL
   logic signed     [                 SRAW_W-1:0] half_dist;
   logic signed     [                   SX_W-1:0] width_s;
   logic signed     [                   SX_W-1:0] shift_s;
@@ -197,27 +199,28 @@ module csd_synth_eye
       now_q <= '0;
       avail_in_q <= '0;
       valid_in_q <= 1'b0;
+      far_in_q <= 1'b0;
       rvalid_in_q <= '0;
     end else begin
       index_q <= synth_eye_index;
       now_q <= in_all_now;
       avail_in_q <= path_synth_avail;
       valid_in_q <= queue_eye_valid;
+      far_in_q <= queue_eye_far;
       rvalid_in_q <= lbuf_eye_rd_rvalid;
     end
   end
 
   always_ff @(posedge clk) begin
-    params_q   <= csr_all_params;
     meta_in_q  <= queue_eye_meta;
+    num_in_q   <= queue_eye_num;
     rdata_in_q <= lbuf_eye_rd_data;
     miss_in_q  <= lbuf_eye_rd_miss;
   end
 
-  assign par = params_q[line_q.frame];
-  assign half_dist = SRAW_W'(par.eye_dist >> 1);
-  assign width_s = SX_W'(width_q);
-  assign shift_s = SX_W'(shift_q);
+  assign half_dist = SRAW_W'(line_q.set.eye_dist >> 1);
+  assign width_s   = SX_W'(width_q);
+  assign shift_s   = SX_W'(shift_q);
 
   // Line parameters
   always_comb begin
@@ -272,15 +275,16 @@ module csd_synth_eye
     unique case (state_q)
       CTL_IDLE: begin
         line_q <= meta_in_q;
+        line_num_q <= num_in_q;
       end
       CTL_PARAMS: begin
-        width_q <= par.width;
-        dmax_q  <= par.dmax;
-        delay_q <= par.out_delay;
+        width_q <= line_q.set.width;
+        dmax_q  <= line_q.set.dmax;
+        delay_q <= line_q.set.out_delay;
         if (!index_q) begin
-          s_raw_q <= SRAW_W'(par.eye_x) - half_dist;
+          s_raw_q <= SRAW_W'(line_q.set.eye_x) - half_dist;
         end else begin
-          s_raw_q <= SRAW_W'(par.eye_x) + half_dist;
+          s_raw_q <= SRAW_W'(line_q.set.eye_x) + half_dist;
         end
       end
       CTL_EYEPOS: begin
@@ -316,6 +320,10 @@ module csd_synth_eye
   end
 
   // Path check and deadline
+  // The mark names its frame by parity only, and csd_path never marks a frame
+  // more than one past the frame of the hold. A line two or more frames past the
+  // hold (queue_eye_far) is therefore never taken as available, since a mark of
+  // its parity belongs to an older frame.
   assign dead_diff = now_q - deadline_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -324,7 +332,7 @@ module csd_synth_eye
       dead_q  <= 1'b0;
     end else begin
       avail_q <= avail_in_q.valid && (avail_in_q.frame == line_q.frame)
-              && (line_q.line < avail_in_q.line);
+              && (line_q.line < avail_in_q.line) && !far_in_q;
       dead_q <= !dead_diff[TS_W-1];
     end
   end
@@ -369,6 +377,7 @@ module csd_synth_eye
           black: late,
           seq: line_q.seq,
           frame: line_q.frame,
+          num: line_num_q,
           line: line_q.line,
           last: line_q.last,
           width: width_q,
@@ -573,6 +582,7 @@ module csd_synth_eye
         if (walk_eye_done) begin
           path_need_q.seq   <= walk_eye_done_desc.seq + 1'b1;
           path_need_q.frame <= walk_eye_done_desc.frame ^ walk_eye_done_desc.last;
+          path_need_q.num   <= walk_eye_done_desc.num + NUM_W'(walk_eye_done_desc.last);
           path_need_q.line  <= walk_eye_done_desc.last ? '0 : walk_eye_done_desc.line + 1'b1;
         end
         if (fetch_eye_done) begin

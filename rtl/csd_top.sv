@@ -99,13 +99,14 @@ module csd_top
   logic                                   reg_quiesce;
 
   // Input side
-  csd_params_t                            csr_all_params             [      2];
+  csd_params_t                            csr_all_params             [  PSETS];
   logic                                   in_lbuf_pix_valid;
   csd_pix_pair_t                          in_lbuf_pix;
   logic                                   in_lbuf_line_valid;
   csd_line_meta_t                         in_lbuf_line;
   logic                                   in_all_sof_valid;
   logic                                   in_all_sof_frame;
+  logic            [PSET_W-1:0]           in_all_sof_pset;
   logic                                   in_all_eof_valid;
   csd_frame_end_t                         in_all_eof;
   logic            [  TS_W-1:0]           in_all_now;
@@ -146,6 +147,7 @@ module csd_top
   logic                                   interest_csr_mask_on;
   logic                                   gmatch_tstore_prior_req;
   logic                                   gmatch_tstore_prior_frame;
+  logic            [PSET_W-1:0]           gmatch_tstore_prior_pset;
   logic            [FROW_W-1:0]           gmatch_tstore_prior_row;
   logic                                   tstore_gmatch_prior_valid;
   csd_prior_beat_t                        tstore_gmatch_prior;
@@ -153,6 +155,7 @@ module csd_top
   csd_gres_row_t                          gmatch_lmatch_gres;
   logic                                   lmatch_tstore_prior_req;
   logic                                   lmatch_tstore_prior_frame;
+  logic            [PSET_W-1:0]           lmatch_tstore_prior_pset;
   logic            [FROW_W-1:0]           lmatch_tstore_prior_row;
   logic                                   tstore_lmatch_prior_valid;
   csd_prior_beat_t                        tstore_lmatch_prior;
@@ -219,6 +222,7 @@ module csd_top
       .in_lbuf_line       (in_lbuf_line),
       .in_all_sof_valid   (in_all_sof_valid),
       .in_all_sof_frame   (in_all_sof_frame),
+      .in_all_sof_pset    (in_all_sof_pset),
       .in_all_eof_valid   (in_all_eof_valid),
       .in_all_eof         (in_all_eof),
       .in_all_now         (in_all_now),
@@ -272,7 +276,7 @@ module csd_top
       .rst_n                     (pipe_rst_n),
       .csr_all_params            (csr_all_params),
       .in_all_sof_valid          (in_all_sof_valid),
-      .in_all_sof_frame          (in_all_sof_frame),
+      .in_all_sof_pset           (in_all_sof_pset),
       .in_all_eof_valid          (in_all_eof_valid),
       .in_all_eof                (in_all_eof),
       .lbuf_interest_col_valid   (lbuf_interest_col_valid),
@@ -288,7 +292,7 @@ module csd_top
       .rst_n                     (pipe_rst_n),
       .csr_all_params            (csr_all_params),
       .in_all_sof_valid          (in_all_sof_valid),
-      .in_all_sof_frame          (in_all_sof_frame),
+      .in_all_sof_pset           (in_all_sof_pset),
       .lbuf_all_line_valid       (lbuf_all_line_valid),
       .lbuf_all_line             (lbuf_all_line),
       .interest_gmatch_peak_valid(interest_gmatch_peak_valid),
@@ -301,6 +305,7 @@ module csd_top
       .gmatch_lbuf_hold          (gmatch_lbuf_hold),
       .gmatch_tstore_prior_req   (gmatch_tstore_prior_req),
       .gmatch_tstore_prior_frame (gmatch_tstore_prior_frame),
+      .gmatch_tstore_prior_pset  (gmatch_tstore_prior_pset),
       .gmatch_tstore_prior_row   (gmatch_tstore_prior_row),
       .tstore_gmatch_prior_valid (tstore_gmatch_prior_valid),
       .tstore_gmatch_prior       (tstore_gmatch_prior),
@@ -315,6 +320,7 @@ module csd_top
       .csr_all_params           (csr_all_params),
       .in_all_sof_valid         (in_all_sof_valid),
       .in_all_sof_frame         (in_all_sof_frame),
+      .in_all_sof_pset          (in_all_sof_pset),
       .in_all_eof_valid         (in_all_eof_valid),
       .in_all_eof               (in_all_eof),
       .lbuf_all_line_valid      (lbuf_all_line_valid),
@@ -329,6 +335,7 @@ module csd_top
       .lmatch_lbuf_hold         (lmatch_lbuf_hold),
       .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
       .lmatch_tstore_prior_frame(lmatch_tstore_prior_frame),
+      .lmatch_tstore_prior_pset (lmatch_tstore_prior_pset),
       .lmatch_tstore_prior_row  (lmatch_tstore_prior_row),
       .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
       .tstore_lmatch_prior      (tstore_lmatch_prior),
@@ -342,6 +349,8 @@ module csd_top
       .clk                      (clk),
       .rst_n                    (pipe_rst_n),
       .csr_all_params           (csr_all_params),
+      .in_all_sof_valid         (in_all_sof_valid),
+      .in_all_sof_pset          (in_all_sof_pset),
       .in_all_eof_valid         (in_all_eof_valid),
       .in_all_eof               (in_all_eof),
       .lmatch_dense_sparse_valid(lmatch_dense_sparse_valid),
@@ -374,7 +383,6 @@ module csd_top
   csd_synth u_synth (
       .clk                  (clk),
       .rst_n                (pipe_rst_n),
-      .csr_all_params       (csr_all_params),
       .in_all_now           (in_all_now),
       .lbuf_synth_meta_valid(lbuf_synth_meta_valid),
       .lbuf_synth_meta      (lbuf_synth_meta),
@@ -413,6 +421,7 @@ module csd_top
       .csr_all_params           (csr_all_params),
       .in_all_sof_valid         (in_all_sof_valid),
       .in_all_sof_frame         (in_all_sof_frame),
+      .in_all_sof_pset          (in_all_sof_pset),
       .lbuf_all_line_valid      (lbuf_all_line_valid),
       .lbuf_all_line            (lbuf_all_line),
       .dense_tstore_prior_valid (dense_tstore_prior_valid),
@@ -421,11 +430,13 @@ module csd_top
       .depth_tstore_map         ('0),
       .gmatch_tstore_prior_req  (gmatch_tstore_prior_req),
       .gmatch_tstore_prior_frame(gmatch_tstore_prior_frame),
+      .gmatch_tstore_prior_pset (gmatch_tstore_prior_pset),
       .gmatch_tstore_prior_row  (gmatch_tstore_prior_row),
       .tstore_gmatch_prior_valid(tstore_gmatch_prior_valid),
       .tstore_gmatch_prior      (tstore_gmatch_prior),
       .lmatch_tstore_prior_req  (lmatch_tstore_prior_req),
       .lmatch_tstore_prior_frame(lmatch_tstore_prior_frame),
+      .lmatch_tstore_prior_pset (lmatch_tstore_prior_pset),
       .lmatch_tstore_prior_row  (lmatch_tstore_prior_row),
       .tstore_lmatch_prior_valid(tstore_lmatch_prior_valid),
       .tstore_lmatch_prior      (tstore_lmatch_prior),
@@ -485,7 +496,7 @@ module csd_top
       .pready              (pready),
       .pslverr             (pslverr),
       .in_all_sof_valid    (in_all_sof_valid),
-      .in_all_sof_frame    (in_all_sof_frame),
+      .in_all_sof_pset     (in_all_sof_pset),
       .in_csr_period       (in_csr_period),
       .in_csr_period_valid (in_csr_period_valid),
       .interest_csr_mask_on(interest_csr_mask_on),

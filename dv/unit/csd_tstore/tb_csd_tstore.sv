@@ -34,9 +34,14 @@ module tb_csd_tstore;
     .sync_quiesce (axi_quiesce)
   );
 
-  csd_params_t     params [2];
+  csd_params_t     params [PSETS];
   logic            sof_valid = 1'b0;
   logic            sof_frame = 1'b0;
+  logic [PSET_W-1:0] sof_pset = '0;
+  // Each frame takes the next parameter set slot, as csd_in may give them
+  logic [PSET_W-1:0] frame_pset [2] = '{default: '0};
+  int pset_next = 0;
+  logic [PSET_W-1:0] closed_pset = '0;
   logic            line_valid = 1'b0;
   csd_line_seq_t   line_meta = '0;
   logic            map_valid = 1'b0;
@@ -45,6 +50,10 @@ module tb_csd_tstore;
   csd_prior_beat_t dense_beat = '0;
   logic            g_req = 1'b0, l_req = 1'b0;
   logic            g_frame = 1'b0, l_frame = 1'b0;
+  logic [PSET_W-1:0] g_pset = '0, l_pset = '0;
+  // Slot that the matchers ask with, per parity: the newest frame's unless a
+  // case asks for an older frame
+  logic [PSET_W-1:0] ask_pset [2] = '{default: '0};
   logic [FROW_W-1:0] g_row = '0, l_row = '0;
   logic            g_valid, l_valid;
   csd_prior_beat_t g_beat, l_beat;
@@ -71,6 +80,7 @@ module tb_csd_tstore;
     .csr_all_params            (params),
     .in_all_sof_valid          (sof_valid),
     .in_all_sof_frame          (sof_frame),
+    .in_all_sof_pset           (sof_pset),
     .lbuf_all_line_valid       (line_valid),
     .lbuf_all_line             (line_meta),
     .dense_tstore_prior_valid  (dense_valid),
@@ -79,11 +89,13 @@ module tb_csd_tstore;
     .depth_tstore_map          (map_word),
     .gmatch_tstore_prior_req   (g_req),
     .gmatch_tstore_prior_frame (g_frame),
+    .gmatch_tstore_prior_pset  (g_pset),
     .gmatch_tstore_prior_row   (g_row),
     .tstore_gmatch_prior_valid (g_valid),
     .tstore_gmatch_prior       (g_beat),
     .lmatch_tstore_prior_req   (l_req),
     .lmatch_tstore_prior_frame (l_frame),
+    .lmatch_tstore_prior_pset  (l_pset),
     .lmatch_tstore_prior_row   (l_row),
     .tstore_lmatch_prior_valid (l_valid),
     .tstore_lmatch_prior       (l_beat),
@@ -201,6 +213,12 @@ module tb_csd_tstore;
   logic bvalid_q = 1'b0;
   bit error_writes = 1'b0;
   bit b_with_rlast = 1'b0;
+  // hold_b keeps every write response back, and the next err_b_left
+  // responses are errors
+  bit hold_b = 1'b0;
+  int err_b_left = 0;
+  int b_count = 0;
+  int b_at_done = -1;
 
   assign bvalid = bvalid_q && (!b_with_rlast || (rvalid && rlast));
 
@@ -209,11 +227,17 @@ module tb_csd_tstore;
       bvalid_q <= 1'b0;
     end else if (bvalid && bready) begin
       bvalid_q <= 1'b0;
-    end else if (!bvalid_q && b_pending > 0) begin
+    end else if (!bvalid_q && b_pending > 0 && !hold_b) begin
       bvalid_q <= 1'b1;
-      bresp <= error_writes ? 2'b10 : 2'b00;
+      bresp <= (error_writes || err_b_left > 0) ? 2'b10 : 2'b00;
+      if (err_b_left > 0) err_b_left--;
       b_pending--;
     end
+  end
+
+  always @(posedge clk) begin
+    if (bvalid && bready) b_count++;
+    if (evt.map_done) b_at_done = b_count;
   end
 
   typedef struct {
@@ -361,7 +385,7 @@ module tb_csd_tstore;
   endtask
 
   task automatic set_params(input bit prior_en, input int width);
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PSETS; p++) begin
       params[p] = '0;
       params[p].width = XW'(width);
       params[p].height = LINE_W'(H);
@@ -373,19 +397,31 @@ module tb_csd_tstore;
     end
   endtask
 
+  // Output settings that csd_in gives the lines of a frame of this parity
+  function automatic csd_line_set_t line_set(input bit frame);
+    csd_line_set_t set;
+    set = '0;
+    set.width = params[frame].width;
+    set.height = params[frame].height;
+    set.map_en = params[frame].map_en;
+    set.map_page = frame ? params[frame].map_base1[ADDR_W-1:12] :
+                           params[frame].map_base0[ADDR_W-1:12];
+    return set;
+  endfunction
+
   // Matcher request and its answer; returns 1 when the row had a prior
   task automatic ask(input bit lmatch, input bit frame, input int row, output bit had);
     csd_prior_beat_t got [$];
     if (lmatch) begin
       l_got.delete();
-      l_req = 1'b1; l_frame = frame; l_row = FROW_W'(row);
+      l_req = 1'b1; l_frame = frame; l_pset = ask_pset[frame]; l_row = FROW_W'(row);
       tick();
       l_req = 1'b0;
       wait (l_got.size() > 0 && l_got[$].last);
       got = l_got;
     end else begin
       g_got.delete();
-      g_req = 1'b1; g_frame = frame; g_row = FROW_W'(row);
+      g_req = 1'b1; g_frame = frame; g_pset = ask_pset[frame]; g_row = FROW_W'(row);
       tick();
       g_req = 1'b0;
       wait (g_got.size() > 0 && g_got[$].last);
@@ -417,8 +453,8 @@ module tb_csd_tstore;
     int g_wait, l_wait;
     g_got.delete();
     l_got.delete();
-    g_req = 1'b1; g_frame = frame; g_row = FROW_W'(row);
-    l_req = 1'b1; l_frame = frame; l_row = FROW_W'(row);
+    g_req = 1'b1; g_frame = frame; g_pset = ask_pset[frame]; g_row = FROW_W'(row);
+    l_req = 1'b1; l_frame = frame; l_pset = ask_pset[frame]; l_row = FROW_W'(row);
     tick();
     g_req = 1'b0;
     l_req = 1'b0;
@@ -448,14 +484,13 @@ module tb_csd_tstore;
     int rows;
     rows = (lines / 16) * 4;
     foreach (had[j]) had[j] = 1'b0;
-    sof_valid = 1'b1; sof_frame = frame;
-    tick();
-    sof_valid = 1'b0;
+    start_frame(frame);
     for (int y = 0; y < lines; y++) begin
       tick(LINE / 2);
       line_valid = 1'b1;
       line_meta = '0;
       line_meta.frame = frame;
+      line_meta.pset = frame_pset[frame];
       line_meta.line = LINE_W'(y);
       tick();
       line_valid = 1'b0;
@@ -494,10 +529,37 @@ module tb_csd_tstore;
     tick(3000);
   endtask
 
+  // Start of frame with the frame's slot
+  task automatic start_frame(input bit frame);
+    frame_pset[frame] = PSET_W'(pset_next);
+    pset_next = (pset_next + 1) % PSETS;
+    sof_valid = 1'b1; sof_frame = frame; sof_pset = frame_pset[frame];
+    ask_pset[frame] = frame_pset[frame];
+    tick();
+    sof_valid = 1'b0;
+  endtask
+
+  // Lines of a frame without requests or dense rows
+  task automatic run_lines(input bit frame, input int lines);
+    start_frame(frame);
+    for (int y = 0; y < lines; y++) begin
+      tick(LINE / 2);
+      line_valid = 1'b1;
+      line_meta = '0;
+      line_meta.frame = frame;
+      line_meta.pset = frame_pset[frame];
+      line_meta.line = LINE_W'(y);
+      tick();
+      line_valid = 1'b0;
+      tick(LINE / 2);
+    end
+  endtask
+
   task automatic dense_row(input bit frame, input int row);
     for (int c = 0; c < cols_now; c++) begin
       dense_beat = '0;
       dense_beat.frame = frame;
+      dense_beat.pset = frame_pset[frame];
       dense_beat.row = FROW_W'(row);
       dense_beat.col = FB_W'(c);
       dense_beat.last = (c == cols_now - 1);
@@ -519,6 +581,7 @@ module tb_csd_tstore;
     for (int k = first; k < first + words; k++) begin
       map_word = '0;
       map_word.frame = frame;
+      map_word.set = line_set(frame);
       map_word.line = LINE_W'(y);
       map_word.index = YCW_W'(k);
       map_word.last = (k == W / 8 - 1);
@@ -577,6 +640,7 @@ module tb_csd_tstore;
         words[y][k] = {$urandom, $urandom, $urandom, $urandom};
         map_word = '0;
         map_word.frame = frame;
+        map_word.set = line_set(frame);
         map_word.line = LINE_W'(y);
         map_word.index = YCW_W'(k);
         map_word.last = (k == W / 8 - 1);
@@ -734,6 +798,77 @@ module tb_csd_tstore;
     run_frame(1'b1, 1'b1, had);
     if (count(had) != ROWS) fail("prior not back after the cut frame");
 
+    // A frame closed early after 16 lines is still matched while a frame of
+    // one line and the next frame of its own parity come in. Neither of them
+    // has a prior, so they take no row slot, and the closed frame's rows are
+    // served from its own fetches.
+    late_count = 0;
+    run_lines(1'b0, 16);
+    closed_pset = frame_pset[0];
+    tick(LINE);
+    run_lines(1'b1, 1);
+    run_lines(1'b0, 1);
+    ask_pset[0] = closed_pset;
+    foreach (had[j]) had[j] = 1'b0;
+    for (int j = 0; j < 4; j++) begin
+      bit got_g;
+      if (j == 2) begin
+        ask(1'b0, 1'b0, j, got_g);
+        if (!got_g) fail("closed frame: row 2 not served to csd_gmatch after two short frames");
+      end
+      ask(1'b1, 1'b0, j, had[j]);
+    end
+    if (count(had) != 4) begin
+      fail($sformatf("closed frame: %0d of 4 rows served after two short frames", count(had)));
+    end
+    if (late_count != 0) fail($sformatf("closed frame: %0d rows counted late", late_count));
+
+    // A frame without a prior gets none of the rows left in the slots
+    ask_pset[0] = frame_pset[0];
+    run_lines(1'b0, 20);
+    for (int j = 0; j < 4; j++) begin
+      ask(1'b1, 1'b0, j, had[j]);
+      if (had[j]) fail($sformatf("frame without a prior served row %0d of an older frame", j));
+    end
+    if (late_count != 0) fail($sformatf("frame without a prior: %0d rows counted late", late_count));
+    run_frame(1'b1, 1'b1, had);
+    run_frame(1'b0, 1'b1, had);
+    if (count(had) != ROWS) fail("prior not back after the short frames");
+
+    // The answers to the last rows of a whole frame come after the frame two
+    // on has started behind a frame of one line. They are not rows of the new
+    // frame, which never writes its row 13, so the frame after it counts row
+    // 13 late and reads the other rows.
+    fork
+      run_frame(1'b1, 1'b1, had);
+      begin
+        wait (dense_valid && dense_beat.row == FROW_W'(12));
+        hold_b = 1'b1;
+      end
+    join
+    run_lines(1'b0, 1);
+    fork
+      begin
+        skip_write_row = 13;
+        run_frame(1'b1, 1'b1, had);
+        skip_write_row = -1;
+      end
+      begin
+        tick(LINE);
+        if (b_pending < 4) fail($sformatf("%0d prior answers held, expected at least 4", b_pending));
+        hold_b = 1'b0;
+      end
+    join
+    late_count = 0;
+    run_frame(1'b0, 1'b1, had);
+    if (had[13] || count(had) != ROWS - 1) begin
+      fail($sformatf("answers of the frame two before: row 13 served %0d, %0d of %0d rows had a prior",
+                     had[13], count(had), ROWS));
+    end
+    if (late_count != 1) fail($sformatf("answers of the frame two before: %0d late, expected 1",
+                                        late_count));
+    run_frame(1'b1, 1'b1, had);
+
     // Read errors: rows unusable, counted as DRAM errors and late
     error_reads = 1'b1;
     dram_errs = 0;
@@ -849,7 +984,7 @@ module tb_csd_tstore;
     // Pipeline reset alone while W is held off, with a map burst on AW and
     // the first 15 words of the next one queued, more words than the quiesce
     // lasts cycles. The map test below then finds every line at its place.
-    for (int p = 0; p < 2; p++) params[p].map_en = 1'b1;
+    for (int p = 0; p < PSETS; p++) params[p].map_en = 1'b1;
     hold_w = 1'b1;
     map_line(1'b0, 0, 0, W / 8, 0);
     map_line(1'b0, 1, 0, W / 8 - 1, 0);
@@ -887,6 +1022,7 @@ module tb_csd_tstore;
       if (c >= 7 && c < 7 + W / 8) begin
         map_word = '0;
         map_word.frame = 1'b0;
+        map_word.set = line_set(1'b0);
         map_word.line = LINE_W'(2);
         map_word.index = YCW_W'(c - 7);
         map_word.last = (c - 7 == W / 8 - 1);
@@ -947,9 +1083,39 @@ module tb_csd_tstore;
     // Depth map: every line of a frame lands at its place, then MAP_DONE.
     // The second frame runs beside prior traffic, so the two write sources
     // share the write channel.
-    for (int p = 0; p < 2; p++) params[p].map_en = 1'b1;
+    for (int p = 0; p < PSETS; p++) params[p].map_en = 1'b1;
     map_check(1'b0, 1'b0);
     map_check(1'b1, 1'b1);
+
+    // Write answers held while a frame closed after 5 lines, one of 2 lines and
+    // line 0 of a whole frame go out, all of one burst. Only the whole frame
+    // raises MAP_DONE, once its last line is answered, with and without an
+    // error on the first answer of the closed frame.
+    for (int e = 0; e < 2; e++) begin
+      int b_before;
+      map_dones = 0;
+      b_at_done = -1;
+      overruns = 0;
+      b_before = b_count;
+      hold_b = 1'b1;
+      err_b_left = e;
+      for (int y = 0; y < 5; y++) map_line(1'b0, y);
+      for (int y = 0; y < 2; y++) map_line(1'b1, y);
+      map_line(1'b0, 0);
+      tick(100);
+      hold_b = 1'b0;
+      for (int y = 1; y < H; y++) map_line(1'b0, y);
+      tick(500);
+      if (b_count - b_before != 5 + 2 + H) begin
+        fail($sformatf("map frames in flight: %0d answers, expected %0d", b_count - b_before,
+                       5 + 2 + H));
+      end
+      if (map_dones != 1 || b_at_done != b_count) begin
+        fail($sformatf("map frames in flight, error %0d: %0d MAP_DONE, the last after %0d of %0d answers",
+                       e, map_dones, b_at_done - b_before, b_count - b_before));
+      end
+      if (overruns != 0) fail($sformatf("map frames in flight: %0d overruns", overruns));
+    end
 
     // AWREADY held low: W sends 8 bursts ahead of their addresses, as many
     // as the master commits to, 2 more wait in the map queue and the 11th
