@@ -52,6 +52,7 @@ module tb_lmatch
     // Prior
     output logic              prior_req,
     output logic              prior_req_frame,
+    output logic [PSET_W-1:0] prior_req_pset,
     output logic [FROW_W-1:0] prior_req_row,
     input  logic              prior_valid,
     input  logic              prior_frame,
@@ -171,6 +172,7 @@ module tb_lmatch
       .lmatch_lbuf_hold         (hold),
       .lmatch_tstore_prior_req  (prior_req),
       .lmatch_tstore_prior_frame(prior_req_frame),
+      .lmatch_tstore_prior_pset (prior_req_pset),
       .lmatch_tstore_prior_row  (prior_req_row),
       .tstore_lmatch_prior_valid(prior_valid),
       .tstore_lmatch_prior      (prior),
