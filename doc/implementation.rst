@@ -12,7 +12,7 @@ We run every test on the coverage builds because a test there takes two to three
 
 ``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below used this queue on a fresh clone, so it ran the tests in the order of the makefile.
 
-One run at 972ddc2 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while a synthesis run and ``make top-full-height`` took up to four cores at a lower priority:
+One run at 4b2b031 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while a full-size synthesis run took two cores at a lower priority. It failed on two steps, both mended in 17f4b65 and rerun alone as the last column says. The whole run took 23.1 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -21,22 +21,22 @@ One run at 972ddc2 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - wall time
      - result
    * - ``make lint``
-     - 52 s
+     - 42 s
      - pass
    * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, the top-level tests of both tops)
-     - 17.9 min
-     - pass, 134 passed and the five that failed are listed in ``dv/known_failures.txt``
+     - 16.4 min
+     - fail: 144 passed, and of the four that failed three are listed in ``dv/known_failures.txt``. ``test-lmatch`` did not build, because its testbench left the new prior request slot of csd_lmatch unconnected. After 17f4b65 ``make test-lmatch`` passes, run alone
    * - ``make coverage``
      - 5 s
-     - pass, 98.3% of line points (1,182 of 1,203) and 98.3% of branch points (2,000 of 2,034), every unit at 93.2% or more, and 77 of 79 cover points hit with the other two listed
+     - fail: 98.3% of line points (1,214 of 1,235) and 98.3% of branch points (2,062 of 2,098), every unit at 92.9% or more, but four new cover points of csd_synth had no row in the plan. ``make coverage`` on the same counts with the plan and lists of 17f4b65 passes, with 78 of 83 cover points hit and the other five listed
    * - ``make elab``
-     - 46 s
+     - 40 s
      - pass
    * - ``make formal`` (beside the other steps)
-     - 19.6 min
+     - 17.9 min
      - pass
    * - ``make mutants``
-     - 5.2 min
+     - 5.3 min
      - pass, 29 faults killed and one waived
    * - ``bash .ci/run``
      - 24.8 min

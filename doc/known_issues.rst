@@ -204,6 +204,8 @@ Weaknesses
      - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
    * - unit mutants of csd_lmatch
      - The fault ``guard_on_split`` of ``dv/unit/csd_lmatch/mutants.py`` (``make mutants-lmatch``, outside CI) looks for text that ``csd_lmatch_disp.sv`` has not held since the guard of a one-window range was reworked, so that fault no longer applies. ``make mutants-lmatch`` was not run this time.
+   * - ``csd_synth`` holds across frames in flight
+     - The top-level tests of the CI run at 4b2b031 never held csd_synth's path hold two or more frames behind the eyes' need (``cov_synth_hold_skip``), nor made an eye wait on a line two frames past the hold while an older frame's mark had its parity (``cov_synth_eye0_far_mark``, ``cov_synth_eye1_far_mark``). Phase 8 of ``make test-synth`` drives both, with csd_path's marks modelled by its testbench, and counted 2 hold skips and 52 cycles with an older mark.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line
