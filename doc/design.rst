@@ -270,7 +270,7 @@ The checker follows every stream register and RAM word back to the fill that wro
 Prior
 -----
 
-Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. This includes a row whose write in the frame before has not been answered when the row is fetched. Such a row is not read at all, and it counts one ``late_prior`` when a matcher asks for it. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames.
+Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. This includes a row whose write in the frame before has not been answered when the row is fetched. Such a row is not read at all, and it counts one ``late_prior`` when a matcher asks for it. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames. The write is judged at the start of frame and again at each row fetch. When the failure or the cut of an ``aresetn`` comes after the next frame has started, that frame keeps the rows it has fetched and has no prior, without a count, in the rows it fetches later.
 
 Prior storage
 -------------

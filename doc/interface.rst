@@ -406,7 +406,7 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - Camera ``tready`` and eye ``tvalid`` are low, and every unit and both parameter sets are reset. An eye line cut in mid-line is not completed. The AXI port starts no new request and drops every queued prior and map word. A write burst already shown on AW or W is finished on both channels, its remaining beats with ``WSTRB`` zero, and every outstanding response is taken without being used (see below). Registers and counters keep their values, apart from ``FRAME_COUNT`` and ``STATUS`` bit 1 (see `Registers`_).
      - Lines before both cameras' first ``tuser[0]`` are dropped without a count (see `Video streams`_ for a release between the two). The first frame has parity 0, its first eye line carries ``tuser[0]``, and it uses no prior and has its mask off.
    * - ``aresetn``
-     - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer is lost and counts neither in ``CNT_DRAM_ERR`` nor in ``CNT_LATE_PRIOR``, and the prior rows it belonged to have no prior. A prior row that falls due between the cut and the AXI side leaving reset, both described below, is not read and has no prior either, without a count. A frame's prior is open from 4 cycles after the cycle in which its ``tuser[0]`` has been accepted on both cameras until the answer to its last prior row. A frame whose prior is open at any time between the cut and the AXI side leaving reset is not used as a prior, and a prior row cut by the reset is dropped to its end. A frame whose last prior row was answered before the cut is used normally, also by a frame that starts while ``aresetn`` is low. In the depth build the map lines around the reset are lost (see below).
+     - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer is lost and counts neither in ``CNT_DRAM_ERR`` nor in ``CNT_LATE_PRIOR``, and the prior rows it belonged to have no prior. A prior row that falls due between the cut and the AXI side leaving reset, both described below, is not read and has no prior either, without a count. A frame's prior is open from 4 cycles after the cycle in which its ``tuser[0]`` has been accepted on both cameras until the answer to its last prior row. A frame whose prior is open at any time between the cut and the AXI side leaving reset is not used as a prior, and a prior row cut by the reset is dropped to its end. When the cut comes after the next frame has started, that frame keeps the rows it has fetched before the cut and has no prior, without a count, in the rows it fetches later. A frame whose last prior row was answered before the cut is used normally, also by a frame that starts while ``aresetn`` is low. In the depth build the map lines around the reset are lost (see below).
      - Prior rows that fall due from then on are read normally, a prior row whose column 0 comes later is written normally, and map writes start again at the first burst that begins after the release.
    * - ``presetn``
      - ``pready`` is low, and the interrupt and every register return to their reset values, counters, statistics and measured values included. The frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set.

@@ -169,9 +169,7 @@ Weaknesses
    * - ``csd_tstore`` under ``rst_n``
      - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
-     - ``top-rst_axi_prior_sweep`` answers a frame's last prior row from 2 cycles after to 4 cycles before the fall of ``aresetn``, and ``top-rst_axi_prior_sof`` starts frames 4 and 14 cycles after the fall, inside the reset, and one frame 8 cycles after the AXI side leaves reset, each on one seed. A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. The sof test accepts a frame started inside the reset with no prior in no row, in row 0 or in rows 0 and 1 (the RTL gives row 0), and it does not read ``CNT_LATE_PRIOR``. The start of the open-prior window, 4 cycles after ``tuser[0]``, was read off a run of ``top-rst_axi_prior_sof`` with prints added to csd_tstore for that run only, with the cameras not skewed, and no test checks it.
-   * - ``csd_tstore`` prior write failing late
-     - The prior decision at the start of frame checks only that the frame before reached its last line, and each row fetch checks that the frame before's prior write has not failed so far. When DRAM answers the frame before's writes so late that an error response, or an ``aresetn`` cut while that write is still open, comes after the next frame has started, only the rows fetched from then on lose their prior, without a count. The rows fetched earlier are used, or counted late when their own write was still unanswered, although ``design.rst`` (Prior) and ``interface.rst`` (Resets) give that frame no prior at all. No test drives this (found by reading ``csd_tstore``).
+     - ``top-rst_axi_prior_sweep`` answers a frame's last prior row from 2 cycles after to 4 cycles before the fall of ``aresetn``, and ``top-rst_axi_prior_sof`` starts frames 4 and 14 cycles after the fall, inside the reset, and one frame 8 cycles after the AXI side leaves reset, each on one seed. A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. The sof test accepts a frame started inside the reset with no prior in no row, in row 0 or in rows 0 and 1 (the RTL gives row 0), and it does not read ``CNT_LATE_PRIOR``. The start of the open-prior window, 4 cycles after ``tuser[0]``, was read off a run of ``top-rst_axi_prior_sof`` with prints added to csd_tstore for that run only, with the cameras not skewed, and no test checks it. No test makes the frame before's prior write fail, or cuts it with ``aresetn``, after the next frame has started, where that frame keeps the rows it has already fetched (``design.rst``, Prior).
    * - ``csd_tstore`` reads across ``rst_n``
      - ``top-rst_pipe_late_read`` answers a read across ``rst_n`` just before the new pipeline's first read, on one seed, and the late answer is dropped as ``interface.rst`` gives. A late answer that arrives while the new pipeline has a read of the same slot outstanding is not tested.
    * - map words at the AXI release
