@@ -200,8 +200,6 @@ Weaknesses
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
      - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
-   * - unit mutants of csd_lmatch
-     - The fault ``guard_on_split`` of ``dv/unit/csd_lmatch/mutants.py`` (``make mutants-lmatch``, outside CI) looks for text that ``csd_lmatch_disp.sv`` has not held since the guard of a one-window range was reworked, so that fault no longer applies. ``make mutants-lmatch`` was not run this time.
    * - ``csd_synth`` holds across frames in flight
      - The top-level tests of the CI run at 4b2b031 never held csd_synth's path hold two or more frames behind the eyes' need (``cov_synth_hold_skip``), nor made an eye wait on a line two frames past the hold while an older frame's mark had its parity (``cov_synth_eye0_far_mark``, ``cov_synth_eye1_far_mark``). Phase 8 of ``make test-synth`` drives both, with csd_path's marks modelled by its testbench, and counted 2 hold skips and 52 cycles with an older mark.
    * - ``csd_in`` early ``tuser[0]``

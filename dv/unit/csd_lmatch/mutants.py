@@ -93,7 +93,7 @@ BUGS = {
     'guard_not_rival': ('csd_lmatch_half.sv', 'rival[k] = ok_s6[k]', 'rival[k] = pick_s6[k]'),
     'guard_not_cut': ('csd_lmatch_disp.sv', "flow_next[7].guard_lo = vmin(val_t'(guard), flow_q[6].lo);",
                       "flow_next[7].guard_lo = val_t'(guard);"),
-    'guard_on_split': ('csd_lmatch_disp.sv', "guard = '0;", 'guard = guard;'),
+    'guard_on_split': ('csd_lmatch_disp.sv', 'if (flow_q[6].split) begin', "if (1'b0) begin"),
 }
 
 RTL = ['csd_pkg.sv', 'csd_lmatch_pkg.sv', 'csd_ram_sp.sv', 'csd_lmatch_half.sv', 'csd_lmatch_cells.sv',
