@@ -3,12 +3,13 @@
 // Fused rows become base paths in a ring of BASE_SLOTS slots. An interval is the
 // four lines 4i-2 .. 4i+1 between bases i-1 and i, and four interpolator lanes
 // (a = 0, 1/4, 1/2, 3/4) build them together into a two-interval buffer as soon
-// as both bases exist and the renderer has let go of the buffer slot. An interval
-// whose bases the ring may overwrite during the build is not built, and its lines
-// are made available only once the renderer has passed them. Frames are finished
-// in input order, and a frame cut before its first block-row was complete is
-// finished with an empty mark. Frames closed early can put more than two frames
-// in flight, so the bases are kept per frame, not per parity.
+// as both bases exist and the renderer has let go of the buffer slot. Lines 0 to
+// 2 copy base 0 and have a slot of their own. An interval whose bases the ring
+// may overwrite during the build is not built, and its lines are made available
+// only once the renderer has passed them. Frames are finished in input order,
+// and a frame cut before its first block-row was complete is finished with an
+// empty mark. Frames closed early can put more than two frames in flight, so the
+// bases are kept per frame, not per parity.
 
 module csd_path
   import csd_pkg::*;
@@ -374,27 +375,31 @@ module csd_path
   end
 
   // Interval buffer slots
-  // Intervals take the two slots in turn across frames, so the first interval of
-  // a frame does not wait for the renderer to leave the last interval of the frame
-  // before. Read addresses carry the line only. The buffer is therefore told the
-  // slot of interval 0, which the frame before has left by the time it is built,
-  // and the placement of the later intervals, which changes when interval 1 is
-  // built, after every reader has left the frame before.
-  logic slot_flip_q;
-  logic build_slot;
-  logic ibuf_first_q;
-  logic ibuf_flip_q;
+  // Interval 0 goes into the first-lines slot, which every reader left at line 3
+  // of the frame before, so a reader held in the last intervals of that frame
+  // never delays it. Intervals 1 and up take the two interval slots in turn
+  // across frames, and slot_next_q is the one that interval 1 takes. Read
+  // addresses carry the line only, so the buffer finds an interval by the number
+  // in slot 1's tag. Beside the last two intervals of a frame with paths (3 and
+  // up) only intervals 1 and 2 of the next frame can be in flight.
+  localparam logic [1:0] FIRST_SLOT = 2'd2;
 
-  assign build_slot = int_id_q[0] ^ slot_flip_q;
+  logic       slot_next_q;
+  logic       pair_slot;
+  logic [1:0] build_slot;
+
+  assign pair_slot  = slot_next_q ^ !int_id_q[0];
+  assign build_slot = (int_id_q == '0) ? FIRST_SLOT : {1'b0, pair_slot};
 
   // Renderer hold on the buffer slots
   typedef struct packed {
-    logic              valid;
-    logic [NUM_W-1:0]  num;
-    logic [LINE_W-1:0] last_line;
+    logic                valid;
+    logic [NUM_W-1:0]    num;
+    logic [LINE_W-1:0]   last_line;
+    logic [INT_ID_W-1:0] interval;
   } ibuf_tag_t;
 
-  ibuf_tag_t      [       1:0] ibuf_tag_q;
+  ibuf_tag_t      [       2:0] ibuf_tag_q;
   ibuf_tag_t                   target_tag;
 
   // A slot's tag belongs to the frame being built or to the one before it,
@@ -444,12 +449,13 @@ module csd_path
   // Its lines stay unavailable until the renderer has passed them, so the marks of
   // later intervals are held back meanwhile and the renderer sends them late.
   logic                skip_pending_q;
-  logic                skip_slot_q;
+  logic      [    1:0] skip_slot_q;
   ibuf_tag_t           skip_tag;
   logic                skip_tag_older;
   logic      [NUM_W:0] skip_past_tag;
   logic                skip_released;
   logic                skip_release_d;
+  logic                unused_tag_bits;
 
   assign skip_tag       = ibuf_tag_q[skip_slot_q];
   assign skip_tag_older = skip_tag.num != build_num_q;
@@ -468,6 +474,7 @@ module csd_path
   end
 
   assign skip_release_d = skip_pending_q && !skip_q && skip_released;
+  assign unused_tag_bits = ^{target_tag.interval, skip_tag.interval};
 
   // A hold resting at or past the end of the last finished frame has let go of
   // it, as after a cut frame whose last line was never marked last.
@@ -561,17 +568,9 @@ module csd_path
       num_q <= '0;
       lines_q <= '0;
       skip_q <= 1'b0;
-      slot_flip_q <= 1'b0;
-      ibuf_first_q <= 1'b0;
-      ibuf_flip_q <= 1'b0;
+      slot_next_q <= 1'b0;
     end else begin
       skip_q <= skip_d;
-      if (int_step_d && int_id_q == '0) begin
-        ibuf_first_q <= build_slot;
-      end
-      if (int_step_d && int_id_q == INT_ID_W'(1)) begin
-        ibuf_flip_q <= slot_flip_q;
-      end
       if (build_start_d || skip_d) begin
         frame_q <= build_frame_q;
         num_q   <= build_num_q;
@@ -597,7 +596,9 @@ module csd_path
         build_frame_q <= build_frame_q ^ frame_end_head.flip;
         build_num_q <= build_num_q + frame_end_head.count;
         int_id_q <= '0;
-        slot_flip_q <= build_slot;
+        if (int_id_q != '0) begin
+          slot_next_q <= pair_slot;
+        end
       end
     end
   end
@@ -686,10 +687,12 @@ module csd_path
   assign build_done_d = lane_word_valid[0] && out_word_q == words_q - 1'b1;
 
   // Buffer tags and availability
+  // Interval 0 makes lines 0 to 2 available, because line 2 is read from the
+  // first-lines slot too.
   logic [LINE_W+1:0] int_end_line;
   logic [LINE_W-1:0] avail_line_d;
 
-  assign int_end_line = (LINE_W + 2)'({int_id_q, 2'b10});
+  assign int_end_line = (LINE_W + 2)'({int_id_q, 2'b10}) + (LINE_W + 2)'(int_id_q == '0);
   assign avail_line_d = (int_end_line >= (LINE_W + 2)'(lines_q)) ? lines_q : LINE_W'(int_end_line);
 
   // A finished frame stays reported while the renderer still holds it, so the
@@ -720,12 +723,11 @@ module csd_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ibuf_tag_q[0] <= '0;
-      ibuf_tag_q[1] <= '0;
+      ibuf_tag_q <= '0;
       built_q <= '0;
       held_mark_q <= '0;
       skip_pending_q <= 1'b0;
-      skip_slot_q <= 1'b0;
+      skip_slot_q <= '0;
       finished_q <= '0;
       finished_num_q <= '0;
       finished_end_q <= '0;
@@ -733,7 +735,12 @@ module csd_path
       path_synth_next <= '0;
     end else begin
       if (int_step_d) begin
-        ibuf_tag_q[build_slot] <= '{valid: 1'b1, num: num_q, last_line: avail_line_d - 1'b1};
+        ibuf_tag_q[build_slot] <= '{
+            valid: 1'b1,
+            num: num_q,
+            last_line: avail_line_d - 1'b1,
+            interval: int_id_q
+        };
         built_q <= '{valid: 1'b1, frame: frame_q, line: avail_line_d};
       end
 
@@ -753,7 +760,7 @@ module csd_path
         built_q <= '{valid: 1'b1, frame: build_frame_q ^ frame_end_head.flip, line: '0};
       end
       if (frame_finish_d && !frame_without_lines) begin
-        for (int slot = 0; slot < 2; slot++) begin
+        for (int slot = 0; slot < 3; slot++) begin
           if (ibuf_tag_q[slot].num != build_num_q) begin
             ibuf_tag_q[slot].valid <= 1'b0;
           end
@@ -781,13 +788,14 @@ module csd_path
   end
 
   csd_path_ibuf #(
-      .LANES_I(LANES_I)
+      .LANES_I (LANES_I),
+      .INT_ID_W(INT_ID_W)
   ) u_ibuf (
       .clk               (clk),
       .ctrl_ibuf_we      (lane_word_valid[0]),
-      .ctrl_ibuf_slot    (build_slot),
-      .ctrl_ibuf_first   (ibuf_first_q),
-      .ctrl_ibuf_flip    (ibuf_flip_q),
+      .ctrl_ibuf_first   (build_slot == FIRST_SLOT),
+      .ctrl_ibuf_slot    (pair_slot),
+      .ctrl_ibuf_interval(ibuf_tag_q[1].interval),
       .ctrl_ibuf_index   (out_word_q),
       .ctrl_ibuf_cmds    (ibuf_cmds),
       .ctrl_ibuf_flags_a (flags_a_out_q),

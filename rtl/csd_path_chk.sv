@@ -45,7 +45,7 @@ module csd_path_chk
     input logic           [PWORD_W-1:0] build_words,
     input logic                         build_done,
     input logic                         build_busy,
-    input logic                         build_slot,
+    input logic           [        1:0] build_slot,
     input logic                         skip,
     input logic           [        3:0] slot_a_d,
     input logic           [        3:0] slot_b_d,
@@ -86,10 +86,15 @@ module csd_path_chk
     input logic           [  FROW_W-1:0] row_a,
     input logic           [  FROW_W-1:0] row_b,
     input logic           [  LINE_W-1:0] lines_q,
-    input logic           [  LINE_W-1:0] avail_line_d
+    input logic           [  LINE_W-1:0] avail_line_d,
+
+    // Renderer reads
+    input logic           [EYES-1:0] rd_en,
+    input csd_path_addr_t [EYES-1:0] rd_addr
 );
 
   localparam int unsigned CNT_W_C = XW + 2;
+  localparam int unsigned INT_ID_W = FROW_W + 1;
   localparam int unsigned EXACT_W = XW + 5;
 
   // Line path shape
@@ -324,7 +329,6 @@ module csd_path_chk
     bases_differ && lane_step_cmd[3] != step_cmd_a_q);
 
   // Interval bases
-  localparam int unsigned INT_ID_W = FROW_W + 1;
 
   assert property (@(posedge clk) disable iff (!rst_n) build_start |-> row_b < build_rows)
   else $error("csd_path: interval reads a base past the frame's last");
@@ -365,16 +369,17 @@ module csd_path_chk
   // The hold enters a new frame when its parity changes or its line goes back.
   localparam int unsigned NUM_C_W = NUM_W;
 
-  logic        [NUM_C_W-1:0] build_count_q;
-  logic        [NUM_C_W-1:0] hold_count_q;
-  logic                      hold_next;
-  logic signed [NUM_C_W-1:0] build_ahead;
-  logic                      slot_valid_q  [         2];
-  logic        [NUM_C_W-1:0] slot_count_q  [         2];
-  logic        [ LINE_W-1:0] slot_last_q   [         2];
-  logic        [ LINE_W-1:0] built_lines_q [1<<NUM_C_W];
-  logic                      target_slot;
-  logic signed [NUM_C_W-1:0] target_behind;
+  logic        [ NUM_C_W-1:0] build_count_q;
+  logic        [ NUM_C_W-1:0] hold_count_q;
+  logic                       hold_next;
+  logic signed [ NUM_C_W-1:0] build_ahead;
+  logic                       slot_valid_q  [         3];
+  logic        [ NUM_C_W-1:0] slot_count_q  [         3];
+  logic        [  LINE_W-1:0] slot_last_q   [         3];
+  logic        [INT_ID_W-1:0] slot_int_q    [         3];
+  logic        [  LINE_W-1:0] built_lines_q [1<<NUM_C_W];
+  logic        [         1:0] target_slot;
+  logic signed [ NUM_C_W-1:0] target_behind;
 
   assign hold_next = hold.valid && hold_q.valid
                      && (hold.frame != hold_q.frame || hold.line < hold_q.line);
@@ -386,10 +391,11 @@ module csd_path_chk
     if (!rst_n) begin
       build_count_q <= '0;
       hold_count_q  <= '0;
-      for (int slot = 0; slot < 2; slot++) begin
+      for (int slot = 0; slot < 3; slot++) begin
         slot_valid_q[slot] <= 1'b0;
         slot_count_q[slot] <= '0;
         slot_last_q[slot]  <= '0;
+        slot_int_q[slot]   <= '0;
       end
       for (int f = 0; f < (1 << NUM_C_W); f++) begin
         built_lines_q[f] <= '0;
@@ -402,6 +408,7 @@ module csd_path_chk
         slot_valid_q[target_slot] <= 1'b1;
         slot_count_q[target_slot] <= build_count_q;
         slot_last_q[target_slot]  <= avail_line_d - 1'b1;
+        slot_int_q[target_slot]   <= int_id_q;
       end
       if (build_done) begin
         built_lines_q[build_count_q] <= avail_line_d;
@@ -440,6 +447,28 @@ module csd_path_chk
         "csd_path: line %0d reported available to the renderer's frame before it was built",
         path_synth_avail.line
     );
+
+  // Slot of every read
+  // Lines 0 to 2 come from the first-lines slot. Any later line must be in
+  // exactly one interval slot, by the intervals recorded here at each build.
+  for (genvar e = 0; e < EYES; e++) begin : g_read
+    logic [LINE_W:0] rd_interval;
+    logic [     1:0] rd_matches;
+    logic            rd_first;
+
+    assign rd_interval = ((LINE_W + 1)'(rd_addr[e].line) + 2'd2) >> 2;
+    assign rd_first = rd_addr[e].line < LINE_W'(3);
+    for (genvar slot = 0; slot < 2; slot++) begin : g_match
+      assign rd_matches[slot] = slot_valid_q[slot]
+                                && rd_interval == (LINE_W + 1)'(slot_int_q[slot]);
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_en[e] && !rd_first |-> rd_matches == 2'b01 || rd_matches == 2'b10)
+    else $error("csd_path: port %0d line %0d held by slots %b", e, rd_addr[e].line, rd_matches);
+    assert property (@(posedge clk) disable iff (!rst_n) rd_en[e] && rd_first |-> slot_valid_q[2])
+    else $error("csd_path: port %0d reads line %0d before any interval 0", e, rd_addr[e].line);
+  end
 
   // Mark of the frame after a held one
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -487,7 +516,9 @@ module csd_path_chk
   assign skip_rec_open = skip_rec_valid_q && skip_rec_count_q == build_count_q && !($signed(
       hold_count_q - skip_rec_count_q
   ) > 0 || (hold_count_q == skip_rec_count_q && hold_q.line > skip_rec_last_q));
-  assign skip_first_line = (int_id_q == '0) ? '0 : LINE_W'({int_id_q, 2'b00} - 2);
+  assign skip_first_line = (int_id_q == '0) ? '0
+                           : (int_id_q == INT_ID_W'(1)) ? LINE_W'(3)
+                           : LINE_W'({int_id_q, 2'b00} - 2);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -590,7 +621,9 @@ bind csd_path csd_path_chk #(
     .row_a                (row_a),
     .row_b                (row_b),
     .lines_q              (lines_q),
-    .avail_line_d         (avail_line_d)
+    .avail_line_d         (avail_line_d),
+    .rd_en                (synth_path_rd_en),
+    .rd_addr              (synth_path_rd_addr)
 );
 
 // Ring of base paths against a plain model of it

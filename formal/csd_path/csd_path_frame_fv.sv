@@ -120,7 +120,7 @@ module csd_path_frame_props
     input logic           [         3:0] hold_num_q,
     input logic                          frame_bases,
     input logic                          later_bases,
-    input logic                          build_slot,
+    input logic           [         1:0] build_slot,
     input logic                          start_valid,
     input logic                          build_busy_q,
     input logic           [FROW_W+1-1:0] int_id_q,
@@ -218,9 +218,9 @@ module csd_path_frame_props
   assign ren_idx_d = (hold.frame == ren_idx_q[0]) ? ren_idx_q : ren_idx_q + 1'b1;
 
   // Record of the interval buffer slots and of the lines built per frame
-  logic              slot_valid_q [     2];
-  idx_t              slot_idx_q   [     2];
-  logic [LINE_W-1:0] slot_last_q  [     2];
+  logic              slot_valid_q [     3];
+  idx_t              slot_idx_q   [     3];
+  logic [LINE_W-1:0] slot_last_q  [     3];
   logic [LINE_W-1:0] built_lines_q[FRAMES];
 
   always @(posedge clk or negedge rst_n) begin
@@ -238,7 +238,7 @@ module csd_path_frame_props
         frame_lines_q[f] <= '0;
         built_lines_q[f] <= '0;
       end
-      for (int s = 0; s < 2; s++) begin
+      for (int s = 0; s < 3; s++) begin
         slot_valid_q[s] <= 1'b0;
         slot_idx_q[s]   <= '0;
         slot_last_q[s]  <= '0;

@@ -17,7 +17,8 @@ module tb_csd_path;
   csd_path_addr_t [EYES-1:0] rd_addr = '0;
   csd_path_data_t [EYES-1:0] rd_data;
   csd_path_mark_t            avail;
-  csd_path_mark_t            hold = '0;
+  csd_path_mark_t            next;
+  csd_path_mark_t            hold;
   csd_evt_t                  evt;
 
   always #1 clk = !clk;
@@ -34,7 +35,7 @@ module tb_csd_path;
       .synth_path_rd_addr    (rd_addr),
       .path_synth_rd_data    (rd_data),
       .path_synth_avail      (avail),
-      .path_synth_next       (),
+      .path_synth_next       (next),
       .synth_path_hold       (hold),
       .path_csr_evt          (evt)
   );
@@ -42,8 +43,8 @@ module tb_csd_path;
   int errors = 0;
   int mon_seen = 0;
   int words_read = 0;
-  int frames_rendered = 0;
-  int render_line = 0;
+  int frames_rendered;
+  int render_line;
   int rows_sent = 0;
   int frame_first_row[int];
   int frame_rows[int];
@@ -60,12 +61,75 @@ module tb_csd_path;
   int most_in_flight = 0;
   string dir;
 
-  // Frame sizes handed from the driver to the renderer
+  // Frame sizes handed from the driver to the renderers, by frame index
   int fq_parity[$];
   int fq_lines[$];
   int fq_words[$];
   int fq_paths[$];
   int fq_late[$];
+
+  // Each eye renders on its own. Eye 0 stops now and then for up to a few
+  // thousand cycles, so that it is often in the last intervals of a frame
+  // while eye 1 reads the next one, as a held eye beside a ready one. Neither
+  // eye runs more than one frame ahead of the other. The hold is the one of
+  // the eye behind, and so are the frame and line the driver waits for.
+  csd_path_mark_t eye_hold      [EYES];
+  int             eye_hold_idx  [EYES];
+  int             eye_frames    [EYES];
+  int             eye_line      [EYES];
+  int             behind;
+  int             reads_ahead_first = 0;
+  int             reads_ahead_later = 0;
+  int             reads_before_last = 0;
+
+  initial begin
+    for (int e = 0; e < EYES; e++) begin
+      eye_hold[e] = '0;
+      eye_hold_idx[e] = 0;
+      for (int k = 0; k < 4; k++) begin
+        eye_hold_idx_q[e][k] = 0;
+      end
+      eye_frames[e] = 0;
+      eye_line[e] = 0;
+    end
+  end
+
+  int eye_hold_idx_q[EYES][4];
+  int eye_hold_idx_late[EYES];
+
+  always @(posedge clk) begin
+    for (int e = 0; e < EYES; e++) begin
+      eye_hold_idx_q[e][0] <= eye_hold_idx[e];
+      for (int k = 1; k < 4; k++) begin
+        eye_hold_idx_q[e][k] <= eye_hold_idx_q[e][k-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < EYES; e++) begin
+      eye_hold_idx_late[e] = eye_hold_idx_q[e][3];
+    end
+  end
+
+  always_comb begin
+    behind = (eye_hold_idx[0] < eye_hold_idx[1]
+              || (eye_hold_idx[0] == eye_hold_idx[1] && eye_hold[0].line <= eye_hold[1].line))
+             ? 0 : 1;
+    hold = (eye_hold[0].valid && eye_hold[1].valid) ? eye_hold[behind] : '0;
+    if (eye_frames[0] != eye_frames[1]) begin
+      frames_rendered = (eye_frames[0] < eye_frames[1]) ? eye_frames[0] : eye_frames[1];
+      render_line = (eye_frames[0] < eye_frames[1]) ? eye_line[0] : eye_line[1];
+    end else begin
+      frames_rendered = eye_frames[0];
+      render_line = (eye_line[0] < eye_line[1]) ? eye_line[0] : eye_line[1];
+    end
+  end
+
+  function automatic logic line_avail(int parity, int y);
+    return (avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)
+           || (next.valid && next.frame == 1'(parity) && int'(next.line) > y);
+  endfunction
 
   task automatic fail(input string msg);
     errors++;
@@ -131,108 +195,135 @@ module tb_csd_path;
     end
   end
 
-  // Renderer model: reads every line once it is available, both eyes in one cycle.
-  // Lines of a frame without paths, and the lines that the script has the
-  // renderer pass before their paths can exist, are never available. We wait a
-  // while on each of them, as the renderer does until the line's deadline, and
-  // fail if any mark reports it. A line reported before its words were written
-  // at the observation point fails too.
-  int lines_fd;
+  // Renderer model: each eye reads every line once it is available, from the
+  // mark of its frame or the mark of the frame after a held one. Lines of a
+  // frame without paths, and the lines that the script has the renderer pass
+  // before their paths can exist, are never available. We wait a while on each
+  // of them, as the renderer does until the line's deadline, and fail if any
+  // mark reports it. A line reported before its words were written at the
+  // observation point fails too.
+  int lines_fd[EYES];
 
-  initial begin : renderer
-    int parity, lines, words, paths, late, delay;
+  for (genvar e = 0; e < EYES; e++) begin : g_render
+    localparam int Other = 1 - e;
+    int parity, lines, words, paths, late, delay, f;
+
+    initial begin
+    f = 0;
     wait (rst_n);
     forever begin
-      while (fq_parity.size() == 0) begin
+      while (fq_parity.size() <= f) begin
         @(posedge clk);
       end
-      parity = fq_parity[0];
-      lines  = fq_lines[0];
-      words  = fq_words[0];
-      paths  = fq_paths[0];
-      late   = fq_late[0];
+      // The marks follow the hold a few cycles late, so an eye waits for the
+      // other one's hold to have been in the frame before for that long, as
+      // csd_synth compares a mark only with a hold at least as old
+      while (eye_hold_idx_late[Other] + 1 < f) begin
+        @(posedge clk);
+      end
+      parity = fq_parity[f];
+      lines  = fq_lines[f];
+      words  = fq_words[f];
+      paths  = fq_paths[f];
+      late   = fq_late[f];
       for (int y = 0; y < late; y++) begin
-        render_line = y;
-        if (!(y == 0 && hold.valid && hold.frame != 1'(parity) && $urandom % 2 == 0)) begin
-          hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+        eye_line[e] = y;
+        if (!(y == 0 && eye_hold[e].valid && eye_hold[e].frame != 1'(parity) && $urandom % 2 == 0)) begin
+          eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+          eye_hold_idx[e] <= f;
         end
         delay = $urandom % 400;
         for (int c = 0; c < delay; c++) begin
           @(posedge clk);
           stale_checks++;
-          if (avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y) begin
-            fail($sformatf("frame %0d reported up to line %0d at line %0d, which has no path yet",
-                           frames_rendered, avail.line, y));
+          if (line_avail(parity, y)) begin
+            fail($sformatf("eye %0d frame %0d reported line %0d, which has no path yet", e, f, y));
             break;
           end
         end
-        hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y + 1)};
-        if (paths != 0) begin
+        eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y + 1)};
+        eye_hold_idx[e] <= f;
+        if (paths != 0 && e == 0) begin
           late_lines++;
         end
       end
-      if (paths == 0) begin
+      if (paths == 0 && e == 0) begin
         empty_frames_rendered++;
       end
       for (int y = late; y < lines && paths != 0; y++) begin
-        render_line = y;
+        eye_line[e] = y;
         // Now and then keep the hold past the end of the previous frame until line 0
         // is available, as the renderer does after a frame cut by missing lines
-        if (!(y == 0 && hold.valid && hold.frame != 1'(parity) && $urandom % 2 == 0)) begin
-          hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+        if (!(y == 0 && eye_hold[e].valid && eye_hold[e].frame != 1'(parity) && $urandom % 2 == 0)) begin
+          eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+          eye_hold_idx[e] <= f;
         end
-        while (!(avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)) begin
+        while (!line_avail(parity, y)) begin
           @(posedge clk);
         end
-        if (mon_lines <= frame_line_base[frames_rendered] + y) begin
-          fail($sformatf("frame %0d line %0d reported up to line %0d before it was built",
-                         frames_rendered, y, avail.line));
+        // Line 2 is read from the first-lines slot, written with interval 0
+        if (mon_lines <= frame_line_base[f] + ((y == 2) ? 1 : y)) begin
+          fail($sformatf("eye %0d frame %0d line %0d reported before it was built", e, f, y));
+        end
+        if (e == 1 && eye_frames[0] < f) begin
+          if (y < 3) begin
+            reads_ahead_first++;
+          end else begin
+            reads_ahead_later++;
+          end
+          // Line 0 read while eye 0 is still before the last interval of the
+          // frame before
+          if (y == 0 && fq_paths[f-1] != 0
+              && eye_line[0] < 4 * ((fq_lines[f-1] + 1) / 4) - 2) begin
+            reads_before_last++;
+          end
         end
         for (int i = 0; i < words; i++) begin
           int p, ly, li;
-          int unsigned c, f;
+          int unsigned c, fl;
           @(posedge clk);
-          rd_en <= '1;
-          rd_addr[0] <= '{line: LINE_W'(y), index: PWORD_W'(i)};
-          rd_addr[1] <= '{line: LINE_W'(y), index: PWORD_W'(i)};
+          rd_en[e] <= 1'b1;
+          rd_addr[e] <= '{line: LINE_W'(y), index: PWORD_W'(i)};
           @(posedge clk);
-          rd_en <= '0;
+          rd_en[e] <= 1'b0;
           @(negedge clk);
-          void'($fscanf(lines_fd, "%d %h %h %h %h\n", p, ly, li, c, f));
-          for (int e = 0; e < EYES; e++) begin
-            if (rd_data[e].cmds != c || rd_data[e].flags != f || ly != y || li != i) begin
-              fail($sformatf(
-                   "eye %0d line %0d word %0d read %08x/%08x, expected line %0d word %0d %08x/%08x (render frame %0d, build frame %0d interval %0d busy %0d)",
-                   e,
-                   y,
-                   i,
-                   rd_data[e].cmds,
-                   rd_data[e].flags,
-                   ly,
-                   li,
-                   c,
-                   f,
-                   frames_rendered,
-                   u_dut.build_frame_q,
-                   u_dut.int_id_q,
-                   u_dut.build_busy_q
-                   ));
-            end
+          void'($fscanf(lines_fd[e], "%d %h %h %h %h\n", p, ly, li, c, fl));
+          if (rd_data[e].cmds != c || rd_data[e].flags != fl || ly != y || li != i) begin
+            fail($sformatf(
+                 "eye %0d line %0d word %0d read %08x/%08x, expected line %0d word %0d %08x/%08x (frame %0d, other eye's frame %0d, build frame %0d interval %0d busy %0d)",
+                 e,
+                 y,
+                 i,
+                 rd_data[e].cmds,
+                 rd_data[e].flags,
+                 ly,
+                 li,
+                 c,
+                 fl,
+                 f,
+                 eye_frames[Other],
+                 u_dut.build_frame_q,
+                 u_dut.int_id_q,
+                 u_dut.build_busy_q
+                 ));
           end
-          words_read++;
+          if (e == 0) begin
+            words_read++;
+          end
         end
         delay = ($urandom % 4 == 0) ? $urandom % 600 : 0;
+        if (e == 0 && $urandom % 6 == 0) begin
+          delay += 200 + $urandom % 2500;
+        end
         repeat (delay) @(posedge clk);
       end
-      hold <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(lines)};
+      eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(lines)};
+      eye_hold_idx[e] <= f;
       @(posedge clk);
-      void'(fq_parity.pop_front());
-      void'(fq_lines.pop_front());
-      void'(fq_words.pop_front());
-      void'(fq_paths.pop_front());
-      void'(fq_late.pop_front());
-      render_line = 0;
-      frames_rendered++;
+      eye_line[e] = 0;
+      f++;
+      eye_frames[e] = f;
+    end
     end
   end
 
@@ -260,8 +351,10 @@ module tb_csd_path;
     end
     fd = $fopen({dir, "/path_script.txt"}, "r");
     mon_fd = $fopen({dir, "/path_mon.txt"}, "r");
-    lines_fd = $fopen({dir, "/path_lines.txt"}, "r");
-    if (fd == 0 || mon_fd == 0 || lines_fd == 0) begin
+    for (int e = 0; e < EYES; e++) begin
+      lines_fd[e] = $fopen({dir, "/path_lines.txt"}, "r");
+    end
+    if (fd == 0 || mon_fd == 0 || lines_fd[0] == 0 || lines_fd[1] == 0) begin
       $display("FAIL test-csd_path: missing input files in %s", dir);
       $finish;
     end
@@ -315,7 +408,9 @@ module tb_csd_path;
         repeat (n) @(posedge clk);
         rst_n <= 1'b0;
         fused_valid <= 1'b0;
-        hold <= '0;
+        for (int e = 0; e < EYES; e++) begin
+          eye_hold[e] <= '0;
+        end
         repeat (8) @(posedge clk);
         rst_n <= 1'b1;
         @(posedge clk);
@@ -403,9 +498,15 @@ module tb_csd_path;
         "csd_path: %0d line path words, %0d words read per eye, %0d frames, %0d without paths, %0d lines passed late, %0d resets in mid-frame, up to %0d frames in flight",
         mon_seen, words_read, frames_rendered, empty_frames_rendered, late_lines, resets,
         most_in_flight + 1);
-    // The burst of short frames must have put at least ten frames in flight
+    $display(
+        "csd_path: eye 1 read %0d lines 0 to 2 and %0d later lines of a frame while eye 0 was in the frame before, %0d line 0 before eye 0 reached the last interval",
+        reads_ahead_first, reads_ahead_later, reads_before_last);
+    // The burst of short frames must have put at least ten frames in flight, and
+    // eye 1 must have read from both kinds of slot while eye 0 was a frame behind,
+    // and line 0 while eye 0 was still in the interval before the last
     if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && late_lines > 0
-        && stale_checks > 0 && most_in_flight >= 9) begin
+        && stale_checks > 0 && most_in_flight >= 9 && reads_ahead_first > 0
+        && reads_ahead_later > 0 && reads_before_last > 0) begin
       $display("PASS test-csd_path");
     end else begin
       $display("FAIL test-csd_path");
