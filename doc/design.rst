@@ -407,7 +407,7 @@ A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by mo
 Path storage
 ------------
 
-csd_path keeps base paths in a ring of 16 slots and line paths in an interval buffer of two intervals, both in one-port RAMs through ``csd_ram_sp``, so that every array maps to the platform's macros at the full and the layout size.
+csd_path keeps base paths in a ring of 16 slots, line paths in an interval buffer of two intervals, and the path of lines 0 to 2 of the newest frame in a first-lines buffer, all in one-port RAMs through ``csd_ram_sp``. Every array maps to the platform's macros at the full size, and every array but the first-lines buffer at the layout size. A copy of that buffer has 2,560 bits there, below the 4,096 bits from which ``csd_ram_sp`` uses a macro, so it stays in flops.
 
 .. list-table::
    :header-rows: 1
@@ -428,14 +428,18 @@ csd_path keeps base paths in a ring of 16 slots and line paths in an interval bu
      - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words ``fA`` and ``fA & fB``
      - 4 RAMs of 120 words, 24 macros 256x32
      - 4 RAMs of 40 words, 4 macros 64x256
+   * - first-lines buffer
+     - per eye read port, one word of 64 bits: word *k* of base 0 as a line path and its flag word ``fA``
+     - 2 RAMs of 120 words, 4 macros 256x32
+     - 2 arrays of 40 words in flops, 5,120 bits
 
 An interval build fetches word *k* of both its bases every eighth cycle. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word and one flag word a cycle, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag words). There is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every word read from the ring with a plain model of it.
 
-The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles, and each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after the renderer has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
+The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles. Interval 0 is written from lane 0 into the first-lines buffer instead, because lines 0 to 2 all copy base 0 (see `Paths`_). Each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after every reader has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
 
 The ring's written-word bitmap, one bit per slot and command word (1,920 bits at full size, 640 at the layout size), stays in flops. It sets one bit per written word, clears a slot's row at the start of a base and is read for two slots per fetch, which needs a masked write and two read ports, and it is below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
 
-An interval is built as soon as both its bases are in and its buffer slot is free. The intervals take the two slots in turn, also from one frame to the next, so interval 0 of a frame goes into the slot after the one of the last interval of the frame before. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7, and interval 0 waits for the interval before the last of the frame before. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
+An interval is built as soon as both its bases are in and its buffer slot is free. Interval 0 goes into the first-lines buffer, which is free once every reader has passed line 2 of the frame before that had paths. That frame has at least 16 lines, so a reader still in its last intervals never delays interval 0. Intervals 1 and up take the two interval slots in turn, also from one frame to the next, so interval 1 of a frame takes the slot of the second-to-last interval of the frame before and interval 2 that of the last. Within a frame, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
 
 .. list-table::
    :header-rows: 1
@@ -455,13 +459,15 @@ An interval is built as soon as both its bases are in and its buffer slot is fre
 
 Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
 
-The read port carries only the line, so csd_path tells the buffer where the frame being read keeps its intervals. Lines 0 and 1 are read from the slot that interval 0 of the newest frame went into. Interval 0 is built only after every reader has let go of the slot, and the frame before has more than 15 lines when it has paths at all, so its own lines 0 and 1 are no longer read. Any later line *y* is read from slot ((y + 2) >> 2) mod 2, flipped when interval 0 of its frame went into slot 1. The flip is taken over for the new frame when its interval 1 is built, which happens only after every reader has let go of the last interval of the frame before. For example, after a frame of 18 lines whose last interval 4 (lines 14 to 17) is in slot 0, interval 0 of the next frame goes into slot 1 as soon as the readers have passed line 13, and the next frame's lines from 2 on are read with the flip set.
+The read port carries only the line, so the buffer finds the slot itself. Lines 0 to 2 are read from the first-lines buffer. Any later line *y* belongs to interval (y + 2) >> 2, and it is read from interval slot 1 when that is the interval number in slot 1's tag, and from slot 0 otherwise. The two readers can be in different frames, one in the last intervals of a frame and the other at the start of the next, so no single flip bit per frame could tell the slot. The numbers never clash. The last two intervals of a frame with paths are numbered 3 or more, because such a frame has 16 lines or more, and beside them only intervals 1 and 2 of the next frame can be in flight, because its interval 3 takes the slot of interval 1 only after every reader has let go of it. For example, after a frame of 19 lines whose intervals 4 (lines 14 to 17) and 5 (line 18) are in slots 0 and 1, interval 1 of the next frame goes into slot 0 once every reader has passed line 17. A reader still at line 18 then reads slot 1 while the other one reads lines 3 to 5 of the new frame from slot 0. The bound checker asserts that every read of a line from 3 on matches exactly one interval slot.
+
+After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Interval 1 is first read for line 3. In a frame of *L* lines interval -2 ends at line *L* - 2 or earlier, which enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
 We therefore number the bases in start order, over ``FROW_W`` + 2 bits, which covers the frames whose bases can be in the ring, and keep the number of each frame's first base. An interval whose bases are in and whose buffer slot is free is built only while fewer than 16 bases from its first base on have started. Otherwise the ring is full, and the next base would take the slot of the interval's first base, possibly in the middle of the build. The interval is then skipped. csd_path counts one overrun, writes the interval's tag into its buffer slot as if it had been built, and goes on to the next interval. Bases start at least W cycles apart, one fused row each, and a build takes W/2 + 3 cycles, so a base that starts during a build always lands on a slot older than both of its bases. The fill compare is registered, and the decision waits for a cycle after one in which neither the base count, the interval, the frame being built nor the frame-end queue changed.
 
-A skipped interval's lines are never reported available. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
+A skipped interval's lines are never reported available, except line 2 of a skipped interval 1, which is read from the first-lines buffer. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
 
 Eye rendering
 -------------

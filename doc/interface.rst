@@ -259,13 +259,13 @@ Output backpressure
 
 Every output stream runs under its own ``tready``. These are the two eyes of ``csd_top`` and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, and the stream catches up by sending them back to back. A line that waits for the line before it presents its first beat in the cycle after the last beat of that line is transferred, and on the command stream in that cycle or the next. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
 
-The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. Interval *i* is built into the slot of interval *i* - 2 once both streams have finished reading that one, and the build fetches the words of its two base paths in about *W*/2 cycles.
+The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals, and the path of lines 0 to 2 of the newest frame apart. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. Interval *i* is built into the slot of interval *i* - 2 once both streams have finished reading that one, and the build fetches the words of its two base paths in about *W*/2 cycles. Interval 0 is kept apart and built once both streams have passed line 2 of the frame before, so intervals 1 and 2 take the slots of intervals -2 and -1.
 
 The *deadline* of line *y* is its release time less the stream's lead, which `Video streams`_ gives for an eye and `Depth build`_ for the disparity and command streams. The window is checked once per interval, at the first line of the interval, which is line 0 or line 4i - 2. At that check the stream must have finished every line up to the end of interval *i* - 2. A line is finished once its last beat has been transferred or the line has been dropped, and a transfer in the cycle of the check itself counts. Intervals are counted across frame boundaries, so intervals -1 and -2 of a frame are the last two intervals of the frame before.
 
 The check comes *W* + 64 cycles before the deadline of the interval's first line, or later when the last line that must be finished is still due then. That line is due until its release time plus *W* - 1, with the *W* of its own frame, which is the cycle in which a ready sink takes the last beat of an eye or disparity line, and the check comes no earlier than that cycle. On the eyes a line that has to wait for the line before it, such as a line 0 that enters less than *W* cycles after a line cut by ``tuser[0]``, is due *W* cycles after that line is due, when that is later. Within a frame and after a whole frame the first rule always gives the later time. After a frame closed early the next frame can start at once, and at short line periods the last lines of the closed frame may not even be released *W* + 64 cycles before the new frame's first deadlines. For example, in the test build at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, a frame cut by a ``tuser[0]`` that follows pixel 53 of its line 18 keeps 19 lines, and the next frame's line 0 enters 55 cycles after line 18. The check of that line 0 needs line 17 finished, which is released only 58 cycles after the first rule's time (319 cycles before the release time of line 0), so the check comes 63 cycles after that release.
 
-The other stream needs interval *i* at the deadline of its first line. After a check *W* + 64 cycles before that deadline the build fits whether the stream is found within its window or not. After a later check it may not, and a stream found outside there can make the other stream send lines of interval *i* after their release times or as late lines.
+The other stream needs interval *i* at the deadline of its first line, and interval 1 at the deadline of line 3, because line 2 is read with lines 0 and 1. The build fits after every check, whether the stream is found within its window or not, so a stream whose sink is ready is never made late by the other one.
 
 The table gives the last line that must be finished at each check in frames of 64 lines.
 
