@@ -229,7 +229,7 @@ Weaknesses
    * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
      - None of them restarts at a start of frame. Rows already in work finish.
    * - storage in flops
-     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch`` and the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
+     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch``, the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle) and the first-lines buffer of ``csd_path`` (two copies of 2,560 bits at the layout size, macros at full size). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
    * - ``csd_lmatch`` window storage
      - Each lane keeps 3,840 bits of its windows in flops (two word registers per strip stream and slot, and the reference words), 7,680 bits at the layout size and 30,720 at full size. Each strip RAM uses 5,120 of the 21,504 bits of its twelve 64x28 macros, because the platform's shallowest macros have 64 words and the RAM has 16. At full size the eight lanes take 96 of these macros, which ``make synth-csd_lmatch`` has not been run with.
    * - ``make coverage``

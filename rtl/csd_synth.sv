@@ -32,6 +32,7 @@ module csd_synth
     output csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
     input  csd_path_data_t [EYES-1:0] path_synth_rd_data,
     input  csd_path_mark_t            path_synth_avail,
+    input  csd_path_mark_t            path_synth_next,
     output csd_path_mark_t            synth_path_hold,
 
     // Left eye
@@ -418,6 +419,7 @@ module csd_synth
         .eye_path_rd_addr   (synth_path_rd_addr[e]),
         .path_eye_rd_data   (path_synth_rd_data[e]),
         .path_synth_avail   (path_synth_avail),
+        .path_synth_next    (path_synth_next),
         .queue_eye_hold_init(hold_init_q),
         .queue_eye_init_need(init_need_q),
         .eye_queue_path_need(path_need[e]),

@@ -46,6 +46,7 @@ module csd_synth_eye
     output csd_path_addr_t eye_path_rd_addr,
     input  csd_path_data_t path_eye_rd_data,
     input  csd_path_mark_t path_synth_avail,
+    input  csd_path_mark_t path_synth_next,
 
     // Oldest lines still needed
     input  logic                         queue_eye_hold_init,
@@ -84,6 +85,7 @@ module csd_synth_eye
   logic                                          index_q;
   logic            [                   TS_W-1:0] now_q;
   csd_path_mark_t                                avail_in_q;
+  csd_path_mark_t                                next_in_q;
   logic                                          valid_in_q;
   csd_line_meta_t                                meta_in_q;
   logic            [                  NUM_W-1:0] num_in_q;
@@ -198,6 +200,7 @@ module csd_synth_eye
       index_q <= 1'b0;
       now_q <= '0;
       avail_in_q <= '0;
+      next_in_q <= '0;
       valid_in_q <= 1'b0;
       far_in_q <= 1'b0;
       rvalid_in_q <= '0;
@@ -205,6 +208,7 @@ module csd_synth_eye
       index_q <= synth_eye_index;
       now_q <= in_all_now;
       avail_in_q <= path_synth_avail;
+      next_in_q <= path_synth_next;
       valid_in_q <= queue_eye_valid;
       far_in_q <= queue_eye_far;
       rvalid_in_q <= lbuf_eye_rd_rvalid;
@@ -323,7 +327,9 @@ module csd_synth_eye
   // The mark names its frame by parity only, and csd_path never marks a frame
   // more than one past the frame of the hold. A line two or more frames past the
   // hold (queue_eye_far) is therefore never taken as available, since a mark of
-  // its parity belongs to an older frame.
+  // its parity belongs to an older frame. While the other eye holds a finished
+  // frame, the next frame's lines are marked beside it, and an eye that has gone
+  // on takes them from there.
   assign dead_diff = now_q - deadline_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -331,8 +337,10 @@ module csd_synth_eye
       avail_q <= 1'b0;
       dead_q  <= 1'b0;
     end else begin
-      avail_q <= avail_in_q.valid && (avail_in_q.frame == line_q.frame)
-              && (line_q.line < avail_in_q.line) && !far_in_q;
+      avail_q <= ((avail_in_q.valid && (avail_in_q.frame == line_q.frame)
+                   && (line_q.line < avail_in_q.line))
+                  || (next_in_q.valid && (next_in_q.frame == line_q.frame)
+                      && (line_q.line < next_in_q.line))) && !far_in_q;
       dead_q <= !dead_diff[TS_W-1];
     end
   end

@@ -172,10 +172,7 @@ module csd_top
   csd_path_addr_t  [  EYES-1:0]           synth_path_rd_addr;
   csd_path_data_t  [  EYES-1:0]           path_synth_rd_data;
   csd_path_mark_t                         path_synth_avail;
-  // The eyes do not read the mark of the frame after a held one
-  // verilator lint_off UNUSEDSIGNAL
   csd_path_mark_t                         path_synth_next;
-  // verilator lint_on UNUSEDSIGNAL
   csd_path_mark_t                         synth_path_hold;
 
   // Counter events
@@ -398,6 +395,7 @@ module csd_top
       .synth_path_rd_addr   (synth_path_rd_addr),
       .path_synth_rd_data   (path_synth_rd_data),
       .path_synth_avail     (path_synth_avail),
+      .path_synth_next      (path_synth_next),
       .synth_path_hold      (synth_path_hold),
       .eye0_tvalid          (eye0_tvalid),
       .eye0_tready          (eye0_tready),
