@@ -143,7 +143,7 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
    * - path margin after long runs of cut lines
-     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a run of about 14 or more one-line frames cut by ``tuser[0]`` in quick succession at *W* = 64, and fewer at larger *W*, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
+     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
    * - ``csd_depth_out`` line hand-over after a late check
      - While a dropped stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles. After a check later than *W* + 64 cycles before its line's deadline, which only comes after a frame closed early, this wait could hand the checked line to the ready stream after its deadline (found by reading the RTL). No top-level test in this tree holds one depth sink across such a check.
    * - ``csd_synth`` drop case
