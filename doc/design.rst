@@ -407,7 +407,7 @@ A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by mo
 Path storage
 ------------
 
-csd_path keeps base paths in a ring of 16 slots and line paths in an interval buffer of two intervals, both in one-port RAMs through ``csd_ram_sp``, so that every array maps to the platform's macros at the full and the layout size.
+csd_path keeps base paths in a ring of 16 slots, line paths in an interval buffer of two intervals, and the path of lines 0 to 2 of the newest frame in a first-lines buffer, all in one-port RAMs through ``csd_ram_sp``. Every array maps to the platform's macros at the full size, and every array but the first-lines buffer at the layout size. A copy of that buffer has 2,560 bits there, below the 4,096 bits from which ``csd_ram_sp`` uses a macro, so it stays in flops.
 
 .. list-table::
    :header-rows: 1
@@ -428,14 +428,18 @@ csd_path keeps base paths in a ring of 16 slots and line paths in an interval bu
      - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words ``fA`` and ``fA & fB``
      - 4 RAMs of 120 words, 24 macros 256x32
      - 4 RAMs of 40 words, 4 macros 64x256
+   * - first-lines buffer
+     - per eye read port, one word of 64 bits: word *k* of base 0 as a line path and its flag word ``fA``
+     - 2 RAMs of 120 words, 4 macros 256x32
+     - 2 arrays of 40 words in flops, 5,120 bits
 
 An interval build fetches word *k* of both its bases every eighth cycle. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word and one flag word a cycle, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag words). There is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every word read from the ring with a plain model of it.
 
-The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles, and each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after the renderer has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
+The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles. Interval 0 is written from lane 0 into the first-lines buffer instead, because lines 0 to 2 all copy base 0 (see `Paths`_). Each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after every reader has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
 
 The ring's written-word bitmap, one bit per slot and command word (1,920 bits at full size, 640 at the layout size), stays in flops. It sets one bit per written word, clears a slot's row at the start of a base and is read for two slots per fetch, which needs a masked write and two read ports, and it is below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
 
-An interval is built as soon as both its bases are in and its buffer slot is free. The intervals take the two slots in turn, also from one frame to the next, so interval 0 of a frame goes into the slot after the one of the last interval of the frame before. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7, and interval 0 waits for the interval before the last of the frame before. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
+An interval is built as soon as both its bases are in and its buffer slot is free. Interval 0 goes into the first-lines buffer, which is free once every reader has passed line 2 of the frame before that had paths. That frame has at least 16 lines, so a reader still in its last intervals never delays interval 0. Intervals 1 and up take the two interval slots in turn, also from one frame to the next, so interval 1 of a frame takes the slot of the second-to-last interval of the frame before and interval 2 that of the last. Within a frame, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
 
 .. list-table::
    :header-rows: 1
@@ -453,15 +457,17 @@ An interval is built as soon as both its bases are in and its buffer slot is fre
    * - ``path_synth_avail`` names line 4i + 2
      - 75
 
-Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
+Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 10, the first line of interval 3, which is the first interval to wait for a slot of its own frame. The chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
 
-The read port carries only the line, so csd_path tells the buffer where the frame being read keeps its intervals. Lines 0 and 1 are read from the slot that interval 0 of the newest frame went into. Interval 0 is built only after every reader has let go of the slot, and the frame before has more than 15 lines when it has paths at all, so its own lines 0 and 1 are no longer read. Any later line *y* is read from slot ((y + 2) >> 2) mod 2, flipped when interval 0 of its frame went into slot 1. The flip is taken over for the new frame when its interval 1 is built, which happens only after every reader has let go of the last interval of the frame before. For example, after a frame of 18 lines whose last interval 4 (lines 14 to 17) is in slot 0, interval 0 of the next frame goes into slot 1 as soon as the readers have passed line 13, and the next frame's lines from 2 on are read with the flip set.
+The read port carries only the line, so the buffer finds the slot itself. Lines 0 to 2 are read from the first-lines buffer. Any later line *y* belongs to interval (y + 2) >> 2, and it is read from interval slot 1 when that is the interval number in slot 1's tag, and from slot 0 otherwise. The two readers can be in different frames, one in the last intervals of a frame and the other at the start of the next, so no single flip bit per frame could tell the slot. The numbers never clash. The last two intervals of a frame with paths are numbered 3 or more, because such a frame has 16 lines or more, and beside them only intervals 1 and 2 of the next frame can be in flight, because its interval 3 takes the slot of interval 1 only after every reader has let go of it. For example, after a frame of 19 lines whose intervals 4 (lines 14 to 17) and 5 (line 18) are in slots 0 and 1, interval 1 of the next frame goes into slot 0 once every reader has passed line 17. A reader still at line 18 then reads slot 1 while the other one reads lines 3 to 5 of the new frame from slot 0. The bound checker asserts that every read of a line from 3 on matches exactly one interval slot.
+
+After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Until then the other stream takes lines 0 to 2 of the new frame from ``path_synth_next``, and interval 0 is built long before, because it waits only for line 2 of the closed frame. Interval 1 is first read for line 3. In a frame of *L* lines interval -2 ends at line *L* - 2 or earlier, which enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
 We therefore number the bases in start order, over ``FROW_W`` + 2 bits, which covers the frames whose bases can be in the ring, and keep the number of each frame's first base. An interval whose bases are in and whose buffer slot is free is built only while fewer than 16 bases from its first base on have started. Otherwise the ring is full, and the next base would take the slot of the interval's first base, possibly in the middle of the build. The interval is then skipped. csd_path counts one overrun, writes the interval's tag into its buffer slot as if it had been built, and goes on to the next interval. Bases start at least W cycles apart, one fused row each, and a build takes W/2 + 3 cycles, so a base that starts during a build always lands on a slot older than both of its bases. The fill compare is registered, and the decision waits for a cycle after one in which neither the base count, the interval, the frame being built nor the frame-end queue changed.
 
-A skipped interval's lines are never reported available. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
+A skipped interval's lines are never reported available, except line 2 of a skipped interval 1, which is read from the first-lines buffer. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
 
 Eye rendering
 -------------
@@ -775,9 +781,9 @@ The queue has eight entries. A frame with a complete block-row is finished once 
 
 The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity and slot, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity and the frame is not a run, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Matching by parity is enough, because frames without a complete block-row never take the oldest entry, and the bases of a frame with one come before those of every later frame. A frame's row 0 starts at least 16 line periods after its line 0, and the frame is finished by the release of its last lines, so with ``OUT_DELAY`` within its limit at most three frames keep their bases at once, whatever the short frames between them. The bound checker asserts that no row 0 starts while four entries are kept.
 
-While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
+While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. Each eye of csd_synth and each port of csd_depth_out takes a line as available when either mark covers it, so a stream can go on into the next frame while the other one still holds the finished frame. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17.
 
-Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
+Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 3) once the first interval of the next frame is built.
 
 Since the marks carry only the parity, csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0, because the build's mark could have the parity of the hold's frame. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
 
@@ -912,7 +918,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``dense_lmatch_free``
      - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which *j* is below ``row`` and either ``valid`` is clear and no beat of *f* has left yet, or ``valid`` is set, ``frame`` is *f* and a beat of *f* has left. The beat reaches csd_dense from a register in the next cycle. ``valid`` is clear, with ``row`` 2, only between frames, and the first beat of row 0 starts the next frame in csd_dense. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
-     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds, and only csd_depth_out reads it. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
+     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
    * - ``csr_all_params[p]``
      - the parameter set of the latest frame of parity *p*.
 
@@ -1003,7 +1009,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
    * - ``path_synth_avail``, ``path_synth_next``, ``synth_path_hold``
      - csd_path and the renderer, both ways
      - flops
-     - flops in csd_synth for ``path_synth_avail``, logic otherwise
+     - flops in csd_synth for both marks, logic otherwise
    * - DRAM map words (``depth_tstore_map*``)
      - csd_depth_out, csd_tstore
      - flops
