@@ -290,10 +290,16 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
 
   // Line flags as csd_path forms them from the fused rows
   std::map<int, std::vector<uint8_t>> row_flags;
+  std::map<int, std::vector<int>> row_r;
   for (const FusedTx& f : res.fused) {
     std::vector<uint8_t>& flags = row_flags[f.row];
+    std::vector<int>& r = row_r[f.row];
     flags.resize(width, 0);
-    if (f.x >= 0 && f.x < width) flags[f.x] = f.flag ? 1 : 0;
+    r.resize(width, 0);
+    if (f.x >= 0 && f.x < width) {
+      flags[f.x] = f.flag ? 1 : 0;
+      r[f.x] = f.r;
+    }
   }
   std::map<int, std::map<int, uint32_t>> line_words;
   for (const PathWordTx& p : res.paths) line_words[p.line][p.index] = p.cmds;
@@ -311,10 +317,8 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
       ja = fine_rows - 1;
       a = 0;
     }
-    std::vector<uint8_t> flags = row_flags[ja];
-    if (a != 0) {
-      for (int x = 0; x < width; ++x) flags[x] &= row_flags[ja + 1][x];
-    }
+    const int jb = a == 0 ? ja : ja + 1;
+    const std::vector<uint8_t> flags = stage::line_flags(row_r[ja], row_flags[ja], row_r[jb], row_flags[jb], a);
     std::vector<uint32_t> flag_words((width + 31) / 32, 0);
     for (int x = 0; x < width; ++x) flag_words[x / 32] |= uint32_t{flags[x]} << (x % 32);
     std::vector<uint8_t> cmds(2 * width - 2);

@@ -321,14 +321,11 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
       ja = fine_rows - 1;
       a = 0;
     }
-    std::vector<uint8_t> flags(det.fused[ja].flag);
-    if (a == 0) {
-      det.line_cmds[y] = det.base[ja];
-    } else {
-      det.line_cmds[y] = stage::interp_path(det.base[ja], det.base[ja + 1], a);
-      for (int x = 0; x < width; ++x) flags[x] &= det.fused[ja + 1].flag[x];
-    }
-    det.line_flags[y] = stage::pack_bits(flags, flag_words);
+    const stage::Fused& row_a = det.fused[ja];
+    const stage::Fused& row_b = det.fused[a == 0 ? ja : ja + 1];
+    det.line_cmds[y] = a == 0 ? det.base[ja] : stage::interp_path(det.base[ja], det.base[ja + 1], a);
+    det.line_flags[y] =
+        stage::pack_bits(stage::line_flags(row_a.r, row_a.flag, row_b.r, row_b.flag, a), flag_words);
     const std::vector<uint32_t> packed = stage::pack_bits(det.line_cmds[y], words);
     for (int w = 0; w < words; ++w) {
       PathWordTx t{};

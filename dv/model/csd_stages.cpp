@@ -420,6 +420,20 @@ std::vector<uint8_t> interp_path(const std::vector<uint8_t>& base_a,
   return out;
 }
 
+std::vector<uint8_t> line_flags(const std::vector<int>& r_a, const std::vector<uint8_t>& f_a,
+                                const std::vector<int>& r_b, const std::vector<uint8_t>& f_b,
+                                int a) {
+  const int width = static_cast<int>(f_a.size());
+  std::vector<uint8_t> out(f_a);
+  if (a == 0) return out;
+  for (int x = 0; x < width; ++x) {
+    const int s = std::min(4 * (x >> 2) + 2, width - 1);
+    const bool near = std::abs(r_a[s] - r_b[s]) <= kPathNear;
+    out[x] = f_a[x] && f_b[x] && near ? 1 : 0;
+  }
+  return out;
+}
+
 std::vector<uint32_t> pack_bits(const std::vector<uint8_t>& bits, int words) {
   std::vector<uint32_t> out(words, 0);
   for (size_t t = 0; t < bits.size(); ++t) {

@@ -151,6 +151,17 @@ std::vector<uint8_t> base_path(const std::vector<int>& r);
 std::vector<uint8_t> interp_path(const std::vector<uint8_t>& base_a,
                                  const std::vector<uint8_t>& base_b, int a);
 
+// Largest difference of the fused right pixel between two fine rows, taken at
+// the block sample 4b + 2 of each pixel's block, for which the lines between
+// them keep their flags
+constexpr int kPathNear = 2;
+
+// Flags of a line a quarters (0 to 3) from fine row A towards fine row B: fA
+// for a = 0, else fA & fB where the rows are near at the pixel's block sample
+std::vector<uint8_t> line_flags(const std::vector<int>& r_a, const std::vector<uint8_t>& f_a,
+                                const std::vector<int>& r_b, const std::vector<uint8_t>& f_b,
+                                int a);
+
 // Pack commands 32 to a word, command t at bit t % 32 of word t / 32
 std::vector<uint32_t> pack_bits(const std::vector<uint8_t>& bits, int words);
 
