@@ -172,6 +172,7 @@ module csd_path
   logic [CMD_WORD-1:0] ring_cmds_b;
   logic [CMD_WORD-1:0] ring_flags_a;
   logic [CMD_WORD-1:0] ring_flags_b;
+  logic [CMD_WORD-1:0] ring_near_b;
   // Read by the bound checker only
   // verilator lint_off UNUSEDSIGNAL
   logic                base_word_valid;
@@ -202,6 +203,7 @@ module csd_path
       .base_ctrl_cmds_b      (ring_cmds_b),
       .base_ctrl_flags_a     (ring_flags_a),
       .base_ctrl_flags_b     (ring_flags_b),
+      .base_ctrl_near_b      (ring_near_b),
       .base_chk_word_valid   (base_word_valid),
       .base_chk_word_index   (base_word_index),
       .base_chk_word         (base_word)
@@ -612,6 +614,7 @@ module csd_path
   logic [CMD_WORD-1:0] cmds_b_q;
   logic [CMD_WORD-1:0] flags_a_q;
   logic [CMD_WORD-1:0] flags_b_q;
+  logic [CMD_WORD-1:0] near_b_q;
   logic                flags_live_q;
 
   always_ff @(posedge clk) begin
@@ -620,6 +623,7 @@ module csd_path
       cmds_b_q <= ring_cmds_b;
       flags_a_q <= ring_flags_a;
       flags_b_q <= ring_flags_b;
+      near_b_q <= ring_near_b;
       flags_live_q <= fetch_word < PWORD_W'(words_q >> 1);
     end
   end
@@ -673,7 +677,8 @@ module csd_path
     if (step_d && step_phase == '1) begin
       out_word_q <= step_word;
       flags_a_out_q <= flags_live_q ? flags_a_q : '0;
-      flags_ab_out_q <= flags_live_q ? (interp_q ? flags_a_q & flags_b_q : flags_a_q) : '0;
+      flags_ab_out_q <= !flags_live_q ? '0 : interp_q ? flags_a_q & flags_b_q & near_b_q
+                                                     : flags_a_q;
     end
   end
 

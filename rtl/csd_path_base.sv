@@ -4,8 +4,11 @@
 // is MR except the ML of pixel x + 1, which sits at position x + r(x), so the
 // builder only clears bits and writes a word when the next ML leaves it.
 // Words that no ML touches are never written, and a per-slot bitmap of
-// written words makes them read as all MR. The ring itself is a few banked
-// one-port RAMs per array, commands and flags, with a short write queue each.
+// written words makes them read as all MR. Beside each base's own flags we
+// keep a near plane, set where the fused row and the row before it differ by
+// at most PATH_NEAR at the block sample, which the lines between the two rows
+// need for their flags. The ring itself is a few banked one-port RAMs per
+// array, commands, flags and near bits, with a short write queue each.
 
 module csd_path_base
   import csd_pkg::*;
@@ -38,6 +41,7 @@ module csd_path_base
     output logic [     CMD_WORD-1:0] base_ctrl_cmds_b,
     output logic [     CMD_WORD-1:0] base_ctrl_flags_a,
     output logic [     CMD_WORD-1:0] base_ctrl_flags_b,
+    output logic [     CMD_WORD-1:0] base_ctrl_near_b,
 
     // Built base commands, for the checker
     output logic                base_chk_word_valid,
@@ -51,6 +55,11 @@ module csd_path_base
   localparam int unsigned FLAG_AW = $clog2(FLAG_WORDS);
   localparam int unsigned POS_W = XW + 1;
   localparam int unsigned BIT_W = $clog2(CMD_WORD);
+  localparam int unsigned PAIR_WORDS = W_MAX / 8;
+  localparam int unsigned PAIR_AW = $clog2(PAIR_WORDS);
+  // Largest step of r between two fine rows at a block sample that keeps the
+  // lines between them flagged
+  localparam int unsigned PATH_NEAR = 2;
 
   // Stage 1, ML position
   logic              valid_s1;
@@ -61,6 +70,7 @@ module csd_path_base
   logic [FROW_W-1:0] row_s1;
   logic [    XW-1:0] x_s1;
   logic              flag_s1;
+  logic [    XW-1:0] r_s1;
   logic [ POS_W-1:0] pos_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,7 +90,62 @@ module csd_path_base
       row_s1 <= dense_path_fused.row;
       x_s1 <= dense_path_fused.x;
       flag_s1 <= dense_path_fused.flag;
+      r_s1 <= dense_path_fused.r;
       pos_s1 <= POS_W'(dense_path_fused.x) + POS_W'(dense_path_fused.r);
+    end
+  end
+
+  // Block samples of the row before
+  // The samples of blocks 2p and 2p + 1 (x = 8p + 2 and 8p + 6) share one word,
+  // read at x = 8p and rewritten with the new row's samples at x = 8p + 6, so
+  // the one-port RAM never sees a read and a write in the same cycle.
+  logic            pair_rd;
+  logic            pair_wr;
+  logic            pair_rd_q;
+  logic [2*XW-1:0] pair_rdata;
+  logic [2*XW-1:0] pair_prev_q;
+  logic [  XW-1:0] sample_lo_q;
+  logic [  XW-1:0] sample_prev;
+  logic [    XW:0] sample_step;
+  logic            sample_near;
+  logic            block_near_q;
+
+  assign pair_rd = valid_s1 && x_s1[2:0] == 3'd0;
+  assign pair_wr = valid_s1 && x_s1[2:0] == 3'd6;
+  assign sample_prev = x_s1[2] ? pair_prev_q[2*XW-1:XW] : pair_prev_q[XW-1:0];
+  assign sample_step = (r_s1 >= sample_prev) ? {1'b0, r_s1} - {1'b0, sample_prev}
+                                             : {1'b0, sample_prev} - {1'b0, r_s1};
+  assign sample_near = row_s1 != '0 && sample_step <= (XW + 1)'(PATH_NEAR);
+
+  csd_ram_sp #(
+      .WIDTH(2 * XW),
+      .DEPTH(PAIR_WORDS)
+  ) u_samples (
+      .clk      (clk),
+      .ram_en   (pair_rd || pair_wr),
+      .ram_we   (pair_wr),
+      .ram_addr (PAIR_AW'(x_s1 >> 3)),
+      .ram_wdata({r_s1, sample_lo_q}),
+      .ram_rdata(pair_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_rd_q <= 1'b0;
+    end else begin
+      pair_rd_q <= pair_rd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pair_rd_q) begin
+      pair_prev_q <= pair_rdata;
+    end
+    if (valid_s1 && x_s1[1:0] == 2'd2) begin
+      block_near_q <= sample_near;
+      if (!x_s1[2]) begin
+        sample_lo_q <= r_s1;
+      end
     end
   end
 
@@ -90,6 +155,7 @@ module csd_path_base
   logic [ PWORD_W-1:0] word_index_q;
   logic [CMD_WORD-1:0] word_q;
   logic [CMD_WORD-1:0] flags_q;
+  logic [CMD_WORD-1:0] near_q;
   logic [  SLOT_W-1:0] row_slot_d;
   logic [ PWORD_W-1:0] cur_index_d;
   logic [CMD_WORD-1:0] cur_word_d;
@@ -101,11 +167,12 @@ module csd_path_base
   logic [ PWORD_W-1:0] next_index_d;
   logic [CMD_WORD-1:0] next_word_d;
   logic [CMD_WORD-1:0] flags_d;
+  logic [CMD_WORD-1:0] near_d;
   logic                flag_flush_d;
 
   logic                unused_bits;
 
-  assign unused_bits = ^{flags_q[0], ctrl_base_rd_index};
+  assign unused_bits = ^{flags_q[0], near_q[3:0], ctrl_base_rd_index};
   assign pos_index   = PWORD_W'(pos_s1 >> BIT_W);
   assign pos_clear   = ~(CMD_WORD'(1) << pos_s1[BIT_W-1:0]);
   assign row_slot_d  = first_s1 ? wr_slot_q : row_slot_q;
@@ -128,6 +195,7 @@ module csd_path_base
       next_word_d  = pos_clear;
     end
     flags_d = {flag_s1, flags_q[CMD_WORD-1:1]};
+    near_d = (x_s1[1:0] == 2'd3) ? {{4{block_near_q}}, near_q[CMD_WORD-1:4]} : near_q;
     flag_flush_d = x_s1[BIT_W-1:0] == '1;
   end
 
@@ -138,11 +206,13 @@ module csd_path_base
       word_index_q <= '0;
       word_q <= '1;
       flags_q <= '0;
+      near_q <= '0;
     end else if (valid_s1) begin
       row_slot_q <= row_slot_d;
       word_index_q <= next_index_d;
       word_q <= next_word_d;
       flags_q <= flags_d;
+      near_q <= near_d;
       if (last_s1) begin
         wr_slot_q <= row_slot_d + 1'b1;
       end
@@ -162,6 +232,7 @@ module csd_path_base
   logic [CMD_WORD-1:0] cmd_word_s3;
   logic [ FLAG_AW-1:0] flag_index_s3;
   logic [CMD_WORD-1:0] flag_word_s3;
+  logic [CMD_WORD-1:0] near_word_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -187,6 +258,7 @@ module csd_path_base
       cmd_word_s3 <= flush_word_d;
       flag_index_s3 <= FLAG_AW'(x_s1 >> BIT_W);
       flag_word_s3 <= flags_d;
+      near_word_s3 <= near_d;
     end
   end
 
@@ -216,7 +288,7 @@ module csd_path_base
   end
 
   // Ring RAMs
-  // Commands (k = 0) and flags (k = 1) each sit in BANKS RAMs. Slot s is held by
+  // Commands (k = 0), flags (k = 1) and near bits (k = 2) each sit in BANKS RAMs. Slot s is held by
   // bank s mod BANKS at rows s / BANKS, a power of two words per slot and 256
   // words per bank, so every bank maps to one 256x32 macro. The two bases of an
   // interval are consecutive slots, so they sit in two banks and are read in the
@@ -236,19 +308,20 @@ module csd_path_base
   // One flag word per 32 pixels waits for one read at most
   localparam int unsigned FLAG_QUEUE = 2;
 
-  logic [1:0]               wr_req;
-  logic [1:0][  SLOT_W-1:0] wr_slot;
-  logic [1:0][  CMD_AW-1:0] wr_index;
-  logic [1:0][CMD_WORD-1:0] wr_word;
-  logic [1:0][CMD_WORD-1:0] rd_data_a;
-  logic [1:0][CMD_WORD-1:0] rd_data_b;
+  logic [2:0]               wr_req;
+  logic [2:0][  SLOT_W-1:0] wr_slot;
+  logic [2:0][  CMD_AW-1:0] wr_index;
+  logic [2:0][CMD_WORD-1:0] wr_word;
+  logic [2:0][CMD_WORD-1:0] rd_data_a;
+  logic [2:0][CMD_WORD-1:0] rd_data_b;
+  logic                     unused_near_a;
 
-  assign wr_req   = {flag_we_s3, cmd_we_s3};
-  assign wr_slot  = {slot_s3, slot_s3};
-  assign wr_index = {CMD_AW'(flag_index_s3), cmd_index_s3[CMD_AW-1:0]};
-  assign wr_word  = {flag_word_s3, cmd_word_s3};
+  assign wr_req   = {flag_we_s3, flag_we_s3, cmd_we_s3};
+  assign wr_slot  = {slot_s3, slot_s3, slot_s3};
+  assign wr_index = {CMD_AW'(flag_index_s3), CMD_AW'(flag_index_s3), cmd_index_s3[CMD_AW-1:0]};
+  assign wr_word  = {near_word_s3, flag_word_s3, cmd_word_s3};
 
-  for (genvar k = 0; k < 2; k++) begin : g_ring
+  for (genvar k = 0; k < 3; k++) begin : g_ring
     localparam int unsigned AW = (k == 0) ? CMD_AW : FLAG_AW;
     localparam int unsigned PER_BANK = (k == 0) ? CMD_SLOTS_PER_BANK : FLAG_SLOTS_PER_BANK;
     localparam int unsigned BANKS = SLOTS / PER_BANK;
@@ -359,6 +432,8 @@ module csd_path_base
   assign base_ctrl_cmds_b = rd_written_b_q ? rd_data_b[0] : '1;
   assign base_ctrl_flags_a = rd_data_a[1];
   assign base_ctrl_flags_b = rd_data_b[1];
+  assign base_ctrl_near_b = rd_data_b[2];
+  assign unused_near_a = ^rd_data_a[2];
 
   assign base_chk_word_valid = cmd_we_s3;
   assign base_chk_word_index = cmd_index_s3;

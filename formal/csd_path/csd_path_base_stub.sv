@@ -28,6 +28,7 @@ module csd_path_base
     output logic [     CMD_WORD-1:0] base_ctrl_cmds_b,
     output logic [     CMD_WORD-1:0] base_ctrl_flags_a,
     output logic [     CMD_WORD-1:0] base_ctrl_flags_b,
+    output logic [     CMD_WORD-1:0] base_ctrl_near_b,
 
     output logic                base_chk_word_valid,
     output logic [ PWORD_W-1:0] base_chk_word_index,
@@ -81,6 +82,7 @@ module csd_path_base
   assign base_ctrl_cmds_b      = '0;
   assign base_ctrl_flags_a     = '0;
   assign base_ctrl_flags_b     = '0;
+  assign base_ctrl_near_b      = '0;
   assign base_chk_word_valid   = 1'b0;
   assign base_chk_word_index   = '0;
   assign base_chk_word         = '0;

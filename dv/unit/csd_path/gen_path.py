@@ -6,6 +6,9 @@ import random
 
 D_MAX = 63
 W_MAX = 256
+# Largest step of r between two fine rows at a block sample that keeps the
+# lines between them flagged
+PATH_NEAR = 2
 
 
 def base_path(r, width):
@@ -37,7 +40,16 @@ def interpolate(cmds_a, cmds_b, a):
     return out
 
 
-def line_path(y, bases, flags, rows):
+def near_flags(r_a, r_b, f_a, f_b):
+    """Flags of an interpolated line: both rows flagged and near at the block sample."""
+    out = []
+    for x in range(len(r_a)):
+        s = min(4 * (x >> 2) + 2, len(r_a) - 1)
+        out.append(f_a[x] & f_b[x] & int(abs(r_a[s] - r_b[s]) <= PATH_NEAR))
+    return out
+
+
+def line_path(y, bases, flags, fused, rows):
     """Commands and flags of line y."""
     if y < 2:
         return bases[0], flags[0]
@@ -48,7 +60,7 @@ def line_path(y, bases, flags, rows):
     if a == 0:
         return bases[j], flags[j]
     cmds = interpolate(bases[j], bases[j + 1], a)
-    return cmds, [fa & fb for fa, fb in zip(flags[j], flags[j + 1])]
+    return cmds, near_flags(fused[j], fused[j + 1], flags[j], flags[j + 1])
 
 
 def pack(bits, words):
@@ -63,7 +75,19 @@ def pack(bits, words):
     return out
 
 
-def random_row(rng, width, style):
+def random_row(rng, width, style, prev=None):
+    if style == "follow":
+        # The row before moved by a few pixels in stretches, some within the
+        # near limit and some past it
+        if prev is None:
+            return random_row(rng, width, "walk")
+        r = []
+        step = 0
+        for x in range(width):
+            if x % 8 == 0 and rng.random() < 0.3:
+                step = rng.choice([-4, -3, -2, -1, 0, 0, 1, 2, 3, 4, 12])
+            r.append(max(r[-1] if r else 0, min(width - 1, max(0, prev[x] + step))))
+        return r
     if style == "zero":
         return [0] * width
     if style == "full":
@@ -247,12 +271,14 @@ def main():
             body.append(f"E {parity} {pset} {lines}")
         bases = []
         flags = []
-        styles = ["walk"] * 6 + ["zero", "full", "ident", "jump", "stairs_head", "stairs_tail"]
+        fused = []
+        styles = ["walk"] * 6 + ["follow"] * 6 + ["zero", "full", "ident", "jump", "stairs_head", "stairs_tail"]
         for j in range(rows):
-            r = random_row(rng, width, rng.choice(styles))
+            r = random_row(rng, width, rng.choice(styles), fused[-1] if fused else None)
             f = [rng.randrange(2) if rng.random() < 0.5 else 1 for _ in range(width)]
             bases.append(base_path(r, width))
             flags.append(f)
+            fused.append(r)
             if j == eof_before and j > 0:
                 body.append(f"E {parity} {pset} {lines}")
             body.append(f"R {parity} {pset} {j} {width} {rng.randrange(80)} {int(j == rows - 1)}")
@@ -261,7 +287,7 @@ def main():
         # A frame without a complete block-row has no line path. Lines passed by
         # the renderer are built all the same but never read.
         for y in range(lines if rows > 0 else 0):
-            cmds, fl = line_path(y, bases, flags, rows)
+            cmds, fl = line_path(y, bases, flags, fused, rows)
             cw = pack(cmds, words)
             fw = pack(fl, words)
             for i in range(words):
