@@ -402,7 +402,16 @@ The path of line *y* is interpolated (section V.1) between the base paths of fin
     lR(0)  = 0
     step t : e = E(t+1) - 4 * lR(t);  ML when e >= 2, else MR
 
-A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by more than half a pixel, has exactly W - 1 ML and W - 1 MR, and ends at (W - 1, W - 1). For a = 0 it equals base *j*. The flags of line *y* are ``fA(x)`` for a = 0 and ``fA(x) & fB(x)`` otherwise, packed 32 to a word for words 0 to W/32 - 1.
+A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by more than half a pixel, has exactly W - 1 ML and W - 1 MR, and ends at (W - 1, W - 1). For a = 0 it equals base *j*.
+
+The flags of line *y* are ``fA(x)`` for a = 0. For a = 1 to 3 a pixel is flagged only when both rows flag it and the two fused rows are near at the block sample of the pixel's block:
+
+.. code-block:: text
+
+    s       = 4 * (x >> 2) + 2
+    flag(x) = fA(x) & fB(x) & (|rA(s) - rB(s)| <= 2)
+
+The flags are packed 32 to a word for words 0 to W/32 - 1. When rows *j* and *j* + 1 lie on two surfaces, as across the top or bottom of an object, the interpolated path ramps from one disparity to the other over the three lines between them, and wherever the edge lies, most of those pixels belong to neither surface. For example, a row at d = 6 above a row at d = 28 gives the three lines 11.5, 17 and 22.5 before rounding. The limit of 2 keeps the lines on a slanted plane flagged, because in the generated scenes its flagged rows differ there by 0 or 1 at a block sample and rarely by 2. In ``make accuracy`` the block sample gave the same figures as the test on every pixel, and it needs a quarter of the store. The eyes do not read the flags, so only the depth build's valid bits depend on this rule.
 
 Path storage
 ------------
@@ -424,12 +433,22 @@ csd_path keeps base paths in a ring of 16 slots and line paths in an interval bu
      - the same with *W*/32 words a slot
      - 4 banks of 4 slots, 4 macros 256x32
      - 2 banks of 8 slots, 2 macros 256x32
+   * - ring, near bits
+     - the same as the flags
+     - 4 banks of 4 slots, 4 macros 256x32
+     - 2 banks of 8 slots, 2 macros 256x32
+   * - row samples
+     - ``r(4b + 2)`` of the last fused row, blocks 2p and 2p + 1 in word *p*
+     - 240 words of 22 bits, 1 macro 256x32
+     - 80 words of 20 bits (1,600 bits) in flops
    * - interval buffer
-     - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words ``fA`` and ``fA & fB``
+     - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words, ``fA`` for the first line and one word for the other three
      - 4 RAMs of 120 words, 24 macros 256x32
      - 4 RAMs of 40 words, 4 macros 64x256
 
-An interval build fetches word *k* of both its bases every eighth cycle. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word and one flag word a cycle, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag words). There is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every word read from the ring with a plain model of it.
+An interval build fetches word *k* of both its bases every eighth cycle, and the near word of base B. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word a cycle and a flag word with its near word, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag or near words). There is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every command and flag word read from the ring with a plain model of it. It has no model of the near plane, which the unit test checks through the line flags.
+
+The near bits of a base compare its fused row with the fused row before it, which is row *j* - 1 of the same frame for every row that an interval reads as base B. The builder keeps that row's block samples in the row sample RAM. It reads the word of blocks 2p and 2p + 1 at x = 8p and writes it back with the new row's samples at x = 8p + 6, so the one-port RAM never sees a read and a write in one cycle. At x = 4b + 2 it compares the new sample with the old one and sets the four near bits of block *b*. Row 0 of a frame gets near bits of 0, which no line reads. At the layout size the row samples hold 1,600 bits and stay in flops, below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
 
 The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles, and each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after the renderer has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
 

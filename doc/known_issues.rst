@@ -17,9 +17,11 @@ Failing tests
    * - ``top-scene_repeated_texture``
      - The test fails on the valid target alone, with 98.5% of valid disparities within one pixel and 11.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
-     - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+     - The test fails on the valid target alone, with 96.5% of valid disparities within one pixel and 67.5% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-scene_tiles``
+     - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 77.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage. The lines between fine rows on the wall and on the background are invalid (see the accuracy entries below).
 
 Targets
 -------
@@ -31,17 +33,17 @@ Targets
    * - target
      - state
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 10.0% to 11.6% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. ``tiled_wall`` misses both targets at 128x64 (92.8% within one pixel, 70.2% valid) and 256x64 (94.5%, 66.2%) and the valid target at 256x128 (78.7%). Much of the wall keeps no sample, and the last fine row of the wall, whose window holds background rows, is matched at the background. ``slanted_planes`` misses both at 128x64 (92.5%, 75.9%) and the first at 256x64 (94.3%). ``box_aligned`` misses the valid target at 128x64 (70.7%) and 256x64 (79.2%).
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 10.0% to 11.6% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. ``tiled_wall`` misses the valid target at 128x64 (67.5% valid), 256x64 (65.3%) and 256x128 (78.1%), with 95.6% or more within one pixel. Much of the wall keeps no sample, and the last fine row of the wall, whose window holds background rows, is matched at the background. ``slanted_planes`` misses both at 128x64 (92.6%, 75.9%) and the first at 256x64 (94.8%). ``box_aligned`` misses the valid target at 128x64 (70.7%) and 256x64 (79.2%), and ``tiles`` at 128x64 (77.0%) and 256x64 (77.9%).
    * - accuracy across horizontal depth edges
-     - A line between fine rows *j* and *j* + 1 takes a path interpolated between their base paths and the flags of both rows (``design.rst``, paths). Where row *j* lies on one surface and row *j* + 1 on the other, the three lines between them are valid and ramp from one disparity to the other, so most of their pixels are wrong. The dense fields see one fine row at a time and cannot clear these lines without clearing rows *j* or *j* + 1 as well, which costs more valid pixels than the wrong ones it removes. On the frames of ``make accuracy`` these lines hold 738 of the 978 wrong disparities of ``box`` at 256x64, 1,026 of 1,526 of ``slanted_planes`` at 256x64 and 385 of 709 of ``tiled_wall`` at 128x64, counted on the model's disparity beats with a local program. A rule in the path interpolator that clears the flag where the two bases differ by more than a few pixels would remove them, and has not been built.
+     - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. These pixels used to be valid and mostly wrong, so the rule raises the share within one pixel and lowers the valid share. ``tiles`` at 128x64 goes from 95.5% within one pixel and 80.6% valid to 100.0% and 77.0%, and at 256x64 from 95.6% and 81.4% to 99.9% and 77.9%, both now below the valid target (``make accuracy``). The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface. Examples are 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 and 432 of the 674 of ``box`` at 256x64, counted on the model's disparity beats with a local program.
    * - accuracy on other seeds
-     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Every seed of ``box``, ``box_aligned``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos`` at 256x64 and 256x128, of ``slanted_planes`` and ``tiles`` at 256x128 and of ``box`` and ``occluding_box`` at 128x64 meets both targets. The misses are spread as follows.
+     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Of the 192 runs, 131 meet both targets. Every seed of ``box``, ``box_aligned``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos`` at 256x64 and 256x128, of ``slanted_planes`` and ``tiles`` at 256x128 and of ``box`` and ``occluding_box`` at 128x64 meets both targets. The misses are spread as follows.
 
        - ``box_aligned`` at 128x64 meets on no seed, with 99.4% to 100.0% within one pixel and 70.4% to 78.7% valid.
-       - ``tiles`` meets on 1 of 8 seeds at 128x64 (95.4% to 100.0%, 70.4% to 80.5%) and 4 of 8 at 256x64 (75.3% to 82.5% valid). ``top-scene_tiles`` passes on the seed of ``scenes.json`` with 95.5% and 80.6%, so it sits near both targets.
-       - ``tiled_wall`` meets on no seed at any of the three sizes, with 94.0% to 98.1% within one pixel and 43.6% to 83.3% valid.
-       - ``slanted_planes`` meets on no seed at 128x64 (90.9% to 95.8%, 65.8% to 81.1%) and on 5 of 8 at 256x64.
-       - ``depth_edge_wide`` at 128x64 meets on 4 of 8 (86.7% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
+       - ``tiles`` meets on no seed at 128x64 (99.7% to 100.0%, 69.1% to 77.2%) or 256x64 (75.1% to 79.2% valid).
+       - ``tiled_wall`` meets on 1 of 8 seeds at 256x64 and on none at 128x64 or 256x128, with 94.5% to 99.4% within one pixel and 43.6% to 80.9% valid.
+       - ``slanted_planes`` meets on no seed at 128x64 (91.4% to 95.8%, 65.8% to 80.2%) and on 6 of 8 at 256x64.
+       - ``depth_edge_wide`` at 128x64 meets on 5 of 8 (91.6% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
    * - valid share on small frames
      - The fill, median and fusion flags of ``design.rst`` (dense fields, fusion) clear the flag across depth edges, over gaps of more than 16 blocks, on empty fine rows and in left occlusions. Each of these costs valid pixels, most on frames 64 lines high, where the rows around an object's top and bottom are a large share of the frame. For example, ``box_aligned`` at 128x64 keeps 100.0% of its valid disparities within one pixel but only 70.7% of its textured pixels valid (``make accuracy``), and marking the gaps valid would bring back the ramps and borrowed rows that these rules remove.
    * - 425 MHz on ASAP7 in synthesis
@@ -227,7 +229,7 @@ Weaknesses
    * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
      - None of them restarts at a start of frame. Rows already in work finish.
    * - storage in flops
-     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch`` and the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
+     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch``, the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle) and its row samples (1,600 bits at the layout size, a macro at full size). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
    * - ``csd_lmatch`` window storage
      - Each lane keeps 3,840 bits of its windows in flops (two word registers per strip stream and slot, and the reference words), 7,680 bits at the layout size and 30,720 at full size. Each strip RAM uses 5,120 of the 21,504 bits of its twelve 64x28 macros, because the platform's shallowest macros have 64 words and the RAM has 16. At full size the eight lanes take 96 of these macros, which ``make synth-csd_lmatch`` has not been run with.
    * - ``make coverage``
