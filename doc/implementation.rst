@@ -148,11 +148,11 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 3,656
      - 294,912
      - +720.6
-     - current
-     - 12,520
-     - 1,868
-     - 114,688
-     - +796.7
+     - 9b7bc83
+     - 22,258
+     - 3,918
+     - 131,072
+     - +734.7
      - current
    * - csd_synth
      - 77,277
@@ -197,7 +197,7 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 79,413
      - 5,198,464
      - +501.6
-     - current
+     - 9b7bc83
    * - ``csd_depth_top`` whole
      - not run
      -
@@ -208,7 +208,7 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 67,242
      - 2,114,176
      - +835.8
-     - current
+     - 9b7bc83
 
 The row of ``csd_lmatch`` at the layout size has the lanes' strip words in 64x28 macros, 24 of them. At the layout size the arrays of ``csd_lbuf``, ``csd_tstore``, ``csd_gmatch`` and ``csd_lmatch`` that would fall below the 4,096-bit macro threshold are banked into RAMs that map to macros. The Y/C ring of ``csd_lbuf`` is in five banks per camera, 84 macros in all, 50 of them 2048x39. The arrays of 1 kbit or more that stay in flops are listed in ``known_issues.rst`` with the reason for each.
 
@@ -254,7 +254,7 @@ Timing models
 Floorplans of csd_path and csd_dense
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``csd_path`` sets its own floorplan (``syn/pnr/csd_top/csd_path/macro_place.tcl``). Each of its four image buffer RAMs has a 256-bit word with every pin on its left edge. Side by side, as the flow's macro placer puts them, their read buses meet in one channel, where global routing was left with 384 overflows. The script puts eye 0's two RAMs on the left edge of a 184.32 um die, mirrored so that their pins face the core, eye 1's on the right edge, and the six base ring RAMs in a row along the top. The 914 pins of the unit go on the parts of the edges that no macro covers, because with all of them on the bottom edge global placement diverged.
+``csd_path`` sets its own floorplan (``syn/pnr/csd_top/csd_path/macro_place.tcl``). Each of its four image buffer RAMs has a 256-bit word with every pin on its left edge. Side by side, as the flow's macro placer puts them, their read buses meet in one channel, where global routing was left with 384 overflows. The script puts eye 0's two RAMs on the left edge of a 184.32 um die, mirrored so that their pins face the core, eye 1's on the right edge, and the eight base ring RAMs in a row along the top. The flow has not yet run with the eight ring RAMs, whose row is two macros longer than in the runs of the README's layout table. The 914 pins of the unit go on the parts of the edges that no macro covers, because with all of them on the bottom edge global placement diverged.
 
 ``csd_dense`` is the unit whose size is set by its RAMs, which take 23,379 um2 against about 4,800 um2 of cells after global routing. The flow's default die for it is 265.6 um square (a core of 68,337 um2 at 40% utilization) and mostly empty rows. The rails of the power grid and their vias cover every row, and the detailed router holds each of them as a fixed shape. On the default die the router's pin access held 5.5 million fixed shapes, 3.7 million of them M1-M2 rail vias, and detailed routing with four threads was killed by the machine at 19.5 GB, 50 to 60% into the first pass, with 3,431 violations. Congestion was not the cause, because global routing of that die had no overflow and used at most 12.4% of any layer. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` fits the die to the RAMs (a core of 43,576 um2, see "Layout partition" in ``design.rst``), where pin access holds 2.7 million shapes and 1.5 million rail vias with about the same cells (5,206 hold buffers).
 

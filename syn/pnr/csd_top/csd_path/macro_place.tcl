@@ -3,7 +3,7 @@
 # words, and when the macro placer put them side by side their read buses met in one
 # channel that global routing could not clear. We put eye 0's two slots on the left
 # edge, mirrored so that their pins face the core, and eye 1's on the right edge, so
-# the buses spread over the whole core. The six base ring RAMs stand in a row along
+# the buses spread over the whole core. The eight base ring RAMs stand in a row along
 # the top edge. Every origin is a multiple of 0.576 um, the common multiple of the M3
 # to M7 track pitches.
 set block [ord::get_db_block]
@@ -11,7 +11,7 @@ set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
 set ibuf_x {2.304 148.608}
 set ibuf_y {18.432 92.16}
-set base_x0 48.384
+set base_x0 32.256
 set base_pitch 16.128
 set base_y 139.392
 
@@ -31,15 +31,15 @@ foreach inst [$block getInsts] {
     set orient [expr {$eye == 0 ? "MY" : "R0"}]
     csd_lock_macro $inst [lindex $ibuf_x $eye] [lindex $ibuf_y $slot] $orient $dbu
   } elseif {[regexp {u_base\.g_ring\[(\d+)\]\.g_bank\[(\d+)\]} $name -> ring bank]} {
-    # Ring 0 has four banks and ring 1 two
-    set column [expr {$ring * 4 + $bank}]
+    # Ring 0 (commands) has four banks, rings 1 (flags) and 2 (near bits) two each
+    set column [expr {$ring == 0 ? $bank : 2 * $ring + 2 + $bank}]
     csd_lock_macro $inst [expr {$base_x0 + $column * $base_pitch}] $base_y R0 $dbu
   } else {
     error "macro_place.tcl: no place for macro $name"
   }
   incr placed
 }
-if {$placed != 10} {
-  error "macro_place.tcl: placed $placed macros, expected 10"
+if {$placed != 12} {
+  error "macro_place.tcl: placed $placed macros, expected 12"
 }
 puts "macro_place.tcl: placed $placed macros"
