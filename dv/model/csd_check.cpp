@@ -318,7 +318,8 @@ Accuracy measure_accuracy(const FrameResult& res, const Truth& truth, int max_mi
       a = 0;
     }
     const int jb = a == 0 ? ja : ja + 1;
-    const std::vector<uint8_t> flags = stage::line_flags(row_r[ja], row_flags[ja], row_r[jb], row_flags[jb], a);
+    const std::vector<uint8_t> flags =
+        stage::line_flags(row_r[ja], row_flags[ja], row_r[jb], row_flags[jb], a);
     std::vector<uint32_t> flag_words((width + 31) / 32, 0);
     for (int x = 0; x < width; ++x) flag_words[x / 32] |= uint32_t{flags[x]} << (x % 32);
     std::vector<uint8_t> cmds(2 * width - 2);

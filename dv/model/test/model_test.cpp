@@ -182,6 +182,20 @@ void case_path() {
   expect_eq(stage::interp_path(a, b, 0), a, "a = 0 gives base A");
   // E(t) for t = 1..10: 2 2 4 4 6 8 12 14 18 20, ties go to ML
   expect_eq(half, std::vector<uint8_t>{0, 1, 1, 1, 0, 1, 0, 0, 0, 1}, "interpolated path a = 2");
+
+  // Line flags: block 0 (sample x = 2) differs by 2, block 1 (x = 6) by 3,
+  // block 2 (x = 10) by 0, and pixel 9 is flagged in row A only
+  const std::vector<int> r_a{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11};
+  const std::vector<int> r_b{0, 1, 4, 4, 4, 5, 9, 9, 9, 9, 10, 11};
+  std::vector<uint8_t> f_a(12, 1), f_b(12, 1);
+  f_b[9] = 0;
+  f_a[0] = 0;
+  expect_eq(stage::line_flags(r_a, f_a, r_b, f_b, 0), f_a, "line flags at a = 0 are row A's");
+  for (int frac = 1; frac < 4; ++frac) {
+    expect_eq(stage::line_flags(r_a, f_a, r_b, f_b, frac),
+              std::vector<uint8_t>{0, 1, 1, 1, 0, 0, 0, 0, 1, 0, 1, 1},
+              "line flags at a = " + std::to_string(frac) + " need both rows and a step of at most 2");
+  }
 }
 
 void case_eye() {
