@@ -411,7 +411,7 @@ The flags of line *y* are ``fA(x)`` for a = 0. For a = 1 to 3 a pixel is flagged
     s       = 4 * (x >> 2) + 2
     flag(x) = fA(x) & fB(x) & (|rA(s) - rB(s)| <= 2)
 
-The flags are packed 32 to a word for words 0 to W/32 - 1. When rows *j* and *j* + 1 lie on two surfaces, as across the top or bottom of an object, the interpolated path ramps from one disparity to the other over the three lines between them, and wherever the edge lies, most of those pixels belong to neither surface. For example, a row at d = 6 above a row at d = 28 gives the three lines 11.5, 17 and 22.5 before rounding. The limit of 2 keeps the lines on a slanted plane flagged, because in the generated scenes its flagged rows differ there by 0 or 1 at a block sample and rarely by 2. In ``make accuracy`` the block sample gave the same figures as the test on every pixel, and it needs a quarter of the store. The eyes do not read the flags, so only the depth build's valid bits depend on this rule.
+The flags are packed 32 to a word for words 0 to W/32 - 1. When rows *j* and *j* + 1 lie on two surfaces, as across the top or bottom of an object, the interpolated path ramps from one disparity to the other over the three lines between them, and wherever the edge lies, most of those pixels belong to neither surface. For example, a row at d = 6 above a row at d = 28 gives the three lines 11.5, 17 and 22.5 before rounding. The limit of 2 keeps the lines on a slanted plane flagged, because in the generated scenes its flagged rows differ there by 0 or 1 at a block sample and rarely by 2. On the scenes of ``make accuracy`` at 128x64, 256x64 and 256x128 the block sample came within 0.1 points of a test on every pixel, and it needs a quarter of the store. The eyes do not read the flags, so only the depth build's valid bits depend on this rule.
 
 Path storage
 ------------
