@@ -58,7 +58,11 @@ module csd_dense
     logic [D_W-1:0] d;
   } sample_t;
 
-  typedef sample_t [FIELDS-1:0][GROUP-1:0] ring_word_t;
+  // The long-gap marks are kept for the left-to-right field only
+  typedef struct packed {
+    logic [GROUP-1:0]                gap;
+    sample_t [FIELDS-1:0][GROUP-1:0] px;
+  } ring_word_t;
 
   typedef enum logic [1:0] {
     MED_IDLE,
@@ -368,6 +372,7 @@ module csd_dense
   logic       [FIELDS-1:0]            fill_out_last;
   logic       [  FB_W-1:0]            fill_out_col   [FIELDS];
   logic       [FIELDS-1:0][GROUP-1:0] fill_out_flag;
+  logic       [FIELDS-1:0][GROUP-1:0] fill_out_gap;
   logic       [ GROUP-1:0][  D_W-1:0] fill_out_d     [FIELDS];
   ring_word_t                         ring_wdata;
 
@@ -390,13 +395,19 @@ module csd_dense
         .fill_ring_last       (fill_out_last[f]),
         .fill_ring_col        (fill_out_col[f]),
         .fill_ring_flag       (fill_out_flag[f]),
+        .fill_ring_gap        (fill_out_gap[f]),
         .fill_ring_d          (fill_out_d[f])
     );
 
     for (genvar k = 0; k < GROUP; k++) begin : g_pix
-      assign ring_wdata[f][k] = '{flag: fill_out_flag[f][k], d: fill_out_d[f][k]};
+      assign ring_wdata.px[f][k] = '{flag: fill_out_flag[f][k], d: fill_out_d[f][k]};
     end
   end
+
+  logic unused_gap_rl;
+
+  assign ring_wdata.gap = fill_out_gap[FIELD_LR];
+  assign unused_gap_rl = ^fill_out_gap[FIELD_RL];
 
   assign fill_done_d = fill_out_valid[FIELD_LR] && fill_out_last[FIELD_LR];
 
@@ -430,6 +441,7 @@ module csd_dense
   logic       [RING_W-1:0] tap_slot_q     [  TAPS];
   logic       [RING_W-1:0] tap_pick_q     [FIELDS] [TAPS];
   logic       [FIELDS-1:0] tap_zero_q;
+  logic       [FIELDS-1:0] tap_near_q;
   logic                    med_start_d;
   logic                    med_last_d;
   logic                    med_fuse_ready;
@@ -447,6 +459,7 @@ module csd_dense
   logic [RING_W-1:0] tap_slot_d [  TAPS];
   logic [RING_W-1:0] tap_pick_d [FIELDS] [TAPS];
   logic [FIELDS-1:0] tap_zero_d;
+  logic [FIELDS-1:0] tap_near_d;
 
   always_comb begin
     for (int t = 0; t < TAPS; t++) begin
@@ -462,21 +475,27 @@ module csd_dense
     end
   end
 
-  localparam int unsigned SEARCH[TAPS] = '{3, 2, 4, 1, 5, 0, 6};
+  // The row below comes first, because the first rows of an object are the
+  // ones that the drop rule of the local matcher empties.
+  localparam int unsigned SEARCH[TAPS] = '{3, 4, 2, 5, 1, 6, 0};
 
   always_comb begin
     for (int f = 0; f < FIELDS; f++) begin
       logic [RING_W-1:0] fallback;
       logic              found;
+      logic              near;
       fallback = '0;
       found = 1'b0;
+      near = 1'b0;
       for (int i = TAPS - 1; i >= 0; i--) begin
         if (!ring_empty_q[f][tap_slot_q[SEARCH[i]]]) begin
           fallback = tap_slot_q[SEARCH[i]];
           found = 1'b1;
+          near = i <= 2;
         end
       end
       tap_zero_d[f] = !found;
+      tap_near_d[f] = near;
       for (int t = 0; t < TAPS; t++) begin
         tap_pick_d[f][t] = ring_empty_q[f][tap_slot_q[t]] ? fallback : tap_slot_q[t];
       end
@@ -489,6 +508,7 @@ module csd_dense
       med_x_q <= '0;
       med_next_q <= '0;
       tap_zero_q <= '0;
+      tap_near_q <= '0;
       for (int t = 0; t < TAPS; t++) begin
         tap_slot_q[t] <= '0;
         tap_pick_q[0][t] <= '0;
@@ -508,6 +528,7 @@ module csd_dense
         MED_PICK: begin
           tap_pick_q <= tap_pick_d;
           tap_zero_q <= tap_zero_d;
+          tap_near_q <= tap_near_d;
           med_x_q <= '0;
           med_state_q <= MED_RUN;
         end
@@ -559,6 +580,8 @@ module csd_dense
   logic [ TAG_W-1:0]          tap_tag_s2;
   logic [  TAPS-1:0][D_W-1:0] tap_d_s2     [FIELDS];
   logic [FIELDS-1:0]          tap_flag_s2;
+  logic                       tap_gap_s2;
+  logic                       tap_above_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -582,11 +605,17 @@ module csd_dense
       tap_tag_s2 <= {med_last_s1, med_x_s1};
       for (int f = 0; f < FIELDS; f++) begin
         for (int t = 0; t < TAPS; t++) begin
-          tap_d_s2[f][t] <= tap_zero_q[f] ? '0 : ring_rdata[tap_pick_q[f][t]][f][med_x_s1[1:0]].d;
+          tap_d_s2[f][t] <= tap_zero_q[f] ? '0
+                            : ring_rdata[tap_pick_q[f][t]].px[f][med_x_s1[1:0]].d;
         end
-        // An empty centre row borrows the values of a neighbour but keeps its own flags, all 0
-        tap_flag_s2[f] <= !tap_zero_q[f] && ring_rdata[tap_slot_q[CENTRE]][f][med_x_s1[1:0]].flag;
+        // An empty centre row takes the flags of the row that replaces it only
+        // when that row is its neighbour
+        tap_flag_s2[f] <= !tap_zero_q[f] && tap_near_q[f]
+                          && ring_rdata[tap_pick_q[f][CENTRE]].px[f][med_x_s1[1:0]].flag;
       end
+      // Row 0 has no row above, so its long gaps stay invalid
+      tap_gap_s2   <= med_next_q != '0 && ring_rdata[tap_slot_q[CENTRE]].gap[med_x_s1[1:0]];
+      tap_above_s2 <= ring_rdata[tap_slot_q[CENTRE-1]].px[FIELD_LR][med_x_s1[1:0]].flag;
     end
   end
 
@@ -606,6 +635,8 @@ module csd_dense
         .tap_median_tag   (tap_tag_s2),
         .tap_median_d     (tap_d_s2[f]),
         .tap_median_flag  (tap_flag_s2[f]),
+        .tap_median_gap   (f == FIELD_LR && tap_gap_s2),
+        .tap_median_above (f == FIELD_LR && tap_above_s2),
         .median_fuse_valid(median_valid[f]),
         .median_fuse_tag  (median_tag[f]),
         .median_fuse_d    (median_d[f]),

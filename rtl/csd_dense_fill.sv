@@ -6,7 +6,8 @@
 // (vb - va) * R(m) and its start value (vb - va) * 4m * R(m) once, and the
 // pixels of a group are then an add, a rounding shift and a clamp away. A
 // segment whose ends differ by more than four or lie more than 16 columns
-// apart flags only its two kept samples.
+// apart flags only its two kept samples, and one that is only too long marks
+// its inner pixels as a long gap for the median.
 
 module csd_dense_fill
   import csd_pkg::*;
@@ -32,6 +33,7 @@ module csd_dense_fill
     output logic                     fill_ring_last,
     output logic [FB_W-1:0]          fill_ring_col,
     output logic [     3:0]          fill_ring_flag,
+    output logic [     3:0]          fill_ring_gap,
     output logic [     3:0][D_W-1:0] fill_ring_d
 );
 
@@ -78,6 +80,7 @@ module csd_dense_fill
     logic signed [ACC_W-1:0]   acc;
     logic [D_W-1:0]            va;
     logic                      interior;
+    logic                      long_gap;
   } segment_t;
 
   // Stage 1, span and difference
@@ -125,6 +128,7 @@ module csd_dense_fill
   logic        [    D_W-1:0] prev_d_s2;
   logic signed [ DIFF_W-1:0] diff_s2;
   logic                      edge_s2;
+  logic                      long_s2;
   logic        [RECIP_W-1:0] recip_s2;
   logic        [ QTAB_W-1:0] span_s2;
 
@@ -147,6 +151,7 @@ module csd_dense_fill
       prev_d_s2 <= prev_d_s1;
       diff_s2 <= diff_s1;
       edge_s2 <= diff_s1 > EDGE_STEP || diff_s1 < -EDGE_STEP || span_s1 > EDGE_SPAN;
+      long_s2 <= diff_s1 <= EDGE_STEP && diff_s1 >= -EDGE_STEP && span_s1 > EDGE_SPAN;
       recip_s2 <= RECIP_TAB[span_s1];
       span_s2 <= SPAN_TAB[span_s1];
     end
@@ -162,6 +167,7 @@ module csd_dense_fill
   logic                      has_prev_s3;
   logic        [    D_W-1:0] prev_d_s3;
   logic                      edge_s3;
+  logic                      long_s3;
   logic signed [SLOPE_W-1:0] slope_s3;
   logic signed [  ACC_W-1:0] start_s3;
   logic signed [SLOPE_W-1:0] slope_d;
@@ -188,6 +194,7 @@ module csd_dense_fill
       has_prev_s3 <= has_prev_s2;
       prev_d_s3 <= prev_d_s2;
       edge_s3 <= edge_s2;
+      long_s3 <= long_s2;
       slope_s3 <= slope_d;
       start_s3 <= start_d;
     end
@@ -204,7 +211,13 @@ module csd_dense_fill
 
   always_comb begin
     if (first_s3) begin
-      right_seg_d = '{slope: '0, acc: '0, va: stage_fill_row_last_d, interior: 1'b0};
+      right_seg_d = '{
+          slope: '0,
+          acc: '0,
+          va: stage_fill_row_last_d,
+          interior: 1'b0,
+          long_gap: 1'b0
+      };
     end else begin
       right_seg_d = segment_q;
     end
@@ -212,9 +225,15 @@ module csd_dense_fill
     if (!kept_s3) begin
       left_seg_d = right_seg_d;
     end else if (has_prev_s3) begin
-      left_seg_d = '{slope: slope_s3, acc: start_s3, va: prev_d_s3, interior: !edge_s3};
+      left_seg_d = '{
+          slope: slope_s3,
+          acc: start_s3,
+          va: prev_d_s3,
+          interior: !edge_s3,
+          long_gap: long_s3
+      };
     end else begin
-      left_seg_d = '{slope: '0, acc: '0, va: d_s3, interior: 1'b0};
+      left_seg_d = '{slope: '0, acc: '0, va: d_s3, interior: 1'b0, long_gap: 1'b0};
     end
 
     next_seg_d = left_seg_d;
@@ -259,6 +278,7 @@ module csd_dense_fill
   logic                             last_s5;
   logic        [ FB_W-1:0]          col_s5;
   logic        [GROUP-1:0]          flag_s5;
+  logic        [GROUP-1:0]          gap_s5;
   logic        [GROUP-1:0][D_W-1:0] va_s5;
   logic signed [ACC_W-1:0]          acc_s5         [GROUP];
   logic signed [ACC_W-1:0]          acc_d          [GROUP];
@@ -291,6 +311,10 @@ module csd_dense_fill
       flag_s5[1] <= left_seg_s4.interior;
       flag_s5[2] <= right_seg_s4.interior || kept_s4;
       flag_s5[3] <= right_seg_s4.interior;
+      gap_s5[0] <= left_seg_s4.long_gap;
+      gap_s5[1] <= left_seg_s4.long_gap;
+      gap_s5[2] <= right_seg_s4.long_gap && !kept_s4;
+      gap_s5[3] <= right_seg_s4.long_gap;
       va_s5[0] <= left_seg_s4.va;
       va_s5[1] <= left_seg_s4.va;
       va_s5[2] <= right_seg_s4.va;
@@ -306,6 +330,7 @@ module csd_dense_fill
   logic                    last_s6;
   logic        [ FB_W-1:0] col_s6;
   logic        [GROUP-1:0] flag_s6;
+  logic        [GROUP-1:0] gap_s6;
   logic signed [  SUM_W:0] sum_s6   [GROUP];
   logic signed [ACC_W-1:0] round_d  [GROUP];
   logic signed [  SUM_W:0] sum_d    [GROUP];
@@ -330,6 +355,7 @@ module csd_dense_fill
       last_s6 <= last_s5;
       col_s6  <= col_s5;
       flag_s6 <= flag_s5;
+      gap_s6  <= gap_s5;
       for (int k = 0; k < GROUP; k++) begin
         sum_s6[k] <= sum_d[k];
       end
@@ -351,6 +377,7 @@ module csd_dense_fill
       fill_ring_col  <= col_s6;
       for (int k = 0; k < GROUP; k++) begin
         fill_ring_flag[k] <= flag_s6[k] && stage_fill_row_any;
+        fill_ring_gap[k]  <= gap_s6[k] && stage_fill_row_any;
         if (!stage_fill_row_any || sum_s6[k] < 0) begin
           fill_ring_d[k] <= '0;
         end else if (sum_s6[k] > $signed((SUM_W + 1)'(D_MAX))) begin

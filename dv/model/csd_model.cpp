@@ -264,8 +264,8 @@ FrameResult Model::run_frame(const Regs& regs, const Frame& frame, const FrameCt
   det.ml.resize(fine_rows);
   det.mr.resize(fine_rows);
   for (int j = 0; j < fine_rows; ++j) {
-    det.ml[j] = stage::median_row(fill_l, j);
-    det.mr[j] = stage::median_row(fill_r, j);
+    det.ml[j] = stage::median_row(fill_l, j, true);
+    det.mr[j] = stage::median_row(fill_r, j, false);
   }
   std::vector<uint8_t> next_lr(fsize, kNoPrior), next_rl(fsize, kNoPrior);
   for (int j = 0; j < fine_rows; ++j) {

@@ -288,6 +288,7 @@ Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int 
   Field f;
   f.value.assign(width, 0);
   f.flag.assign(width, 0);
+  f.long_gap.assign(width, 0);
   std::vector<int> at;
   for (size_t b = 0; b < kept.size(); ++b) {
     if (kept[b]) at.push_back(static_cast<int>(b));
@@ -310,18 +311,21 @@ Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int 
     const int m = at[s + 1] - at[s];
     const int64_t r = recip(m);
     // a depth edge or a long gap leaves the pixels between the samples invalid
-    const bool edge = std::abs(vb - va) > kFillEdge || m > kFillSpan;
+    const bool step = std::abs(vb - va) > kFillEdge;
+    const bool edge = step || m > kFillSpan;
     for (int x = pa; x <= pb; ++x) {
       const int64_t num = static_cast<int64_t>(vb - va) * r * (x - pa) + (int64_t{1} << 19);
       f.value[x] = clampi(va + static_cast<int>(num >> 20), 0, d_max);
-      f.flag[x] = edge && x != pa && x != pb ? 0 : 1;
+      const bool inside = x != pa && x != pb;
+      f.flag[x] = edge && inside ? 0 : 1;
+      f.long_gap[x] = !step && m > kFillSpan && inside ? 1 : 0;
     }
   }
   f.value[last] = d[at.back()];
   return f;
 }
 
-Field median_row(const std::vector<Field>& rows, int j) {
+Field median_row(const std::vector<Field>& rows, int j, bool long_gaps) {
   const int rows_n = static_cast<int>(rows.size());
   const int width = static_cast<int>(rows[0].value.size());
   Field out;
@@ -330,7 +334,7 @@ Field median_row(const std::vector<Field>& rows, int j) {
 
   auto clamp_row = [&](int r) { return clampi(r, 0, rows_n - 1); };
   int repl = -1;
-  const int order[7] = {0, -1, 1, -2, 2, -3, 3};
+  const int order[7] = {0, 1, -1, 2, -2, 3, -3};
   for (int o : order) {
     const int r = clamp_row(j + o);
     if (!rows[r].empty) {
@@ -346,12 +350,23 @@ Field median_row(const std::vector<Field>& rows, int j) {
     const int r = clamp_row(j - 3 + t);
     tap_row[t] = rows[r].empty ? repl : r;
   }
+
+  // an empty row takes its flags from the row just below or above only
+  const Field& own = rows[j];
+  const Field& pick = rows[tap_row[3]];
+  const bool near = !own.empty || std::abs(tap_row[3] - j) == 1;
   int v[7];
   for (int x = 0; x < width; ++x) {
     for (int t = 0; t < 7; ++t) v[t] = rows[tap_row[t]].value[x];
     std::nth_element(v, v + 3, v + 7);
     out.value[x] = v[3];
-    out.flag[x] = rows[clamp_row(j)].flag[x];
+
+    bool flag = near && pick.flag[x];
+    if (long_gaps && j > 0 && own.long_gap[x]) {
+      const Field& above = rows[j - 1];
+      flag = !(above.flag[x] && std::abs(above.value[x] - own.value[x]) <= kFillEdge);
+    }
+    out.flag[x] = flag && std::abs(pick.value[x] - v[3]) <= kMedianAgree ? 1 : 0;
   }
   return out;
 }

@@ -123,6 +123,7 @@ struct Field {
   bool empty = true;
   std::vector<int> value;  // width entries
   std::vector<uint8_t> flag;
+  std::vector<uint8_t> long_gap;  // strictly inside a level segment longer than kFillSpan
 };
 
 // Largest step and largest distance in blocks between two kept samples that
@@ -130,11 +131,16 @@ struct Field {
 constexpr int kFillEdge = 4;
 constexpr int kFillSpan = 16;
 
+// Largest difference between a row's own value and its median that keeps the flag
+constexpr int kMedianAgree = 1;
+
 // Horizontal fill of one sparse row. kept[b] and d[b] are the samples at 4b + 2.
 Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int width, int d_max);
 
-// Vertical median of fine row j over the rows of one field
-Field median_row(const std::vector<Field>& rows, int j);
+// Vertical median of fine row j over the rows of one field. With long_gaps, a
+// long level gap of row j is valid unless row j - 1 is valid there at about
+// the same value.
+Field median_row(const std::vector<Field>& rows, int j, bool long_gaps);
 
 // Fused row r(x) and its flags
 struct Fused {

@@ -85,6 +85,11 @@ void case_fill() {
   f = stage::fill_row(far, far_d, 80, 63);
   expect(f.flag[6] == 1 && f.flag[7] == 0 && f.flag[73] == 0 && f.flag[74] == 1,
          "fill flags over a gap of 17 blocks");
+  expect(f.long_gap[6] == 0 && f.long_gap[7] == 1 && f.long_gap[73] == 1 && f.long_gap[74] == 0,
+         "long gap marks of a gap of 17 blocks");
+  far_d[18] = 13;
+  f = stage::fill_row(far, far_d, 80, 63);
+  expect(f.flag[40] == 0 && f.long_gap[40] == 0, "a gap of 17 blocks across a depth edge is no long gap");
 
   // a lone sample is flagged at its own pixel
   std::vector<uint8_t> lone(8, 0);
@@ -110,6 +115,7 @@ stage::Field const_row(int width, int value, bool flag) {
   f.empty = false;
   f.value.assign(width, value);
   f.flag.assign(width, flag ? 1 : 0);
+  f.long_gap.assign(width, 0);
   return f;
 }
 
@@ -118,27 +124,66 @@ void case_median() {
   stage::Field empty;
   empty.value.assign(w, 0);
   empty.flag.assign(w, 0);
+  empty.long_gap.assign(w, 0);
+  struct Want {
+    int j, value, flag;
+  };
+  auto check = [](const std::vector<stage::Field>& rows, const Want& want, const std::string& set) {
+    const stage::Field m = stage::median_row(rows, want.j, true);
+    expect(m.value[0] == want.value && m.flag[0] == want.flag,
+           "median of " + set + " at j " + std::to_string(want.j) + ": got " +
+               std::to_string(m.value[0]) + "/" + std::to_string(m.flag[0]));
+  };
+
   // rows 0..7: 5, empty, 9, empty, 1, 7, empty, 3; flags set on rows 2 and 5 only
   std::vector<stage::Field> rows = {const_row(w, 5, false), empty, const_row(w, 9, true), empty,
                                     const_row(w, 1, false), const_row(w, 7, true), empty,
                                     const_row(w, 3, false)};
-  struct Want {
-    int j, value, flag;
-  };
-  // j 3: taps 5 9 9 9 1 7 9 (row 2 replaces), j 0: 5 5 5 5 5 9 5, j 7: 1 7 3 3 3 3 3,
-  // j 6: centre empty, row 5 replaces: 7 1 7 7 3 3 3, j 5: 9 7 1 7 7 3 3.
-  // An empty centre row has flag 0 whatever row replaces it.
-  const Want wants[] = {{3, 9, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 1}};
-  for (const Want& want : wants) {
-    const stage::Field m = stage::median_row(rows, want.j);
-    expect(m.value[0] == want.value && m.flag[0] == want.flag,
-           "median at j " + std::to_string(want.j) + ": got " + std::to_string(m.value[0]) + "/" +
-               std::to_string(m.flag[0]));
-  }
+  // j 3: row 4 replaces, taps 5 1 9 1 1 7 1. j 0: 5 5 5 5 5 9 5. j 7: 1 7 3 3 3 3 3.
+  // j 6: row 7 replaces, 3 1 7 3 3 3 3. j 5: 9 7 1 7 7 3 3, own flag and value 7.
+  // j 1: row 2 replaces, 5 5 5 9 9 9 1, flagged 9 is 4 from the median 5.
+  const Want wants[] = {{3, 1, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 1}, {1, 5, 0}};
+  for (const Want& want : wants) check(rows, want, "set 1");
+
+  // rows 0..7: 6, 6, empty, 7, 6, empty, empty, empty, all flagged
+  std::vector<stage::Field> near = {const_row(w, 6, true), const_row(w, 6, true), empty,
+                                    const_row(w, 7, true), const_row(w, 6, true), empty,
+                                    empty, empty};
+  // j 2: row 3 below replaces, 6 6 6 7 7 6 7, flag of row 3 (7 is within 1 of 6).
+  // j 5: rows 6 and 4 are searched, row 4 above replaces. j 6: row 4 is two rows away.
+  const Want near_wants[] = {{2, 6, 1}, {5, 6, 1}, {6, 6, 0}, {7, 6, 0}};
+  for (const Want& want : near_wants) check(near, want, "set 2");
+
   std::vector<stage::Field> all_empty(8, empty);
   all_empty[0] = const_row(w, 4, true);
-  const stage::Field m = stage::median_row(all_empty, 7);
+  const stage::Field m = stage::median_row(all_empty, 7, true);
   expect(m.empty && m.value[0] == 0 && m.flag[0] == 0, "median of an empty window is 0, flag 0");
+
+  // row 1 keeps 8 at blocks 1 and 18 only, rows 2 to 4 are 8 and row 0 varies
+  std::vector<uint8_t> far(20, 0);
+  far[1] = far[18] = 1;
+  const stage::Field gap = stage::fill_row(far, std::vector<int>(20, 8), 80, 63);
+  struct GapCase {
+    int above;
+    bool above_flag, long_gaps;
+    int flag;
+    const char* what;
+  };
+  const GapCase gap_cases[] = {
+      {20, true, true, 1, "a long gap under another surface is valid"},
+      {10, true, true, 0, "a long gap under the same surface is invalid"},
+      {12, true, true, 0, "a long gap under a surface 4 away is invalid"},
+      {13, true, true, 1, "a long gap under a surface 5 away is valid"},
+      {8, false, true, 1, "a long gap under an invalid row is valid"},
+      {20, true, false, 0, "a long gap without the rule is invalid"},
+  };
+  for (const GapCase& c : gap_cases) {
+    const stage::Field above = const_row(80, c.above, c.above_flag);
+    const stage::Field level = const_row(80, 8, true);
+    const std::vector<stage::Field> gap_rows = {above, gap, level, level, level};
+    const stage::Field g = stage::median_row(gap_rows, 1, c.long_gaps);
+    expect(g.value[40] == 8 && g.flag[40] == c.flag && g.flag[6] == 1, c.what);
+  }
 }
 
 void case_fusion() {

@@ -10,6 +10,7 @@ W_MAX = 256
 H_SHORT = 32
 FILL_EDGE = 4
 FILL_SPAN = 16
+MEDIAN_AGREE = 1
 
 
 def recip(m):
@@ -21,12 +22,14 @@ def clamp(v, lo, hi):
 
 
 def fill(samples, width):
-    """Horizontal fill of one sparse field; samples is a list of (kept, d) per column."""
+    """Horizontal fill of one sparse field; samples is a list of (kept, d) per column.
+    Returns values, flags and the long-gap marks."""
     kept = [(4 * c + 2, d) for c, (k, d) in enumerate(samples) if k]
     if not kept:
         return None
     value = [0] * width
     flag = [0] * width
+    gap = [0] * width
     first_p, first_v = kept[0]
     last_p, last_v = kept[-1]
     for x in range(width):
@@ -39,27 +42,39 @@ def fill(samples, width):
     for (pa, va), (pb, vb) in zip(kept, kept[1:]):
         m = (pb - pa) // 4
         edge = abs(vb - va) > FILL_EDGE or m > FILL_SPAN
+        level_gap = abs(vb - va) <= FILL_EDGE and m > FILL_SPAN
         for x in range(pa, pb):
             f = va + (((vb - va) * recip(m) * (x - pa) + (1 << 19)) >> 20)
             value[x] = clamp(f, 0, D_MAX)
             flag[x] = 0 if edge and x != pa else 1
-    return value, flag
+            gap[x] = 1 if level_gap and x != pa else 0
+    return value, flag, gap
 
 
-def median_field(filled, j, rows, width):
-    """Vertical seven-tap median at fine row j; filled[r] is None for an empty row."""
+def median_field(filled, j, rows, width, long_gaps):
+    """Vertical seven-tap median at fine row j; filled[r] is None for an empty row.
+    long_gaps opens the long gaps of row j that the row above does not contradict."""
     taps = [clamp(j - 3 + t, 0, rows - 1) for t in range(7)]
-    order = [clamp(j + o, 0, rows - 1) for o in (0, -1, 1, -2, 2, -3, 3)]
+    order = [clamp(j + o, 0, rows - 1) for o in (0, 1, -1, 2, -2, 3, -3)]
     fallback = next((r for r in order if filled[r] is not None), None)
     if fallback is None:
         return [0] * width, [0] * width
     rows_used = [r if filled[r] is not None else fallback for r in taps]
+    own = filled[j]
+    pick = filled[rows_used[3]]
+    near = own is not None or abs(rows_used[3] - j) == 1
+    above = filled[j - 1] if j > 0 else None
     value = []
     flag = []
     for x in range(width):
         vals = sorted(filled[r][0][x] for r in rows_used)
-        value.append(vals[3])
-        flag.append(0 if filled[taps[3]] is None else filled[taps[3]][1][x])
+        med = vals[3]
+        value.append(med)
+        f = near and pick[1][x] == 1
+        if long_gaps and j > 0 and own is not None and own[2][x]:
+            same = above is not None and above[1][x] == 1 and abs(above[0][x] - own[0][x]) <= FILL_EDGE
+            f = not same
+        flag.append(1 if f and abs(pick[0][x] - med) <= MEDIAN_AGREE else 0)
     return value, flag
 
 
@@ -96,6 +111,15 @@ def sparse_row(rng, cols, style, base):
     if style == "single":
         c = rng.randrange(cols)
         return [(1, rng.randrange(D_MAX + 1)) if i == c else (0, 0) for i in range(cols)]
+    if style == "gappy":
+        # Level samples more than 16 columns apart, at the frame's level or off it
+        row = [(0, rng.randrange(D_MAX + 1)) for _ in range(cols)]
+        level = clamp(base + rng.choice((0, 0, 20, -20)), 2, D_MAX - 2)
+        c = rng.randrange(3)
+        while c < cols:
+            row[c] = (1, level + rng.randrange(-2, 3))
+            c += rng.randrange(17, 30)
+        return row
     keep = {"dense": 0.9, "sparse": 0.25, "edge": 0.6}[style]
     for c in range(cols):
         if rng.random() < keep:
@@ -163,7 +187,7 @@ def main():
         "drop",
         (64, 32, -3, None, 0.2, None, []),
     ]
-    styles = ["dense", "dense", "sparse", "edge", "single"]
+    styles = ["dense", "dense", "sparse", "edge", "single", "gappy"]
 
     script = []
     fused = []
@@ -272,8 +296,8 @@ def main():
         script.extend(tail)
         filled = [[fill(r, width) for r in sparse[field]] for field in range(2)]
         for j in range(rows):
-            ml, fl = median_field(filled[0], j, rows, width)
-            mr, fr = median_field(filled[1], j, rows, width)
+            ml, fl = median_field(filled[0], j, rows, width, True)
+            mr, fr = median_field(filled[1], j, rows, width, False)
             for x, (r, flag) in enumerate(fuse(ml, fl, mr, fr, width, offset)):
                 fused.append(f"{tag} {j:x} {x:x} {int(x == width - 1)} {r:x} {flag}")
             for b in range(cols):
