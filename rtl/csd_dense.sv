@@ -580,6 +580,8 @@ module csd_dense
   logic [ TAG_W-1:0]          tap_tag_s2;
   logic [  TAPS-1:0][D_W-1:0] tap_d_s2     [FIELDS];
   logic [FIELDS-1:0]          tap_flag_s2;
+  logic [  TAPS-1:0]          tap_ok_s2    [FIELDS];
+  logic [FIELDS-1:0]          tap_own_s2;
   logic                       tap_gap_s2;
   logic                       tap_above_s2;
 
@@ -607,7 +609,10 @@ module csd_dense
         for (int t = 0; t < TAPS; t++) begin
           tap_d_s2[f][t] <= tap_zero_q[f] ? '0
                             : ring_rdata[tap_pick_q[f][t]].px[f][med_x_s1[1:0]].d;
+          tap_ok_s2[f][t] <= !tap_zero_q[f]
+                                && ring_rdata[tap_pick_q[f][t]].px[f][med_x_s1[1:0]].flag;
         end
+        tap_own_s2[f] <= ring_rdata[tap_slot_q[CENTRE]].px[f][med_x_s1[1:0]].flag;
         // An empty centre row takes the flags of the row that replaces it only
         // when that row is its neighbour
         tap_flag_s2[f] <= !tap_zero_q[f] && tap_near_q[f]
@@ -629,18 +634,20 @@ module csd_dense
     csd_dense_median #(
         .TAG_W(TAG_W)
     ) u_median (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .tap_median_valid (tap_valid_s2),
-        .tap_median_tag   (tap_tag_s2),
-        .tap_median_d     (tap_d_s2[f]),
-        .tap_median_flag  (tap_flag_s2[f]),
-        .tap_median_gap   (f == FIELD_LR && tap_gap_s2),
-        .tap_median_above (f == FIELD_LR && tap_above_s2),
-        .median_fuse_valid(median_valid[f]),
-        .median_fuse_tag  (median_tag[f]),
-        .median_fuse_d    (median_d[f]),
-        .median_fuse_flag (median_flag[f])
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .tap_median_valid     (tap_valid_s2),
+        .tap_median_tag       (tap_tag_s2),
+        .tap_median_d         (tap_d_s2[f]),
+        .tap_median_valid_taps(tap_ok_s2[f]),
+        .tap_median_own       (tap_own_s2[f]),
+        .tap_median_flag      (tap_flag_s2[f]),
+        .tap_median_gap       (f == FIELD_LR && tap_gap_s2),
+        .tap_median_above     (f == FIELD_LR && tap_above_s2),
+        .median_fuse_valid    (median_valid[f]),
+        .median_fuse_tag      (median_tag[f]),
+        .median_fuse_d        (median_d[f]),
+        .median_fuse_flag     (median_flag[f])
     );
   end
 

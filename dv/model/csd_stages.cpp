@@ -366,7 +366,22 @@ Field median_row(const std::vector<Field>& rows, int j, bool long_gaps) {
       const Field& above = rows[j - 1];
       flag = !(above.flag[x] && std::abs(above.value[x] - own.value[x]) <= kFillEdge);
     }
-    out.flag[x] = flag && std::abs(pick.value[x] - v[3]) <= kMedianAgree ? 1 : 0;
+    flag = flag && std::abs(pick.value[x] - v[3]) <= kMedianAgree;
+
+    // vertical consensus where the row itself has no valid value
+    if (!flag && !own.flag[x]) {
+      std::vector<int> valid;
+      for (int t = 0; t < 7; ++t) {
+        if (rows[tap_row[t]].flag[x]) valid.push_back(rows[tap_row[t]].value[x]);
+      }
+      std::sort(valid.begin(), valid.end());
+      const int n = static_cast<int>(valid.size());
+      if (n >= kConsensusTaps && valid[n - 1] - valid[0] <= kConsensusSpread) {
+        out.value[x] = valid[(n - 1) / 2];
+        flag = true;
+      }
+    }
+    out.flag[x] = flag ? 1 : 0;
   }
   return out;
 }

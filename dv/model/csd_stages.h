@@ -134,6 +134,11 @@ constexpr int kFillSpan = 16;
 // Largest difference between a row's own value and its median that keeps the flag
 constexpr int kMedianAgree = 1;
 
+// A pixel without a valid value of its own takes the lower median of the
+// valid taps when at least kConsensusTaps are valid and span at most kConsensusSpread
+constexpr int kConsensusTaps = 3;
+constexpr int kConsensusSpread = 2;
+
 // Horizontal fill of one sparse row. kept[b] and d[b] are the samples at 4b + 2.
 Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int width, int d_max);
 

@@ -141,8 +141,9 @@ void case_median() {
                                     const_row(w, 3, false)};
   // j 3: row 4 replaces, taps 5 1 9 1 1 7 1. j 0: 5 5 5 5 5 9 5. j 7: 1 7 3 3 3 3 3.
   // j 6: row 7 replaces, 3 1 7 3 3 3 3. j 5: 9 7 1 7 7 3 3, own flag and value 7.
-  // j 1: row 2 replaces, 5 5 5 9 9 9 1, flagged 9 is 4 from the median 5.
-  const Want wants[] = {{3, 1, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 1}, {1, 5, 0}};
+  // j 1: row 2 replaces, 5 5 5 9 9 9 1. Its 9 is 4 from the median 5, but the
+  // three valid taps (row 2 three times) agree, so the pixel takes 9.
+  const Want wants[] = {{3, 1, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 1}, {1, 9, 1}};
   for (const Want& want : wants) check(rows, want, "set 1");
 
   // rows 0..7: 6, 6, empty, 7, 6, empty, empty, empty, all flagged
@@ -150,9 +151,25 @@ void case_median() {
                                     const_row(w, 7, true), const_row(w, 6, true), empty,
                                     empty, empty};
   // j 2: row 3 below replaces, 6 6 6 7 7 6 7, flag of row 3 (7 is within 1 of 6).
-  // j 5: rows 6 and 4 are searched, row 4 above replaces. j 6: row 4 is two rows away.
-  const Want near_wants[] = {{2, 6, 1}, {5, 6, 1}, {6, 6, 0}, {7, 6, 0}};
+  // j 5: rows 6 and 4 are searched, row 4 above replaces. j 6 and 7: row 4 is
+  // too far to lend its flag, but all seven taps are valid within 1.
+  const Want near_wants[] = {{2, 6, 1}, {5, 6, 1}, {6, 6, 1}, {7, 6, 1}};
   for (const Want& want : near_wants) check(near, want, "set 2");
+
+  // rows 0..7: 6, 6, 6, 6, 30, empty, empty, empty, all flagged. j 6: row 4 is
+  // two rows away and the valid taps 6 30 30 30 30 30 30 disagree.
+  std::vector<stage::Field> far_rows = {const_row(w, 6, true), const_row(w, 6, true),
+                                        const_row(w, 6, true), const_row(w, 6, true),
+                                        const_row(w, 30, true), empty, empty, empty};
+  check(far_rows, {6, 30, 0}, "set 3");
+
+  // j 3: taps 20 20 20 8 9 9 20 with 8 9 9 valid. Row 3 is 12 from the median
+  // 20, so its flag goes, and a row valid on its own takes no consensus.
+  std::vector<stage::Field> lone = {const_row(w, 20, false), const_row(w, 20, false),
+                                    const_row(w, 20, false), const_row(w, 8, true),
+                                    const_row(w, 9, true),   const_row(w, 9, true),
+                                    const_row(w, 20, false)};
+  check(lone, {3, 20, 0}, "set 4");
 
   std::vector<stage::Field> all_empty(8, empty);
   all_empty[0] = const_row(w, 4, true);
@@ -171,7 +188,7 @@ void case_median() {
   };
   const GapCase gap_cases[] = {
       {20, true, true, 1, "a long gap under another surface is valid"},
-      {10, true, true, 0, "a long gap under the same surface is invalid"},
+      {11, true, true, 0, "a long gap under the same surface is invalid"},
       {12, true, true, 0, "a long gap under a surface 4 away is invalid"},
       {13, true, true, 1, "a long gap under a surface 5 away is valid"},
       {8, false, true, 1, "a long gap under an invalid row is valid"},

@@ -11,6 +11,8 @@ H_SHORT = 32
 FILL_EDGE = 4
 FILL_SPAN = 16
 MEDIAN_AGREE = 1
+CONSENSUS_TAPS = 3
+CONSENSUS_SPREAD = 2
 
 
 def recip(m):
@@ -53,7 +55,8 @@ def fill(samples, width):
 
 def median_field(filled, j, rows, width, long_gaps):
     """Vertical seven-tap median at fine row j; filled[r] is None for an empty row.
-    long_gaps opens the long gaps of row j that the row above does not contradict."""
+    long_gaps opens the long gaps of row j that the row above does not contradict.
+    A pixel that row j does not flag itself falls back on the valid taps."""
     taps = [clamp(j - 3 + t, 0, rows - 1) for t in range(7)]
     order = [clamp(j + o, 0, rows - 1) for o in (0, 1, -1, 2, -2, 3, -3)]
     fallback = next((r for r in order if filled[r] is not None), None)
@@ -74,7 +77,14 @@ def median_field(filled, j, rows, width, long_gaps):
         if long_gaps and j > 0 and own is not None and own[2][x]:
             same = above is not None and above[1][x] == 1 and abs(above[0][x] - own[0][x]) <= FILL_EDGE
             f = not same
-        flag.append(1 if f and abs(pick[0][x] - med) <= MEDIAN_AGREE else 0)
+        f = f and abs(pick[0][x] - med) <= MEDIAN_AGREE
+        own_flag = own is not None and own[1][x] == 1
+        if not f and not own_flag:
+            valid = sorted(filled[r][0][x] for r in rows_used if filled[r][1][x])
+            if len(valid) >= CONSENSUS_TAPS and valid[-1] - valid[0] <= CONSENSUS_SPREAD:
+                value[-1] = valid[(len(valid) - 1) // 2]
+                f = True
+        flag.append(1 if f else 0)
     return value, flag
 
 
