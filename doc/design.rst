@@ -356,12 +356,34 @@ For every fine row, each of the two sparse fields is filled to full resolution. 
     F(pa) = va
     flag 1 from pa to pb inclusive when |vb - va| <= 4 and m <= 16,
     else flag 1 at pa and pb only
+    long gap at pa < x < pb when |vb - va| <= 4 and m > 16
     before the first kept sample F = its value, after the last F = its value, flag 0
     every kept sample has flag 1 at its own pixel, also when it is the only one of its row
 
-Two consecutive kept samples that differ by more than 4 lie on two surfaces, and the ramp between them belongs to neither. The pixels strictly between them keep the ramp as their value, so the path and the eyes do not change, but they get flag 0. This happens beside the side of an object whose global block straddles the side and vetoes the local blocks under it. For example, kept samples of 6 at x = 30 and 28 at x = 66 leave x = 31 to 65 with flag 0, where a ramp from 6 to 28 would otherwise be marked valid. The limit of 4 is the step that the drop rule of the local matcher allows between fine rows. Samples more than 16 blocks (64 pixels) apart are treated the same way, whatever their values. The first fine row of an object often keeps nothing on the object, because the drop rule removes the pairs that leave the background of the row above, and the background on both sides would otherwise be drawn across the object and marked valid.
+Two consecutive kept samples that differ by more than 4 lie on two surfaces, and the ramp between them belongs to neither. The pixels strictly between them keep the ramp as their value, so the path and the eyes do not change, but they get flag 0. This happens beside the side of an object whose global block straddles the side and vetoes the local blocks under it. For example, kept samples of 6 at x = 30 and 28 at x = 66 leave x = 31 to 65 with flag 0, where a ramp from 6 to 28 would otherwise be marked valid. The limit of 4 is the step that the drop rule of the local matcher allows between fine rows. Samples more than 16 blocks (64 pixels) apart get the same flags whatever their values, and when they differ by 4 or less the pixels between them are marked as a long gap, which the median resolves.
 
-A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* - 1, *j* + 1, *j* - 2, *j* + 2, *j* - 3, *j* + 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median is the fourth smallest of the seven values. Its flag is the flag of row *j* itself, so an empty row *j* takes its values from its neighbours but has flag 0 at every pixel. The first fine rows of an object often keep nothing, and a value borrowed there from the row above belongs to the surface behind. The median never looks more than three fine rows ahead.
+A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* + 1, *j* - 1, *j* + 2, *j* - 2, *j* + 3, *j* - 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median ``M`` is the fourth smallest of the seven values. The median never looks more than three fine rows ahead.
+
+The row below comes first in that search because of the drop rule of the local matcher. The first fine row of an object keeps nothing on the object, since its pairs leave the background of the row above, so the row below shows the surface that was dropped. The same holds for the first background row under an object.
+
+The flag of the median at pixel *x* is decided from the centre tap, whose row *c* is *j* itself or, for an empty row *j*, the row that replaced it:
+
+.. code-block:: text
+
+    own(x)  = flag of row c at x,  0 when row j is empty and c is not j - 1 or j + 1
+    long gap at x of row j > 0, left-to-right field only:
+      own(x) = 0 when row j - 1 has flag 1 at x and |F_(j-1)(x) - F_j(x)| <= 4, else 1
+    f(x)    = own(x) and |F_c(x) - M(x)| <= 1
+    f(x) = 0 and row j has flag 0 at x (or is empty), with V the values of the taps
+    that have flag 1:
+      when V has 3 or more values and max(V) - min(V) <= 2:
+        M(x) = the lower median of V (element (|V| - 1) / 2 of V sorted),  f(x) = 1
+
+An empty row takes the flags of the row below or above it but not of a row further away. Further out, the few stray samples that an ambiguous texture keeps would spread over three rows. The check against the median clears a row whose own value the median does not follow, as at the bottom of a slanted object, where the median lags behind the rows below.
+
+A long gap is where both neighbouring samples lie on one surface and the row kept nothing in between, which the drop rule explains in two ways. At the top of an object the gap is the object, dropped against the background of the row above, and the row above is valid there at the gap's value, so the gap stays invalid. At the bottom of an object the row above shows the object, so the gap is the background and is valid. For example, background samples of 6 at x = 26 and x = 102 under box rows of 28 make x = 27 to 101 valid at 6, while the same samples under background rows of 6 leave them invalid. The rule is kept for the left-to-right field alone, because the right-to-left flags reach the fused row only at the first pixel after a hit (see `Fusion`_), and this saves its bit a pixel in the ring.
+
+The last rule is a vertical consensus for pixels that their own row does not make valid. Beside an object whose rows keep nothing on the background, the fill carries the object's value past the last sample, but the rows above and below are valid at the background. For example, taps of 6, 6, 28, 28, 28, 28 and 6 with flags 1, 1, 0, 0, 0, 0, 1 give the value 6 with flag 1 instead of 28 with flag 0. An invalid tap never takes part, so the consensus needs three rows of the window to agree by themselves.
 
 This gives the left-referenced field ``ML(x)`` with flags ``fL(x)`` and the right-referenced field ``MR(x')`` with ``fR(x')``. Sampled at ``4b + 2`` they are the prior of the next frame.
 
@@ -1129,7 +1151,7 @@ Registering the eye's ports adds cycles in a few places. The eye sees the time o
 
 ``csd_dense`` is hardened whole, as a unit of 31,524 cells in the flow's synthesis (``make pnr-synth-csd_dense``) with 32 RAM macros: two 256x32 macros for each of the two staging RAMs, three for each of the eight ring rows, and one 2048x39 macro for each row and hit RAM of the two buffers of ``csd_dense_fuse``. The macros take 23,379 of its 28,202 um2 of cells after global routing in ``make harden-csd_dense``, so its size is set by the macros and the channels to their pins rather than by its logic.
 
-Every pin of these macros lies on one long edge. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` stands them in eleven columns, each one 2048x39 macro or four 256x32 macros high, on a die of 237.312 by 191.232 um. Columns stand in pairs whose pins face a channel of about 14 um, in which the logic that reads and writes them is placed, and back to back otherwise. From left to right come the staging RAMs, six columns of ring RAMs and the four fuse RAMs. Each of the two middle ring channels holds one 32-bit macro column of all eight ring rows, rows 0 to 3 on its left and 4 to 7 on its right, so the median finds every row of a bit in one channel. The third macro column holds only bits 64 to 71 of the 72-bit ring word and is split over the two outer ring channels. The row and hit RAMs of buffer 0 face the same channel, and those of buffer 1 face the channels on either side of it. Every origin is a multiple of 0.576 um. The flow's own macro placer would pack the RAMs side by side with their pins in the 4 um gaps between halos, on a die of 265.6 um square from the default 40% utilization, which detailed routing does not finish in the machine's memory (``implementation.rst``).
+Every pin of these macros lies on one long edge. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` stands them in eleven columns, each one 2048x39 macro or four 256x32 macros high, on a die of 237.312 by 191.232 um. Columns stand in pairs whose pins face a channel of about 14 um, in which the logic that reads and writes them is placed, and back to back otherwise. From left to right come the staging RAMs, six columns of ring RAMs and the four fuse RAMs. Each of the two middle ring channels holds one 32-bit macro column of all eight ring rows, rows 0 to 3 on its left and 4 to 7 on its right, so the median finds every row of a bit in one channel. The third macro column holds only bits 64 to 75 of the 76-bit ring word and is split over the two outer ring channels. The row and hit RAMs of buffer 0 face the same channel, and those of buffer 1 face the channels on either side of it. Every origin is a multiple of 0.576 um. The flow's own macro placer would pack the RAMs side by side with their pins in the 4 um gaps between halos, on a die of 265.6 um square from the default 40% utilization, which detailed routing does not finish in the machine's memory (``implementation.rst``).
 
 The ports of ``csd_dense`` are those of the unit, and each crossing has a register next to it on one side (`Registered boundaries`_). ``make ports-csd_dense`` lists the ports with logic on the side of ``csd_dense``.
 

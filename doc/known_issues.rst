@@ -15,11 +15,13 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - The test fails on the valid target alone, with 98.5% of valid disparities within one pixel and 11.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+     - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
-     - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+     - The test fails on both targets, with 91.7% of valid disparities within one pixel and 77.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
-     - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+     - The test fails on the first target alone, with 92.4% of valid disparities within one pixel and 91.5% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage. The wrong disparities lie on the lines between the box's first fine row and the background row above it (see accuracy across horizontal depth edges below).
+   * - ``top-scene_tiles``
+     - The test fails on the first target alone, with 89.9% of valid disparities within one pixel and 89.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage. The wrong disparities lie on the lines between the wall's first fine row and the background row above it (see accuracy across horizontal depth edges below).
 
 Targets
 -------
@@ -31,19 +33,19 @@ Targets
    * - target
      - state
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 10.0% to 11.6% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. ``tiled_wall`` misses both targets at 128x64 (92.8% within one pixel, 70.2% valid) and 256x64 (94.5%, 66.2%) and the valid target at 256x128 (78.7%). Much of the wall keeps no sample, and the last fine row of the wall, whose window holds background rows, is matched at the background. ``slanted_planes`` misses both at 128x64 (92.5%, 75.9%) and the first at 256x64 (94.3%). ``box_aligned`` misses the valid target at 128x64 (70.7%) and 256x64 (79.2%).
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 13.2% to 15.6% valid, and within one pixel it has 74.9% to 92.1%. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules. ``tiled_wall`` misses both targets at 128x64 (91.7% within one pixel, 77.6% valid), the valid target at 256x64 (68.6%) and the first at 256x128 (94.1%). Much of the wall keeps no sample, so at 256x64 only 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` (93.6%), ``box_aligned`` (92.4%) and ``tiles`` (89.9%) miss the first target at 128x64, and ``tiles`` at 256x64 too (91.1%). These misses lie on the lines between fine rows (see the next entry).
    * - accuracy across horizontal depth edges
-     - A line between fine rows *j* and *j* + 1 takes a path interpolated between their base paths and the flags of both rows (``design.rst``, paths). Where row *j* lies on one surface and row *j* + 1 on the other, the three lines between them are valid and ramp from one disparity to the other, so most of their pixels are wrong. The dense fields see one fine row at a time and cannot clear these lines without clearing rows *j* or *j* + 1 as well, which costs more valid pixels than the wrong ones it removes. On the frames of ``make accuracy`` these lines hold 738 of the 978 wrong disparities of ``box`` at 256x64, 1,026 of 1,526 of ``slanted_planes`` at 256x64 and 385 of 709 of ``tiled_wall`` at 128x64, counted on the model's disparity beats with a local program. A rule in the path interpolator that clears the flag where the two bases differ by more than a few pixels would remove them, and has not been built.
+     - A line between fine rows *j* and *j* + 1 takes a path interpolated between their base paths and the flags of both rows (``design.rst``, paths). Where row *j* lies on one surface and row *j* + 1 on the other, the three lines between them are valid and ramp from one disparity to the other, so most of their pixels are wrong. The dense fields now give the first fine row of an object the values and flags of the row below it (``design.rst``, dense fields), so every object top has such a pair of rows. On the frames of ``make accuracy`` these lines hold 1,164 of the 1,288 wrong disparities of ``tiles`` at 128x64, 924 of 1,000 of ``box_aligned`` at 128x64, 458 of 712 of ``slanted_planes`` at 128x64 and 571 of 917 of ``tiled_wall`` at 128x64, counted on the model's disparity beats with a local program. A rule in the path interpolator that clears the flag where the two bases differ by more than a few pixels would remove them, and is not built on this RTL.
    * - accuracy on other seeds
-     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Every seed of ``box``, ``box_aligned``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos`` at 256x64 and 256x128, of ``slanted_planes`` and ``tiles`` at 256x128 and of ``box`` and ``occluding_box`` at 128x64 meets both targets. The misses are spread as follows.
+     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Of the 192 runs of ``box``, ``box_aligned``, ``tiles``, ``tiled_wall``, ``slanted_planes``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos``, 144 meet both targets. Every seed of ``box``, ``occluding_box`` and ``offset_pos`` at every size, of ``box_aligned`` and ``depth_edge_wide`` at 256x64 and 256x128, and of ``tiles`` and ``slanted_planes`` at 256x128 meets both targets. The misses are spread as follows.
 
-       - ``box_aligned`` at 128x64 meets on no seed, with 99.4% to 100.0% within one pixel and 70.4% to 78.7% valid.
-       - ``tiles`` meets on 1 of 8 seeds at 128x64 (95.4% to 100.0%, 70.4% to 80.5%) and 4 of 8 at 256x64 (75.3% to 82.5% valid). ``top-scene_tiles`` passes on the seed of ``scenes.json`` with 95.5% and 80.6%, so it sits near both targets.
-       - ``tiled_wall`` meets on no seed at any of the three sizes, with 94.0% to 98.1% within one pixel and 43.6% to 83.3% valid.
-       - ``slanted_planes`` meets on no seed at 128x64 (90.9% to 95.8%, 65.8% to 81.1%) and on 5 of 8 at 256x64.
-       - ``depth_edge_wide`` at 128x64 meets on 4 of 8 (86.7% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
+       - ``box_aligned`` meets on 7 of 8 seeds at 128x64 (92.6% to 96.1% within one pixel, 85.2% to 91.3% valid).
+       - ``tiles`` meets on no seed at 128x64 (89.6% to 92.3%) or 256x64 (90.3% to 91.4%), with at least 81.6% valid.
+       - ``tiled_wall`` meets on no seed at 128x64 (91.9% to 96.7%, 55.6% to 74.2%), on 1 of 8 at 256x64 and on 6 of 8 at 256x128.
+       - ``slanted_planes`` meets on 1 of 8 seeds at 128x64 (91.5% to 95.8%, 69.4% to 83.3%) and on 7 of 8 at 256x64.
+       - ``depth_edge_wide`` at 128x64 meets on 2 of 8 (78.7% to 100.0%, 77.1% to 90.3%).
    * - valid share on small frames
-     - The fill, median and fusion flags of ``design.rst`` (dense fields, fusion) clear the flag across depth edges, over gaps of more than 16 blocks, on empty fine rows and in left occlusions. Each of these costs valid pixels, most on frames 64 lines high, where the rows around an object's top and bottom are a large share of the frame. For example, ``box_aligned`` at 128x64 keeps 100.0% of its valid disparities within one pixel but only 70.7% of its textured pixels valid (``make accuracy``), and marking the gaps valid would bring back the ramps and borrowed rows that these rules remove.
+     - The fill flags clear the flag across depth edges and over gaps of more than 16 blocks, and the fusion clears it in left occlusions (``design.rst``, dense fields, fusion). The median gives some of it back: an empty row takes the flags of its neighbour, a long gap is valid unless the row above shows the same surface, and a pixel without a valid value of its own takes the consensus of three or more valid taps. What remains invalid on frames 64 lines high lies mostly where the sparse field keeps nothing for several rows, as on the left part of ``tiled_wall``, and a long gap under an invalid row above is made valid on the strength of its two samples alone.
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
