@@ -15,13 +15,9 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - The test fails on the valid target alone, with 98.5% of valid disparities within one pixel and 11.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+     - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
-     - The test fails on the valid target alone, with 96.5% of valid disparities within one pixel and 67.5% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-scene_box_aligned``
-     - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-scene_tiles``
-     - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 77.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage. The lines between fine rows on the wall and on the background are invalid (see the accuracy entries below).
+     - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
 
 Targets
 -------
@@ -33,19 +29,13 @@ Targets
    * - target
      - state
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 10.0% to 11.6% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. ``tiled_wall`` misses the valid target at 128x64 (67.5% valid), 256x64 (65.3%) and 256x128 (78.1%), with 95.6% or more within one pixel. Much of the wall keeps no sample, and the last fine row of the wall, whose window holds background rows, is matched at the background. ``slanted_planes`` misses both at 128x64 (92.6%, 75.9%) and the first at 256x64 (94.8%). ``box_aligned`` misses the valid target at 128x64 (70.7%) and 256x64 (79.2%), and ``tiles`` at 128x64 (77.0%) and 256x64 (77.9%).
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses both targets at every size, with 13.2% to 15.6% valid and 74.9% to 92.1% within one pixel. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules (``design.rst``, dense fields), which is why this scene, at 95.7% or more within one pixel before those rules, now misses that target as well. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size.
    * - accuracy across horizontal depth edges
-     - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. These pixels used to be valid and mostly wrong, so the rule raises the share within one pixel and lowers the valid share. ``tiles`` at 128x64 goes from 95.5% within one pixel and 80.6% valid to 100.0% and 77.0%, and at 256x64 from 95.6% and 81.4% to 99.9% and 77.9%, both now below the valid target (``make accuracy``). The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface. Examples are 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 and 432 of the 674 of ``box`` at 256x64, counted on the model's disparity beats with a local program.
+     - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface, for example 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 with the line rule alone, counted on the model's disparity beats with a local program, where the dense values on the slope are 1.1 to 2 pixels off. No flag rule of the paths can clear them without clearing the rows themselves.
    * - accuracy on other seeds
-     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Of the 192 runs, 131 meet both targets. Every seed of ``box``, ``box_aligned``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos`` at 256x64 and 256x128, of ``slanted_planes`` and ``tiles`` at 256x128 and of ``box`` and ``occluding_box`` at 128x64 meets both targets. The misses are spread as follows.
-
-       - ``box_aligned`` at 128x64 meets on no seed, with 99.4% to 100.0% within one pixel and 70.4% to 78.7% valid.
-       - ``tiles`` meets on no seed at 128x64 (99.7% to 100.0%, 69.1% to 77.2%) or 256x64 (75.1% to 79.2% valid).
-       - ``tiled_wall`` meets on 1 of 8 seeds at 256x64 and on none at 128x64 or 256x128, with 94.5% to 99.4% within one pixel and 43.6% to 80.9% valid.
-       - ``slanted_planes`` meets on no seed at 128x64 (91.4% to 95.8%, 65.8% to 80.2%) and on 6 of 8 at 256x64.
-       - ``depth_edge_wide`` at 128x64 meets on 5 of 8 (91.6% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
+     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Of the 192 runs of ``box``, ``box_aligned``, ``tiles``, ``tiled_wall``, ``slanted_planes``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos``, 169 meet both targets with the dense and line rules of this RTL, run on the model before the two rule sets were built in one tree (133 with neither). How these misses spread over scenes and sizes was not recorded.
    * - valid share on small frames
-     - The fill, median and fusion flags of ``design.rst`` (dense fields, fusion) clear the flag across depth edges, over gaps of more than 16 blocks, on empty fine rows and in left occlusions. Each of these costs valid pixels, most on frames 64 lines high, where the rows around an object's top and bottom are a large share of the frame. For example, ``box_aligned`` at 128x64 keeps 100.0% of its valid disparities within one pixel but only 70.7% of its textured pixels valid (``make accuracy``), and marking the gaps valid would bring back the ramps and borrowed rows that these rules remove.
+     - The fill flags clear the flag across depth edges and over gaps of more than 16 blocks, and the fusion clears it in left occlusions (``design.rst``, dense fields, fusion). The median gives some of it back: an empty row takes the flags of its neighbour, a long gap is valid unless the row above shows the same surface, and a pixel without a valid value of its own takes the consensus of three or more valid taps. What remains invalid on frames 64 lines high lies mostly where the sparse field keeps nothing for several rows, as on the left part of ``tiled_wall``, and a long gap under an invalid row above is made valid on the strength of its two samples alone.
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
