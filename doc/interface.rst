@@ -263,7 +263,7 @@ The cameras are never stalled, so a stream can fall behind only as far as the pa
 
 The *deadline* of line *y* is its release time less the stream's lead, which `Video streams`_ gives for an eye and `Depth build`_ for the disparity and command streams. The window is checked once per interval, at the first line of the interval, which is line 0 or line 4i - 2. At that check the stream must have finished every line up to the end of interval *i* - 2. A line is finished once its last beat has been transferred or the line has been dropped, and a transfer in the cycle of the check itself counts. Intervals are counted across frame boundaries, so intervals -1 and -2 of a frame are the last two intervals of the frame before.
 
-The check comes *W* + 64 cycles before the deadline of the interval's first line, or later when the last line that must be finished is still due then. That line is due until its release time plus *W* - 1, with the *W* of its own frame, which is the cycle in which a ready sink takes the last beat of an eye or disparity line, and the check comes no earlier than that cycle. On the eyes a line that has to wait for the line before it, such as a line 0 that enters less than *W* cycles after a line cut by ``tuser[0]``, is due *W* cycles after that line is due, when that is later. Within a frame and after a whole frame the first rule always gives the later time. After a frame closed early the next frame can start at once, and at short line periods the last lines of the closed frame may not even be released *W* + 64 cycles before the new frame's first deadlines. For example, in the test build at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, a frame cut by a ``tuser[0]`` that follows pixel 53 of its line 18 keeps 19 lines, and the next frame's line 0 enters 55 cycles after line 18. The check of that line 0 needs line 17 finished, which is released only 58 cycles after the first rule's time (319 cycles before the release time of line 0), so the check comes 63 cycles after that release.
+The check comes *W* + 64 cycles before the deadline of the interval's first line, or later when the last line that must be finished is still due then. That line is due until its release time plus *W* - 1, with the *W* of its own frame, which is the cycle in which a ready sink takes the last beat of an eye or disparity line, and the check comes no earlier than that cycle. In ``csd_top`` and ``csd_depth_top`` alike, a line that has to wait for the line before it, such as a line 0 that enters less than *W* cycles after a line cut by ``tuser[0]``, is due *W* cycles after that line is due, when that is later. The command stream is held to the same due times. Within a frame and after a whole frame the first rule always gives the later time. After a frame closed early the next frame can start at once, and at short line periods the last lines of the closed frame may not even be released *W* + 64 cycles before the new frame's first deadlines. For example, in the test build at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, a frame cut by a ``tuser[0]`` that follows pixel 53 of its line 18 keeps 19 lines, and the next frame's line 0 enters 55 cycles after line 18. The check of that line 0 needs line 17 finished, which is released only 58 cycles after the first rule's time (319 cycles before the release time of line 0), so the check comes 63 cycles after that release.
 
 The other stream needs interval *i* at the deadline of its first line. After a check *W* + 64 cycles before that deadline the build fits whether the stream is found within its window or not. After a later check it may not, and a stream found outside there can make the other stream send lines of interval *i* after their release times or as late lines.
 

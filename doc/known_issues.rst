@@ -196,8 +196,6 @@ Weaknesses
      - When frame *n* was closed early and frame *n* + 1 is short, the ``STAT`` registers latched at the start of frame *n* + 2 can miss the events of frame *n*'s last block-rows (``interface.rst``, Registers). No test checks the statistics of such a run.
    * - line settings in the metadata
      - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
-   * - window checks of the depth streams after cut lines
-     - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream could be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``, not run).
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``

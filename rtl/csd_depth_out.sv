@@ -304,6 +304,68 @@ module csd_depth_out
     end
   end
 
+  // Due time of each line
+  // A line is due until a ready sink takes its last beat, at its release time
+  // plus W - 1, or W cycles after the line before is due when it has to wait
+  // for that line, as a line 0 does that enters less than W cycles after a line
+  // cut by tuser[0]. The command stream is checked against the same times.
+  // Pushes are at least two cycles apart, so the three steps keep up, and
+  // due_live_q keeps a due time that has passed, or the reset value, from being
+  // taken for a later one once the time wraps.
+  logic            due_s1_q;
+  logic            due_s2_q;
+  logic [QA_W-1:0] due_slot_s1_q;
+  logic [QA_W-1:0] due_slot_s2_q;
+  logic [TS_W-1:0] due_rel_s1_q;
+  logic [  XW-1:0] due_width_s1_q;
+  logic [TS_W-1:0] due_own_s2_q;
+  logic [TS_W-1:0] due_chain_s2_q;
+  logic [TS_W-1:0] due_diff;
+  logic [TS_W-1:0] due_pick;
+  logic [TS_W-1:0] due_left;
+  logic [TS_W-1:0] last_due_q;
+  logic            due_live_q;
+  logic            due_seen_q;
+  logic [TS_W-1:0] queue_due_q    [LINEQ_DEPTH];
+
+  assign due_diff = due_own_s2_q - due_chain_s2_q;
+  assign due_pick = (due_live_q && due_diff[TS_W-1]) ? due_chain_s2_q : due_own_s2_q;
+  assign due_left = last_due_q - in_all_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_s1_q   <= 1'b0;
+      due_s2_q   <= 1'b0;
+      due_live_q <= 1'b0;
+      due_seen_q <= 1'b0;
+      last_due_q <= '0;
+    end else begin
+      due_s1_q   <= push;
+      due_s2_q   <= due_s1_q;
+      due_live_q <= due_seen_q && !due_left[TS_W-1];
+      if (due_s2_q) begin
+        last_due_q <= due_pick;
+        due_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      due_slot_s1_q  <= wr_ptr_q[QA_W-1:0];
+      due_rel_s1_q   <= lbuf_synth_meta.ts + TS_W'(lbuf_synth_meta.set.out_delay);
+      due_width_s1_q <= lbuf_synth_meta.set.width;
+    end
+    if (due_s1_q) begin
+      due_slot_s2_q  <= due_slot_s1_q;
+      due_own_s2_q   <= due_rel_s1_q + TS_W'(due_width_s1_q) - 1'b1;
+      due_chain_s2_q <= last_due_q + TS_W'(due_width_s1_q);
+    end
+    if (due_s2_q) begin
+      queue_due_q[due_slot_s2_q] <= due_pick;
+    end
+  end
+
   // Window of each line
   // It is the number of lines back to the last one that must be finished when the
   // line is checked, and 0 means no check. Before the first frame there are fewer
@@ -714,31 +776,29 @@ module csd_depth_out
       .QP_W   (QP_W),
       .STREAMS(STREAMS)
   ) u_window (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .in_all_now          (in_all_now),
-      .queue_win_wr_ptr    (wr_ptr_q),
-      .queue_win_rt_ptr    (rt_ptr_q),
-      .queue_win_retire    (retire),
-      .win_queue_ptr       (chk_ptr),
-      .queue_win_width     (queue_meta_q[chk_slot].set.width),
-      .queue_win_delay     (queue_meta_q[chk_slot].set.out_delay),
-      .queue_win_seq       (queue_meta_q[chk_slot].seq),
-      .queue_win_ts        (queue_meta_q[chk_slot].ts),
-      .queue_win_back      (queue_back_q[chk_slot]),
-      .win_queue_need_ptr  (chk_need_ptr),
-      .queue_win_need_width(queue_meta_q[chk_need_slot].set.width),
-      .queue_win_need_delay(queue_meta_q[chk_need_slot].set.out_delay),
-      .queue_win_need_ts   (queue_meta_q[chk_need_slot].ts),
-      .top_win_done_ptr    ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
-      .top_win_tail        (rel_tail),
-      .top_win_tail_seq    (tail_seq_q),
-      .top_win_drop        (drop_q),
-      .win_top_drop_start  (drop_start),
-      .win_top_drop_more   (drop_more),
-      .win_top_chk_now     (chk_now),
-      .win_top_chk_next    (chk_next),
-      .win_top_chk_seq     (chk_seq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_all_now        (in_all_now),
+      .queue_win_wr_ptr  (wr_ptr_q),
+      .queue_win_rt_ptr  (rt_ptr_q),
+      .queue_win_retire  (retire),
+      .win_queue_ptr     (chk_ptr),
+      .queue_win_width   (queue_meta_q[chk_slot].set.width),
+      .queue_win_delay   (queue_meta_q[chk_slot].set.out_delay),
+      .queue_win_seq     (queue_meta_q[chk_slot].seq),
+      .queue_win_ts      (queue_meta_q[chk_slot].ts),
+      .queue_win_back    (queue_back_q[chk_slot]),
+      .win_queue_need_ptr(chk_need_ptr),
+      .queue_win_need_due(queue_due_q[chk_need_slot]),
+      .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
+      .top_win_tail      (rel_tail),
+      .top_win_tail_seq  (tail_seq_q),
+      .top_win_drop      (drop_q),
+      .win_top_drop_start(drop_start),
+      .win_top_drop_more (drop_more),
+      .win_top_chk_now   (chk_now),
+      .win_top_chk_next  (chk_next),
+      .win_top_chk_seq   (chk_seq)
   );
 
   // Drops

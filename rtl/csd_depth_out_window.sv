@@ -1,8 +1,8 @@
 // Output window check of csd_depth_out.
 // A pointer walks the line queue in order. For the first line of each path
 // interval it forms the check time from the timestamp and the line's own OUT_DELAY,
-// less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the last
-// line that must be done can have left on a ready sink, and waits for it. A
+// less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the due
+// time of the last line that must be done, and waits for it. A
 // stream is then outside its window when too many lines before the line are
 // unfinished, or when a line it is still finishing from an earlier drop lies at
 // or before the last line that must be done.
@@ -30,10 +30,8 @@ module csd_depth_out_window
     input  logic [BACK_W-1:0] queue_win_back,
 
     // Last line that must be finished
-    output logic [ QP_W-1:0] win_queue_need_ptr,
-    input  logic [   XW-1:0] queue_win_need_width,
-    input  logic [DLY_W-1:0] queue_win_need_delay,
-    input  logic [ TS_W-1:0] queue_win_need_ts,
+    output logic [QP_W-1:0] win_queue_need_ptr,
+    input  logic [TS_W-1:0] queue_win_need_due,
 
     // Streams
     input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
@@ -53,8 +51,6 @@ module csd_depth_out_window
     CHK_IDLE,
     CHK_RELEASE,
     CHK_DEADLINE,
-    CHK_NEED,
-    CHK_DUE,
     CHK_PICK,
     CHK_SETTLE,
     CHK_WAIT
@@ -74,10 +70,6 @@ module csd_depth_out_window
   logic       [  QP_W-1:0] need_ptr_q;
   logic       [  QP_W-1:0] need_age;
   logic                    need_live_q;
-  logic       [  TS_W-1:0] need_ts_q;
-  logic       [ DLY_W-1:0] need_delay_q;
-  logic       [  TS_W-1:0] need_span_q;
-  logic       [  TS_W-1:0] need_release_q;
   logic       [  TS_W-1:0] need_due_q;
   logic       [  TS_W-1:0] due_diff;
   logic       [  TS_W-1:0] time_q;
@@ -99,9 +91,7 @@ module csd_depth_out_window
     case (state_q)
       CHK_IDLE: state_d = (ptr_q != queue_win_wr_ptr) ? CHK_RELEASE : CHK_IDLE;
       CHK_RELEASE: state_d = CHK_DEADLINE;
-      CHK_DEADLINE: state_d = CHK_NEED;
-      CHK_NEED: state_d = CHK_DUE;
-      CHK_DUE: state_d = CHK_PICK;
+      CHK_DEADLINE: state_d = CHK_PICK;
       CHK_PICK: state_d = CHK_SETTLE;
       CHK_SETTLE: state_d = CHK_WAIT;
       CHK_WAIT: state_d = fire ? CHK_IDLE : CHK_WAIT;
@@ -151,17 +141,9 @@ module csd_depth_out_window
         need_ptr_q <= ptr_q - QP_W'(back_q);
       end
       CHK_DEADLINE: begin
-        deadline_q   <= release_q - lead_q;
-        need_live_q  <= !need_age[QP_W-1];
-        need_ts_q    <= queue_win_need_ts;
-        need_delay_q <= queue_win_need_delay;
-        need_span_q  <= TS_W'(queue_win_need_width) - 1'b1;
-      end
-      CHK_NEED: begin
-        need_release_q <= need_ts_q + TS_W'(need_delay_q);
-      end
-      CHK_DUE: begin
-        need_due_q <= need_release_q + need_span_q;
+        deadline_q  <= release_q - lead_q;
+        need_live_q <= !need_age[QP_W-1];
+        need_due_q  <= queue_win_need_due;
       end
       CHK_PICK: begin
         time_q <= (need_live_q && !due_diff[TS_W-1]) ? need_due_q : deadline_q;
@@ -171,8 +153,9 @@ module csd_depth_out_window
     endcase
   end
 
-  // The check never comes before the last line that must be finished can have
-  // left on a ready sink. A line that has retired is finished on both streams.
+  // The check never comes before the last line that must be finished is due, that
+  // is, before a ready sink can have taken its last beat. A line that has retired
+  // is finished on both streams.
   assign need_age = need_ptr_q - queue_win_rt_ptr;
   assign due_diff = need_due_q - deadline_q;
 

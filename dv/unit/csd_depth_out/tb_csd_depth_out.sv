@@ -65,6 +65,9 @@ module tb_csd_depth_out;
     bit    cut_nopath[16];
     bit    cut_late[16];
     int    cut_gap[16];
+    // Cycles from the last line's start to the next frame's first line, in
+    // place of cut_gap, for a last line cut by tuser[0] after that many pixels
+    int    cut_pix[16];
     // Each frame with its own width (a multiple of 32 up to the phase's),
     // offset, map enable and OUT_DELAY (up to 40 cycles above the phase's)
     bit    vary_sets;
@@ -323,9 +326,11 @@ module tb_csd_depth_out;
     int period;
     int delay;
     int gap_after;
+    int pix_after;
     longint prev_last_ts;
     ph = p;
     gap_after = -1;
+    pix_after = 0;
     prev_last_ts = 0;
     $display("phase %s: W %0d, offset %0d, map %0d, tready %0d%%/%0d%%", p.name, p.width, p.offset,
              p.map_en, p.ready_pct[0], p.ready_pct[1]);
@@ -384,7 +389,9 @@ module tb_csd_depth_out;
           map_page: (ADDR_W - 12)'($urandom)
       };
       t0 = cyc + 4;
-      if (gap_after >= 0) begin
+      if (pix_after > 0) begin
+        if (prev_last_ts + pix_after > t0) t0 = prev_last_ts + pix_after;
+      end else if (gap_after >= 0) begin
         // After a frame closed early the next one starts where its missing
         // lines would have been
         if (prev_last_ts + (gap_after + 1) * period > t0) t0 = prev_last_ts + (gap_after + 1) * period;
@@ -398,6 +405,7 @@ module tb_csd_depth_out;
         if (last_release + last_width + period > t0) t0 = last_release + last_width + period;
       end
       gap_after = cut ? p.cut_gap[f] : -1;
+      pix_after = cut ? p.cut_pix[f] : 0;
       for (int y = 0; y < nl; y++) begin
         int g = n_lines++;
         if (g >= MAX_LINES) $fatal(1, "TB: too many lines");
@@ -439,7 +447,8 @@ module tb_csd_depth_out;
         if (p.cut_err[f]) how = {how, ", last line short"};
         if (p.cut_nopath[f]) how = {how, ", no path"};
         if (p.cut_late[f]) how = {how, ", paths late"};
-        if (p.cut_gap[f] < 0) how = {how, ", next frame after the usual gap"};
+        if (p.cut_pix[f] > 0) how = {how, $sformatf(", next frame %0d cycles later", p.cut_pix[f])};
+        else if (p.cut_gap[f] < 0) how = {how, ", next frame after the usual gap"};
         else how = {how, $sformatf(", next frame %0d line periods later", p.cut_gap[f])};
         $display("%s", how);
       end
@@ -908,6 +917,7 @@ module tb_csd_depth_out;
       p.cut_nopath[f] = 1'b0;
       p.cut_late[f] = 1'b0;
       p.cut_gap[f] = -1;
+      p.cut_pix[f] = 0;
     end
     p.fixed_timing = 1'b0;
     p.min_period = 1'b0;
@@ -1156,6 +1166,33 @@ module tb_csd_depth_out;
     ph_gapless = 1'b0;
     run_phase(p);
     drain();
+
+    // Lines cut by tuser[0] after 58 pixels at W = 64: frame 0 in its line 27,
+    // then two frames of one line, each followed by the next frame 58 cycles
+    // after its line started. Each line 0 waits for the line before on a ready
+    // disparity sink and ends 6 cycles later than the one before, and the
+    // check of frame 3's line 0 needs frame 1's line 0 finished. Every line
+    // must leave, and only those three disparity lines may wait.
+    p = mk("cut-chain", 5, 32, 64, 0, 1'b1, 100, 100, 0);
+    p.fixed_timing = 1'b1;
+    p.min_period = 1'b1;
+    p.cut_lines[0] = 28;
+    p.cut_lines[1] = 1;
+    p.cut_lines[2] = 1;
+    for (int f = 0; f <= 2; f++) begin
+      p.cut_err[f] = 1'b1;
+      p.cut_pix[f] = 58;
+      p.cut_nopath[f] = (p.cut_lines[f] < 16);
+    end
+    ph_gapless = p.gapless;
+    delayed_before = delayed_releases;
+    run_phase(p);
+    drain();
+    $display("cut-chain: lines that waited for the line before %0d/%0d",
+             delayed_releases[0] - delayed_before[0], delayed_releases[1] - delayed_before[1]);
+    if (delayed_releases[0] - delayed_before[0] != 3 || delayed_releases[1] != delayed_before[1]) begin
+      fail("cut-chain: expected exactly three waiting disparity lines and no waiting command line");
+    end
 
     // Backpressure, positive offset
     p = mk("backpressure", 3, 8, 128, 7, 1'b1, 60, 45, -1);
