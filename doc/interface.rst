@@ -288,7 +288,7 @@ A stream that is outside its window at the check of line *y* drops the rest of t
 - the stream finishes the line it is sending, that is, the line whose first beat has been presented and whose last beat has not been transferred. Beats of that line that had not reached the stream's output buffer when the stream left its window are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
 - no later line of that frame is sent, so on this stream the frame ends early, as a frame closed by missing lines does. When line *y* belongs to the frame after the one being sent, the rest of both frames is dropped.
 - each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines. The overruns of the lines in flight are counted when the stream leaves its window, the overrun of a line that loses beats when its first black or zero beat is loaded, and the overrun of every later line of the frame no later than that line's deadline.
-- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the check of line 0. A line 0 with which the stream takes up again therefore never waits for the line finished with a black or zero tail, and it leaves at its release time. The exception is a check of line 0 that comes later than *W* + 64 cycles before its deadline, after a frame closed early, when that line 0 can leave late.
+- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has not been sent by *W* + 64 cycles before the deadline of line 0. This holds also when the check of line 0 comes later, after a frame closed early, so a stream that sends the last beat of that line between the two times drops the frame all the same. A line 0 with which the stream takes up again therefore never waits for the line finished with a black or zero tail, and it leaves at its release time.
 
 A stream that drops lines lets go of the paths and camera lines of every line it gives up, and its path hold steps through every line it drops, so csd_path still sees every frame that has lines when both streams drop a frame whole. The stream that stays ready is not affected, and a dropped line counts for ``FRAME_DONE`` as a line that has left.
 

@@ -143,7 +143,9 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
    * - window checks after a frame closed early
-     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way. The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
+     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way.
+   * - ready eye's line 0 soon after a cut line
+     - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window

@@ -78,6 +78,8 @@ module csd_depth_out_window
   logic       [  TS_W-1:0] diff;
   logic                    dead_q;
   logic                    fire;
+  logic       [  TS_W-1:0] early_diff;
+  logic                    early_q;
   logic                    skip;
   logic       [LSEQ_W-1:0] need_seq;
 
@@ -156,8 +158,23 @@ module csd_depth_out_window
   // The check never comes before the last line that must be finished is due, that
   // is, before a ready sink can have taken its last beat. A line that has retired
   // is finished on both streams.
-  assign need_age = need_ptr_q - queue_win_rt_ptr;
-  assign due_diff = need_due_q - deadline_q;
+  assign need_age   = need_ptr_q - queue_win_rt_ptr;
+  assign due_diff   = need_due_q - deadline_q;
+
+  // Tail test from the usual check time
+  // A check that waits for a line still due can come after the deadline of the
+  // checked line. A stream that ends a tail from an earlier drop in that wait
+  // would take up line 0 too late to walk it, so the tail is looked for from
+  // W + 64 cycles before the deadline on, as at an ordinary check.
+  assign early_diff = in_all_now - deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= 1'b0;
+    end else begin
+      early_q <= ((state_q == CHK_SETTLE) || (state_q == CHK_WAIT)) && !early_diff[TS_W-1];
+    end
+  end
 
   assign win_queue_ptr = ptr_q;
   assign win_queue_need_ptr = need_ptr_q;
@@ -169,14 +186,25 @@ module csd_depth_out_window
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
+    logic              tail_now;
+    logic              tail_q;
     logic              outside;
 
     assign unfinished = ptr_q - top_win_done_ptr[s];
     assign tail_diff = need_seq - top_win_tail_seq[s];
+    assign tail_now = top_win_tail[s] && !tail_diff[LSEQ_W-1];
     assign outside = (back_q != '0) && ((!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
-                  || (top_win_tail[s] && !tail_diff[LSEQ_W-1]));
+                  || tail_now || tail_q);
     assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
     assign win_top_drop_more[s] = fire && outside && top_win_drop[s];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q <= 1'b0;
+      end else begin
+        tail_q <= (state_q == CHK_WAIT) && !fire && (tail_q || (early_q && tail_now));
+      end
+    end
   end
 
 endmodule

@@ -131,6 +131,9 @@ module csd_synth
   logic                         chk_skip;
   logic            [LSEQ_W-1:0] chk_need_seq;
   logic            [  EYES-1:0] chk_out;
+  logic            [  TS_W-1:0] chk_early_diff;
+  logic                         chk_early_q;
+  logic            [  EYES-1:0] chk_tail_q;
   logic                         chk_now_q;
   logic                         chk_next_q;
 
@@ -517,8 +520,24 @@ module csd_synth
   // line that must be finished can have left on a ready sink. After a frame closed
   // early the next frame follows at once, and that line can still be due then.
   // A line that has retired is finished on both eyes and sets no limit.
-  assign chk_need_age = chk_need_ptr_q - rt_ptr_q;
-  assign chk_due_diff = chk_need_due_q - chk_deadline_q;
+  assign chk_need_age   = chk_need_ptr_q - rt_ptr_q;
+  assign chk_due_diff   = chk_need_due_q - chk_deadline_q;
+
+  // Tail test from the usual check time
+  // A check that waits for a line still due can come after the deadline of the
+  // checked line. An eye that ends a tail from an earlier
+  // drop in that wait takes up line 0 too late to render it, so the tail is
+  // looked for from W + 64 cycles before the deadline on, as at an ordinary check.
+  assign chk_early_diff = in_all_now - chk_deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_early_q <= 1'b0;
+    end else begin
+      chk_early_q <= ((chk_state_q == CHK_SETTLE) || (chk_state_q == CHK_WAIT))
+                   && !chk_early_diff[TS_W-1];
+    end
+  end
 
   // An eye is outside its window when chk_back_q or more lines before the
   // checked one are unfinished, or when the line it is still finishing after
@@ -528,13 +547,23 @@ module csd_synth
   for (genvar e = 0; e < EYES; e++) begin : g_window
     logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
+    logic              tail_now;
 
     assign unfinished = chk_ptr_q - done_ptr_q[e] - QP_W'(eye_line_done[e] && !drop_q[e]);
     assign tail_diff = chk_need_seq - tail_seq_q[e];
+    assign tail_now = eye_tail[e] && !tail_diff[LSEQ_W-1];
     assign chk_out[e] = (chk_back_q != '0) && ((!unfinished[QP_W-1]
-                     && (unfinished >= QP_W'(chk_back_q)))
-                     || (eye_tail[e] && !tail_diff[LSEQ_W-1]));
+                     && (unfinished >= QP_W'(chk_back_q))) || tail_now || chk_tail_q[e]);
     assign drop_start[e] = chk_fire && chk_out[e] && !drop_q[e];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_tail_q[e] <= 1'b0;
+      end else begin
+        chk_tail_q[e] <= (chk_state_q == CHK_WAIT) && !chk_fire
+                       && (chk_tail_q[e] || (chk_early_q && tail_now));
+      end
+    end
   end
 
   // Drops
@@ -576,7 +605,11 @@ module csd_synth
           drop_q[e] <= 1'b1;
           drop_ptr_q[e] <= chk_ptr_q;
           passed_q[e] <= (ahead != '0) && !ahead[QP_W-1];
-          tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0]+QA_W'(eye_line_done[e])].seq;
+          // Found outside again while it still sends a tail, the eye keeps
+          // that tail's line for the tail test
+          if (!eye_tail[e]) begin
+            tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0]+QA_W'(eye_line_done[e])].seq;
+          end
         end else if (drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && skip_end[e]) begin
           drop_q[e] <= 1'b0;
         end else if ((skip[e] || eye_take[e]) && (ctl_ptr_q[e] == drop_ptr_q[e])) begin

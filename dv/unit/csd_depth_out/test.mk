@@ -2,8 +2,10 @@
 # default; DEPTH_OUT_DEFINE= with its own DEPTH_OUT_BUILD runs the full size.
 # Seeds 12 and 29 once delayed a line after a right-step run across the seam
 # between two lines, so they run on every pass. A second bench drives the
-# disparity walker alone and checks the map words of lines cut by a drop, and
-# a third drops the disparity stream at the least line period.
+# disparity walker alone and checks the map words of lines cut by a drop, a
+# third drops the disparity stream at the least line period, and a fourth lets
+# it take up again after a frame closed early, with the line it finishes after
+# the drop ending before and after the check of the next frame's line 0.
 
 DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
@@ -16,6 +18,8 @@ DEPTH_OUT_WALK_RTL := rtl/csd_pkg.sv rtl/csd_depth_out_pkg.sv rtl/csd_fifo.sv rt
   rtl/csd_depth_out_walk.sv
 DEPTH_OUT_WALK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_walk.sv
 DEPTH_OUT_DROP_TB := dv/unit/csd_depth_out/tb_csd_depth_out_drop.sv
+DEPTH_OUT_TAKEUP_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup.sv
+DEPTH_OUT_TAIL_ENDS ?= 120 -50
 DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
@@ -42,6 +46,12 @@ test-depth_out:
 	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_DROP_TB) > $(DEPTH_OUT_BUILD)/build_drop.log 2>&1; then \
 	  tail -n 20 $(DEPTH_OUT_BUILD)/build_drop.log; echo "FAIL test-depth_out (drop build)"; exit 1; \
 	fi
+	@if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    $(DEPTH_OUT_DEFINE) --top-module tb_csd_depth_out_takeup \
+	    -Mdir $(DEPTH_OUT_BUILD)/obj_takeup -o tb_csd_depth_out_takeup --build-jobs $(JOBS) \
+	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_TAKEUP_TB) > $(DEPTH_OUT_BUILD)/build_takeup.log 2>&1; then \
+	  tail -n 20 $(DEPTH_OUT_BUILD)/build_takeup.log; echo "FAIL test-depth_out (take-up build)"; exit 1; \
+	fi
 	@failed=""; \
 	log=$(DEPTH_OUT_BUILD)/run_walk.log; \
 	$(DEPTH_OUT_BUILD)/obj_walk/tb_csd_depth_out_walk > $$log 2>&1; \
@@ -57,6 +67,15 @@ test-depth_out:
 	else \
 	  tail -n 20 $$log; echo "disparity drop at the least line period: FAIL"; failed="$$failed drop"; \
 	fi; \
+	for tail_end in $(DEPTH_OUT_TAIL_ENDS); do \
+	  log=$(DEPTH_OUT_BUILD)/run_takeup_$$tail_end.log; \
+	  $(DEPTH_OUT_BUILD)/obj_takeup/tb_csd_depth_out_takeup +tail_end=$$tail_end > $$log 2>&1; \
+	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
+	    echo "take-up after a frame closed early, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
+	  else \
+	    tail -n 20 $$log; echo "take-up after a frame closed early, tail end $$tail_end: FAIL"; failed="$$failed take-up $$tail_end"; \
+	  fi; \
+	done; \
 	for seed in $(DEPTH_OUT_SEEDS); do \
 	  log=$(DEPTH_OUT_BUILD)/run_$$seed.log; \
 	  $(DEPTH_OUT_BUILD)/obj/tb_csd_depth_out +verilator+seed+$$seed > $$log 2>&1; \

@@ -182,6 +182,10 @@ module tb_csd_synth;
   int                               hits_hold_skip = 0;
   int                               hits_far_mark = 0;
 
+  // First frame start eye 0 presents from a given cycle on
+  longint                           sof_watch_from = -1;
+  longint                           sof_seen_at = -1;
+
   line_t                            lines                  [    $];
   longint                           next_g = 0;
   int                               next_fnum = 0;
@@ -649,6 +653,9 @@ module tb_csd_synth;
         overrun_at.push_back(tcyc);
       end
       if (evt.frame_done) fdone_seen++;
+      if (sof_watch_from >= 0 && sof_seen_at < 0 && tcyc >= sof_watch_from && tvalid[0]
+          && tuser[0][0])
+        sof_seen_at = tcyc;
       if (edge_case && edge_check_at.size() > 0 && tcyc == edge_check_at[0]) edge_check();
       if (|u_dut.u_csd_synth_chk.take_abort) hits_take_abort++;
       if (|u_dut.u_csd_synth_chk.done_at_check) hits_done_at_check++;
@@ -1051,6 +1058,72 @@ module tb_csd_synth;
     wait_drain();
   endtask
 
+  // Eye 0 drops the rest of a frame closed after 19 lines, whose line 18 the
+  // next frame follows after gap cycles, and its sink takes beats again so that
+  // the line finished with a black tail ends tail_end cycles before the next
+  // frame's line 0 is released. The check of that line 0 waits for line 17,
+  // which is due later than W + 64 cycles before the deadline.
+  task automatic run_takeup(input int gap, input int tail_end, output longint rel_next);
+    int     fnum;
+    int     w;
+    longint t0;
+    longint rel9;
+    longint rel14;
+    ph = base_phase();
+    ph.period = int'(W_MAX) + 64;
+    ph.gapless = 1'b0;
+    ready_pct = 100;
+    gnt_pct = 100;
+    edge_case = 1'b0;
+    overrun_at.delete();
+    drop_deadline.delete();
+    w = sw.width;
+    t0 = tcyc;
+    rel9 = t0 + 9 * ph.period + sw.out_delay;
+    rel14 = t0 + 14 * ph.period + sw.out_delay;
+    rel_next = t0 + 18 * ph.period + gap + sw.out_delay;
+    hold_eye = 0;
+    hold_t0 = t0;
+    hold_from = rel9 - 16;
+    hold_to = rel_next - tail_end - w;
+    drop_check_at = rel14 - longint'(LEAD) - (w + 64);
+    drop_in_flight = 9;
+    drop_from = 10;
+
+    fnum = next_fnum++;
+    drop_fnum = fnum;
+    frame_regs[fnum&1] = sw;
+    frame_paths[fnum] = 1'b1;
+    for (int y = 0; y < 19; y++) begin
+      new_line(fnum, y, 1'b0);
+      repeat ((y == 18) ? gap : ph.period) @(negedge clk);
+    end
+    frame_len[fnum] = 19;
+    fdone_expected++;
+
+    // Eye 0 must drop the next frame whole
+    fnum = next_fnum++;
+    frame_regs[fnum&1] = sw;
+    frame_paths[fnum] = 1'b1;
+    frame_len[fnum] = 8;
+    for (int y = 0; y < 8; y++) begin
+      new_line(fnum, y, y == 7);
+      lines[$].dropped[0] = 1'b1;
+      repeat (ph.period) @(negedge clk);
+    end
+    repeat (3 * ph.period) @(negedge clk);
+
+    fnum = next_fnum++;
+    frame_regs[fnum&1] = sw;
+    frame_paths[fnum] = 1'b1;
+    frame_len[fnum] = 8;
+    for (int y = 0; y < 8; y++) begin
+      new_line(fnum, y, y == 7);
+      repeat (ph.period) @(negedge clk);
+    end
+    wait_drain();
+  endtask
+
   task automatic wait_drain();
     int guard;
     guard = 0;
@@ -1382,6 +1455,56 @@ module tb_csd_synth;
            ));
     $display("phase 8 done: %0d lines, %0d errors, hold skips %0d, older marks %0d cycles",
              checked_lines, errors, hits_hold_skip, hits_far_mark);
+
+    // Phase 9: eye 0 takes up again after a frame closed early, whose line 18
+    // the next frame's line 0 follows 150 cycles later. Eye 0 drops the rest of
+    // that frame at the check of line 14 and finishes line 9 with a black tail.
+    // The check of the next frame's line 0 waits for line 17 until 215 cycles
+    // before its release, 296 cycles later than W + 64 cycles before its
+    // deadline. In the first run eye 0 ends the tail 86 cycles before that
+    // check, and in the second 50 cycles after the release, so it is still
+    // sending the tail at the check. The tail was still being sent W + 64
+    // cycles before the deadline, so in both runs eye 0 is outside, drops the
+    // next frame whole and takes up again with the frame after it. Eye 1 loses
+    // nothing.
+    sw = '{
+        width: W_MAX,
+        eye_x: 0,
+        eye_dist: 64,
+        dmax: 1,
+        out_delay: 2 * W_MAX + 64 + LEAD + 400
+    };
+    for (int run = 0; run < 2; run++) begin
+      int     overruns_before;
+      int     skipped_before[2];
+      int     lost_before[2];
+      int     want;
+      longint rel_next;
+      overruns_before = overrun_seen;
+      skipped_before  = skipped;
+      lost_before     = lost_beats;
+      sof_seen_at     = -1;
+      sof_watch_from  = tcyc + (int'(W_MAX) + 64) + 2 * W_MAX + 64 + LEAD + 400;
+      run_takeup(150, (run == 0) ? 300 : -50, rel_next);
+      sof_watch_from = -1;
+      want = 17 + ((lost_beats[0] != lost_before[0]) ? 1 : 0);
+      $display("take-up run %0d: eye 0 passed %0d dropped lines, %0d beats of line 9 black, %0d overruns",
+               run, skipped[0] - skipped_before[0], lost_beats[0] - lost_before[0],
+               overrun_seen - overruns_before);
+      if (sof_seen_at >= 0 && sof_seen_at < rel_next + 10 * (int'(W_MAX) + 64)) begin
+        $display("take-up run %0d: eye 0 sent the next frame's line 0, %0d cycles after its release time",
+                 run, sof_seen_at - rel_next);
+        fail("eye 0 took up again with the frame it must drop");
+      end
+      if (skipped[0] - skipped_before[0] != 17)
+        fail($sformatf("eye 0 passed %0d dropped lines, expected 17",
+                       skipped[0] - skipped_before[0]));
+      if (overrun_seen - overruns_before != want)
+        fail($sformatf("%0d overruns, expected %0d", overrun_seen - overruns_before, want));
+      if (skipped[1] != skipped_before[1] || lost_beats[1] != lost_before[1])
+        fail("eye 1 lost lines or beats in the take-up phase");
+    end
+    $display("phase 9 done: %0d lines, %0d errors", checked_lines, errors);
 
     if (late_seen != late_expected)
       fail($sformatf("late_line events %0d, expected %0d", late_seen, late_expected));
