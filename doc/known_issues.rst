@@ -141,9 +141,9 @@ Weaknesses
    * - output backpressure
      - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
-     - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
+     - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
    * - window checks after a frame closed early
-     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way.
+     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles, and the other stream waits with it, so after a late check of the last line of a frame closed early that line 0 can be handed after its deadline on both streams. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late (both found by reading the RTL, not run). No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way.
    * - ready eye's line 0 soon after a cut line
      - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line.
    * - ``csd_synth`` drop case

@@ -504,7 +504,9 @@ module csd_depth_out
   end
 
   // A dropping stream is handed no line and not waited for, up to the first
-  // line 0 after the line whose deadline found it outside its window
+  // line 0 after the line whose deadline found it outside its window. While a
+  // stream's stages are emptied, only a line handed to that stream waits, so
+  // the emptying never holds a line back from the other stream.
   for (genvar s = 0; s < STREAMS; s++) begin : g_take
     logic keep_line;
     logic room;
@@ -517,11 +519,11 @@ module csd_depth_out
     end
     assign take[s] = issue && keep_line;
     assign skip[s] = issue && !keep_line;
-    assign stream_ready[s] = !keep_line || room;
+    assign stream_ready[s] = !keep_line || (room && !flush[s]);
     assign drop_end[s] = drop_q[s] && keep_line;
   end
 
-  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready) && !(|flush);
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready);
   assign ctl_next = ctl_ptr_q + QP_W'(issue);
   assign late = !avail_q;
 

@@ -198,6 +198,7 @@ module tb_csd_depth_out_drop;
   longint checked_at;
   int     blocked = 0;
   int     blocked_peak = 0;
+  int     handed_in_flush = 0;
 
   function automatic bit disp_sends(int g);
     return (g % H) <= HELD_LINE;
@@ -282,16 +283,18 @@ module tb_csd_depth_out_drop;
         end
       end
 
-      // The drop, the hand-off of the line before the checked one, and every
-      // cycle in which the line control waits for the emptying alone
+      // The drop, the hand-off of the line before the checked one, every cycle
+      // in which the line control waits during the emptying with a line it
+      // could hand, and every line handed during the emptying
       if (u_dut.drop_start[0]) check_at[int'((cyc - T0) / (FRAME_LINES * P))] = cyc;
       if (u_dut.drop_start[1]) fail("the command stream drops");
       if (u_dut.issue && int'(u_dut.line_q.line) == CHECKED_LINE - 1) begin
         handed_at[int'((cyc - T0) / (FRAME_LINES * P))] = cyc;
       end
       if (u_dut.issue && int'(u_dut.line_q.line) == CHECKED_LINE) checked_at = cyc;
-      if (int'(u_dut.state_q) == 4 && (u_dut.avail_q || u_dut.dead_q)
-          && (&u_dut.stream_ready) && (|u_dut.flush)) begin
+      if (u_dut.issue && (|u_dut.flush)) handed_in_flush++;
+      if (int'(u_dut.state_q) == 4 && (u_dut.avail_q || u_dut.dead_q) && !u_dut.issue
+          && (|u_dut.flush)) begin
         blocked++;
         if (blocked > blocked_peak) blocked_peak = blocked;
       end else begin
@@ -335,9 +338,11 @@ module tb_csd_depth_out_drop;
         fail($sformatf("frame %0d: cut after %0d words with %0d pads", f, walked[f], pads[f]));
       end
     end
-    $display("line control held by the emptying alone: up to %0d cycles in a row, line %0d of the last frame handed %0d cycles before its deadline",
-             blocked_peak, CHECKED_LINE, release_of((FRAMES - 1) * H + CHECKED_LINE) - LEAD - checked_at);
-    if (blocked_peak == 0) fail("the emptying never held the line control");
+    $display("line control held during the emptying: up to %0d cycles in a row, %0d lines handed during it, line %0d of the last frame handed %0d cycles before its deadline",
+             blocked_peak, handed_in_flush, CHECKED_LINE,
+             release_of((FRAMES - 1) * H + CHECKED_LINE) - LEAD - checked_at);
+    if (blocked_peak != 0) fail("the emptying of the disparity stream held a command line back");
+    if (handed_in_flush == 0) fail("no line was handed during the emptying");
     if (checked_at > release_of((FRAMES - 1) * H + CHECKED_LINE) - LEAD) fail("checked line handed late");
     $display("exact releases %0d/%0d, late command lines %0d, overruns %0d", exact[0], exact[1],
              late_cmd, overruns);
@@ -345,7 +350,6 @@ module tb_csd_depth_out_drop;
     if (out_g[0] != FRAMES * H) fail("disparity lines missing");
     if (exact[1] != FRAMES * H || exact[0] != FRAMES * (HELD_LINE + 1)) fail("a line left late");
     if (overruns != FRAMES * (H - HELD_LINE - 1)) fail("overrun count");
-    if (blocked_peak > ABORT_CYCLES + 1) fail("line control held longer than the emptying");
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL (%0d errors)", errors);
     $finish;
