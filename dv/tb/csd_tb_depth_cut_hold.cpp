@@ -60,10 +60,11 @@ int lines_back(int y, int prev_lines) {
 
 // One line in input order with its window check. The check comes W + 64
 // before the deadline, or when the last line that must be finished is no
-// longer due. interface.rst takes that line as due until its release time
-// plus W - 1. A line that waits for the line before it on a ready sink is
-// due W cycles after that line, as csd_synth keeps it, and that is the
-// second reading, which differs only after lines cut by tuser[0].
+// longer due. A line is due until its release time plus W - 1 and, when it
+// has to wait for the line before it, until W cycles after that line's due
+// time (the chained time). interface.rst gives the chained time for the
+// eyes only, and the tests hold both depth streams to it, because a ready
+// disparity line that waits ends only then.
 struct Entry {
   int frame = 0;  // index into env.frames, or into the plans before they entered
   int line = 0;
