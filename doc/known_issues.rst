@@ -21,7 +21,7 @@ Failing tests
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-depth_cut_hold_cmd``
-     - At *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P* a frame is cut after 58 pixels of its line 18, and the command sink is held from the first beat of line 14 until 37 cycles after the check of the next frame's line 0. That check needs line 17 and comes when line 17 is due, 27 cycles before the disparity stream's deadline for line 0. The command stream drops lines 15 to 18 and the next frame as the window rule gives, but the ready disparity stream sends the next frame's line 0 as a late line (``CNT_LATE_LINE`` 1) and sets ``tuser[1]`` on every line of that frame. The model's line 0 has no valid disparity in this scene, so only ``tuser[1]`` and the count show it. ``top-depth_cut_hold_disp``, the same case with the disparity sink held, passes.
+     - At *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P* a frame is cut after 58 pixels of its line 18, and the command sink is held from the first beat of line 14 until 37 cycles after the check of the next frame's line 0. That check needs line 17 and comes when line 17 is due, 27 cycles before the disparity stream's deadline for line 0. The command stream drops lines 15 to 18 and the next frame as the window rule gives, but the ready disparity stream sends the next frame's line 0 as a late line, every beat zero with ``tuser[1]`` set (``CNT_LATE_LINE`` 1), and sets ``tuser[1]`` on every later line of that frame. ``top-depth_cut_hold_disp``, the same case with the disparity sink held, passes.
    * - ``top-depth_cut_one_line_run``
      - With every sink ready at *W* = 64 and *P* = 128, a frame cut after 58 pixels of its line 27 is followed by two frames of one line, each cut after 58 pixels. The first one-line frame's line 0 waits for line 27 and leaves as a late line, as it should, but the disparity stream is then found outside its window at the check of line 0 of the frame after the second, drops the second frame's line and all 32 lines of the next (``CNT_OVERRUN`` 33), and is whole again one frame later.
    * - ``top-depth_cut_hold_sweep``
@@ -205,7 +205,7 @@ Weaknesses
    * - window checks of the depth streams after cut lines
      - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream could be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``, not run).
    * - depth streams held after frames closed early
-     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time of csd_synth, which ``interface.rst`` gives for the eyes only. The sweep does not judge a held stream at a check that lies within 8 cycles of the line end or start deciding it, nor then the overrun count or the MAP_DONE of that case's frames, and it prints those checks. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. It runs one scene and one seed.
+     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time of csd_synth, which ``interface.rst`` gives for the eyes only. The sweep does not judge a held stream at a check that lies within 8 cycles of the line end or start deciding it, nor then the overrun count or the MAP_DONE of that case's frames, and it prints those checks. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``

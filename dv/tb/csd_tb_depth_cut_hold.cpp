@@ -340,7 +340,8 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
     const bool zero_tail = got.pix.size() == beats.size() &&
                            std::all_of(got.pix.begin() + static_cast<std::ptrdiff_t>(same),
                                        got.pix.end(), [](uint32_t b) { return b == 0; });
-    const bool late_line = got.err && zero_tail && same == 0 && !equal;
+    const bool late_line = got.err && !equal &&
+                           std::all_of(got.pix.begin(), got.pix.end(), [](uint32_t b) { return b == 0; });
     if (equal) {
       res.whole.insert({e.frame, e.line});
     }
@@ -468,13 +469,14 @@ void plan_shapes(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
   }
 }
 
-// Reset and registers at the first size, prior off, map on, both sinks
-// ready until a hold
-const csd::Scene* start(Env& env, Depth& depth, int width, int period) {
+// Reset and registers, prior off, map on, both sinks ready until a hold.
+// const_plane keeps a valid disparity on most pixels of every line, so a
+// line sent late or zero shows in its beats.
+const csd::Scene* start(Env& env, Depth& depth, int width, int period, const char* scene_name) {
   TestCfg cfg = cfg_of(width, period);
   env.cfg = cfg;
   env.reset_all(kResetCycles);
-  const csd::Scene* scene = env.load_scene("slanted_planes", width, kHeight);
+  const csd::Scene* scene = env.load_scene(scene_name, width, kHeight);
   if (!scene) {
     return nullptr;
   }
@@ -722,13 +724,14 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
       std::string text;
       int differ = 0;
       for (size_t i = 0; i < entries.size(); ++i) {
-        if (plain.dropped[i] != w.dropped[i] && differ++ < 8) {
+        if (held.count(entries[i].frame) && plain.dropped[i] != w.dropped[i] && differ++ < 8) {
           text += " " + std::to_string(entries[i].frame) + ":" + std::to_string(entries[i].line);
         }
       }
       if (differ) {
-        std::printf("  %s: with every line due at its release time plus W - 1, %d lines would be "
-                    "dropped or kept otherwise (%s), judged on the chained due times\n",
+        std::printf("  %s: with every line due at its release time plus W - 1, %d lines of its "
+                    "holds would be dropped or kept otherwise (%s), judged on the chained due "
+                    "times\n",
                     depth.name(s), differ, text.c_str());
       }
     }
@@ -759,7 +762,7 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
 // equal to the model, frame 2's line 0 included.
 int hold_test(Env& env, Depth& depth, const char* name, int held) {
   Bench bench;
-  const csd::Scene* scene = start(env, depth, 64, 128);
+  const csd::Scene* scene = start(env, depth, 64, 128, "const_plane");
   if (!scene) {
     env.compare_frames();
     return env.finish(name);
@@ -805,7 +808,7 @@ int test_depth_cut_hold_disp(Env& env, Depth& depth) {
 // both as late lines, and frame 3 is whole and equal to the model.
 int test_depth_cut_one_line_run(Env& env, Depth& depth) {
   Bench bench;
-  const csd::Scene* scene = start(env, depth, 64, 128);
+  const csd::Scene* scene = start(env, depth, 64, 128, "const_plane");
   if (!scene) {
     env.compare_frames();
     return env.finish("depth_cut_one_line_run");
@@ -919,14 +922,15 @@ void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
 
 namespace {
 
-int sweep_part(Env& env, Depth& depth, int width, int period, uint64_t seed, int count) {
+int sweep_part(Env& env, Depth& depth, int width, int period, const char* scene_name,
+               uint64_t seed, int count) {
   Bench bench;
-  const csd::Scene* scene = start(env, depth, width, period);
+  const csd::Scene* scene = start(env, depth, width, period, scene_name);
   if (!scene) {
     env.compare_frames();
     return 1;
   }
-  std::printf("W %d, P %d, OUT_DELAY 47 P, prior off, map on\n", width, period);
+  std::printf("%s at W %d, P %d, OUT_DELAY 47 P, prior off, map on\n", scene_name, width, period);
   plan_sweep(env, depth, bench, *scene, sweep_cases(seed, count), kBlankLines);
   std::map<int, MapRead> maps;
   run(env, bench, &maps);
@@ -950,7 +954,7 @@ int sweep_part(Env& env, Depth& depth, int width, int period, uint64_t seed, int
 // for the next one, which at another width gives its lines the wrong length.
 int test_depth_cut_hold_sweep(Env& env, Depth& depth) {
   constexpr int kCases = 12;
-  sweep_part(env, depth, 64, 128, 0x41d064, kCases);
+  sweep_part(env, depth, 64, 128, "slanted_planes", 0x41d064, kCases);
   const int narrow = env.finish("depth_cut_hold_sweep at W 64");
   int wide = 1;
   {
@@ -962,7 +966,7 @@ int test_depth_cut_hold_sweep(Env& env, Depth& depth) {
     wide_context.commandArgs(3, args);
     Env wide_env(&wide_context, 0x41d128, env.run_dir + "/w128");
     Depth wide_depth(wide_env);
-    sweep_part(wide_env, wide_depth, 128, 206, 0x41d128, kCases);
+    sweep_part(wide_env, wide_depth, 128, 206, "const_plane", 0x41d128, kCases);
     wide = wide_env.finish("depth_cut_hold_sweep at W 128");
   }
   g_env = &env;
