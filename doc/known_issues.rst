@@ -25,15 +25,7 @@ Failing tests
    * - ``top-depth_cut_one_line_run``
      - With every sink ready at *W* = 64 and *P* = 128, a frame cut after 58 pixels of its line 27 is followed by two frames of one line, each cut after 58 pixels. The first one-line frame's line 0 waits for line 27 and leaves as a late line, as it should, but the disparity stream is then found outside its window at the check of line 0 of the frame after the second, drops the second frame's line and all 32 lines of the next (``CNT_OVERRUN`` 33), and is whole again one frame later.
    * - ``top-depth_cut_hold_sweep``
-     - The sweep runs 12 cases at *W* = 64, *P* = 128 and 12 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. The ready disparity stream is found outside its window after runs of one-line frames in 4 cases at *W* = 64 and 3 at *W* = 128, and drops 133 and 100 lines. At *W* = 64 it also sends one whole frame with ``tuser[1]`` on every line after a held check, with one late line more than the cuts give.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+     - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. Every case with the command sink held fails, 7 of 16 at *W* = 64 and 5 of 16 at *W* = 128. After a run of one-line frames the ready disparity stream is found outside its window and drops 200 and 167 lines. In case 10 at *W* = 64, which has no run, it sends the line 0 after the held check as a late line with ``tuser[1]`` on every line of that frame, as in ``top-depth_cut_hold_cmd``. No case with the disparity sink held fails.
    * - target
      - state
    * - accuracy on every generated scene

@@ -12,10 +12,10 @@
 #include <vector>
 
 #include "Vcsd_top.h"
-#include "verilated.h"
 #include "csd_tb.h"
 #include "csd_tb_depth.h"
 #include "csd_tb_stall.h"
+#include "verilated.h"
 
 namespace tb {
 
@@ -24,6 +24,8 @@ namespace {
 constexpr int kResetCycles = 16;
 constexpr int kHeight = 32;
 constexpr int kBlankLines = 47 + 4;
+// A check this close to the line end or start that decides it is printed,
+// and judged at the cycle as interface.rst gives it
 constexpr int64_t kCheckSlack = 8;
 constexpr int kShown = 6;
 constexpr int kMapPeriods = 3;
@@ -41,7 +43,6 @@ Shape whole() { return {}; }
 Shape cut(int lines, int pixels) { return {lines, pixels}; }
 
 int lead_of(int width) { return width / 2 + 64; }
-int cmd_words(int width) { return (2 * width - 2 + 31) / 32; }
 
 // Window of a line as lines back to the last one that must be finished
 // (design.rst, output backpressure)
@@ -245,14 +246,13 @@ struct StreamResult {
   std::set<int> frames_dropping;        // frames with a dropped or cut line
   int64_t first_drop = -1;              // earliest check that dropped a line of the frame
   std::map<int, int64_t> drop_check;    // frame -> check that dropped its first line
-  std::set<int> close_frames;           // frames with a check too close to call
 };
 
 // Judges one stream's lines against the walk: timing, tuser and beats. A
 // ready stream must never be outside its window.
 StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, const Walk& w,
                    const std::vector<EyeLineRec>& recs, int stream,
-                   const std::set<int>& held_frames, bool* open) {
+                   const std::set<int>& held_frames) {
   const char* name = stream == DS_DISP ? "disp" : "cmd";
   StreamResult res;
   const int wait_cycles = stream == DS_CMD ? 2 : 1;
@@ -267,14 +267,11 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
              text.c_str());
   }
   for (int i : w.close) {
-    if (!held_frames.count(entries[i].frame)) {
-      continue;
+    if (held_frames.count(entries[i].frame)) {
+      std::printf("  %s: the check of %s lies within %lld cycles of the line end or start that "
+                  "decides it, judged at the cycle\n",
+                  name, entry_name(entries[i]).c_str(), static_cast<long long>(kCheckSlack));
     }
-    std::printf("  %s: the check of %s lies within %lld cycles of the line end or start that "
-                "decides it, not judged\n",
-                name, entry_name(entries[i]).c_str(), static_cast<long long>(kCheckSlack));
-    *open = true;
-    res.close_frames.insert(entries[i].frame);
   }
   if (w.extra) {
     env.fail("%s sent %zu lines more than the window rule gives", name, w.extra);
@@ -598,7 +595,7 @@ void run(Env& env, const Bench& bench, std::map<int, MapRead>* maps,
 // to the model must be in the map unless a later frame of its parity has
 // written that line before the read.
 void check_maps(Env& env, const Depth& depth, Model& model, const std::vector<Entry>& entries,
-                const StreamResult& disp, const std::map<int, MapRead>& maps, bool* open) {
+                const StreamResult& disp, const std::map<int, MapRead>& maps) {
   const std::vector<int> of = map_entries(env, depth, entries);
   std::map<int, std::set<int>> walked;
   std::map<int, uint64_t> last_word;
@@ -656,12 +653,6 @@ void check_maps(Env& env, const Depth& depth, Model& model, const std::vector<En
     if (bad) {
       env.fail("map frame %d: %d lines differ from the disparity lines sent", f, bad);
     }
-    if (disp.close_frames.count(f) && disp.frames_dropping.count(f)) {
-      std::printf("  MAP_DONE of frame %d not judged, because a check of the held disparity "
-                  "stream was too close to call\n", f);
-      *open = true;
-      continue;
-    }
     if (read.map_done != want_done) {
       env.fail("frame %d: MAP_DONE %d, expected %d", f, read.map_done ? 1 : 0, want_done ? 1 : 0);
     }
@@ -670,7 +661,7 @@ void check_maps(Env& env, const Depth& depth, Model& model, const std::vector<En
 
 // Overruns of the held streams only, the line errors and late lines of the
 // cuts, nothing else
-void check_counters(Env& env, const Bench& bench, const StreamResult results[DS_COUNT], bool open) {
+void check_counters(Env& env, const Bench& bench, const StreamResult results[DS_COUNT]) {
   int low = 0, high = 0;
   for (int s = 0; s < DS_COUNT; ++s) {
     low += results[s].dropped + results[s].lost_low;
@@ -685,9 +676,7 @@ void check_counters(Env& env, const Bench& bench, const StreamResult results[DS_
               "CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u\n",
               overrun, low, high, line_err, bench.line_errors, late, bench.late_lines, late_prior,
               dram_err);
-  if (open) {
-    std::printf("CNT_OVERRUN not judged, because some checks were left open\n");
-  } else if (overrun < static_cast<uint32_t>(low) || overrun > static_cast<uint32_t>(high)) {
+  if (overrun < static_cast<uint32_t>(low) || overrun > static_cast<uint32_t>(high)) {
     env.fail("CNT_OVERRUN reads %u, expected %d to %d", overrun, low, high);
   }
   if (line_err != bench.line_errors) {
@@ -733,25 +722,17 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
                     "holds would be dropped or kept otherwise (%s), judged on the chained due "
                     "times\n",
                     depth.name(s), differ, text.c_str());
+        open = true;
       }
     }
     std::printf("%s (%s):\n", depth.name(s), held.empty() ? "sink ready" : "sink held in some frames");
-    results[s] = judge(env, model, entries, w, recs, s, held, &open);
-    // A close call leaves every frame of its hold open
-    for (const Hold& hold : bench.holds) {
-      bool close = false;
-      for (int f : results[s].close_frames) {
-        close = close || (hold.stream == s && hold.frames.count(f));
-      }
-      if (close) {
-        results[s].close_frames.insert(hold.frames.begin(), hold.frames.end());
-      }
-    }
+    results[s] = judge(env, model, entries, w, recs, s, held);
   }
-  check_maps(env, depth, model, entries, results[DS_DISP], maps, &open);
-  check_counters(env, bench, results, open);
+  check_maps(env, depth, model, entries, results[DS_DISP], maps);
+  check_counters(env, bench, results);
   depth.compare();
-  std::printf("left open: %s\n", open ? "yes, see above" : "nothing");
+  std::printf("left open by interface.rst: %s\n",
+              open ? "the due time of a depth line that waits, see above" : "nothing in this run");
 }
 
 // One sink is held from the first beat of frame 1's line 14 until 37
@@ -776,7 +757,7 @@ int hold_test(Env& env, Depth& depth, const char* name, int held) {
   Hold hold;
   hold.stream = held;
   hold.from = static_cast<uint64_t>(line14.release);
-  hold.until = static_cast<uint64_t>(next0.check_plain + 37);
+  hold.until = static_cast<uint64_t>(next0.check_chain + 37);
   hold.frames = {1, 2};
   bench.holds.push_back(hold);
   std::printf("W 64, P 128, OUT_DELAY 47 P, prior off; %s held from cycle %llu (release of frame "
@@ -784,7 +765,7 @@ int hold_test(Env& env, Depth& depth, const char* name, int held) {
               "before its deadline would be %lld)\n",
               depth.name(held), static_cast<unsigned long long>(hold.from),
               static_cast<unsigned long long>(hold.until),
-              static_cast<long long>(next0.check_plain),
+              static_cast<long long>(next0.check_chain),
               static_cast<long long>(next0.deadline - (64 + 64)));
   std::map<int, MapRead> maps;
   run(env, bench, &maps);
@@ -833,7 +814,9 @@ namespace {
 // One case of the sweep: a frame cut in cut_line after W - missing pixels,
 // a run of one-line frames each cut after W - run_missing[k] pixels, then a
 // whole frame. One sink is held from the first beat of the cut frame's
-// hold_line until offset cycles after the check of the next line 0.
+// hold_line until offset cycles after the check of the next line 0. At
+// W = 64 the cuts come after 40 to 63 pixels, and W = 128 keeps the same
+// missing counts, because more than 64 missing pixels overflow the skids.
 struct SweepCase {
   int stream = DS_CMD;
   int hold_line = 12;
@@ -876,7 +859,7 @@ std::vector<SweepCase> sweep_cases(uint64_t seed, int count) {
 }
 
 // Plans the cases of one width, each followed by a whole frame, and adds
-// its holds. Returns the entries of the planned lines.
+// their holds
 void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
                 const std::vector<SweepCase>& cases, int blank_after) {
   const int width = env.cfg.width;
@@ -899,7 +882,7 @@ void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
     Hold hold;
     hold.stream = sc.stream;
     hold.from = static_cast<uint64_t>(held.release);
-    hold.until = static_cast<uint64_t>(next0.check_plain + sc.offset);
+    hold.until = static_cast<uint64_t>(next0.check_chain + sc.offset);
     for (int f = first; f < static_cast<int>(bench.shapes.size()); ++f) {
       hold.frames.insert(f);
     }
@@ -910,11 +893,12 @@ void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
     }
     std::printf("case %zu (W %d): %s held from line %d of frame %d (cut in line %d after %d "
                 "pixels), one-line frames cut after:%s, released %+d cycles from the check of "
-                "frame %d line 0 at %lld (%lld on the chained reading)\n",
+                "frame %d line 0 at %lld (%lld with every line due at its release time plus W - "
+                "1)\n",
                 c, width, depth.name(sc.stream), sc.hold_line, first, sc.cut_line,
                 width - sc.missing, run_text.empty() ? " none" : run_text.c_str(), sc.offset,
-                first + 1, static_cast<long long>(next0.check_plain),
-                static_cast<long long>(next0.check_chain));
+                first + 1, static_cast<long long>(next0.check_chain),
+                static_cast<long long>(next0.check_plain));
   }
 }
 
@@ -953,7 +937,7 @@ int sweep_part(Env& env, Depth& depth, int width, int period, const char* scene_
 // frames by tuser[0] and so takes a frame that a held stream dropped whole
 // for the next one, which at another width gives its lines the wrong length.
 int test_depth_cut_hold_sweep(Env& env, Depth& depth) {
-  constexpr int kCases = 12;
+  constexpr int kCases = 16;
   sweep_part(env, depth, 64, 128, "slanted_planes", 0x41d064, kCases);
   const int narrow = env.finish("depth_cut_hold_sweep at W 64");
   int wide = 1;
