@@ -942,13 +942,16 @@ int test_depth_cut_hold_sweep(Env& env, Depth& depth) {
   const int narrow = env.finish("depth_cut_hold_sweep at W 64");
   int wide = 1;
   {
-    // A model joins only a context at time 0
+    // A model joins only a context at time 0. A coverage build writes this
+    // model's counts into the run folder, apart from the test's own.
     VerilatedContext wide_context;
     wide_context.fatalOnError(false);
     wide_context.errorLimit(1000000);
-    const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1"};
-    wide_context.commandArgs(3, args);
-    Env wide_env(&wide_context, 0x41d128, env.run_dir + "/w128");
+    const std::string run_dir = env.run_dir + "/w128";
+    const std::string cov_arg = "+verilator+coverage+file+" + run_dir + "/coverage.dat";
+    const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1", cov_arg.c_str()};
+    wide_context.commandArgs(4, args);
+    Env wide_env(&wide_context, 0x41d128, run_dir);
     Depth wide_depth(wide_env);
     sweep_part(wide_env, wide_depth, 128, 206, "const_plane", 0x41d128, kCases);
     wide = wide_env.finish("depth_cut_hold_sweep at W 128");
