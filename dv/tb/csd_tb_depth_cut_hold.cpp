@@ -63,9 +63,9 @@ int lines_back(int y, int prev_lines) {
 // before the deadline, or when the last line that must be finished is no
 // longer due. A line is due until its release time plus W - 1 and, when it
 // has to wait for the line before it, until W cycles after that line's due
-// time (the chained time). interface.rst gives the chained time for the
-// eyes only, and the tests hold both depth streams to it, because a ready
-// disparity line that waits ends only then.
+// time (the chained time, as csd_synth keeps it). The tests hold both depth
+// streams to the chained time, because a ready disparity line that waits
+// ends only then.
 struct Entry {
   int frame = 0;  // index into env.frames, or into the plans before they entered
   int line = 0;
@@ -98,7 +98,8 @@ std::vector<Entry> entries_of(const std::vector<FrameLines>& frames) {
       e.release = static_cast<int64_t>(frames[f].ts[y]) + frames[f].out_delay;
       e.deadline = e.release - lead_of(e.width);
       e.due_plain = e.release + e.width - 1;
-      e.due_chain = out.empty() ? e.due_plain : std::max(e.due_plain, out.back().due_chain + e.width);
+      e.due_chain =
+          out.empty() ? e.due_plain : std::max(e.due_plain, out.back().due_chain + e.width);
       const int back = lines_back(e.line, prev_lines);
       if (back > 0 && back <= static_cast<int>(out.size())) {
         e.must = static_cast<int>(out.size()) - back;
@@ -111,7 +112,6 @@ std::vector<Entry> entries_of(const std::vector<FrameLines>& frames) {
   }
   return out;
 }
-
 
 std::vector<FrameLines> entered_lines(const Env& env) {
   std::vector<FrameLines> frames;
@@ -177,8 +177,9 @@ Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs
     const bool sending = taken > 0 && static_cast<int64_t>(recs[taken - 1].done) > check;
     const bool behind = next <= must;
     const bool out = behind || (sending && last <= must);
+    const int64_t last_done = taken > 0 ? static_cast<int64_t>(recs[taken - 1].done) : 0;
     const bool close_done = taken > 0 && last != SIZE_MAX && last <= must &&
-                            std::llabs(static_cast<int64_t>(recs[taken - 1].done) - check) <= kCheckSlack;
+                            std::llabs(last_done - check) <= kCheckSlack;
     const bool close_start = out && taken < recs.size() &&
                              static_cast<int64_t>(recs[taken].present) - check <= kCheckSlack;
     if (close_done || close_start) {
@@ -244,7 +245,6 @@ struct StreamResult {
   int lost_low = 0, lost_high = 0;  // lines finished with a zero tail
   std::set<std::pair<int, int>> whole;  // (frame, line) sent equal to the model
   std::set<int> frames_dropping;        // frames with a dropped or cut line
-  int64_t first_drop = -1;              // earliest check that dropped a line of the frame
   std::map<int, int64_t> drop_check;    // frame -> check that dropped its first line
 };
 
@@ -321,7 +321,8 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
     }
     previous = &got;
     if (got.sof != (e.line == 0)) {
-      env.fail("%s %s: tuser[0] %d on its first beat", name, entry_name(e).c_str(), got.sof ? 1 : 0);
+      env.fail("%s %s: tuser[0] %d on its first beat", name, entry_name(e).c_str(),
+               got.sof ? 1 : 0);
     }
     const csd::DepthLine* want = model.line(e.frame, e.line);
     if (!want) {
@@ -337,8 +338,9 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
     const bool zero_tail = got.pix.size() == beats.size() &&
                            std::all_of(got.pix.begin() + static_cast<std::ptrdiff_t>(same),
                                        got.pix.end(), [](uint32_t b) { return b == 0; });
-    const bool late_line = got.err && !equal &&
-                           std::all_of(got.pix.begin(), got.pix.end(), [](uint32_t b) { return b == 0; });
+    const bool all_zero =
+        std::all_of(got.pix.begin(), got.pix.end(), [](uint32_t b) { return b == 0; });
+    const bool late_line = got.err && !equal && all_zero;
     if (equal) {
       res.whole.insert({e.frame, e.line});
     }
@@ -500,7 +502,8 @@ const csd::Scene* start(Env& env, Depth& depth, int width, int period, const cha
 // Map lines as the walker handed them, in input order. The walker takes the
 // lines of the disparity stream in order and skips the dropped ones, so each
 // record goes to the next entry with its parity and line.
-std::vector<int> map_entries(const Env& env, const Depth& depth, const std::vector<Entry>& entries) {
+std::vector<int> map_entries(const Env& env, const Depth& depth,
+                             const std::vector<Entry>& entries) {
   std::vector<int> of(depth.map_lines.size(), -1);
   size_t next = 0;
   for (size_t r = 0; r < depth.map_lines.size(); ++r) {
@@ -560,8 +563,8 @@ void run(Env& env, const Bench& bench, std::map<int, MapRead>* maps,
   std::vector<std::pair<uint64_t, int>> reads;
   for (size_t f = 0; f < planned.size(); ++f) {
     const FrameLines& fl = planned[f];
-    reads.push_back({fl.ts.back() + fl.out_delay + static_cast<uint64_t>(kMapPeriods) * env.cfg.period,
-                     static_cast<int>(f)});
+    const uint64_t after = static_cast<uint64_t>(kMapPeriods) * env.cfg.period;
+    reads.push_back({fl.ts.back() + fl.out_delay + after, static_cast<int>(f)});
   }
   std::sort(reads.begin(), reads.end());
   size_t r = 0;
@@ -709,7 +712,12 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
     const std::vector<EyeLineRec>& recs = depth.sinks[s].lines;
     const Walk w = walk(entries, recs, std::vector<bool>(entries.size(), true));
     if (!held.empty()) {
-      const Walk plain = walk(entries, recs, std::vector<bool>(entries.size(), false));
+      // The other reading in the frames of the holds only
+      std::vector<bool> reading(entries.size());
+      for (size_t i = 0; i < entries.size(); ++i) {
+        reading[i] = !held.count(entries[i].frame);
+      }
+      const Walk plain = walk(entries, recs, reading);
       std::string text;
       int differ = 0;
       for (size_t i = 0; i < entries.size(); ++i) {
@@ -725,7 +733,8 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
         open = true;
       }
     }
-    std::printf("%s (%s):\n", depth.name(s), held.empty() ? "sink ready" : "sink held in some frames");
+    std::printf("%s (%s):\n", depth.name(s),
+                held.empty() ? "sink ready" : "sink held in some frames");
     results[s] = judge(env, model, entries, w, recs, s, held);
   }
   check_maps(env, depth, model, entries, results[DS_DISP], maps);
@@ -798,9 +807,10 @@ int test_depth_cut_one_line_run(Env& env, Depth& depth) {
   const std::vector<Entry> entries = entries_of(bench.planned);
   const Entry& check3 = entries[28 + 2];
   std::printf("W 64, P 128, OUT_DELAY 47 P, prior off, every sink ready; check of frame 3 line 0 "
-              "at %lld on the reading of interface.rst, %lld with chained due times (frame 1 line "
-              "0 released at %lld)\n",
-              static_cast<long long>(check3.check_plain), static_cast<long long>(check3.check_chain),
+              "at %lld with every line due at its release time plus W - 1, %lld with chained due "
+              "times (frame 1 line 0 released at %lld)\n",
+              static_cast<long long>(check3.check_plain),
+              static_cast<long long>(check3.check_chain),
               static_cast<long long>(entries[28].release));
   std::map<int, MapRead> maps;
   run(env, bench, &maps);
@@ -871,7 +881,8 @@ void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
       shapes.push_back(cut(1, width - missing));
     }
     shapes.push_back(whole());
-    plan_shapes(env, depth, bench, scene, shapes, c + 1 == cases.size() ? blank_after : kBlankLines);
+    const int blank = c + 1 == cases.size() ? blank_after : kBlankLines;
+    plan_shapes(env, depth, bench, scene, shapes, blank);
     const std::vector<Entry> entries = entries_of(bench.planned);
     size_t at = 0;
     while (entries[at].frame != first) {
@@ -949,7 +960,8 @@ int test_depth_cut_hold_sweep(Env& env, Depth& depth) {
     wide_context.errorLimit(1000000);
     const std::string run_dir = env.run_dir + "/w128";
     const std::string cov_arg = "+verilator+coverage+file+" + run_dir + "/coverage.dat";
-    const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1", cov_arg.c_str()};
+    const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1",
+                          cov_arg.c_str()};
     wide_context.commandArgs(4, args);
     Env wide_env(&wide_context, 0x41d128, run_dir);
     Depth wide_depth(wide_env);
