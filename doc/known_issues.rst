@@ -26,6 +26,14 @@ Failing tests
      - With every sink ready at *W* = 64 and *P* = 128, a frame cut after 58 pixels of its line 27 is followed by two frames of one line, each cut after 58 pixels. The first one-line frame's line 0 waits for line 27 and leaves as a late line, as it should, but the disparity stream is then found outside its window at the check of line 0 of the frame after the second, drops the second frame's line and all 32 lines of the next (``CNT_OVERRUN`` 33), and is whole again one frame later.
    * - ``top-depth_cut_hold_sweep``
      - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. Every case with the command sink held fails, 7 of 16 at *W* = 64 and 5 of 16 at *W* = 128. After a run of one-line frames the ready disparity stream is found outside its window and drops 200 and 167 lines. In case 10 at *W* = 64, which has no run, it sends the line 0 after the held check as a late line with ``tuser[1]`` on every line of that frame, as in ``top-depth_cut_hold_cmd``. No case with the disparity sink held fails.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - target
      - state
    * - accuracy on every generated scene
@@ -141,7 +149,7 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
    * - window checks after a frame closed early
-     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. On the depth build ``top-depth_cut_hold_cmd`` holds the command stream across such a check and fails (see the failing tests above). The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
+     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test of ``csd_top`` holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. On the depth build ``top-depth_cut_hold_cmd`` holds the command stream across such a check and fails (see the failing tests above). The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
@@ -195,9 +203,9 @@ Weaknesses
    * - line settings in the metadata
      - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
    * - window checks of the depth streams after cut lines
-     - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream could be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``, not run).
+     - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream can be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``). ``top-depth_cut_one_line_run`` shows it (see the failing tests above).
    * - depth streams held after frames closed early
-     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time that csd_synth keeps for the eyes, the later of the release time plus *W* - 1 and the due time of the line before plus *W*. The sweep does not judge a held stream at a check that lies within 8 cycles of the line end or start deciding it, nor then the overrun count or the MAP_DONE of that case's frames, and it prints those checks. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
+     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time that csd_synth keeps for the eyes, the later of the release time plus *W* - 1 and the due time of the line before plus *W*. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it, and judges it at the cycle like the others. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
