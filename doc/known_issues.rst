@@ -205,7 +205,7 @@ Weaknesses
    * - window checks of the depth streams after cut lines
      - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream can be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``). ``top-depth_cut_one_line_run`` shows it (see the failing tests above).
    * - depth streams held after frames closed early
-     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time that csd_synth keeps for the eyes, the later of the release time plus *W* - 1 and the due time of the line before plus *W*. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it, and judges it at the cycle like the others. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
+     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time that csd_synth keeps for the eyes, the later of the release time plus *W* - 1 and the due time of the line before plus *W*. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it, and judges it at the cycle like the others. ``interface.rst`` does not say how a line that a held stream is still finishing after a drop counts at a check that comes later than *W* + 64 cycles before its deadline. The tests therefore judge a held stream on whichever of three readings fits its lines best (like any line at the check, unfinished whenever it is still being sent *W* + 64 cycles before the deadline, or so only at the first check after the drop) and print where the readings differ, so a held stream that mixes them is not caught. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
