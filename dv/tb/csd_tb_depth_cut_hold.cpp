@@ -141,14 +141,15 @@ struct Walk {
   size_t extra = 0;                 // records past the prediction
 };
 
-// The lines presented by a check are the next ones in order. At a check
-// outside the window the stream finishes the line it is sending and drops
-// everything up to the first line 0 after the checked line.
 // How a line still being finished after a drop counts at a later check:
 // as any line (tail_late), as unfinished whenever it is still being sent
 // W + 64 before the deadline (tail_every), or so only at the first check
 // after the drop (tail_first)
 enum TailRule { tail_late, tail_every, tail_first };
+
+// The lines presented by a check are the next ones in order. At a check
+// outside the window the stream finishes the line it is sending and drops
+// everything up to the first line 0 after the checked line.
 
 Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs,
           const std::vector<bool>& chain, TailRule rule = tail_late) {
@@ -183,8 +184,7 @@ Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs
     const size_t must = static_cast<size_t>(e.must);
     const bool sending = taken > 0 && static_cast<int64_t>(recs[taken - 1].done) > check;
     const bool behind = next <= must;
-    // A line still finishing a drop's tail W + 64 before the deadline
-    // counts as not finished at the later check too, on the second reading
+    // Drop's tail still being sent W + 64 before the deadline
     const int64_t first = e.deadline - (e.width + 64);
     const bool in_tail = taken > 0 && last != SIZE_MAX && w.left[last] >= 0 && last <= must &&
                          static_cast<int64_t>(recs[taken - 1].done) > first;
@@ -738,8 +738,8 @@ void check_counters(Env& env, const Bench& bench, const StreamResult results[DS_
 }
 
 // Both streams, the map and the counters, on chained due times (see Entry).
-// Where the release time plus W - 1 alone would drop other lines of a held
-// stream, that is printed.
+// Where another reading would drop other lines of a held stream, that is
+// printed.
 void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, MapRead>& maps) {
   env.compare_frames();
   Model model{env, {}};
@@ -1029,9 +1029,10 @@ int sweep_part(Env& env, Depth& depth, int width, int period, const char* scene_
 
 }  // namespace
 
-// The cases at W 128 run on a model and harness of their own, because a sink counts
-// frames by tuser[0] and so takes a frame that a held stream dropped whole
-// for the next one, which at another width gives its lines the wrong length.
+// The cases at W 128 run on a model and harness of their own, because a
+// sink counts frames by tuser[0] and so takes a frame that a held stream
+// dropped whole for the next one, which at another width gives its lines
+// the wrong length.
 int test_depth_cut_hold_sweep(Env& env, Depth& depth) {
   constexpr int kCases = 16;
   sweep_part(env, depth, 64, 128, "slanted_planes", 0x41d064, kCases);
