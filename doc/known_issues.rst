@@ -18,6 +18,12 @@ Failing tests
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-depth_cut_hold_cmd``
+     - At *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P* a frame is cut after 58 pixels of its line 18, and the command sink is held from the first beat of line 14 until 37 cycles after the check of the next frame's line 0. That check needs line 17 and comes when line 17 is due, 27 cycles before the disparity stream's deadline for line 0. The command stream drops lines 15 to 18 and the next frame as the window rule gives, but the ready disparity stream sends the next frame's line 0 as a late line, every beat zero with ``tuser[1]`` set (``CNT_LATE_LINE`` 1), and sets ``tuser[1]`` on every later line of that frame. ``top-depth_cut_hold_disp``, the same case with the disparity sink held, passes.
+   * - ``top-depth_cut_one_line_run``
+     - With every sink ready at *W* = 64 and *P* = 128, a frame cut after 58 pixels of its line 27 is followed by two frames of one line, each cut after 58 pixels. The first one-line frame's line 0 waits for line 27 and leaves as a late line, as it should, but the disparity stream is then found outside its window at the check of line 0 of the frame after the second, drops the second frame's line and all 32 lines of the next (``CNT_OVERRUN`` 33), and is whole again one frame later.
+   * - ``top-depth_cut_hold_sweep``
+     - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. Every case with the command sink held fails, 7 of 16 at *W* = 64 and 5 of 16 at *W* = 128. After a run of one-line frames the ready disparity stream is found outside its window and drops 200 and 167 lines. In case 10 at *W* = 64, which has no run, it sends the line 0 after the held check as a late line with ``tuser[1]`` on every line of that frame, as in ``top-depth_cut_hold_cmd``. No case with the disparity sink held fails.
 
 Targets
 -------
@@ -190,6 +196,8 @@ Weaknesses
      - When frame *n* was closed early and frame *n* + 1 is short, the ``STAT`` registers latched at the start of frame *n* + 2 can miss the events of frame *n*'s last block-rows (``interface.rst``, Registers). No test checks the statistics of such a run.
    * - line settings in the metadata
      - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
+   * - depth streams held after frames closed early
+     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time that csd_synth keeps for the eyes, the later of the release time plus *W* - 1 and the due time of the line before plus *W*. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it, and judges it at the cycle like the others. ``interface.rst`` does not say how a line that a held stream is still finishing after a drop counts at a check that comes later than *W* + 64 cycles before its deadline. The tests therefore judge a held stream on whichever of three readings fits its lines best (like any line at the check, unfinished whenever it is still being sent *W* + 64 cycles before the deadline, or so only at the first check after the drop) and print where the readings differ, so a held stream that mixes them is not caught. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
