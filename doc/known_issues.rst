@@ -20,6 +20,10 @@ Failing tests
      - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-scene_box_aligned``
      - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-cut_hold_eye0``, ``top-cut_hold_eye1``
+     - A frame is cut by the next frame's ``tuser[0]`` after 53 pixels of its line 18 (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*), and one eye's sink is held from the first beat of line 14 until 70 cycles after the release time of line 17. The check of the next frame's line 0 comes when line 17 is due, 123 cycles after the *W* + 64 rule and 5 cycles before the deadline of that line 0. The held eye drops the rest of both frames as ``interface.rst`` gives (36 lines and 37 overruns). The ready eye sends that line 0 black as a late line and sets ``tuser[1]`` on every line of the frame (``CNT_LATE_LINE`` 1), where it should send the frame equal to the model. ``EYE_X`` is 40 with eye 0 held and -40 with eye 1 held. In single runs of the same scene with eye 0 held, the ready eye lost nothing at ``EYE_X`` -80, -40, -20, 0 and 80, and it went late at 20 and 40. With eye 1 held the signs are mirrored.
+   * - ``top-full-cut_hold`` (full size, outside ``make test``)
+     - Full-size ``csd_top`` at *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P*, with frames cut after 53 pixels of line 19 and each eye in turn held as above. Here the check of the next line 0 comes 169 cycles after the *W* + 64 rule and 41 cycles after the deadline of that line 0 on the ready eye. Both cases fail on the ready eye as above (``CNT_LATE_LINE`` 2), also with ``EYE_X`` 0.
 
 Targets
 -------
@@ -143,7 +147,7 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
    * - window checks after a frame closed early
-     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way. The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
+     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. ``top-cut_hold_eye0``, ``top-cut_hold_eye1``, ``top-cut_hold_sweep`` and ``top-full-cut_hold`` hold one eye across such a check, and the ready eye then sends the next frame's line 0 as a late line (see Failing tests). The depth build was not run this way. The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
