@@ -286,37 +286,30 @@ Judged judge(const Env& env, int eye, const std::set<size_t>& flip) {
   return out;
 }
 
-// judge, and when it fails, every way of deciding the checks that lay too
-// close to call. The first way without a failure is taken and its open
-// checks are reported.
+// judge, then each check that lay too close to call decided the other way
+// in turn, kept when that leaves fewer failures and reported as open
 Judged judge_eye(const Env& env, int eye) {
-  Judged first = judge(env, eye, {});
-  if (first.failures.empty() || first.close.empty()) {
-    return first;
-  }
-  const size_t count = std::min<size_t>(first.close.size(), 4);
-  for (unsigned mask = 1; mask < (1u << count); ++mask) {
-    std::set<size_t> flip;
-    for (size_t b = 0; b < count; ++b) {
-      if (mask & (1u << b)) {
-        flip.insert(first.close[b]);
-      }
-    }
-    Judged other = judge(env, eye, flip);
-    if (other.failures.empty()) {
-      for (size_t index : flip) {
-        const Slot& slot = other.slots[index];
-        other.open.push_back({slot.frame, "eye" + std::to_string(eye) + " check of frame " +
-                                              std::to_string(slot.frame) + " line " +
-                                              std::to_string(slot.line) + " at cycle " +
-                                              std::to_string(slot.check) +
-                                              " went the other way, within " +
-                                              std::to_string(kOpenSlack) + " cycles of its beat"});
-      }
-      return other;
+  std::set<size_t> flip;
+  Judged best = judge(env, eye, flip);
+  const std::vector<size_t> close = best.close;
+  for (size_t index : close) {
+    std::set<size_t> trial = flip;
+    trial.insert(index);
+    Judged other = judge(env, eye, trial);
+    if (other.failures.size() < best.failures.size()) {
+      flip = trial;
+      best = std::move(other);
     }
   }
-  return first;
+  for (size_t index : flip) {
+    const Slot& slot = best.slots[index];
+    best.open.push_back({slot.frame, "eye" + std::to_string(eye) + " check of frame " +
+                                         std::to_string(slot.frame) + " line " +
+                                         std::to_string(slot.line) + " at cycle " +
+                                         std::to_string(slot.check) + " went the other way, within " +
+                                         std::to_string(kOpenSlack) + " cycles of its beat"});
+  }
+  return best;
 }
 
 // Hold and release times of a case from the timestamps of the cut frame and
