@@ -621,7 +621,7 @@ int run_cases(Env& env, const char* name, std::vector<HoldCase> cases) {
     // one, against the lines the case dropped or sent with a black tail
     std::string overrun_text = "not read";
     bool overrun_bad = false;
-    if (k + 1 < readings.size()) {
+    if (readings.size() == cases.size() + 1) {
       const int counted = static_cast<int>(readings[k + 1].value - readings[k].value);
       const int low = t.dropped[0] + t.dropped[1] + t.lost_sure;
       const int high = low + t.lost_maybe;
@@ -678,9 +678,9 @@ int run_cases(Env& env, const char* name, std::vector<HoldCase> cases) {
   return env.finish(name);
 }
 
-// EYE_X toward the held eye. On the test build's slanted_planes at W 64 and
-// P 206 the ready eye went late at EYE_X 20 and 40 toward the held eye, and
-// not at 0, 80 or any EYE_X away from it.
+// EYE_X 40 with eye 0 held and -40 with eye 1 held. On the test build's
+// slanted_planes at W 64 and P 206, with eye 0 held, the ready eye went late
+// at EYE_X 20 and 40 and not at -80, -40, -20, 0 or 80.
 int held_eye_x(int held) { return held == 0 ? 40 : -40; }
 
 HoldCase eye_case(int held, int width, int period, int cut_line, int pixels) {
@@ -702,10 +702,11 @@ HoldCase eye_case(int held, int width, int period, int cut_line, int pixels) {
 // Frame 1 cut by frame 2's tuser[0] after 53 pixels of its line 18, eye 0
 // held from the first beat of line 14 until 70 cycles after the release time
 // of line 17, eye 1 ready. The check of frame 2's line 0 needs line 17 and
-// comes when that line is due, 58 cycles after the W + 64 rule. Eye 0 is
-// outside there, finishes line 14 and drops lines 15 to 18 and frame 2. Eye 1
-// must send every line at its release time, frame 2's line 0 right after the
-// last beat of line 18, equal to the model.
+// comes when that line is due, 123 cycles after the W + 64 rule and 5 cycles
+// before the deadline of that line 0. Eye 0 is outside there, finishes line
+// 14 and drops lines 15 to 18 and frame 2. Eye 1 must send every line at its
+// release time, frame 2's line 0 right after the last beat of line 18, equal
+// to the model.
 int test_cut_hold_eye0(Env& env) {
   return run_cases(env, "cut_hold_eye0", {eye_case(0, 64, 206, 18, 53)});
 }
