@@ -619,6 +619,17 @@ int run_cases(Env& env, const char* name, std::vector<HoldCase> cases) {
 
     // Overruns counted between the reading before this case and the next
     // one, against the lines the case dropped or sent with a black tail
+    // Where the path of the next line 0 was written, as the observation
+    // point sees it
+    std::string path_text = "not seen";
+    const InFrame* next = frame_of_plan(env, c.plan_next);
+    for (const Tx& tx : env.stage_tx[ST_PATH]) {
+      if (next && tx.row == 0 && tx.parity == next->parity && tx.cycle >= next->sof_cycle) {
+        path_text = std::to_string(static_cast<int64_t>(tx.cycle) - c.check) + " cycles from the check";
+        break;
+      }
+    }
+
     std::string overrun_text = "not read";
     bool overrun_bad = false;
     if (readings.size() == cases.size() + 1) {
@@ -630,12 +641,14 @@ int run_cases(Env& env, const char* name, std::vector<HoldCase> cases) {
                      (high > low ? " to " + std::to_string(high) : std::string()) + " expected)";
     }
     std::printf("case %zu (%s): line 0 %lld cycles after the cut line, its check %lld cycles "
-                "after the W + 64 rule, its deadline %+lld from the check, hold %lld cycles, release "
+                "after the W + 64 rule, its deadline %+lld from the check, its path written %s, hold "
+                "%lld cycles, release "
                 "%+lld from the check; held eye dropped %d lines, outside at%s; ready eye dropped "
                 "%d, outside at%s; CNT_OVERRUN %s; failures %d on the held eye, %d on the ready "
                 "eye\n",
                 k, case_name(c).c_str(), static_cast<long long>(c.next_after),
                 static_cast<long long>(c.check_late), static_cast<long long>(c.deadline_after),
+                path_text.c_str(),
                 static_cast<long long>(c.release_at - c.hold_at),
                 static_cast<long long>(c.release_at - c.check), t.dropped[c.held],
                 t.outside[c.held].empty() ? " none" : t.outside[c.held].c_str(), t.dropped[ready],
