@@ -60,23 +60,19 @@ int lines_back(int y, int prev_lines) {
 }
 
 // One line in input order with its window check. The check comes W + 64
-// before the deadline, or when the last line that must be finished is no
-// longer due. A line is due until its release time plus W - 1 and, when it
-// has to wait for the line before it, until W cycles after that line's due
-// time (the chained time, as csd_synth keeps it). The tests hold both depth
-// streams to the chained time, because a ready disparity line that waits
-// ends only then.
+// before the deadline (early), or when the last line that must be finished
+// is no longer due. A line is due until the later of its release time plus
+// W - 1 and the due time of the line before plus W, on both depth streams.
 struct Entry {
   int frame = 0;  // index into env.frames, or into the plans before they entered
   int line = 0;
   int width = 0;
   int64_t release = 0;
   int64_t deadline = 0;
-  int64_t due_plain = 0;
-  int64_t due_chain = 0;
+  int64_t due = 0;
   int must = -1;  // entry that must be finished at this line's check
-  int64_t check_plain = -1;
-  int64_t check_chain = -1;
+  int64_t early = -1;
+  int64_t check = -1;
 };
 
 struct FrameLines {
@@ -97,15 +93,15 @@ std::vector<Entry> entries_of(const std::vector<FrameLines>& frames) {
       e.width = frames[f].width;
       e.release = static_cast<int64_t>(frames[f].ts[y]) + frames[f].out_delay;
       e.deadline = e.release - lead_of(e.width);
-      e.due_plain = e.release + e.width - 1;
-      e.due_chain =
-          out.empty() ? e.due_plain : std::max(e.due_plain, out.back().due_chain + e.width);
+      e.due = e.release + e.width - 1;
+      if (!out.empty()) {
+        e.due = std::max(e.due, out.back().due + e.width);
+      }
       const int back = lines_back(e.line, prev_lines);
       if (back > 0 && back <= static_cast<int>(out.size())) {
         e.must = static_cast<int>(out.size()) - back;
-        const int64_t first = e.deadline - (e.width + 64);
-        e.check_plain = std::max(first, out[e.must].due_plain);
-        e.check_chain = std::max(first, out[e.must].due_chain);
+        e.early = e.deadline - (e.width + 64);
+        e.check = std::max(e.early, out[e.must].due);
       }
       out.push_back(e);
     }
@@ -130,44 +126,99 @@ std::vector<FrameLines> entered_lines(const Env& env) {
   return frames;
 }
 
-// What one stream did against the window rule read one way
+// What one stream did against the window rule
 struct Walk {
   std::vector<int> sent;  // record index per entry, -1 when dropped
   std::vector<bool> dropped;
   std::vector<int64_t> left;        // check that found the stream outside while it sent the entry
   std::vector<int64_t> dropped_at;  // check that dropped the entry
+  std::vector<bool> missed;         // kept by the walk, but the stream went on to a later frame
   std::vector<int> outside;         // entries whose check found the stream outside
+  std::vector<std::string> reason;  // per outside entry
   std::vector<int> close;           // entries whose check lies within kCheckSlack of a decision
-  size_t extra = 0;                 // records past the prediction
+  std::vector<std::pair<int, int>> stray;  // record and the dropped entry it was sent for
+  size_t extra = 0;                        // records past the prediction
 };
 
-// How a line still being finished after a drop counts at a later check:
-// as any line (tail_late), as unfinished whenever it is still being sent
-// W + 64 before the deadline (tail_every), or so only at the first check
-// after the drop (tail_first)
-enum TailRule { tail_late, tail_every, tail_first };
-
-// The lines presented by a check are the next ones in order. At a check
-// outside the window the stream finishes the line it is sending and drops
-// everything up to the first line 0 after the checked line.
-
-Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs,
-          const std::vector<bool>& chain, TailRule rule = tail_late) {
+// Records go to the lines in order, skipping the dropped ones. At the check
+// of a line only the records of lines up to the one that must be finished
+// are taken, so that a record which starts before a late check stays free
+// for the line it belongs to when that check drops a frame whole. A check
+// outside the window lets the stream finish the line it is sending and
+// drops every later line up to the first line 0 after the checked line.
+// The line finished after a drop (its tail) counts as unfinished at the
+// check of a line 0 when its last beat came after that line's early time,
+// even if the check itself comes later.
+//
+// A stream that sends lines the walk dropped, or drops lines it sends,
+// must not shift every later record onto the wrong frame. A record with
+// tuser[0] therefore goes to a line 0 released by its first beat: the next
+// line when it starts at its release time or right after the record
+// before, else a later line 0 that is kept (the one released in that
+// cycle, or the first), else the latest dropped one. The kept lines it
+// passes count as missed. A record without tuser[0] follows the line of
+// the record before, and one sent for a dropped line is kept as a stray.
+Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs) {
   Walk w;
   const size_t n = entries.size();
   w.sent.assign(n, -1);
   w.dropped.assign(n, false);
   w.left.assign(n, -1);
   w.dropped_at.assign(n, -1);
-  size_t next = 0, taken = 0, last = SIZE_MAX;
-  bool tail_checked = true;
-  auto take = [&](int64_t until) {
-    while (next < n && taken < recs.size() && static_cast<int64_t>(recs[taken].present) <= until) {
-      if (w.dropped[next]) {
+  w.missed.assign(n, false);
+  size_t next = 0, taken = 0, last = SIZE_MAX, previous = SIZE_MAX;
+  auto take = [&](int64_t until, size_t limit) {
+    while (taken < recs.size() && static_cast<int64_t>(recs[taken].present) <= until) {
+      while (next < n && w.dropped[next]) {
         ++next;
+      }
+      const EyeLineRec& rec = recs[taken];
+      const int64_t present = static_cast<int64_t>(rec.present);
+      const int64_t waited_until = taken ? static_cast<int64_t>(recs[taken - 1].done) + 2 : -1;
+      size_t to = next;
+      bool stray = false;
+      if (rec.sof) {
+        const bool fits = next < n && entries[next].line == 0 && entries[next].release <= present &&
+                          (present == entries[next].release || present <= waited_until);
+        if (!fits) {
+          to = SIZE_MAX;
+          for (size_t j = next; j < n && entries[j].release <= present; ++j) {
+            if (entries[j].line == 0 && !w.dropped[j] &&
+                (to == SIZE_MAX || entries[j].release == present)) {
+              to = j;
+            }
+          }
+          for (size_t j = std::min(next, n); to == SIZE_MAX && j-- > 0;) {
+            if (entries[j].line == 0 && w.dropped[j] && entries[j].release <= present) {
+              to = j;
+              stray = true;
+            }
+          }
+          if (to == SIZE_MAX) {
+            to = next;
+          }
+          for (size_t j = next; j < to && !stray; ++j) {
+            w.missed[j] = !w.dropped[j];
+          }
+          if (!stray) {
+            next = to;
+          }
+        }
+      } else if (previous != SIZE_MAX && previous + 1 < n && w.dropped[previous + 1] &&
+                 entries[previous + 1].frame == entries[previous].frame) {
+        to = previous + 1;
+        stray = true;
+      }
+      if (stray) {
+        w.stray.push_back({static_cast<int>(taken++), static_cast<int>(to)});
+        previous = to;
         continue;
       }
-      last = next;
+      if (to >= n || to > limit) {
+        break;
+      }
+      next = to;
+      last = previous = next;
       w.sent[next++] = static_cast<int>(taken++);
     }
   };
@@ -176,26 +227,21 @@ Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs
     if (e.must < 0) {
       continue;
     }
-    const int64_t check = chain[i] ? e.check_chain : e.check_plain;
-    take(check);
+    const size_t must = static_cast<size_t>(e.must);
+    take(e.check, must);
     while (next < n && w.dropped[next]) {
       ++next;
     }
-    const size_t must = static_cast<size_t>(e.must);
-    const bool sending = taken > 0 && static_cast<int64_t>(recs[taken - 1].done) > check;
+    const bool any = last != SIZE_MAX;
+    const int64_t last_done = any ? static_cast<int64_t>(recs[w.sent[last]].done) : 0;
+    const bool sending = any && last <= must && last_done > e.check;
     const bool behind = next <= must;
-    // Drop's tail still being sent W + 64 before the deadline
-    const int64_t first = e.deadline - (e.width + 64);
-    const bool in_tail = taken > 0 && last != SIZE_MAX && w.left[last] >= 0 && last <= must &&
-                         static_cast<int64_t>(recs[taken - 1].done) > first;
-    const bool tail = in_tail && (rule == tail_every || (rule == tail_first && !tail_checked));
-    tail_checked = true;
-    const bool out = behind || (sending && last <= must) || tail;
-    const int64_t last_done = taken > 0 ? static_cast<int64_t>(recs[taken - 1].done) : 0;
-    const bool close_done = taken > 0 && last != SIZE_MAX && last <= must &&
-                            std::llabs(last_done - check) <= kCheckSlack;
+    const bool tail =
+        e.line == 0 && any && last <= must && w.left[last] >= 0 && last_done > e.early;
+    const bool out = behind || sending || tail;
+    const bool close_done = any && last <= must && std::llabs(last_done - e.check) <= kCheckSlack;
     const bool close_start = out && taken < recs.size() &&
-                             static_cast<int64_t>(recs[taken].present) - check <= kCheckSlack;
+                             static_cast<int64_t>(recs[taken].present) - e.check <= kCheckSlack;
     if (close_done || close_start) {
       w.close.push_back(static_cast<int>(i));
     }
@@ -203,9 +249,17 @@ Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs
       continue;
     }
     w.outside.push_back(static_cast<int>(i));
-    if (sending && last != SIZE_MAX && w.left[last] < 0) {
-      w.left[last] = check;
-      tail_checked = false;
+    const Entry& held = entries[any ? last : 0];
+    const std::string sent_line = "frame " + std::to_string(held.frame) + " line " +
+                                  std::to_string(held.line);
+    w.reason.push_back(behind    ? "line " + std::to_string(entries[next].line) + " of frame " +
+                                       std::to_string(entries[next].frame) + " not started"
+                       : sending ? sent_line + " still being sent"
+                                 : sent_line + ", finished after a drop, ended at " +
+                                       std::to_string(last_done) + ", after the early time " +
+                                       std::to_string(e.early));
+    if (sending && w.left[last] < 0) {
+      w.left[last] = e.check;
     }
     size_t end = i + 1;
     while (end < n && entries[end].line != 0) {
@@ -213,42 +267,13 @@ Walk walk(const std::vector<Entry>& entries, const std::vector<EyeLineRec>& recs
     }
     for (size_t j = next; j < end; ++j) {
       w.dropped[j] = true;
-      w.dropped_at[j] = check;
+      w.dropped_at[j] = e.check;
     }
     next = std::max(next, end);
   }
-  take(INT64_MAX);
+  take(INT64_MAX, SIZE_MAX);
   w.extra = recs.size() - taken;
   return w;
-}
-
-// Lines of a walk that do not fit the records: records past the walk,
-// lines neither sent nor dropped, and sent lines whose tuser[0] or start
-// cycle disagree with their place
-int misfit(const std::vector<Entry>& entries, const Walk& w, const std::vector<EyeLineRec>& recs,
-           int wait_cycles) {
-  int count = static_cast<int>(w.extra);
-  const EyeLineRec* previous = nullptr;
-  for (size_t i = 0; i < entries.size(); ++i) {
-    if (w.dropped[i]) {
-      continue;
-    }
-    if (w.sent[i] < 0) {
-      ++count;
-      continue;
-    }
-    const EyeLineRec& got = recs[w.sent[i]];
-    int64_t earliest = entries[i].release;
-    int64_t latest = earliest;
-    if (previous && static_cast<int64_t>(previous->done) + 1 > earliest) {
-      earliest = static_cast<int64_t>(previous->done) + 1;
-      latest = earliest + wait_cycles - 1;
-    }
-    const int64_t present = static_cast<int64_t>(got.present);
-    count += got.sof != (entries[i].line == 0) || present < earliest || present > latest;
-    previous = &got;
-  }
-  return count;
 }
 
 std::string entry_name(const Entry& e) {
@@ -310,6 +335,13 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
     env.fail("%s, whose sink was ready, was outside its window at the checks of%s", name,
              text.c_str());
   }
+  for (size_t k = 0; k < w.outside.size(); ++k) {
+    const Entry& e = entries[w.outside[k]];
+    if (held_frames.count(e.frame)) {
+      std::printf("  %s: outside at the check of %s at %lld: %s\n", name, entry_name(e).c_str(),
+                  static_cast<long long>(e.check), w.reason[k].c_str());
+    }
+  }
   for (int i : w.close) {
     if (held_frames.count(entries[i].frame)) {
       std::printf("  %s: the check of %s lies within %lld cycles of the line end or start that "
@@ -319,6 +351,18 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
   }
   if (w.extra) {
     env.fail("%s sent %zu lines more than the window rule gives", name, w.extra);
+  }
+  std::map<int, int> stray_frames;
+  for (const auto& [record, entry] : w.stray) {
+    const Entry& e = entries[entry];
+    if (stray_frames[e.frame]++ == 0) {
+      env.fail("%s sent %s at cycle %llu, which the check at %lld drops", name,
+               entry_name(e).c_str(), static_cast<unsigned long long>(recs[record].present),
+               static_cast<long long>(w.dropped_at[entry]));
+    }
+  }
+  for (const auto& [frame, lines] : stray_frames) {
+    std::printf("  %s frame %d: %d lines sent that the window rule drops\n", name, frame, lines);
   }
   const EyeLineRec* previous = nullptr;
   int bad_time = 0, bad_beats = 0, bad_err = 0, bad_err_lines = 0, missing = 0, waited = 0;
@@ -338,7 +382,9 @@ StreamResult judge(Env& env, Model& model, const std::vector<Entry>& entries, co
     }
     if (w.sent[i] < 0) {
       if (missing++ < kShown) {
-        env.fail("%s %s was neither sent nor dropped", name, entry_name(e).c_str());
+        env.fail("%s %s was not sent, although the window rule keeps it%s", name,
+                 entry_name(e).c_str(),
+                 w.missed[i] ? " (the stream went on to a later frame)" : "");
       }
       continue;
     }
@@ -737,14 +783,11 @@ void check_counters(Env& env, const Bench& bench, const StreamResult results[DS_
   }
 }
 
-// Both streams, the map and the counters, on chained due times (see Entry).
-// Where another reading would drop other lines of a held stream, that is
-// printed.
+// Both streams, the map and the counters
 void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, MapRead>& maps) {
   env.compare_frames();
   Model model{env, {}};
   const std::vector<Entry> entries = entries_of(entered_lines(env));
-  bool open = false;
   StreamResult results[DS_COUNT];
   for (int s = 0; s < DS_COUNT; ++s) {
     std::set<int> held;
@@ -754,70 +797,7 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
       }
     }
     const std::vector<EyeLineRec>& recs = depth.sinks[s].lines;
-    const std::vector<bool> chained(entries.size(), true);
-    Walk w = walk(entries, recs, chained);
-    TailRule rule = tail_late;
-    static const char* const rule_names[] = {
-        "a drop's tail judged like any line at the later check",
-        "a drop's tail still being sent W + 64 before the deadline found outside at every later "
-        "check",
-        "a drop's tail still being sent W + 64 before the deadline found outside at the first "
-        "check after the drop"};
-    if (!held.empty()) {
-      // interface.rst leaves open how a line still being finished after a
-      // drop counts at a later check, and the reading that fits the records
-      // best is judged
-      const int wait_cycles = s == DS_CMD ? 2 : 1;
-      int best = misfit(entries, w, recs, wait_cycles);
-      for (TailRule other : {tail_every, tail_first}) {
-        const Walk candidate = walk(entries, recs, chained, other);
-        const int fit = misfit(entries, candidate, recs, wait_cycles);
-        std::printf("  %s: %d lines misfit with %s (%d with the first)\n", depth.name(s), fit,
-                    rule_names[other], misfit(entries, w, recs, wait_cycles));
-        if (fit < best) {
-          best = fit;
-          w = candidate;
-          rule = other;
-        }
-      }
-      std::printf("  %s judged with %s\n", depth.name(s), rule_names[rule]);
-    }
-    if (!held.empty()) {
-      // The other readings in the frames of the holds only
-      std::vector<bool> reading(entries.size());
-      for (size_t i = 0; i < entries.size(); ++i) {
-        reading[i] = !held.count(entries[i].frame);
-      }
-      const Walk plain = walk(entries, recs, reading);
-      const Walk late = walk(entries, recs, chained, tail_late);
-      const Walk every = walk(entries, recs, chained, tail_every);
-      const Walk first = walk(entries, recs, chained, tail_first);
-      const struct {
-        const Walk* other;
-        const char* how;
-      } readings[] = {
-          {&plain, "every line due at its release time plus W - 1"},
-          {&late, rule_names[tail_late]},
-          {&every, rule_names[tail_every]},
-          {&first, rule_names[tail_first]},
-      };
-      for (const auto& r : readings) {
-        std::string text;
-        int differ = 0;
-        for (size_t i = 0; i < entries.size(); ++i) {
-          if (held.count(entries[i].frame) && r.other->dropped[i] != w.dropped[i] &&
-              differ++ < 8) {
-            text += " " + std::to_string(entries[i].frame) + ":" + std::to_string(entries[i].line);
-          }
-        }
-        if (differ) {
-          std::printf("  %s: with %s, %d lines of its holds would be dropped or kept otherwise "
-                      "(%s)\n",
-                      depth.name(s), r.how, differ, text.c_str());
-          open = true;
-        }
-      }
-    }
+    const Walk w = walk(entries, recs);
     std::printf("%s (%s):\n", depth.name(s),
                 held.empty() ? "sink ready" : "sink held in some frames");
     results[s] = judge(env, model, entries, w, recs, s, held);
@@ -825,8 +805,6 @@ void check_all(Env& env, Depth& depth, const Bench& bench, const std::map<int, M
   check_maps(env, depth, model, entries, results[DS_DISP], maps);
   check_counters(env, bench, results);
   depth.compare();
-  std::printf("left open by interface.rst: %s\n",
-              open ? "the readings printed above" : "nothing in this run");
 }
 
 // One sink is held from the first beat of frame 1's line 14 until 37
@@ -851,7 +829,7 @@ int hold_test(Env& env, Depth& depth, const char* name, int held) {
   Hold hold;
   hold.stream = held;
   hold.from = static_cast<uint64_t>(line14.release);
-  hold.until = static_cast<uint64_t>(next0.check_chain + 37);
+  hold.until = static_cast<uint64_t>(next0.check + 37);
   hold.frames = {1, 2};
   bench.holds.push_back(hold);
   std::printf("W 64, P 128, OUT_DELAY 47 P, prior off; %s held from cycle %llu (release of frame "
@@ -859,8 +837,7 @@ int hold_test(Env& env, Depth& depth, const char* name, int held) {
               "before its deadline would be %lld)\n",
               depth.name(held), static_cast<unsigned long long>(hold.from),
               static_cast<unsigned long long>(hold.until),
-              static_cast<long long>(next0.check_chain),
-              static_cast<long long>(next0.deadline - (64 + 64)));
+              static_cast<long long>(next0.check), static_cast<long long>(next0.early));
   std::map<int, MapRead> maps;
   run(env, bench, &maps);
   check_all(env, depth, bench, maps);
@@ -892,10 +869,8 @@ int test_depth_cut_one_line_run(Env& env, Depth& depth) {
   const std::vector<Entry> entries = entries_of(bench.planned);
   const Entry& check3 = entries[28 + 2];
   std::printf("W 64, P 128, OUT_DELAY 47 P, prior off, every sink ready; check of frame 3 line 0 "
-              "at %lld with every line due at its release time plus W - 1, %lld with chained due "
-              "times (frame 1 line 0 released at %lld)\n",
-              static_cast<long long>(check3.check_plain),
-              static_cast<long long>(check3.check_chain),
+              "at %lld, W + 64 before its deadline at %lld (frame 1 line 0 released at %lld)\n",
+              static_cast<long long>(check3.check), static_cast<long long>(check3.early),
               static_cast<long long>(entries[28].release));
   std::map<int, MapRead> maps;
   run(env, bench, &maps);
@@ -978,7 +953,7 @@ void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
     Hold hold;
     hold.stream = sc.stream;
     hold.from = static_cast<uint64_t>(held.release);
-    hold.until = static_cast<uint64_t>(next0.check_chain + sc.offset);
+    hold.until = static_cast<uint64_t>(next0.check + sc.offset);
     for (int f = first; f < static_cast<int>(bench.shapes.size()); ++f) {
       hold.frames.insert(f);
     }
@@ -989,12 +964,11 @@ void plan_sweep(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
     }
     std::printf("case %zu (W %d): %s held from line %d of frame %d (cut in line %d after %d "
                 "pixels), one-line frames cut after:%s, released %+d cycles from the check of "
-                "frame %d line 0 at %lld (%lld with every line due at its release time plus W - "
-                "1)\n",
+                "frame %d line 0 at %lld (W + 64 before its deadline at %lld)\n",
                 c, width, depth.name(sc.stream), sc.hold_line, first, sc.cut_line,
                 width - sc.missing, run_text.empty() ? " none" : run_text.c_str(), sc.offset,
-                first + 1, static_cast<long long>(next0.check_chain),
-                static_cast<long long>(next0.check_plain));
+                first + 1, static_cast<long long>(next0.check),
+                static_cast<long long>(next0.early));
   }
 }
 
