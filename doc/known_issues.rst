@@ -18,12 +18,8 @@ Failing tests
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-depth_cut_hold_cmd``
-     - At *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P* a frame is cut after 58 pixels of its line 18, and the command sink is held from the first beat of line 14 until 37 cycles after the check of the next frame's line 0. That check needs line 17 and comes when line 17 is due, 27 cycles before the disparity stream's deadline for line 0. The command stream drops lines 15 to 18 and the next frame as the window rule gives, but the ready disparity stream sends the next frame's line 0 as a late line, every beat zero with ``tuser[1]`` set (``CNT_LATE_LINE`` 1), and sets ``tuser[1]`` on every later line of that frame. ``top-depth_cut_hold_disp``, the same case with the disparity sink held, passes.
-   * - ``top-depth_cut_one_line_run``
-     - With every sink ready at *W* = 64 and *P* = 128, a frame cut after 58 pixels of its line 27 is followed by two frames of one line, each cut after 58 pixels. The first one-line frame's line 0 waits for line 27 and leaves as a late line, as it should, but the disparity stream is then found outside its window at the check of line 0 of the frame after the second, drops the second frame's line and all 32 lines of the next (``CNT_OVERRUN`` 33), and is whole again one frame later.
    * - ``top-depth_cut_hold_sweep``
-     - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. Every case with the command sink held fails, 7 of 16 at *W* = 64 and 5 of 16 at *W* = 128. After a run of one-line frames the ready disparity stream is found outside its window and drops 200 and 167 lines. In case 10 at *W* = 64, which has no run, it sends the line 0 after the held check as a late line with ``tuser[1]`` on every line of that frame, as in ``top-depth_cut_hold_cmd``. No case with the disparity sink held fails.
+     - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. In four cases the held stream takes up again otherwise than ``interface.rst`` gives for the line it finishes after a drop, which counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. In each of them the first drop and the first take-up check are as the rule gives. In case 4 at *W* = 64 the command stream ends line 12 of the cut frame 53 cycles after that time for the second one-line frame, and 134 cycles before the check of that frame's line 0, and sends this line 0 instead of dropping the frame. In cases 7 and 13 at *W* = 128 the disparity stream ends its line 32 and 89 cycles after that time for the whole frame after the run and sends that frame whole, and the frame raises ``MAP_DONE``, so ``CNT_OVERRUN`` reads 233 against 297 to 305. In case 14 at *W* = 64 the command stream ends its line 13 cycles before that time for the third one-line frame, but drops that frame as well and takes up again with the whole frame. The ready stream of every case loses nothing.
 
 Targets
 -------
@@ -197,7 +193,7 @@ Weaknesses
    * - line settings in the metadata
      - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
    * - depth streams held after frames closed early
-     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. They hold both depth streams to the chained due time that csd_synth keeps for the eyes, the later of the release time plus *W* - 1 and the due time of the line before plus *W*. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it, and judges it at the cycle like the others. ``interface.rst`` does not say how a line that a held stream is still finishing after a drop counts at a check that comes later than *W* + 64 cycles before its deadline. The tests therefore judge a held stream on whichever of three readings fits its lines best (like any line at the check, unfinished whenever it is still being sent *W* + 64 cycles before the deadline, or so only at the first check after the drop) and print where the readings differ, so a held stream that mixes them is not caught. It checks the map only for disparity lines sent equal to the model, so what the map holds for lines a held stream dropped is printed, not checked. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
+     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. The tests work out every window check from the camera lines as they entered, with the chained due times of ``interface.rst`` on both streams. A ready stream must send every line at its release time or right after the line before, equal to the model. A held stream is judged at the cycle of each check, and the line it finishes after a drop counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. A line with ``tuser[0]`` is matched to a line 0 released by its first beat, so a frame that a stream sends or drops against the rule is reported on its own and the frames after it are still judged. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it. The tests leave out the beats of lines sent against the rule, which are counted but not compared, and the map of lines a held stream dropped, which is printed but not checked, because the map is checked only for disparity lines sent equal to the model. Every hold is a single stop and start of one sink. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
