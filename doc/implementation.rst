@@ -122,15 +122,15 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - +548.9
      - current
    * - csd_dense
-     - 52,128
-     - 5,981
+     - 56,048
+     - 6,348
      - 1,916,928
-     - +396.6
+     - +378.8
      - current
-     - 30,681
-     - 3,355
+     - 35,201
+     - 3,718
      - 548,864
-     - +520.6
+     - +413.7
      - current
    * - csd_tstore
      - 25,287
@@ -144,15 +144,15 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - +410.5
      - current
    * - csd_path
-     - 23,561
-     - 3,656
-     - 294,912
-     - +720.6
-     - 9b7bc83
-     - 22,258
-     - 3,918
+     - 27,110
+     - 4,135
+     - 368,640
+     - +728.2
+     - current
+     - 43,350
+     - 9,193
      - 131,072
-     - +734.7
+     - +739.8
      - current
    * - csd_synth
      - 77,277
