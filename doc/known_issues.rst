@@ -59,7 +59,7 @@ Layout
    * - item
      - state
    * - ``csd_path`` in layout
-     - With the image buffer RAMs on opposite edges and the 914 pins on every free edge (``implementation.rst``), ``make harden-csd_path`` passed global routing with +2.1 ps of setup at WC and hold repaired to the margin. Detailed routing has not run. With the flow's macro placer global routing was left with 384 overflows where the read buses of the four RAMs met, and with all pins on the bottom edge global placement diverged (GPL-0305). Since that run csd_path has gained its near plane, row samples and first-lines buffer, and ``make synth-csd_path SYN_SIZE=layout`` now gives 43,350 cells against 12,520 before, above the 40,000 cells we aim at for a block. Most of the growth is the first-lines buffer (two copies of 2,560 bits) and the row samples (1,600 bits), which stay in flops below the 4,096 bits from which ``csd_ram_sp`` uses a macro. Putting them into macros has not been tried, and the layout flow has not run on this RTL.
+     - With the image buffer RAMs on opposite edges and the 914 pins on every free edge (``implementation.rst``), ``make harden-csd_path`` passed global routing with +2.1 ps of setup at WC and hold repaired to the margin. Detailed routing has not run. With the flow's macro placer global routing was left with 384 overflows where the read buses of the four RAMs met, and with all pins on the bottom edge global placement diverged (GPL-0305). Since that run csd_path has gained its near plane, row samples and first-lines buffer, and ``make synth-csd_path SYN_SIZE=layout`` now gives 43,350 cells, above the 40,000 cells we aim at for a block. Most of the growth is the first-lines buffer (two copies of 2,560 bits) and the row samples (1,600 bits), which stay in flops below the 4,096 bits from which ``csd_ram_sp`` uses a macro. Putting them into macros has not been tried, and the layout flow has not run on this RTL.
    * - ``csd_gmatch`` in layout
      - With a clock tree of its own for the cells, ``make harden-csd_gmatch`` passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells and its detailed routing has not run. Fed like RAMs from far nets of the register tree by ``cts_setup.tcl``, the cells' clock pins came at 602 to 1,032 ps against a flop mean of 616 ps, and clock tree synthesis ended at -97.6 ps of hold on their token inputs. A run without pin access to the cell abstracts stopped in global routing. A fourth run on the current RTL ended clock tree synthesis with 48,242 cells after 12,459 hold buffers and -178.4 ps of hold, and then passed global routing with 61,031 cells, +390.0 ps of setup and +25.4 ps of hold after repair. It has not been routed.
    * - ``csd_dense`` in layout
