@@ -113,7 +113,7 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_in | 27,126 | 0 | | 44.4% | +634.8 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_synth_eye | 40,827 | 1 | | 45.4% | +442.7 | +40.0 | | global routing passed, not routed | 04b9d3a |
 | csd_interest | 11,257 | 0 | 1,478 | 43.4% | +698.4 / +1204.9 | +75.1 / +35.8 | 0 | pass | 49bd38d |
-| csd_csr | 16,595 | 0 | | 50.1% | +586.3 | +40.3 | | global routing passed, not routed | 04b9d3a |
+| csd_csr | 29,651 | 0 | 3,398 | 48.3% | +246.8 / +974.0 | +67.1 / +29.8 | 0 | pass | current |
 | csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | 294d88a |
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
