@@ -22,8 +22,6 @@ Failing tests
      - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. In four cases the held stream takes up again otherwise than ``interface.rst`` gives for the line it finishes after a drop, which counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. In each of them the first drop and the first take-up check are as the rule gives. In case 4 at *W* = 64 the command stream ends line 12 of the cut frame 53 cycles after that time for the second one-line frame, and 134 cycles before the check of that frame's line 0, and sends this line 0 instead of dropping the frame. In cases 7 and 13 at *W* = 128 the disparity stream ends its line 32 and 89 cycles after that time for the whole frame after the run and sends that frame whole, and the frame raises ``MAP_DONE``, so ``CNT_OVERRUN`` reads 233 against 297 to 305. In case 14 at *W* = 64 the command stream ends its line 13 cycles before that time for the third one-line frame, but drops that frame as well and takes up again with the whole frame. The ready stream of every case loses nothing.
    * - ``top-cut_hold_sweep``
      - The sweep holds one eye from the first beat of lines 12 to 18 of frames cut in lines 17, 18 and 19 and releases it from 100 cycles before to 100 cycles after the check of the next frame's line 0, in steps of 40, at *W* = 64 (*P* = 206, 53 pixels in the cut line) and *W* = 128 (*P* = 412, 72 pixels), on one seed. The held eye alternates, with ``EYE_X`` 40 or -40 as above. Of 205 cases, 29 fail. In 4 cases at *W* = 64 with the cut in line 18 and the hold from line 14, released from 20 cycles before to 100 after the check, the ready eye sends the next line 0 as a late line, as in ``top-cut_hold_eye0``. In 5 cases at *W* = 128 with the cut in line 17 and the hold from line 14 or 15, released from 20 cycles before to 100 after a check that comes at the *W* + 64 rule, both eyes send the next line 0 as a late line, although the held eye never leaves its window and the path of that line 0 was written about 2,000 cycles before the check. In 20 cases the held eye leaves its window at the check of line 18 while it sends line 12 or 13, and it is still sending that line at the check of the next line 0. It drops the lines that ``interface.rst`` gives, but counts one overrun more than the lines it dropped or ended with black beats. The run takes 6,678,519 cycles and about 5 minutes of CPU time (``make top-cut_hold_sweep``).
-   * - ``top-full-cut_hold`` (full size, outside ``make test``)
-     - Full-size ``csd_top`` at *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P*, with frames cut after 53 pixels of line 19 and each eye in turn held as above. Here the check of the next line 0 comes 169 cycles after the *W* + 64 rule and 41 cycles after the deadline of that line 0 on the ready eye. Both cases fail on the ready eye as above (``CNT_LATE_LINE`` 2), also with ``EYE_X`` 0.
 
 Targets
 -------
