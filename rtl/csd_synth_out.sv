@@ -337,7 +337,8 @@ module csd_synth_out
   // Drops
   // A line is being sent while its first pixel has been presented and its last one
   // not taken. Its pixels in the queue are counted once the blend pipeline has
-  // drained into it, and the queue is emptied afterwards.
+  // drained into it, and the queue is emptied afterwards. A second drop during
+  // the tail keeps lost_q, because that line has counted its overrun already.
   assign in_line  = active_q || (tvalid_q && !line_end);
   assign left_now = line_q.width - count_q;
 
@@ -353,7 +354,7 @@ module csd_synth_out
         tail_q  <= in_line;
         arm_q   <= in_line;
         empty_q <= 1'b0;
-        lost_q  <= 1'b0;
+        lost_q  <= lost_q && tail_q && in_line;
       end else begin
         if (arm_q && !eye_out_hold) begin
           arm_q  <= 1'b0;

@@ -186,6 +186,12 @@ module tb_csd_synth;
   longint                           sof_watch_from = -1;
   longint                           sof_seen_at = -1;
 
+  // Drops of eye 0, and the first black beat and the end of the first line
+  // ending in black on each eye since the last clear
+  longint                           drop0_at               [    $];
+  longint                           black_at               [    2] = '{-1, -1};
+  longint                           black_end_at           [    2] = '{-1, -1};
+
   line_t                            lines                  [    $];
   longint                           next_g = 0;
   int                               next_fnum = 0;
@@ -600,6 +606,7 @@ module tb_csd_synth;
               want_pix = BLACK;
             end
             if (mon_black[e]) lost_beats[e]++;
+            if (mon_black[e] && black_at[e] < 0) black_at[e] = tcyc;
             if (mon_black[e] && tdata[e] != {4'b0, BLACK})
               fail($sformatf(
                    "eye %0d g=%0d line %0d o=%0d: Y %0d C %0d after a black beat of the dropped tail",
@@ -639,6 +646,7 @@ module tb_csd_synth;
               mon_in_line[e] = 1'b0;
               mon_prev_end[e] = tcyc;
               mon_prev_valid[e] = 1'b1;
+              if (mon_black[e] && black_end_at[e] < 0) black_end_at[e] = tcyc;
               done_g[e] = mon_idx[e];
               last_at[e][mon_idx[e]] = tcyc;
               mon_idx[e]++;
@@ -657,6 +665,7 @@ module tb_csd_synth;
           && tuser[0][0])
         sof_seen_at = tcyc;
       if (edge_case && edge_check_at.size() > 0 && tcyc == edge_check_at[0]) edge_check();
+      if (u_dut.drop_start[0]) drop0_at.push_back(tcyc);
       if (|u_dut.u_csd_synth_chk.take_abort) hits_take_abort++;
       if (|u_dut.u_csd_synth_chk.done_at_check) hits_done_at_check++;
       if (|u_dut.u_csd_synth_chk.done_at_drop) hits_done_at_drop++;
@@ -1463,10 +1472,14 @@ module tb_csd_synth;
     // before its release, 296 cycles later than W + 64 cycles before its
     // deadline. In the first run eye 0 ends the tail 86 cycles before that
     // check, and in the second 50 cycles after the release, so it is still
-    // sending the tail at the check. The tail was still being sent W + 64
-    // cycles before the deadline, so in both runs eye 0 is outside, drops the
-    // next frame whole and takes up again with the frame after it. Eye 1 loses
-    // nothing.
+    // sending the tail at the check. In the third it ends the tail 100 cycles
+    // after the check, and its black beats have begun before the check, so
+    // that drop finds a line that has already counted its overrun. The tail
+    // was still being sent W + 64 cycles before the deadline, so in every run
+    // eye 0 is outside, drops the next frame whole and takes up again with the
+    // frame after it. The check of line 18 comes after the next line 0 has
+    // been queued and finds the tail too, which drops nothing more, so eye 0
+    // starts three drops in each run. Eye 1 loses nothing.
     sw = '{
         width: W_MAX,
         eye_x: 0,
@@ -1474,7 +1487,7 @@ module tb_csd_synth;
         dmax: 1,
         out_delay: 2 * W_MAX + 64 + LEAD + 400
     };
-    for (int run = 0; run < 2; run++) begin
+    for (int run = 0; run < 3; run++) begin
       int     overruns_before;
       int     skipped_before[2];
       int     lost_before[2];
@@ -1485,8 +1498,21 @@ module tb_csd_synth;
       lost_before     = lost_beats;
       sof_seen_at     = -1;
       sof_watch_from  = tcyc + (int'(W_MAX) + 64) + 2 * W_MAX + 64 + LEAD + 400;
-      run_takeup(150, (run == 0) ? 300 : -50, rel_next);
+      drop0_at.delete();
+      black_at = '{-1, -1};
+      black_end_at = '{-1, -1};
+      run_takeup(150, (run == 0) ? 300 : (run == 1) ? -50 : 115, rel_next);
       sof_watch_from = -1;
+      foreach (drop0_at[i])
+        $display("take-up run %0d: drop of eye 0 at %0d from the release of the next line 0", run,
+                 drop0_at[i] - rel_next);
+      $display("take-up run %0d: line 9 black from %0d to %0d", run, black_at[0] - rel_next,
+               black_end_at[0] - rel_next);
+      if (drop0_at.size() != 3)
+        fail($sformatf("take-up run %0d: %0d drops of eye 0, expected 3", run, drop0_at.size()));
+      else if (run == 2 && (black_at[0] < 0 || black_at[0] >= drop0_at[2]
+                            || black_end_at[0] <= drop0_at[2]))
+        fail("take-up run 2: the black beats of line 9 do not span the drop at the next line 0");
       want = 17 + ((lost_beats[0] != lost_before[0]) ? 1 : 0);
       $display("take-up run %0d: eye 0 passed %0d dropped lines, %0d beats of line 9 black, %0d overruns",
                run, skipped[0] - skipped_before[0], lost_beats[0] - lost_before[0],
