@@ -143,7 +143,7 @@ Weaknesses
    * - late reports of an eye
      - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). In the CI run at 972ddc2 the top-level tests reached ``cov_synth_done_at_check`` but not the other two, so ``dv/known_failures.txt`` lists those two as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
    * - output backpressure
-     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
+     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone, the whole disparity stream at the least line period and after a frame closed early, and the command stream only after a frame closed early, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
    * - path margin after long runs of cut lines

@@ -168,7 +168,8 @@ module csd_depth_out_rel
   // Drops
   // A line is being sent while its first beat has been presented and its last one
   // not taken. Its beats in the source are counted once the source's pipeline has
-  // drained, and the source is emptied afterwards.
+  // drained, and the source is emptied afterwards. A second drop during the tail
+  // keeps lost_q, because that line has counted its overrun already.
   assign in_line  = active_q || (tvalid_q && !line_end);
   assign left_now = beats_q - count_q;
 
@@ -183,7 +184,7 @@ module csd_depth_out_rel
       tail_q  <= in_line;
       arm_q   <= in_line;
       empty_q <= 1'b0;
-      lost_q  <= 1'b0;
+      lost_q  <= lost_q && tail_q && in_line;
     end else begin
       if (arm_q && !top_rel_hold) begin
         arm_q  <= 1'b0;

@@ -1,4 +1,4 @@
-// Unit testbench for csd_depth_out: a disparity stream that takes up again after a frame closed early
+// Unit testbench for csd_depth_out: a held stream that takes up again after a frame closed early
 
 module tb_csd_depth_out_takeup;
 
@@ -160,44 +160,57 @@ module tb_csd_depth_out_takeup;
     end
   end
 
-  // The disparity sink stops before the first beat of frame 0's line 9 and
-  // takes beats again so that the line ends tail_end cycles before frame 1's
-  // line 0 is released (+tail_end=, negative for after). The check of line 14
-  // drops the rest of frame 0, and the line is finished from the word FIFO and
-  // then with zeros.
+  // The sink of the held stream (+held=0 disparity, 1 command) stops before
+  // the first beat of frame 0's line 9 and takes beats again so that the line
+  // ends tail_end cycles before frame 1's line 0 is released (+tail_end=,
+  // negative for after). The check of line 14 drops the rest of frame 0, and
+  // the line is finished from the stream's source and then with zeros. The
+  // disparity sink then takes a beat in every cycle. The command sink takes
+  // one in eight cycles until the line has ended, so that its tail of zeros
+  // can span the check of frame 1's line 0.
   localparam longint REL_NEXT = T0 + longint'(CUT_LINES - 1) * P + GAP + DELAY;
   localparam longint HOLD_FROM = T0 + longint'(HELD_LINE) * P + DELAY - 16;
+  localparam int CMD_STEP = 8;
+  int     held = 0;
   int     tail_end = 120;
   longint hold_to = REL_NEXT - 120 - W;
+  longint slow_to = REL_NEXT - 120;
+  bit     held_ready;
 
   always @(posedge clk) begin
-    disp_tready <= !(cyc >= HOLD_FROM && cyc < hold_to);
+    held_ready = !(cyc >= HOLD_FROM && cyc < hold_to)
+        && (held == 0 || cyc >= slow_to || cyc % CMD_STEP == 0);
+    disp_tready <= (held == 0) ? held_ready : 1'b1;
+    cmd_tready  <= (held == 1) ? held_ready : 1'b1;
   end
 
   // ---------------------------------------------------------------- monitors
-  // The disparity stream sends frame 0 up to line 9 and frame 2, and the
-  // command stream every line
+  // The held stream sends frame 0 up to line 9 and frame 2, and the other
+  // stream every line
   int     out_g      [2] = '{0, 0};
   int     out_beat   [2] = '{0, 0};
   bit     presented  [2] = '{0, 0};
   int     exact      [2] = '{0, 0};
+  int     waited     [2] = '{0, 0};
+  longint prev_end   [2] = '{-1, -1};
   int     zero_beats = 0;
   int     overruns = 0;
   int     drops = 0;
   longint drop_at    [$];
   longint tail_end_at = -1;
+  longint zero_at = -1;
   longint next_sof_at = -1;
 
-  function automatic bit disp_sends(int g);
+  function automatic bit held_sends(int g);
     return (g <= HELD_LINE) || (fnum_of(g) == 2);
   endfunction
 
   task automatic monitor_cycle();
     begin
-      // A frame start on the disparity stream between the two is the line 0
-      // that the stream must not take up
-      if (disp_tvalid && disp_tuser[0] && cyc > hold_to && cyc < release_of(CUT_LINES + H)
-          && next_sof_at < 0) begin
+      // A frame start on the held stream between the two is the line 0 that
+      // the stream must not take up
+      if ((held ? (cmd_tvalid && cmd_tuser[0]) : (disp_tvalid && disp_tuser[0])) && cyc > hold_to
+          && cyc < release_of(CUT_LINES + H) && next_sof_at < 0) begin
         next_sof_at = cyc;
       end
       for (int s = 0; s < 2; s++) begin
@@ -213,19 +226,27 @@ module tb_csd_depth_out_takeup;
           if (g >= LINES) begin
             fail($sformatf("stream %0d sends after the last line", s));
           end else begin
+            // A line presents its first beat at its release time, or in the
+            // cycle after the line before has left when that is later, as the
+            // disparity line 0 after the cut line 18 does
             if (!presented[s]) begin
+              longint want_at;
               presented[s] = 1'b1;
-              if (cyc != release_of(g)) begin
-                fail($sformatf("stream %0d frame %0d line %0d presented at %0d, release %0d", s,
-                               fnum_of(g), line_of(g), cyc, release_of(g)));
-              end else begin
+              want_at = (prev_end[s] + 1 > release_of(g)) ? prev_end[s] + 1 : release_of(g);
+              if (cyc != want_at) begin
+                fail($sformatf("stream %0d frame %0d line %0d presented at %0d, expected %0d (release %0d)",
+                               s, fnum_of(g), line_of(g), cyc, want_at, release_of(g)));
+              end else if (cyc == release_of(g)) begin
                 exact[s]++;
+              end else begin
+                waited[s]++;
               end
             end
             if (tr) begin
               // The held line may end in zeros, and only in zeros once one has come
-              if (s == 0 && g == HELD_LINE && (td == '0 || zero_beats > 0)) begin
-                if (td != '0) fail($sformatf("disparity beat %0d of line 9 after a zero", out_beat[s]));
+              if (s == held && g == HELD_LINE && (td == '0 || zero_beats > 0)) begin
+                if (td != '0) fail($sformatf("stream %0d beat %0d of line 9 after a zero", s, out_beat[s]));
+                if (zero_beats == 0) zero_at = cyc;
                 zero_beats++;
               end else if (td != exp) begin
                 fail($sformatf("stream %0d frame %0d line %0d beat %0d: %h, expected %h", s,
@@ -236,12 +257,13 @@ module tb_csd_depth_out_takeup;
                                line_of(g), out_beat[s], tl));
               end
               if (out_beat[s] == beats - 1) begin
-                if (s == 0 && g == HELD_LINE) tail_end_at = cyc;
+                if (s == held && g == HELD_LINE) tail_end_at = cyc;
+                prev_end[s] = cyc;
                 out_beat[s] = 0;
                 presented[s] = 1'b0;
                 out_g[s]++;
-                if (s == 0) begin
-                  while (out_g[0] < LINES && !disp_sends(out_g[0])) out_g[0]++;
+                if (s == held) begin
+                  while (out_g[s] < LINES && !held_sends(out_g[s])) out_g[s]++;
                 end
               end else begin
                 out_beat[s]++;
@@ -251,8 +273,8 @@ module tb_csd_depth_out_takeup;
         end
       end
 
-      if (u_dut.drop_start[0]) drop_at.push_back(cyc);
-      if (u_dut.drop_start[1] || u_dut.drop_more[1]) fail("the command stream drops");
+      if (u_dut.drop_start[held]) drop_at.push_back(cyc);
+      if (u_dut.drop_start[1-held] || u_dut.drop_more[1-held]) fail("the stream with a ready sink drops");
       if (evt.overrun) overruns++;
       if (evt.line_err || evt.map_done || evt.dram_err) fail("unexpected event bit");
 
@@ -270,31 +292,42 @@ module tb_csd_depth_out_takeup;
 
   initial begin
     int want;
-    if ($value$plusargs("tail_end=%d", tail_end)) hold_to = REL_NEXT - tail_end - W;
+    void'($value$plusargs("held=%d", held));
+    void'($value$plusargs("tail_end=%d", tail_end));
+    hold_to = REL_NEXT - tail_end - ((held == 0) ? W : CMD_STEP * CMD_WORDS);
+    slow_to = REL_NEXT - tail_end + CMD_STEP;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-    while (out_g[1] < LINES && cyc < WATCHDOG) @(posedge clk);
+    while ((out_g[0] < LINES || out_g[1] < LINES) && cyc < WATCHDOG) @(posedge clk);
     repeat (400) @(posedge clk);
 
     foreach (drop_at[i]) begin
-      $display("disparity drop at release of frame 1 line 0 %0d", drop_at[i] - REL_NEXT);
+      $display("stream %0d drop at release of frame 1 line 0 %0d", held, drop_at[i] - REL_NEXT);
     end
     $display("line 9 ended at release of frame 1 line 0 %0d, deadline at %0d, usual check at %0d",
              tail_end_at - REL_NEXT, -LEAD, -LEAD - W - 64);
+    if (zero_at >= 0) $display("first zero beat of line 9 at %0d", zero_at - REL_NEXT);
     if (next_sof_at >= 0) begin
-      $display("the disparity stream sent frame 1's line 0, %0d cycles after its release time",
+      $display("stream %0d sent frame 1's line 0, %0d cycles after its release time", held,
                next_sof_at - REL_NEXT);
-      fail("the disparity stream took up again with the frame it must drop");
+      fail("the held stream took up again with the frame it must drop");
     end
-    if (drop_at.size() != 2) fail($sformatf("%0d drops of the disparity stream, expected 2",
-                                            drop_at.size()));
+    if (drop_at.size() != 2) fail($sformatf("%0d drops of stream %0d, expected 2", drop_at.size(),
+                                            held));
     if (tail_end_at <= REL_NEXT - LEAD - W - 64) fail("line 9 ended before the usual check time");
+    // The held command line must send zeros across the second drop, which
+    // counts no second overrun for it
+    if (held == 1 && drop_at.size() == 2
+        && (zero_at < 0 || zero_at >= drop_at[1] || tail_end_at <= drop_at[1]))
+      fail("the zero beats of line 9 do not span the second drop");
     want = (CUT_LINES - HELD_LINE - 1) + H + ((zero_beats > 0) ? 1 : 0);
-    $display("exact releases %0d/%0d, zero beats of line 9 %0d, overruns %0d", exact[0], exact[1],
-             zero_beats, overruns);
-    if (out_g[1] != LINES) fail("not every command line left");
-    if (out_g[0] != LINES) fail("disparity lines missing");
-    if (exact[1] != LINES || exact[0] != HELD_LINE + 1 + H) fail("a line left late");
+    $display("exact releases %0d/%0d, after the line before %0d/%0d, zero beats of line 9 %0d, overruns %0d",
+             exact[0], exact[1], waited[0], waited[1], zero_beats, overruns);
+    if (out_g[1-held] != LINES) fail("not every line of the stream with a ready sink left");
+    if (out_g[held] != LINES) fail("lines of the held stream missing");
+    if (exact[1-held] + waited[1-held] != LINES || exact[held] != HELD_LINE + 1 + H
+        || waited[held] != 0)
+      fail("a line left late");
     if (overruns != want) fail($sformatf("overrun count, expected %0d", want));
     if (errors == 0) $display("TB PASS");
     else $display("TB FAIL (%0d errors)", errors);

@@ -4,8 +4,10 @@
 # between two lines, so they run on every pass. A second bench drives the
 # disparity walker alone and checks the map words of lines cut by a drop, a
 # third drops the disparity stream at the least line period, and a fourth lets
-# it take up again after a frame closed early, with the line it finishes after
-# the drop ending before and after the check of the next frame's line 0.
+# a held stream take up again after a frame closed early, with the line it
+# finishes after the drop ending before and after the check of the next frame's
+# line 0. The disparity stream runs at each of DEPTH_OUT_TAIL_ENDS, and the
+# command stream at DEPTH_OUT_CMD_TAIL_ENDS, where its zero beats span that check.
 
 DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
@@ -20,6 +22,7 @@ DEPTH_OUT_WALK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_walk.sv
 DEPTH_OUT_DROP_TB := dv/unit/csd_depth_out/tb_csd_depth_out_drop.sv
 DEPTH_OUT_TAKEUP_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup.sv
 DEPTH_OUT_TAIL_ENDS ?= 120 -50
+DEPTH_OUT_CMD_TAIL_ENDS ?= 42
 DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
@@ -67,13 +70,14 @@ test-depth_out:
 	else \
 	  tail -n 20 $$log; echo "disparity drop at the least line period: FAIL"; failed="$$failed drop"; \
 	fi; \
-	for tail_end in $(DEPTH_OUT_TAIL_ENDS); do \
-	  log=$(DEPTH_OUT_BUILD)/run_takeup_$$tail_end.log; \
-	  $(DEPTH_OUT_BUILD)/obj_takeup/tb_csd_depth_out_takeup +tail_end=$$tail_end > $$log 2>&1; \
+	for run in $(addprefix 0:,$(DEPTH_OUT_TAIL_ENDS)) $(addprefix 1:,$(DEPTH_OUT_CMD_TAIL_ENDS)); do \
+	  held=$${run%%:*}; tail_end=$${run#*:}; stream=$$([ $$held = 0 ] && echo disparity || echo command); \
+	  log=$(DEPTH_OUT_BUILD)/run_takeup_$${held}_$$tail_end.log; \
+	  $(DEPTH_OUT_BUILD)/obj_takeup/tb_csd_depth_out_takeup +held=$$held +tail_end=$$tail_end > $$log 2>&1; \
 	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
-	    echo "take-up after a frame closed early, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
+	    echo "take-up after a frame closed early, $$stream stream, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
 	  else \
-	    tail -n 20 $$log; echo "take-up after a frame closed early, tail end $$tail_end: FAIL"; failed="$$failed take-up $$tail_end"; \
+	    tail -n 20 $$log; echo "take-up after a frame closed early, $$stream stream, tail_end $$tail_end: FAIL"; failed="$$failed take-up $$stream $$tail_end"; \
 	  fi; \
 	done; \
 	for seed in $(DEPTH_OUT_SEEDS); do \
