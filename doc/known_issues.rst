@@ -26,8 +26,6 @@ Failing tests
      - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. Every case with the command sink held fails, 7 of 16 at *W* = 64 and 5 of 16 at *W* = 128. After a run of one-line frames the ready disparity stream is found outside its window and drops 200 and 167 lines. In case 10 at *W* = 64, which has no run, it sends the line 0 after the held check as a late line with ``tuser[1]`` on every line of that frame, as in ``top-depth_cut_hold_cmd``. No case with the disparity sink held fails.
    * - ``top-cut_hold_eye0``, ``top-cut_hold_eye1``
      - A frame is cut by the next frame's ``tuser[0]`` after 53 pixels of its line 18 (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*), and one eye's sink is held from the first beat of line 14 until 70 cycles after the release time of line 17. The check of the next frame's line 0 comes when line 17 is due, 123 cycles after the *W* + 64 rule and 5 cycles before the deadline of that line 0. The held eye drops the rest of both frames as ``interface.rst`` gives (36 lines and 37 overruns). The ready eye sends that line 0 black as a late line and sets ``tuser[1]`` on every line of the frame (``CNT_LATE_LINE`` 1), where it should send the frame equal to the model. ``EYE_X`` is 40 with eye 0 held and -40 with eye 1 held. In single runs of the same scene with eye 0 held, the ready eye lost nothing at ``EYE_X`` -80, -40, -20, 0 and 80, and it went late at 20 and 40. With eye 1 held the signs are mirrored. The line path observation point of csd_path saw the next frame's line 0 written 779 cycles before the check at every ``EYE_X``, so that path is in the interval buffer long before its deadline, and the late line comes from a later stage than the interval build.
-   * - ``top-cut_hold_sweep``
-     - The sweep holds one eye from the first beat of lines 12 to 18 of frames cut in lines 17, 18 and 19 and releases it from 100 cycles before to 100 cycles after the check of the next frame's line 0, in steps of 40, at *W* = 64 (*P* = 206, 53 pixels in the cut line) and *W* = 128 (*P* = 412, 72 pixels), on one seed. The held eye alternates, with ``EYE_X`` 40 or -40 as above. Of 205 cases, 29 fail. In 4 cases at *W* = 64 with the cut in line 18 and the hold from line 14, released from 20 cycles before to 100 after the check, the ready eye sends the next line 0 as a late line, as in ``top-cut_hold_eye0``. In 5 cases at *W* = 128 with the cut in line 17 and the hold from line 14 or 15, released from 20 cycles before to 100 after a check that comes at the *W* + 64 rule, both eyes send the next line 0 as a late line, although the held eye never leaves its window and the path of that line 0 was written about 2,000 cycles before the check. In 20 cases the held eye leaves its window at the check of line 18 while it sends line 12 or 13, and it is still sending that line at the check of the next line 0. It drops the lines that ``interface.rst`` gives, but counts one overrun more than the lines it dropped or ended with black beats. The run takes 6,678,519 cycles and about 5 minutes of CPU time (``make top-cut_hold_sweep``).
    * - ``top-full-cut_hold`` (full size, outside ``make test``)
      - Full-size ``csd_top`` at *W* = 64, *P* = 128 and ``OUT_DELAY`` = 47 *P*, with frames cut after 53 pixels of line 19 and each eye in turn held as above. Here the check of the next line 0 comes 169 cycles after the *W* + 64 rule and 41 cycles after the deadline of that line 0 on the ready eye. Both cases fail on the ready eye as above (``CNT_LATE_LINE`` 2), also with ``EYE_X`` 0.
 
