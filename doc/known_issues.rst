@@ -20,8 +20,6 @@ Failing tests
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-depth_cut_hold_sweep``
      - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. In four cases the held stream takes up again otherwise than ``interface.rst`` gives for the line it finishes after a drop, which counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. In each of them the first drop and the first take-up check are as the rule gives. In case 4 at *W* = 64 the command stream ends line 12 of the cut frame 53 cycles after that time for the second one-line frame, and 134 cycles before the check of that frame's line 0, and sends this line 0 instead of dropping the frame. In cases 7 and 13 at *W* = 128 the disparity stream ends its line 32 and 89 cycles after that time for the whole frame after the run and sends that frame whole, and the frame raises ``MAP_DONE``, so ``CNT_OVERRUN`` reads 233 against 297 to 305. In case 14 at *W* = 64 the command stream ends its line 13 cycles before that time for the third one-line frame, but drops that frame as well and takes up again with the whole frame. The ready stream of every case loses nothing.
-   * - ``top-cut_hold_sweep``
-     - The sweep holds one eye from the first beat of lines 12 to 18 of frames cut in lines 17, 18 and 19 and releases it from 100 cycles before to 100 cycles after the check of the next frame's line 0, in steps of 40, at *W* = 64 (*P* = 206, 53 pixels in the cut line) and *W* = 128 (*P* = 412, 72 pixels), on one seed. The held eye alternates, with ``EYE_X`` 40 or -40 as above. Of 205 cases, 29 fail. In 4 cases at *W* = 64 with the cut in line 18 and the hold from line 14, released from 20 cycles before to 100 after the check, the ready eye sends the next line 0 as a late line, as in ``top-cut_hold_eye0``. In 5 cases at *W* = 128 with the cut in line 17 and the hold from line 14 or 15, released from 20 cycles before to 100 after a check that comes at the *W* + 64 rule, both eyes send the next line 0 as a late line, although the held eye never leaves its window and the path of that line 0 was written about 2,000 cycles before the check. In 20 cases the held eye leaves its window at the check of line 18 while it sends line 12 or 13, and it is still sending that line at the check of the next line 0. It drops the lines that ``interface.rst`` gives, but counts one overrun more than the lines it dropped or ended with black beats. The run takes 6,678,519 cycles and about 5 minutes of CPU time (``make top-cut_hold_sweep``).
 
 Targets
 -------
@@ -135,7 +133,7 @@ Weaknesses
    * - late reports of an eye
      - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). In the CI run at 972ddc2 the top-level tests reached ``cov_synth_done_at_check`` but not the other two, so ``dv/known_failures.txt`` lists those two as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
    * - output backpressure
-     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
+     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone, the whole disparity stream at the least line period and after a frame closed early, and the command stream only after a frame closed early, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
    * - path margin after long runs of cut lines
