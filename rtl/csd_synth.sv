@@ -151,6 +151,10 @@ module csd_synth
   csd_line_meta_t  [  EYES-1:0] ctl_meta;
   csd_synth_need_t [  EYES-1:0] take_need_q;
   logic            [LSEQ_W-1:0] tail_seq_q       [    EYES];
+  logic            [  EYES-1:0] tail_was_q;
+  logic            [  EYES-1:0] tail_gone_q;
+  logic            [LSEQ_W-1:0] tail_gone_seq_q  [    EYES];
+  logic            [  TS_W-1:0] tail_end_q       [    EYES];
   logic            [OWED_W-1:0] owed_q           [    EYES];
   logic            [  EYES-1:0] owed_pay;
 
@@ -546,24 +550,37 @@ module csd_synth
   // a drop lies at or before the last line that must be finished. The eye's
   // line-done flag comes from a register, one cycle after the last beat, so
   // it is added here to count a beat in the cycle of the check as before.
+  // In a run of one-line frames the early time of a line 0 can pass while we
+  // still wait for the check of the line 0 before, and a tail can end in that
+  // wait. The eye keeps the line and end time of its last tail, so every check
+  // compares that end with its own early time.
   for (genvar e = 0; e < EYES; e++) begin : g_window
     logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
     logic              tail_now;
+    logic [LSEQ_W-1:0] gone_diff;
+    logic [  TS_W-1:0] end_diff;
+    logic              ended_late_q;
+    logic              waiting;
 
     assign unfinished = chk_ptr_q - done_ptr_q[e] - QP_W'(eye_line_done[e] && !drop_q[e]);
     assign tail_diff = chk_need_seq - tail_seq_q[e];
     assign tail_now = eye_tail[e] && !tail_diff[LSEQ_W-1];
+    assign gone_diff = chk_need_seq - tail_gone_seq_q[e];
+    assign end_diff = chk_deadline_q - tail_end_q[e];
     assign chk_out[e] = (chk_back_q != '0) && ((!unfinished[QP_W-1]
-                     && (unfinished >= QP_W'(chk_back_q))) || tail_now || chk_tail_q[e]);
+                     && (unfinished >= QP_W'(chk_back_q))) || tail_now || chk_tail_q[e]
+                     || ended_late_q);
     assign drop_start[e] = chk_fire && chk_out[e] && !drop_q[e];
+    assign waiting = (chk_state_q == CHK_SETTLE) || ((chk_state_q == CHK_WAIT) && !chk_fire);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         chk_tail_q[e] <= 1'b0;
+        ended_late_q  <= 1'b0;
       end else begin
-        chk_tail_q[e] <= (chk_state_q == CHK_WAIT) && !chk_fire
-                       && (chk_tail_q[e] || (chk_early_q && tail_now));
+        chk_tail_q[e] <= waiting && (chk_tail_q[e] || (chk_early_q && tail_now));
+        ended_late_q  <= waiting && tail_gone_q[e] && !gone_diff[LSEQ_W-1] && end_diff[TS_W-1];
       end
     end
   end
@@ -601,7 +618,20 @@ module csd_synth
         drop_ptr_q[e] <= '0;
         tail_seq_q[e] <= '0;
         take_need_q[e] <= '0;
+        tail_was_q[e] <= 1'b0;
+        tail_gone_q[e] <= 1'b0;
+        tail_gone_seq_q[e] <= '0;
+        tail_end_q[e] <= '0;
       end else begin
+        tail_was_q[e] <= eye_tail[e];
+        // The tail flag falls the cycle after its last beat
+        if (tail_was_q[e] && !eye_tail[e]) begin
+          tail_gone_q[e] <= 1'b1;
+          tail_gone_seq_q[e] <= tail_seq_q[e];
+          tail_end_q[e] <= in_all_now - 1'b1;
+        end else if (eye_line_done[e]) begin
+          tail_gone_q[e] <= 1'b0;
+        end
         abort_q[e] <= drop_start[e];
         if (drop_start[e]) begin
           drop_q[e] <= 1'b1;
