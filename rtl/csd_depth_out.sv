@@ -215,6 +215,12 @@ module csd_depth_out
   logic            [                STREAMS-1:0]             flush;
   logic            [                STREAMS-1:0]             rel_busy;
   logic            [                STREAMS-1:0]             rel_tail;
+  logic            [                STREAMS-1:0]             rel_tail_end;
+  logic            [                STREAMS-1:0]             tail_gone_q;
+  logic            [                STREAMS-1:0][LSEQ_W-1:0] tail_gone_seq_q;
+  logic            [                STREAMS-1:0][  TS_W-1:0] tail_end_q;
+  logic                                                      chk_behind;
+  logic            [                   QP_W-1:0]             ctl_behind_diff;
   logic            [                STREAMS-1:0]             rel_lost;
   logic            [                STREAMS-1:0]             src_flush;
   logic            [                STREAMS-1:0]             held_off;
@@ -523,7 +529,12 @@ module csd_depth_out
     assign drop_end[s] = drop_q[s] && keep_line;
   end
 
-  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready);
+  // Line 0 waits until every check before it has been made. A check that
+  // finds a stream outside gives up every line it has been handed, and a line 0
+  // handed ahead of that check would go with it although its own check keeps it.
+  assign ctl_behind_diff = ctl_ptr_q - chk_ptr;
+  assign chk_behind = (line_q.line == '0) && (ctl_ptr_q != chk_ptr) && !ctl_behind_diff[QP_W-1];
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready) && !chk_behind;
   assign ctl_next = ctl_ptr_q + QP_W'(issue);
   assign late = !avail_q;
 
@@ -701,6 +712,7 @@ module csd_depth_out
       .rel_src_flush    (src_flush[S_DISP]),
       .rel_top_busy     (rel_busy[S_DISP]),
       .rel_top_tail     (rel_tail[S_DISP]),
+      .rel_top_tail_end (rel_tail_end[S_DISP]),
       .rel_top_lost     (rel_lost[S_DISP]),
       .desc_rel_valid   (!disp_q_empty),
       .desc_rel         (disp_q_rdata),
@@ -754,6 +766,7 @@ module csd_depth_out
       .rel_src_flush    (src_flush[S_CMD]),
       .rel_top_busy     (rel_busy[S_CMD]),
       .rel_top_tail     (rel_tail[S_CMD]),
+      .rel_top_tail_end (rel_tail_end[S_CMD]),
       .rel_top_lost     (rel_lost[S_CMD]),
       .desc_rel_valid   (!cmd_q_empty),
       .desc_rel         (cmd_q_rdata),
@@ -795,6 +808,9 @@ module csd_depth_out
       .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
       .top_win_tail      (rel_tail),
       .top_win_tail_seq  (tail_seq_q),
+      .top_win_tail_gone (tail_gone_q),
+      .top_win_gone_seq  (tail_gone_seq_q),
+      .top_win_tail_end  (tail_end_q),
       .top_win_drop      (drop_q),
       .win_top_drop_start(drop_start),
       .win_top_drop_more (drop_more),
@@ -837,6 +853,9 @@ module csd_depth_out
         passed_q[s] <= 1'b0;
         drop_ptr_q[s] <= '0;
         tail_seq_q[s] <= '0;
+        tail_gone_q[s] <= 1'b0;
+        tail_gone_seq_q[s] <= '0;
+        tail_end_q[s] <= '0;
       end else begin
         abort_q[s] <= drop_new[s];
         if (abort_q[s]) begin
@@ -846,6 +865,13 @@ module csd_depth_out
         end
         if (drop_new[s] && !rel_tail[s]) begin
           tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
+        end
+        if (rel_tail_end[s]) begin
+          tail_gone_q[s] <= 1'b1;
+          tail_gone_seq_q[s] <= tail_seq_q[s];
+          tail_end_q[s] <= in_all_now;
+        end else if (line_done[s]) begin
+          tail_gone_q[s] <= 1'b0;
         end
         if (drop_new[s] || drop_extend[s]) begin
           drop_q[s] <= 1'b1;

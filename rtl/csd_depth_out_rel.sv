@@ -25,6 +25,7 @@ module csd_depth_out_rel
     output logic              rel_src_flush,
     output logic              rel_top_busy,
     output logic              rel_top_tail,
+    output logic              rel_top_tail_end,
     output logic              rel_top_lost,
 
     // Release descriptors
@@ -209,6 +210,7 @@ module csd_depth_out_rel
   assign rel_src_flush = empty_q;
   assign rel_top_busy = tail_q || empty_q || top_rel_hold || top_rel_abort;
   assign rel_top_tail = tail_q;
+  assign rel_top_tail_end = tail_q && line_end && !active_q;
   assign rel_top_lost = tail_zero && !lost_q;
 
   assign rel_tvalid = tvalid_q;

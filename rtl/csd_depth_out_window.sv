@@ -37,6 +37,9 @@ module csd_depth_out_window
     input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
     input  logic [STREAMS-1:0]             top_win_tail,
     input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_tail_seq,
+    input  logic [STREAMS-1:0]             top_win_tail_gone,
+    input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_gone_seq,
+    input  logic [STREAMS-1:0][  TS_W-1:0] top_win_tail_end,
     input  logic [STREAMS-1:0]             top_win_drop,
     output logic [STREAMS-1:0]             win_top_drop_start,
     output logic [STREAMS-1:0]             win_top_drop_more,
@@ -183,26 +186,39 @@ module csd_depth_out_window
   assign win_top_chk_seq = need_seq;
 
   // Streams outside their window
+  // In a run of one-line frames the early time of a line 0 can pass while we
+  // still wait for the check of the line 0 before, and a tail can end in that
+  // wait. The stream keeps the line and end time of its last tail, so every
+  // check compares that end with its own early time.
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
     logic              tail_now;
     logic              tail_q;
+    logic [LSEQ_W-1:0] gone_diff;
+    logic [  TS_W-1:0] end_diff;
+    logic              ended_late_q;
     logic              outside;
 
     assign unfinished = ptr_q - top_win_done_ptr[s];
     assign tail_diff = need_seq - top_win_tail_seq[s];
     assign tail_now = top_win_tail[s] && !tail_diff[LSEQ_W-1];
+    assign gone_diff = need_seq - top_win_gone_seq[s];
+    assign end_diff = deadline_q - top_win_tail_end[s];
     assign outside = (back_q != '0) && ((!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
-                  || tail_now || tail_q);
+                  || tail_now || tail_q || ended_late_q);
     assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
     assign win_top_drop_more[s] = fire && outside && top_win_drop[s];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         tail_q <= 1'b0;
+        ended_late_q <= 1'b0;
       end else begin
-        tail_q <= (state_q == CHK_WAIT) && !fire && (tail_q || (early_q && tail_now));
+        tail_q <= ((state_q == CHK_SETTLE) || ((state_q == CHK_WAIT) && !fire))
+                && (tail_q || (early_q && tail_now));
+        ended_late_q <= ((state_q == CHK_SETTLE) || ((state_q == CHK_WAIT) && !fire))
+                      && top_win_tail_gone[s] && !gone_diff[LSEQ_W-1] && end_diff[TS_W-1];
       end
     end
   end

@@ -5,7 +5,9 @@
 # disparity walker alone and checks the map words of lines cut by a drop, a
 # third drops the disparity stream at the least line period, and a fourth lets
 # it take up again after a frame closed early, with the line it finishes after
-# the drop ending before and after the check of the next frame's line 0.
+# the drop ending before and after the check of the next frame's line 0. A
+# fifth does the same with a run of one-line frames after the cut, the line
+# ending at times relative to the release of the run's first line 0.
 
 DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
@@ -20,6 +22,8 @@ DEPTH_OUT_WALK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_walk.sv
 DEPTH_OUT_DROP_TB := dv/unit/csd_depth_out/tb_csd_depth_out_drop.sv
 DEPTH_OUT_TAKEUP_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup.sv
 DEPTH_OUT_TAIL_ENDS ?= 120 -50
+DEPTH_OUT_TAKEUP_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup_run.sv
+DEPTH_OUT_RUN_ENDS ?= -250 -140 -85 -30
 DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
@@ -52,6 +56,12 @@ test-depth_out:
 	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_TAKEUP_TB) > $(DEPTH_OUT_BUILD)/build_takeup.log 2>&1; then \
 	  tail -n 20 $(DEPTH_OUT_BUILD)/build_takeup.log; echo "FAIL test-depth_out (take-up build)"; exit 1; \
 	fi
+	@if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    $(DEPTH_OUT_DEFINE) --top-module tb_csd_depth_out_takeup_run \
+	    -Mdir $(DEPTH_OUT_BUILD)/obj_takeup_run -o tb_csd_depth_out_takeup_run --build-jobs $(JOBS) \
+	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_TAKEUP_RUN_TB) > $(DEPTH_OUT_BUILD)/build_takeup_run.log 2>&1; then \
+	  tail -n 20 $(DEPTH_OUT_BUILD)/build_takeup_run.log; echo "FAIL test-depth_out (take-up run build)"; exit 1; \
+	fi
 	@failed=""; \
 	log=$(DEPTH_OUT_BUILD)/run_walk.log; \
 	$(DEPTH_OUT_BUILD)/obj_walk/tb_csd_depth_out_walk > $$log 2>&1; \
@@ -74,6 +84,15 @@ test-depth_out:
 	    echo "take-up after a frame closed early, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
 	  else \
 	    tail -n 20 $$log; echo "take-up after a frame closed early, tail end $$tail_end: FAIL"; failed="$$failed take-up $$tail_end"; \
+	  fi; \
+	done; \
+	for tail_end in $(DEPTH_OUT_RUN_ENDS); do \
+	  log=$(DEPTH_OUT_BUILD)/run_takeup_run_$$tail_end.log; \
+	  $(DEPTH_OUT_BUILD)/obj_takeup_run/tb_csd_depth_out_takeup_run +tail_end=$$tail_end > $$log 2>&1; \
+	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
+	    echo "take-up after one-line frames, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
+	  else \
+	    tail -n 20 $$log; echo "take-up after one-line frames, tail_end $$tail_end: FAIL"; failed="$$failed take-up run $$tail_end"; \
 	  fi; \
 	done; \
 	for seed in $(DEPTH_OUT_SEEDS); do \
