@@ -18,8 +18,6 @@ Failing tests
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-depth_cut_hold_sweep``
-     - The sweep runs 16 cases at *W* = 64, *P* = 128 and 16 at *W* = 128, *P* = 206, each a frame cut in line 17, 18 or 19, a run of up to four one-line frames and a whole frame, with one sink held from a line between 12 and 18 of the cut frame until 100 cycles before to 100 after the check of the next line 0. In four cases the held stream takes up again otherwise than ``interface.rst`` gives for the line it finishes after a drop, which counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. In each of them the first drop and the first take-up check are as the rule gives. In case 4 at *W* = 64 the command stream ends line 12 of the cut frame 53 cycles after that time for the second one-line frame, and 134 cycles before the check of that frame's line 0, and sends this line 0 instead of dropping the frame. In cases 7 and 13 at *W* = 128 the disparity stream ends its line 32 and 89 cycles after that time for the whole frame after the run and sends that frame whole, and the frame raises ``MAP_DONE``, so ``CNT_OVERRUN`` reads 233 against 297 to 305. In case 14 at *W* = 64 the command stream ends its line 13 cycles before that time for the third one-line frame, but drops that frame as well and takes up again with the whole frame. The ready stream of every case loses nothing.
    * - ``top-cut_hold_eye0``, ``top-cut_hold_eye1``
      - A frame is cut by the next frame's ``tuser[0]`` after 53 pixels of its line 18 (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*), and one eye's sink is held from the first beat of line 14 until 70 cycles after the release time of line 17. The check of the next frame's line 0 comes when line 17 is due, 123 cycles after the *W* + 64 rule and 5 cycles before the deadline of that line 0. The held eye drops the rest of both frames as ``interface.rst`` gives (36 lines and 37 overruns). The ready eye sends that line 0 black as a late line and sets ``tuser[1]`` on every line of the frame (``CNT_LATE_LINE`` 1), where it should send the frame equal to the model. ``EYE_X`` is 40 with eye 0 held and -40 with eye 1 held. In single runs of the same scene with eye 0 held, the ready eye lost nothing at ``EYE_X`` -80, -40, -20, 0 and 80, and it went late at 20 and 40. With eye 1 held the signs are mirrored. The line path observation point of csd_path saw the next frame's line 0 written 779 cycles before the check at every ``EYE_X``, so that path is in the interval buffer long before its deadline, and the late line comes from a later stage than the interval build.
    * - ``top-cut_hold_sweep``
@@ -120,6 +118,8 @@ Weaknesses
 
    * - unit
      - weakness
+   * - csd_synth take-up after one-line frames
+     - A dropping eye gives up every line it has taken, and unlike the line control of csd_depth_out the eyes do not hold a line 0 until every check before it has been made. In a run of one-line frames an eye could therefore take the next line 0 before a late check of the line 0 before it finds the eye outside, and drop that next frame although its own check keeps it. This comes from reading the RTL and has not been placed by a test, because ``make test-synth`` has no bench with a run of one-line frames after a held eye.
    * - register access
      - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets
