@@ -155,15 +155,15 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - +739.8
      - current
    * - csd_synth
-     - 77,277
-     - 13,241
+     - 91,332
+     - 15,445
      - 65,536
-     - +740.9
-     - current
-     - 75,867
-     - 12,957
+     - +646.0
+     - 1afc320
+     - 89,955
+     - 15,243
      - 32,768
-     - +710.7
+     - +486.2
      - current
    * - csd_csr
      - 11,822
@@ -177,15 +177,15 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - +896.0
      - current
    * - csd_depth_out
-     - 30,113
-     - 4,859
+     - 52,418
+     - 9,323
      - 24,576
-     - +833.4
-     - current
-     - 29,278
-     - 4,690
+     - +878.4
+     - 1afc320
+     - 51,353
+     - 9,167
      - 24,576
-     - +872.2
+     - +824.0
      - current
    * - ``csd_top`` whole
      - not run
