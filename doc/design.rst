@@ -270,7 +270,7 @@ The checker follows every stream register and RAM word back to the fill that wro
 Prior
 -----
 
-Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. This includes a row whose write in the frame before has not been answered when the row is fetched. Such a row is not read at all, and it counts one ``late_prior`` when a matcher asks for it. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames.
+Last frame's two median-filtered fields, sampled on the 4x4 grid, are the temporal prior. A prior sample is valid when the dense flag at its grid point is set (see `Dense fields`_). In DRAM a sample is one byte, 255 meaning no sample and real values clamped to 254. A prior row that is not complete when its first matcher asks for it is used by nobody in this frame, so that row has no prior in either matcher and counts one ``late_prior``. This includes a row whose write in the frame before has not been answered when the row is fetched. Such a row is not read at all, and it counts one ``late_prior`` when a matcher asks for it. A frame has no prior at all when the prior enable bit is clear, after ``rst_n``, when the previous frame's prior write was incomplete or failed, or when *W*, *H* or ``OFFSET`` changed between the two frames. The write is judged at the start of frame and again at each row fetch. When the failure or the cut of an ``aresetn`` comes after the next frame has started, that frame keeps the rows it has fetched and has no prior, without a count, in the rows it fetches later.
 
 Prior storage
 -------------
@@ -356,12 +356,34 @@ For every fine row, each of the two sparse fields is filled to full resolution. 
     F(pa) = va
     flag 1 from pa to pb inclusive when |vb - va| <= 4 and m <= 16,
     else flag 1 at pa and pb only
+    long gap at pa < x < pb when |vb - va| <= 4 and m > 16
     before the first kept sample F = its value, after the last F = its value, flag 0
     every kept sample has flag 1 at its own pixel, also when it is the only one of its row
 
-Two consecutive kept samples that differ by more than 4 lie on two surfaces, and the ramp between them belongs to neither. The pixels strictly between them keep the ramp as their value, so the path and the eyes do not change, but they get flag 0. This happens beside the side of an object whose global block straddles the side and vetoes the local blocks under it. For example, kept samples of 6 at x = 30 and 28 at x = 66 leave x = 31 to 65 with flag 0, where a ramp from 6 to 28 would otherwise be marked valid. The limit of 4 is the step that the drop rule of the local matcher allows between fine rows. Samples more than 16 blocks (64 pixels) apart are treated the same way, whatever their values. The first fine row of an object often keeps nothing on the object, because the drop rule removes the pairs that leave the background of the row above, and the background on both sides would otherwise be drawn across the object and marked valid.
+Two consecutive kept samples that differ by more than 4 lie on two surfaces, and the ramp between them belongs to neither. The pixels strictly between them keep the ramp as their value, so the path and the eyes do not change, but they get flag 0. This happens beside the side of an object whose global block straddles the side and vetoes the local blocks under it. For example, kept samples of 6 at x = 30 and 28 at x = 66 leave x = 31 to 65 with flag 0, where a ramp from 6 to 28 would otherwise be marked valid. The limit of 4 is the step that the drop rule of the local matcher allows between fine rows. Samples more than 16 blocks (64 pixels) apart get the same flags whatever their values, and when they differ by 4 or less the pixels between them are marked as a long gap, which the median resolves.
 
-A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* - 1, *j* + 1, *j* - 2, *j* + 2, *j* - 3, *j* + 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median is the fourth smallest of the seven values. Its flag is the flag of row *j* itself, so an empty row *j* takes its values from its neighbours but has flag 0 at every pixel. The first fine rows of an object often keep nothing, and a value borrowed there from the row above belongs to the surface behind. The median never looks more than three fine rows ahead.
+A row with no kept sample is empty. The vertical median (section III.4) at fine row *j* takes the seven rows *j* - 3 to *j* + 3, clamped to [0, *J* - 1]. A tap whose row is empty takes the nearest non-empty row of that window, searched in the order *j*, *j* + 1, *j* - 1, *j* + 2, *j* - 2, *j* + 3, *j* - 3 (clamped). When the whole window is empty, every tap is 0 with flag 0. The median ``M`` is the fourth smallest of the seven values. The median never looks more than three fine rows ahead.
+
+The row below comes first in that search because of the drop rule of the local matcher. The first fine row of an object keeps nothing on the object, since its pairs leave the background of the row above, so the row below shows the surface that was dropped. The same holds for the first background row under an object.
+
+The flag of the median at pixel *x* is decided from the centre tap, whose row *c* is *j* itself or, for an empty row *j*, the row that replaced it:
+
+.. code-block:: text
+
+    own(x)  = flag of row c at x,  0 when row j is empty and c is not j - 1 or j + 1
+    long gap at x of row j > 0, left-to-right field only:
+      own(x) = 0 when row j - 1 has flag 1 at x and |F_(j-1)(x) - F_j(x)| <= 4, else 1
+    f(x)    = own(x) and |F_c(x) - M(x)| <= 1
+    f(x) = 0 and row j has flag 0 at x (or is empty), with V the values of the taps
+    that have flag 1:
+      when V has 3 or more values and max(V) - min(V) <= 2:
+        M(x) = the lower median of V (element (|V| - 1) / 2 of V sorted),  f(x) = 1
+
+An empty row takes the flags of the row below or above it but not of a row further away. Further out, the few stray samples that an ambiguous texture keeps would spread over three rows. The check against the median clears a row whose own value the median does not follow, as at the bottom of a slanted object, where the median lags behind the rows below.
+
+A long gap is where both neighbouring samples lie on one surface and the row kept nothing in between, which the drop rule explains in two ways. At the top of an object the gap is the object, dropped against the background of the row above, and the row above is valid there at the gap's value, so the gap stays invalid. At the bottom of an object the row above shows the object, so the gap is the background and is valid. For example, background samples of 6 at x = 26 and x = 102 under box rows of 28 make x = 27 to 101 valid at 6, while the same samples under background rows of 6 leave them invalid. The rule is kept for the left-to-right field alone, because the right-to-left flags reach the fused row only at the first pixel after a hit (see `Fusion`_), and this saves its bit a pixel in the ring.
+
+The last rule is a vertical consensus for pixels that their own row does not make valid. Beside an object whose rows keep nothing on the background, the fill carries the object's value past the last sample, but the rows above and below are valid at the background. For example, taps of 6, 6, 28, 28, 28, 28 and 6 with flags 1, 1, 0, 0, 0, 0, 1 give the value 6 with flag 1 instead of 28 with flag 0. An invalid tap never takes part, so the consensus needs three rows of the window to agree by themselves.
 
 This gives the left-referenced field ``ML(x)`` with flags ``fL(x)`` and the right-referenced field ``MR(x')`` with ``fR(x')``. Sampled at ``4b + 2`` they are the prior of the next frame.
 
@@ -402,12 +424,21 @@ The path of line *y* is interpolated (section V.1) between the base paths of fin
     lR(0)  = 0
     step t : e = E(t+1) - 4 * lR(t);  ML when e >= 2, else MR
 
-A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by more than half a pixel, has exactly W - 1 ML and W - 1 MR, and ends at (W - 1, W - 1). For a = 0 it equals base *j*. The flags of line *y* are ``fA(x)`` for a = 0 and ``fA(x) & fB(x)`` otherwise, packed 32 to a word for words 0 to W/32 - 1.
+A tie (e = 2) goes to ML. The rounded path then never leaves the exact one by more than half a pixel, has exactly W - 1 ML and W - 1 MR, and ends at (W - 1, W - 1). For a = 0 it equals base *j*.
+
+The flags of line *y* are ``fA(x)`` for a = 0. For a = 1 to 3 a pixel is flagged only when both rows flag it and the two fused rows are near at the block sample of the pixel's block:
+
+.. code-block:: text
+
+    s       = 4 * (x >> 2) + 2
+    flag(x) = fA(x) & fB(x) & (|rA(s) - rB(s)| <= 2)
+
+The flags are packed 32 to a word for words 0 to W/32 - 1. When rows *j* and *j* + 1 lie on two surfaces, as across the top or bottom of an object, the interpolated path ramps from one disparity to the other over the three lines between them, and wherever the edge lies, most of those pixels belong to neither surface. For example, a row at d = 6 above a row at d = 28 gives the three lines 11.5, 17 and 22.5 before rounding. The limit of 2 keeps the lines on a slanted plane flagged, because in the generated scenes its flagged rows differ there by 0 or 1 at a block sample and rarely by 2. On the scenes of ``make accuracy`` at 128x64, 256x64 and 256x128 the block sample came within 0.1 points of a test on every pixel, and it needs a quarter of the store. The eyes do not read the flags, so only the depth build's valid bits depend on this rule.
 
 Path storage
 ------------
 
-csd_path keeps base paths in a ring of 16 slots and line paths in an interval buffer of two intervals, both in one-port RAMs through ``csd_ram_sp``, so that every array maps to the platform's macros at the full and the layout size.
+csd_path keeps base paths in a ring of 16 slots, line paths in an interval buffer of two intervals, and the path of lines 0 to 2 of the newest frame in a first-lines buffer, all in one-port RAMs through ``csd_ram_sp``. Every array maps to the platform's macros at the full size, and every array but the first-lines buffer at the layout size. A copy of that buffer has 2,560 bits there, below the 4,096 bits from which ``csd_ram_sp`` uses a macro, so it stays in flops.
 
 .. list-table::
    :header-rows: 1
@@ -424,18 +455,32 @@ csd_path keeps base paths in a ring of 16 slots and line paths in an interval bu
      - the same with *W*/32 words a slot
      - 4 banks of 4 slots, 4 macros 256x32
      - 2 banks of 8 slots, 2 macros 256x32
+   * - ring, near bits
+     - the same as the flags
+     - 4 banks of 4 slots, 4 macros 256x32
+     - 2 banks of 8 slots, 2 macros 256x32
+   * - row samples
+     - ``r(4b + 2)`` of the last fused row, blocks 2p and 2p + 1 in word *p*
+     - 240 words of 22 bits, 1 macro 256x32
+     - 80 words of 20 bits (1,600 bits) in flops
    * - interval buffer
-     - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words ``fA`` and ``fA & fB``
+     - per eye read port and per interval slot, one word of 192 bits: word *k* of the four lines of the interval and its flag words, ``fA`` for the first line and one word for the other three
      - 4 RAMs of 120 words, 24 macros 256x32
      - 4 RAMs of 40 words, 4 macros 64x256
+   * - first-lines buffer
+     - per eye read port, one word of 64 bits: word *k* of base 0 as a line path and its flag word ``fA``
+     - 2 RAMs of 120 words, 4 macros 256x32
+     - 2 arrays of 40 words in flops, 5,120 bits
 
-An interval build fetches word *k* of both its bases every eighth cycle. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word and one flag word a cycle, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag words). There is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every word read from the ring with a plain model of it.
+An interval build fetches word *k* of both its bases every eighth cycle, and the near word of base B. The two bases are consecutive slots and so sit in two banks, each read in one access. The base builder writes at most one command word a cycle and a flag word with its near word, to the slot it is building, which is never one being read. Reads come first, and a write whose bank is being read waits in a short queue per array (``W_MAX / 128 + 1`` command words, at least four, and two flag or near words). There is at most one read in eight cycles, and a window of *n* cycles crosses at most (n + 2W) / 32 + 4 command words of two rows. A base is first read two cycles after its last word is written, and its word *k* 8k cycles later still, by which time its queued words are in. The bound checker compares every command and flag word read from the ring with a plain model of it. It has no model of the near plane, which the unit test checks through the line flags.
 
-The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles, and each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after the renderer has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
+The near bits of a base compare its fused row with the fused row before it, which is row *j* - 1 of the same frame for every row that an interval reads as base B. The builder keeps that row's block samples in the row sample RAM. It reads the word of blocks 2p and 2p + 1 at x = 8p and writes it back with the new row's samples at x = 8p + 6, so the one-port RAM never sees a read and a write in one cycle. At x = 4b + 2 it compares the new sample with the old one and sets the four near bits of block *b*. Row 0 of a frame gets near bits of 0, which no line reads. At the layout size the row samples hold 1,600 bits and stay in flops, below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
+
+The interpolators write the four lanes of a word in one access to the interval buffer, once every eight cycles. Interval 0 is written from lane 0 into the first-lines buffer instead, because lines 0 to 2 all copy base 0 (see `Paths`_). Each eye's renderer (in the depth build, each port of csd_depth_out) reads up to one word a cycle from its own copy. The slot being built is never the slot being read, because a slot is rebuilt only after every reader has released its lines, and its new lines become readable only when the build is done, so writes and reads never meet in one RAM.
 
 The ring's written-word bitmap, one bit per slot and command word (1,920 bits at full size, 640 at the layout size), stays in flops. It sets one bit per written word, clears a slot's row at the start of a base and is read for two slots per fetch, which needs a masked write and two read ports, and it is below the 4,096 bits from which ``csd_ram_sp`` uses a macro.
 
-An interval is built as soon as both its bases are in and its buffer slot is free. The intervals take the two slots in turn, also from one frame to the next, so interval 0 of a frame goes into the slot after the one of the last interval of the frame before. With two slots, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7, and interval 0 waits for the interval before the last of the frame before. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
+An interval is built as soon as both its bases are in and its buffer slot is free. Interval 0 goes into the first-lines buffer, which is free once every reader has passed line 2 of the frame before that had paths. That frame has at least 16 lines, so a reader still in its last intervals never delays interval 0. Intervals 1 and up take the two interval slots in turn, also from one frame to the next, so interval 1 of a frame takes the slot of the second-to-last interval of the frame before and interval 2 that of the last. Within a frame, interval *i* (lines 4i - 2 to 4i + 1) waits until every reader has let go of interval *i* - 2, whose last line is 4i - 7. When the matching is well ahead, this wait sets the path time and not the matching, so the paths follow ``OUT_DELAY``. In the depth build the command reader is the last to let go. It reads only ``CMDQ_DEPTH`` = 4 words ahead of the command stream, so it reads the last path word of line *y* just after the release of line *y*, while the walker is about two lines ahead. At *W* = 128 the chain runs as follows, counted from the release of line 4i - 7.
 
 .. list-table::
    :header-rows: 1
@@ -453,15 +498,17 @@ An interval is built as soon as both its bases are in and its buffer slot is fre
    * - ``path_synth_avail`` names line 4i + 2
      - 75
 
-Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 6, and the chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
+Line 4i - 2, the first of the interval, is released five line periods after line 4i - 7, and its path is due at the walker's lead of W/2 + 64 = 128 cycles before that. Its path therefore comes 5P - 128 - 75 cycles before its deadline, 2,357 cycles at P = 512, whatever ``OUT_DELAY`` is, and the other lines of the interval have one to three line periods more. In ``make top-depth_late_path`` the frames at ``OUT_DELAY`` = 46 *P* and 41.4 *P* had exactly 2,357 cycles to spare, both at line 10, the first line of interval 3, which is the first interval to wait for a slot of its own frame. The chain above was printed from csd_path and csd_depth_out, with prints added for that run only. The frame at 36.8 *P* had 1,862 cycles to spare at line 18, because there the matching comes later than the slot and decides the path time. The margin depends on *P* and *W* only. Counted the same way at P = W + 64, which no allowed line period is below, it is still about 3.9 *P*, so the slot wait never makes a line late within the limits.
 
-The read port carries only the line, so csd_path tells the buffer where the frame being read keeps its intervals. Lines 0 and 1 are read from the slot that interval 0 of the newest frame went into. Interval 0 is built only after every reader has let go of the slot, and the frame before has more than 15 lines when it has paths at all, so its own lines 0 and 1 are no longer read. Any later line *y* is read from slot ((y + 2) >> 2) mod 2, flipped when interval 0 of its frame went into slot 1. The flip is taken over for the new frame when its interval 1 is built, which happens only after every reader has let go of the last interval of the frame before. For example, after a frame of 18 lines whose last interval 4 (lines 14 to 17) is in slot 0, interval 0 of the next frame goes into slot 1 as soon as the readers have passed line 13, and the next frame's lines from 2 on are read with the flip set.
+The read port carries only the line, so the buffer finds the slot itself. Lines 0 to 2 are read from the first-lines buffer. Any later line *y* belongs to interval (y + 2) >> 2, and it is read from interval slot 1 when that is the interval number in slot 1's tag, and from slot 0 otherwise. The two readers can be in different frames, one in the last intervals of a frame and the other at the start of the next, so no single flip bit per frame could tell the slot. The numbers never clash. The last two intervals of a frame with paths are numbered 3 or more, because such a frame has 16 lines or more, and beside them only intervals 1 and 2 of the next frame can be in flight, because its interval 3 takes the slot of interval 1 only after every reader has let go of it. For example, after a frame of 19 lines whose intervals 4 (lines 14 to 17) and 5 (line 18) are in slots 0 and 1, interval 1 of the next frame goes into slot 0 once every reader has passed line 17. A reader still at line 18 then reads slot 1 while the other one reads lines 3 to 5 of the new frame from slot 0. The bound checker asserts that every read of a line from 3 on matches exactly one interval slot.
+
+After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Until then the other stream takes lines 0 to 2 of the new frame from ``path_synth_next``, and interval 0 is built long before, because it waits only for line 2 of the closed frame. Interval 1 is first read for line 3. In a frame of *L* lines interval -2 ends at line *L* - 2 or earlier, which enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
 We therefore number the bases in start order, over ``FROW_W`` + 2 bits, which covers the frames whose bases can be in the ring, and keep the number of each frame's first base. An interval whose bases are in and whose buffer slot is free is built only while fewer than 16 bases from its first base on have started. Otherwise the ring is full, and the next base would take the slot of the interval's first base, possibly in the middle of the build. The interval is then skipped. csd_path counts one overrun, writes the interval's tag into its buffer slot as if it had been built, and goes on to the next interval. Bases start at least W cycles apart, one fused row each, and a build takes W/2 + 3 cycles, so a base that starts during a build always lands on a slot older than both of its bases. The fill compare is registered, and the decision waits for a cycle after one in which neither the base count, the interval, the frame being built nor the frame-end queue changed.
 
-A skipped interval's lines are never reported available. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
+A skipped interval's lines are never reported available, except line 2 of a skipped interval 1, which is read from the first-lines buffer. The interval after it is built as usual, but ``path_synth_avail`` keeps the mark from before the skip until the renderer's hold has passed the skipped lines, which the renderer sends as late lines at their deadlines. The frame is not finished before that either. The hold passes a late line soon after its release time, which is at least ``P - W/2 - 64`` cycles before the deadline of the next line, so the mark comes back in time and only the skipped lines are late. The bound checker asserts that a build reads only slots that still hold its two bases, that no base starts in either slot while the build runs, and that no mark reports a skipped line before the hold has passed it. ``interface.rst`` gives what the streams send.
 
 Eye rendering
 -------------
@@ -724,9 +771,9 @@ Camera 0's Y/C banks fill the left half of the core and camera 1's the mirror im
 Output backpressure
 -------------------
 
-Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the last line that must be finished from the queue, and when that line's release time plus *W* - 1 comes later, it takes that as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes at most eight cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
+Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the due time of the last line that must be finished from the queue, and when that comes later, it takes it as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes at most six cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
 
-csd_synth keeps a due time for each queued line in place of the release time plus *W* - 1. It is worked out in three steps after the line is queued, as the later of the release time plus *W* - 1 and the due time of the line before plus *W*. A line 0 that enters less than *W* cycles after a line cut by ``tuser[0]`` waits for that line on a ready sink, and frames of one line cut this way build the wait up from frame to frame. With the release time alone, checks in ``make test-synth`` (phase 8, second run) found both eyes of ready sinks outside their windows and dropped lines. Reading the stored time takes two states out of the walk, which then takes six cycles a line.
+Both units keep a due time for each queued line. It is worked out in three steps after the line is queued, as the later of the release time plus *W* - 1 and the due time of the line before plus *W*. A line 0 that enters less than *W* cycles after a line cut by ``tuser[0]`` waits for that line on a ready sink, and frames of one line cut this way build the wait up from frame to frame. Pushes into the queue are at least two cycles apart, so the due time of the line before is ready in time. csd_depth_out checks its command stream against the same due times, although a command line has only *W*/16 beats and never waits on a ready sink, because the window of ``interface.rst`` is defined with *W* for every stream. With the release time plus *W* - 1 alone, checks in ``make test-synth`` (phase 8, second run) found both eyes of ready sinks outside their windows, and the ``cut-chain`` phase of ``make test-depth_out`` found the ready disparity stream outside at the check of line 0 two frames after a frame of one line. In that phase (*W* = 64, *P* = *W* + 64) a frame is cut by ``tuser[0]`` after 58 pixels of its line 27 and two frames of one line follow, each cut the same way, so three disparity lines 0 in a row wait for the line before, and every line must leave.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
 
@@ -744,17 +791,17 @@ Each line carries its window as the number of lines back to the last line that m
    * - any other
      - none, not checked
 
-A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
+A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
 A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
-The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below), whose deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
+The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below). After a check at the usual time that line's deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. After a late check of the last line of a frame closed early, when the next frame follows at once, that line 0 can be due during the padding and be walked late. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
 
-From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. The line control also waits while a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), but that never hands a line after its deadline. Lines start at least *W* + 64 cycles apart, so the check of line *y* comes no earlier than the deadline of line *y* - 1. The line control and the window check register their deadline compares alike, so line *y* - 1 is handed in the cycle of the check at the latest, before the emptying starts. The wait can hold back only a line whose path comes during those 13 cycles, line *y* or a later one, whose deadline is at least *W* + 64 cycles after the check. A check that comes later, after a frame closed early (``interface.rst``), is the exception, because line *y* can then be due within those 13 cycles and be handed after its deadline.
+From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. While a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), a line that goes to that stream waits, and every other line goes on to the other stream at once. A check that comes late after a frame closed early (``interface.rst``) can fall within a few cycles of the checked line's deadline, and the other stream still gets that line in time. The only line an emptied stream can be handed is the first line 0 after the checked line, which ends its drop, and the other stream waits with it. That line 0 is due within the 13 cycles only when the checked line is the last line of a frame closed early, the next frame follows at once and the check comes late, and it can then be handed after its deadline on both streams.
 
-A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and is held for 9 cycles, 305 cycles before its deadline (1,969 at full size, where line 6 has 240 words and is padded to the end of its second burst all the same). Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
+A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and line 10 is handed to the command stream at once, with no cycle of waiting. At full size line 6 has 240 words and is padded to the end of its second burst all the same. Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
 
@@ -775,9 +822,9 @@ The queue has eight entries. A frame with a complete block-row is finished once 
 
 The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity and slot, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity and the frame is not a run, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Matching by parity is enough, because frames without a complete block-row never take the oldest entry, and the bases of a frame with one come before those of every later frame. A frame's row 0 starts at least 16 line periods after its line 0, and the frame is finished by the release of its last lines, so with ``OUT_DELAY`` within its limit at most three frames keep their bases at once, whatever the short frames between them. The bound checker asserts that no row 0 starts while four entries are kept.
 
-While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. csd_depth_out takes a line as available when either mark covers it. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17. The eyes do not read ``path_synth_next``.
+While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. Each eye of csd_synth and each port of csd_depth_out takes a line as available when either mark covers it, so a stream can go on into the next frame while the other one still holds the finished frame. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17.
 
-Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 2) once the first interval of the next frame is built.
+Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 3) once the first interval of the next frame is built.
 
 Since the marks carry only the parity, csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0, because the build's mark could have the parity of the hold's frame. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
 
@@ -912,7 +959,7 @@ Units pass rows as valid-qualified packed structs from ``csd_pkg``, at most one 
    * - ``dense_lmatch_free``
      - csd_lmatch hands out a beat of sparse row *j* of frame *f* only in a cycle in which *j* is below ``row`` and either ``valid`` is clear and no beat of *f* has left yet, or ``valid`` is set, ``frame`` is *f* and a beat of *f* has left. The beat reaches csd_dense from a register in the next cycle. ``valid`` is clear, with ``row`` 2, only between frames, and the first beat of row 0 starts the next frame in csd_dense. Within a frame ``row`` never goes back, so the rule still holds when the beat arrives.
    * - path read port
-     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds, and only csd_depth_out reads it. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
+     - ``rd_en`` with an address returns the word ``PATH_RD_LAT`` cycles later. ``path_synth_avail`` says that lines of ``frame`` below ``line`` are readable, and a frame without paths is reported with line 0. ``path_synth_next`` says the same of the frame after a finished frame that the renderer still holds. ``synth_path_hold`` says that the renderer still needs lines of ``frame`` from ``line`` on. Within a frame the hold's line never goes back, and the hold takes a value in every frame that has lines, because csd_path tells frames apart by these two rules.
    * - ``csr_all_params[p]``
      - the parameter set of the latest frame of parity *p*.
 
@@ -1003,7 +1050,7 @@ The layout build hardens each unit on its own and wires the tops from the harden
    * - ``path_synth_avail``, ``path_synth_next``, ``synth_path_hold``
      - csd_path and the renderer, both ways
      - flops
-     - flops in csd_synth for ``path_synth_avail``, logic otherwise
+     - flops in csd_synth for both marks, logic otherwise
    * - DRAM map words (``depth_tstore_map*``)
      - csd_depth_out, csd_tstore
      - flops
@@ -1129,7 +1176,7 @@ Registering the eye's ports adds cycles in a few places. The eye sees the time o
 
 ``csd_dense`` is hardened whole, as a unit of 31,524 cells in the flow's synthesis (``make pnr-synth-csd_dense``) with 32 RAM macros: two 256x32 macros for each of the two staging RAMs, three for each of the eight ring rows, and one 2048x39 macro for each row and hit RAM of the two buffers of ``csd_dense_fuse``. The macros take 23,379 of its 28,202 um2 of cells after global routing in ``make harden-csd_dense``, so its size is set by the macros and the channels to their pins rather than by its logic.
 
-Every pin of these macros lies on one long edge. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` stands them in eleven columns, each one 2048x39 macro or four 256x32 macros high, on a die of 237.312 by 191.232 um. Columns stand in pairs whose pins face a channel of about 14 um, in which the logic that reads and writes them is placed, and back to back otherwise. From left to right come the staging RAMs, six columns of ring RAMs and the four fuse RAMs. Each of the two middle ring channels holds one 32-bit macro column of all eight ring rows, rows 0 to 3 on its left and 4 to 7 on its right, so the median finds every row of a bit in one channel. The third macro column holds only bits 64 to 71 of the 72-bit ring word and is split over the two outer ring channels. The row and hit RAMs of buffer 0 face the same channel, and those of buffer 1 face the channels on either side of it. Every origin is a multiple of 0.576 um. The flow's own macro placer would pack the RAMs side by side with their pins in the 4 um gaps between halos, on a die of 265.6 um square from the default 40% utilization, which detailed routing does not finish in the machine's memory (``implementation.rst``).
+Every pin of these macros lies on one long edge. ``syn/pnr/csd_top/csd_dense/macro_place.tcl`` stands them in eleven columns, each one 2048x39 macro or four 256x32 macros high, on a die of 237.312 by 191.232 um. Columns stand in pairs whose pins face a channel of about 14 um, in which the logic that reads and writes them is placed, and back to back otherwise. From left to right come the staging RAMs, six columns of ring RAMs and the four fuse RAMs. Each of the two middle ring channels holds one 32-bit macro column of all eight ring rows, rows 0 to 3 on its left and 4 to 7 on its right, so the median finds every row of a bit in one channel. The third macro column holds only bits 64 to 75 of the 76-bit ring word and is split over the two outer ring channels. The row and hit RAMs of buffer 0 face the same channel, and those of buffer 1 face the channels on either side of it. Every origin is a multiple of 0.576 um. The flow's own macro placer would pack the RAMs side by side with their pins in the 4 um gaps between halos, on a die of 265.6 um square from the default 40% utilization, which detailed routing does not finish in the machine's memory (``implementation.rst``).
 
 The ports of ``csd_dense`` are those of the unit, and each crossing has a register next to it on one side (`Registered boundaries`_). ``make ports-csd_dense`` lists the ports with logic on the side of ``csd_dense``.
 

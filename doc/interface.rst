@@ -259,13 +259,13 @@ Output backpressure
 
 Every output stream runs under its own ``tready``. These are the two eyes of ``csd_top`` and the disparity and command streams of ``csd_depth_top``. When a sink holds its stream off, that stream's lines leave late, and the stream catches up by sending them back to back. A line that waits for the line before it presents its first beat in the cycle after the last beat of that line is transferred, and on the command stream in that cycle or the next. A stream whose sink is ready never waits for the other stream. Its lines leave exactly ``OUT_DELAY`` after their camera lines, with the beats they would carry if both sinks were ready.
 
-The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. Interval *i* is built into the slot of interval *i* - 2 once both streams have finished reading that one, and the build fetches the words of its two base paths in about *W*/2 cycles.
+The cameras are never stalled, so a stream can fall behind only as far as the path buffer allows. csd_path keeps the line paths of two intervals, and the path of lines 0 to 2 of the newest frame apart. Interval *i* of a frame holds lines 4i - 2 to 4i + 1 that exist in the frame, so interval 0 holds lines 0 and 1 and the last interval of a full frame holds lines *H* - 2 and *H* - 1. Interval *i* is built into the slot of interval *i* - 2 once both streams have finished reading that one, and the build fetches the words of its two base paths in about *W*/2 cycles. Interval 0 is kept apart and built once both streams have passed line 2 of the frame before, so intervals 1 and 2 take the slots of intervals -2 and -1.
 
 The *deadline* of line *y* is its release time less the stream's lead, which `Video streams`_ gives for an eye and `Depth build`_ for the disparity and command streams. The window is checked once per interval, at the first line of the interval, which is line 0 or line 4i - 2. At that check the stream must have finished every line up to the end of interval *i* - 2. A line is finished once its last beat has been transferred or the line has been dropped, and a transfer in the cycle of the check itself counts. Intervals are counted across frame boundaries, so intervals -1 and -2 of a frame are the last two intervals of the frame before.
 
-The check comes *W* + 64 cycles before the deadline of the interval's first line, or later when the last line that must be finished is still due then. That line is due until its release time plus *W* - 1, with the *W* of its own frame, which is the cycle in which a ready sink takes the last beat of an eye or disparity line, and the check comes no earlier than that cycle. On the eyes a line that has to wait for the line before it, such as a line 0 that enters less than *W* cycles after a line cut by ``tuser[0]``, is due *W* cycles after that line is due, when that is later. Within a frame and after a whole frame the first rule always gives the later time. After a frame closed early the next frame can start at once, and at short line periods the last lines of the closed frame may not even be released *W* + 64 cycles before the new frame's first deadlines. For example, in the test build at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, a frame cut by a ``tuser[0]`` that follows pixel 53 of its line 18 keeps 19 lines, and the next frame's line 0 enters 55 cycles after line 18. The check of that line 0 needs line 17 finished, which is released only 58 cycles after the first rule's time (319 cycles before the release time of line 0), so the check comes 63 cycles after that release.
+The check comes *W* + 64 cycles before the deadline of the interval's first line, or later when the last line that must be finished is still due then. That line is due until its release time plus *W* - 1, with the *W* of its own frame, which is the cycle in which a ready sink takes the last beat of an eye or disparity line, and the check comes no earlier than that cycle. In ``csd_top`` and ``csd_depth_top`` alike, a line that has to wait for the line before it, such as a line 0 that enters less than *W* cycles after a line cut by ``tuser[0]``, is due *W* cycles after that line is due, when that is later. The command stream is held to the same due times. Within a frame and after a whole frame the first rule always gives the later time. After a frame closed early the next frame can start at once, and at short line periods the last lines of the closed frame may not even be released *W* + 64 cycles before the new frame's first deadlines. For example, in the test build at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, a frame cut by a ``tuser[0]`` that follows pixel 53 of its line 18 keeps 19 lines, and the next frame's line 0 enters 55 cycles after line 18. The check of that line 0 needs line 17 finished, which is released only 58 cycles after the first rule's time (319 cycles before the release time of line 0), so the check comes 63 cycles after that release.
 
-The other stream needs interval *i* at the deadline of its first line. After a check *W* + 64 cycles before that deadline the build fits whether the stream is found within its window or not. After a later check it may not, and a stream found outside there can make the other stream send lines of interval *i* after their release times or as late lines.
+The other stream needs interval *i* at the deadline of its first line, and interval 1 at the deadline of line 3, because line 2 is read with lines 0 and 1. The build fits after every check, whether the stream is found within its window or not, so a stream whose sink is ready is never made late by the other one.
 
 The table gives the last line that must be finished at each check in frames of 64 lines.
 
@@ -288,7 +288,7 @@ A stream that is outside its window at the check of line *y* drops the rest of t
 - the stream finishes the line it is sending, that is, the line whose first beat has been presented and whose last beat has not been transferred. Beats of that line that had not reached the stream's output buffer when the stream left its window are sent black on an eye and zero on the disparity and command streams, and the line keeps the ``tuser[1]`` it started with.
 - no later line of that frame is sent, so on this stream the frame ends early, as a frame closed by missing lines does. When line *y* belongs to the frame after the one being sent, the rest of both frames is dropped.
 - each line that is dropped or loses any beat counts one overrun in ``CNT_OVERRUN``, on each stream on its own, so a line lost on both streams counts two. These lines are not late lines. The overruns of the lines in flight are counted when the stream leaves its window, the overrun of a line that loses beats when its first black or zero beat is loaded, and the overrun of every later line of the frame no later than that line's deadline.
-- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has still not been sent by the check of line 0. A line 0 with which the stream takes up again therefore never waits for the line finished with a black or zero tail, and it leaves at its release time. The exception is a check of line 0 that comes later than *W* + 64 cycles before its deadline, after a frame closed early, when that line 0 can leave late.
+- the stream takes up again with line 0 of the next frame, under the same rule. It is whole from there on if its sink takes beats again in time, and otherwise it leaves its window again and drops that frame too, whole if the line it was finishing has not been sent by *W* + 64 cycles before the deadline of line 0. This holds also when the check of line 0 comes later, after a frame closed early, so a stream that sends the last beat of that line between the two times drops the frame all the same. A line 0 with which the stream takes up again therefore never waits for the line finished with a black or zero tail, and it leaves at its release time.
 
 A stream that drops lines lets go of the paths and camera lines of every line it gives up, and its path hold steps through every line it drops, so csd_path still sees every frame that has lines when both streams drop a frame whole. The stream that stays ready is not affected, and a dropped line counts for ``FRAME_DONE`` as a line that has left.
 
@@ -406,7 +406,7 @@ The three resets are asynchronous inputs, each synchronized on both edges inside
      - Camera ``tready`` and eye ``tvalid`` are low, and every unit and both parameter sets are reset. An eye line cut in mid-line is not completed. The AXI port starts no new request and drops every queued prior and map word. A write burst already shown on AW or W is finished on both channels, its remaining beats with ``WSTRB`` zero, and every outstanding response is taken without being used (see below). Registers and counters keep their values, apart from ``FRAME_COUNT`` and ``STATUS`` bit 1 (see `Registers`_).
      - Lines before both cameras' first ``tuser[0]`` are dropped without a count (see `Video streams`_ for a release between the two). The first frame has parity 0, its first eye line carries ``tuser[0]``, and it uses no prior and has its mask off.
    * - ``aresetn``
-     - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer is lost and counts neither in ``CNT_DRAM_ERR`` nor in ``CNT_LATE_PRIOR``, and the prior rows it belonged to have no prior. A prior row that falls due between the cut and the AXI side leaving reset, both described below, is not read and has no prior either, without a count. A frame's prior is open from 4 cycles after the cycle in which its ``tuser[0]`` has been accepted on both cameras until the answer to its last prior row. A frame whose prior is open at any time between the cut and the AXI side leaving reset is not used as a prior, and a prior row cut by the reset is dropped to its end. A frame whose last prior row was answered before the cut is used normally, also by a frame that starts while ``aresetn`` is low. In the depth build the map lines around the reset are lost (see below).
+     - The AXI master's channel logic is reset and issues nothing. Every outstanding transfer is lost and counts neither in ``CNT_DRAM_ERR`` nor in ``CNT_LATE_PRIOR``, and the prior rows it belonged to have no prior. A prior row that falls due between the cut and the AXI side leaving reset, both described below, is not read and has no prior either, without a count. A frame's prior is open from 4 cycles after the cycle in which its ``tuser[0]`` has been accepted on both cameras until the answer to its last prior row. A frame whose prior is open at any time between the cut and the AXI side leaving reset is not used as a prior, and a prior row cut by the reset is dropped to its end. When the cut comes after the next frame has started, that frame keeps the rows it has fetched before the cut and has no prior, without a count, in the rows it fetches later. A frame whose last prior row was answered before the cut is used normally, also by a frame that starts while ``aresetn`` is low. In the depth build the map lines around the reset are lost (see below).
      - Prior rows that fall due from then on are read normally, a prior row whose column 0 comes later is written normally, and map writes start again at the first burst that begins after the release.
    * - ``presetn``
      - ``pready`` is low, and the interrupt and every register return to their reset values, counters, statistics and measured values included. The frame in flight keeps its parameter set, and a start of frame during the reset repeats the previous set.

@@ -15,11 +15,9 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - The test fails on the valid target alone, with 98.5% of valid disparities within one pixel and 11.0% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+     - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
-     - The test fails on both targets, with 92.8% of valid disparities within one pixel and 70.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-scene_box_aligned``
-     - The test fails on the valid target alone, with 100.0% of valid disparities within one pixel and 70.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+     - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
 
 Targets
 -------
@@ -31,23 +29,17 @@ Targets
    * - target
      - state
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses the valid target at every size, with 10.0% to 11.6% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. ``tiled_wall`` misses both targets at 128x64 (92.8% within one pixel, 70.2% valid) and 256x64 (94.5%, 66.2%) and the valid target at 256x128 (78.7%). Much of the wall keeps no sample, and the last fine row of the wall, whose window holds background rows, is matched at the background. ``slanted_planes`` misses both at 128x64 (92.5%, 75.9%) and the first at 256x64 (94.3%). ``box_aligned`` misses the valid target at 128x64 (70.7%) and 256x64 (79.2%).
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses both targets at every size, with 13.2% to 15.6% valid and 74.9% to 92.1% within one pixel. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules (``design.rst``, dense fields), which is why this scene, at 95.7% or more within one pixel before those rules, now misses that target as well. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
    * - accuracy across horizontal depth edges
-     - A line between fine rows *j* and *j* + 1 takes a path interpolated between their base paths and the flags of both rows (``design.rst``, paths). Where row *j* lies on one surface and row *j* + 1 on the other, the three lines between them are valid and ramp from one disparity to the other, so most of their pixels are wrong. The dense fields see one fine row at a time and cannot clear these lines without clearing rows *j* or *j* + 1 as well, which costs more valid pixels than the wrong ones it removes. On the frames of ``make accuracy`` these lines hold 738 of the 978 wrong disparities of ``box`` at 256x64, 1,026 of 1,526 of ``slanted_planes`` at 256x64 and 385 of 709 of ``tiled_wall`` at 128x64, counted on the model's disparity beats with a local program. A rule in the path interpolator that clears the flag where the two bases differ by more than a few pixels would remove them, and has not been built.
+     - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface, for example 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 with the line rule alone, counted on the model's disparity beats with a local program, where the dense values on the slope are 1.1 to 2 pixels off. No flag rule of the paths can clear them without clearing the rows themselves.
    * - accuracy on other seeds
-     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Every seed of ``box``, ``box_aligned``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos`` at 256x64 and 256x128, of ``slanted_planes`` and ``tiles`` at 256x128 and of ``box`` and ``occluding_box`` at 128x64 meets both targets. The misses are spread as follows.
-
-       - ``box_aligned`` at 128x64 meets on no seed, with 99.4% to 100.0% within one pixel and 70.4% to 78.7% valid.
-       - ``tiles`` meets on 1 of 8 seeds at 128x64 (95.4% to 100.0%, 70.4% to 80.5%) and 4 of 8 at 256x64 (75.3% to 82.5% valid). ``top-scene_tiles`` passes on the seed of ``scenes.json`` with 95.5% and 80.6%, so it sits near both targets.
-       - ``tiled_wall`` meets on no seed at any of the three sizes, with 94.0% to 98.1% within one pixel and 43.6% to 83.3% valid.
-       - ``slanted_planes`` meets on no seed at 128x64 (90.9% to 95.8%, 65.8% to 81.1%) and on 5 of 8 at 256x64.
-       - ``depth_edge_wide`` at 128x64 meets on 4 of 8 (86.7% to 100.0%, 74.9% to 90.2%), and ``offset_pos`` at 128x64 on 7 of 8.
+     - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Of the 192 runs of ``box``, ``box_aligned``, ``tiles``, ``tiled_wall``, ``slanted_planes``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos``, 169 meet both targets with the dense and line rules of this RTL, run on the model before the two rule sets were built in one tree (133 with neither). How these misses spread over scenes and sizes was not recorded.
    * - valid share on small frames
-     - The fill, median and fusion flags of ``design.rst`` (dense fields, fusion) clear the flag across depth edges, over gaps of more than 16 blocks, on empty fine rows and in left occlusions. Each of these costs valid pixels, most on frames 64 lines high, where the rows around an object's top and bottom are a large share of the frame. For example, ``box_aligned`` at 128x64 keeps 100.0% of its valid disparities within one pixel but only 70.7% of its textured pixels valid (``make accuracy``), and marking the gaps valid would bring back the ramps and borrowed rows that these rules remove.
+     - The fill flags clear the flag across depth edges and over gaps of more than 16 blocks, and the fusion clears it in left occlusions (``design.rst``, dense fields, fusion). The median gives some of it back: an empty row takes the flags of its neighbour, a long gap is valid unless the row above shows the same surface, and a pixel without a valid value of its own takes the consensus of three or more valid taps. What remains invalid on frames 64 lines high lies mostly where the sparse field keeps nothing for several rows, as on the left part of ``tiled_wall``, and a long gap under an invalid row above is made valid on the strength of its two samples alone.
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
-     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_lbuf_decbank`` and ``csd_interest`` were hardened with no violation, seven more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_synth_eye`` (40,827 cells), ``csd_dense`` (47,475 cells) and ``csd_gmatch`` (61,031 cells after global routing) are above the 40,000 cells we aim at for a block.
+     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run of all blocks ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_lbuf_decbank`` and ``csd_interest`` were hardened with no violation, seven more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_csr`` has since been hardened alone on the current RTL with no violation, in 2 hours 15 minutes beside other work. ``csd_synth_eye`` (40,827 cells), ``csd_dense`` (47,475 cells) and ``csd_gmatch`` (61,031 cells after global routing) are above the 40,000 cells we aim at for a block.
 
 Layout
 ------
@@ -59,7 +51,7 @@ Layout
    * - item
      - state
    * - ``csd_path`` in layout
-     - With the image buffer RAMs on opposite edges and the 914 pins on every free edge (``implementation.rst``), ``make harden-csd_path`` passed global routing with +2.1 ps of setup at WC and hold repaired to the margin. Detailed routing has not run. With the flow's macro placer global routing was left with 384 overflows where the read buses of the four RAMs met, and with all pins on the bottom edge global placement diverged (GPL-0305).
+     - With the image buffer RAMs on opposite edges and the 914 pins on every free edge (``implementation.rst``), ``make harden-csd_path`` passed global routing with +2.1 ps of setup at WC and hold repaired to the margin. Detailed routing has not run. With the flow's macro placer global routing was left with 384 overflows where the read buses of the four RAMs met, and with all pins on the bottom edge global placement diverged (GPL-0305). Since that run csd_path has gained its near plane, row samples and first-lines buffer, and ``make synth-csd_path SYN_SIZE=layout`` now gives 43,350 cells, above the 40,000 cells we aim at for a block. Most of the growth is the first-lines buffer (two copies of 2,560 bits) and the row samples (1,600 bits), which stay in flops below the 4,096 bits from which ``csd_ram_sp`` uses a macro. Putting them into macros has not been tried, and the layout flow has not run on this RTL.
    * - ``csd_gmatch`` in layout
      - With a clock tree of its own for the cells, ``make harden-csd_gmatch`` passed global routing with +422.0 ps of setup (WC) and +33.2 ps of hold (BC), but its top has 60,903 cells and its detailed routing has not run. Fed like RAMs from far nets of the register tree by ``cts_setup.tcl``, the cells' clock pins came at 602 to 1,032 ps against a flop mean of 616 ps, and clock tree synthesis ended at -97.6 ps of hold on their token inputs. A run without pin access to the cell abstracts stopped in global routing. A fourth run on the current RTL ended clock tree synthesis with 48,242 cells after 12,459 hold buffers and -178.4 ps of hold, and then passed global routing with 61,031 cells, +390.0 ps of setup and +25.4 ps of hold after repair. It has not been routed.
    * - ``csd_dense`` in layout
@@ -120,6 +112,8 @@ Weaknesses
 
    * - unit
      - weakness
+   * - csd_synth take-up after one-line frames
+     - A dropping eye gives up every line it has taken, and unlike the line control of csd_depth_out the eyes do not hold a line 0 until every check before it has been made. In a run of one-line frames an eye could therefore take the next line 0 before a late check of the line 0 before it finds the eye outside, and drop that next frame although its own check keeps it. This comes from reading the RTL and has not been placed by a test, because ``make test-synth`` has no bench with a run of one-line frames after a held eye.
    * - register access
      - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets
@@ -139,11 +133,15 @@ Weaknesses
    * - late reports of an eye
      - An eye reports a take and a finished line one cycle late, and ``csd_synth`` corrects for this at a window check and at the start of a drop. Phase 7 of ``make test-synth`` releases a held eye a few cycles either side of a check and reaches all three corrections (``cov_synth_take_abort``, ``cov_synth_done_at_check``, ``cov_synth_done_at_drop``). In the CI run at 972ddc2 the top-level tests reached ``cov_synth_done_at_check`` but not the other two, so ``dv/known_failures.txt`` lists those two as misses of ``make coverage``. A take of the checked line itself, possible at the checks of lines 0 and 2, has not been run.
    * - output backpressure
-     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone and the whole disparity stream at one place only, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
+     - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone, the whole disparity stream at the least line period and after a frame closed early, and the command stream only after a frame closed early, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
-     - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands no line to either stream for up to 13 cycles, which cannot delay a line past its deadline (unit test of ``csd_depth_out``).
-   * - window checks after a frame closed early
-     - After a frame closed early, a window check can come later than *W* + 64 cycles before the deadline of its line (``interface.rst``, output backpressure). A stream found outside at such a check lets go of interval *i* - 2 only then, and the other stream can then send lines of interval *i* after their release times or as late lines. In ``csd_depth_out`` the line control's wait of 13 cycles while the dropped stream is emptied can also hand the checked line after its deadline. No committed test holds a stream across such a check. A scratch run on ``csd_top`` in the test build (*W* = 64, *P* = 206, ``OUT_DELAY`` = 47 *P*) held eye 0 from the release time of line 15, 16 or 17 of a frame cut in its line 18 for 80 to 600 cycles, across the later check of the next frame's line 0. Eye 0 dropped the rest of both frames, and eye 1 sent every line of both frames at the time it has with both sinks ready, with no late line, so the margin was not exceeded there. The depth build was not run this way. The later check time is a line's release time plus *W* - 1, which is when a ready sink ends that line only if the line did not wait for the one before it. A line 0 that enters fewer than *W* cycles after the line before it, after a ``tuser[0]`` in mid-line, does wait, and if its frame closes after that one line, the check of line 2 of the next frame can find a ready stream outside at short line periods. This was found by reading the RTL and has not been run.
+     - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
+   * - path margin after long runs of cut lines
+     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
+   * - line 0 after a depth stream's drop
+     - In ``csd_depth_out`` the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles, so after a late check of the last line of a frame closed early that line 0 can be handed to the dropped stream after its deadline. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run.
+   * - ready eye's line 0 soon after a cut line
+     - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
@@ -169,9 +167,7 @@ Weaknesses
    * - ``csd_tstore`` under ``rst_n``
      - ``top-depth_rst_pipe_sweep`` runs one seed, with eight pulses of 8 cycles at W = 128. That no AXI job is left at the release rests on the 8-cycle minimum pulse, which gives a quiesce of 11 cycles for at most 8 jobs, and a shorter pulse trips an assertion of ``csd_tstore_axi_chk`` and is not handled. The map writer's refusal of a response taken in the first quiesce cycle of an ``aresetn`` is not exercised, because a DRAM slave reset with ``aresetn`` answers nothing after the fall.
    * - prior across ``aresetn``
-     - ``top-rst_axi_prior_sweep`` answers a frame's last prior row from 2 cycles after to 4 cycles before the fall of ``aresetn``, and ``top-rst_axi_prior_sof`` starts frames 4 and 14 cycles after the fall, inside the reset, and one frame 8 cycles after the AXI side leaves reset, each on one seed. A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. The sof test accepts a frame started inside the reset with no prior in no row, in row 0 or in rows 0 and 1 (the RTL gives row 0), and it does not read ``CNT_LATE_PRIOR``. The start of the open-prior window, 4 cycles after ``tuser[0]``, was read off a run of ``top-rst_axi_prior_sof`` with prints added to csd_tstore for that run only, with the cameras not skewed, and no test checks it.
-   * - ``csd_tstore`` prior write failing late
-     - The prior decision at the start of frame checks only that the frame before reached its last line, and each row fetch checks that the frame before's prior write has not failed so far. When DRAM answers the frame before's writes so late that an error response, or an ``aresetn`` cut while that write is still open, comes after the next frame has started, only the rows fetched from then on lose their prior, without a count. The rows fetched earlier are used, or counted late when their own write was still unanswered, although ``design.rst`` (Prior) and ``interface.rst`` (Resets) give that frame no prior at all. No test drives this (found by reading ``csd_tstore``).
+     - ``top-rst_axi_prior_sweep`` answers a frame's last prior row from 2 cycles after to 4 cycles before the fall of ``aresetn``, and ``top-rst_axi_prior_sof`` starts frames 4 and 14 cycles after the fall, inside the reset, and one frame 8 cycles after the AXI side leaves reset, each on one seed. A DRAM slave reset by ``aresetn`` cannot answer between the fall and the cut, so those 3 cycles are not tested. The sof test accepts a frame started inside the reset with no prior in no row, in row 0 or in rows 0 and 1 (the RTL gives row 0), and it does not read ``CNT_LATE_PRIOR``. The start of the open-prior window, 4 cycles after ``tuser[0]``, was read off a run of ``top-rst_axi_prior_sof`` with prints added to csd_tstore for that run only, with the cameras not skewed, and no test checks it. No test makes the frame before's prior write fail, or cuts it with ``aresetn``, after the next frame has started, where that frame keeps the rows it has already fetched (``design.rst``, Prior).
    * - ``csd_tstore`` reads across ``rst_n``
      - ``top-rst_pipe_late_read`` answers a read across ``rst_n`` just before the new pipeline's first read, on one seed, and the late answer is dropped as ``interface.rst`` gives. A late answer that arrives while the new pipeline has a read of the same slot outstanding is not tested.
    * - map words at the AXI release
@@ -196,14 +192,12 @@ Weaknesses
      - When frame *n* was closed early and frame *n* + 1 is short, the ``STAT`` registers latched at the start of frame *n* + 2 can miss the events of frame *n*'s last block-rows (``interface.rst``, Registers). No test checks the statistics of such a run.
    * - line settings in the metadata
      - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
-   * - window checks of the depth streams after cut lines
-     - csd_synth takes a line that must wait for the line before it as due *W* cycles after that line, so a run of lines cut by ``tuser[0]`` and frames of one line entering less than *W* cycles apart does not bring its checks too early. csd_depth_out takes every line as due at its release time plus *W* - 1, so in such a run a ready stream could be found outside its window and drop lines (found by reading ``csd_depth_out_window.sv``, not run).
+   * - depth streams held after frames closed early
+     - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. The tests work out every window check from the camera lines as they entered, with the chained due times of ``interface.rst`` on both streams. A ready stream must send every line at its release time or right after the line before, equal to the model. A held stream is judged at the cycle of each check, and the line it finishes after a drop counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. A line with ``tuser[0]`` is matched to a line 0 released by its first beat, so a frame that a stream sends or drops against the rule is reported on its own and the frames after it are still judged. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it. The tests leave out the beats of lines sent against the rule, which are counted but not compared, and the map of lines a held stream dropped, which is printed but not checked, because the map is checked only for disparity lines sent equal to the model. Every hold is a single stop and start of one sink. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
      - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
-   * - unit mutants of csd_lmatch
-     - The fault ``guard_on_split`` of ``dv/unit/csd_lmatch/mutants.py`` (``make mutants-lmatch``, outside CI) looks for text that ``csd_lmatch_disp.sv`` has not held since the guard of a one-window range was reworked, so that fault no longer applies. ``make mutants-lmatch`` was not run this time.
    * - ``csd_synth`` holds across frames in flight
      - The top-level tests of the CI run at 4b2b031 never held csd_synth's path hold two or more frames behind the eyes' need (``cov_synth_hold_skip``), nor made an eye wait on a line two frames past the hold while an older frame's mark had its parity (``cov_synth_eye0_far_mark``, ``cov_synth_eye1_far_mark``). Phase 8 of ``make test-synth`` drives both, with csd_path's marks modelled by its testbench, and counted 2 hold skips and 52 cycles with an older mark.
    * - ``csd_in`` early ``tuser[0]``
@@ -227,7 +221,7 @@ Weaknesses
    * - ``csd_gmatch``, ``csd_lmatch``, ``csd_dense``
      - None of them restarts at a start of frame. Rows already in work finish.
    * - storage in flops
-     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch`` and the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
+     - At the layout size the arrays of 1 kbit or more that stay in flops are those that need more accesses in a cycle than a one-port macro gives, or that hold no more than the 4,096 bits from which ``csd_ram_sp`` uses a macro: the line metadata FIFO of ``csd_lbuf`` (3,840 bits), the fetch word queues of ``csd_gmatch`` (two of 2,048 bits, read and written in one cycle), the dispatcher's global row banks of ``csd_lmatch`` (2,304 bits at full size, two banks read while csd_gmatch writes another), the lanes' window registers of ``csd_lmatch``, the written-word bitmap of ``csd_path`` (1,920 bits at full size, one write and two reads a cycle), its row samples (1,600 bits at the layout size, a macro at full size) and its first-lines buffer of ``csd_path`` (two copies of 2,560 bits at the layout size, macros at full size). The metadata FIFO could go into a register file macro to save cells, which has not been tried.
    * - ``csd_lmatch`` window storage
      - Each lane keeps 3,840 bits of its windows in flops (two word registers per strip stream and slot, and the reference words), 7,680 bits at the layout size and 30,720 at full size. Each strip RAM uses 5,120 of the 21,504 bits of its twelve 64x28 macros, because the platform's shallowest macros have 64 words and the RAM has 16. At full size the eight lanes take 96 of these macros, which ``make synth-csd_lmatch`` has not been run with.
    * - ``make coverage``

@@ -215,6 +215,12 @@ module csd_depth_out
   logic            [                STREAMS-1:0]             flush;
   logic            [                STREAMS-1:0]             rel_busy;
   logic            [                STREAMS-1:0]             rel_tail;
+  logic            [                STREAMS-1:0]             rel_tail_end;
+  logic            [                STREAMS-1:0]             tail_gone_q;
+  logic            [                STREAMS-1:0][LSEQ_W-1:0] tail_gone_seq_q;
+  logic            [                STREAMS-1:0][  TS_W-1:0] tail_end_q;
+  logic                                                      chk_behind;
+  logic            [                   QP_W-1:0]             ctl_behind_diff;
   logic            [                STREAMS-1:0]             rel_lost;
   logic            [                STREAMS-1:0]             src_flush;
   logic            [                STREAMS-1:0]             held_off;
@@ -301,6 +307,68 @@ module csd_depth_out
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
+    end
+  end
+
+  // Due time of each line
+  // A line is due until a ready sink takes its last beat, at its release time
+  // plus W - 1, or W cycles after the line before is due when it has to wait
+  // for that line, as a line 0 does that enters less than W cycles after a line
+  // cut by tuser[0]. The command stream is checked against the same times.
+  // Pushes are at least two cycles apart, so the three steps keep up, and
+  // due_live_q keeps a due time that has passed, or the reset value, from being
+  // taken for a later one once the time wraps.
+  logic            due_s1_q;
+  logic            due_s2_q;
+  logic [QA_W-1:0] due_slot_s1_q;
+  logic [QA_W-1:0] due_slot_s2_q;
+  logic [TS_W-1:0] due_rel_s1_q;
+  logic [  XW-1:0] due_width_s1_q;
+  logic [TS_W-1:0] due_own_s2_q;
+  logic [TS_W-1:0] due_chain_s2_q;
+  logic [TS_W-1:0] due_diff;
+  logic [TS_W-1:0] due_pick;
+  logic [TS_W-1:0] due_left;
+  logic [TS_W-1:0] last_due_q;
+  logic            due_live_q;
+  logic            due_seen_q;
+  logic [TS_W-1:0] queue_due_q    [LINEQ_DEPTH];
+
+  assign due_diff = due_own_s2_q - due_chain_s2_q;
+  assign due_pick = (due_live_q && due_diff[TS_W-1]) ? due_chain_s2_q : due_own_s2_q;
+  assign due_left = last_due_q - in_all_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_s1_q   <= 1'b0;
+      due_s2_q   <= 1'b0;
+      due_live_q <= 1'b0;
+      due_seen_q <= 1'b0;
+      last_due_q <= '0;
+    end else begin
+      due_s1_q   <= push;
+      due_s2_q   <= due_s1_q;
+      due_live_q <= due_seen_q && !due_left[TS_W-1];
+      if (due_s2_q) begin
+        last_due_q <= due_pick;
+        due_seen_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      due_slot_s1_q  <= wr_ptr_q[QA_W-1:0];
+      due_rel_s1_q   <= lbuf_synth_meta.ts + TS_W'(lbuf_synth_meta.set.out_delay);
+      due_width_s1_q <= lbuf_synth_meta.set.width;
+    end
+    if (due_s1_q) begin
+      due_slot_s2_q  <= due_slot_s1_q;
+      due_own_s2_q   <= due_rel_s1_q + TS_W'(due_width_s1_q) - 1'b1;
+      due_chain_s2_q <= last_due_q + TS_W'(due_width_s1_q);
+    end
+    if (due_s2_q) begin
+      queue_due_q[due_slot_s2_q] <= due_pick;
     end
   end
 
@@ -442,7 +510,9 @@ module csd_depth_out
   end
 
   // A dropping stream is handed no line and not waited for, up to the first
-  // line 0 after the line whose deadline found it outside its window
+  // line 0 after the line whose deadline found it outside its window. While a
+  // stream's stages are emptied, only a line handed to that stream waits, so
+  // the emptying never holds a line back from the other stream.
   for (genvar s = 0; s < STREAMS; s++) begin : g_take
     logic keep_line;
     logic room;
@@ -455,11 +525,16 @@ module csd_depth_out
     end
     assign take[s] = issue && keep_line;
     assign skip[s] = issue && !keep_line;
-    assign stream_ready[s] = !keep_line || room;
+    assign stream_ready[s] = !keep_line || (room && !flush[s]);
     assign drop_end[s] = drop_q[s] && keep_line;
   end
 
-  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready) && !(|flush);
+  // Line 0 waits until every check before it has been made. A check that
+  // finds a stream outside gives up every line it has been handed, and a line 0
+  // handed ahead of that check would go with it although its own check keeps it.
+  assign ctl_behind_diff = ctl_ptr_q - chk_ptr;
+  assign chk_behind = (line_q.line == '0) && (ctl_ptr_q != chk_ptr) && !ctl_behind_diff[QP_W-1];
+  assign issue = (state_q == CTL_WAIT) && (avail_q || dead_q) && (&stream_ready) && !chk_behind;
   assign ctl_next = ctl_ptr_q + QP_W'(issue);
   assign late = !avail_q;
 
@@ -637,6 +712,7 @@ module csd_depth_out
       .rel_src_flush    (src_flush[S_DISP]),
       .rel_top_busy     (rel_busy[S_DISP]),
       .rel_top_tail     (rel_tail[S_DISP]),
+      .rel_top_tail_end (rel_tail_end[S_DISP]),
       .rel_top_lost     (rel_lost[S_DISP]),
       .desc_rel_valid   (!disp_q_empty),
       .desc_rel         (disp_q_rdata),
@@ -690,6 +766,7 @@ module csd_depth_out
       .rel_src_flush    (src_flush[S_CMD]),
       .rel_top_busy     (rel_busy[S_CMD]),
       .rel_top_tail     (rel_tail[S_CMD]),
+      .rel_top_tail_end (rel_tail_end[S_CMD]),
       .rel_top_lost     (rel_lost[S_CMD]),
       .desc_rel_valid   (!cmd_q_empty),
       .desc_rel         (cmd_q_rdata),
@@ -714,31 +791,32 @@ module csd_depth_out
       .QP_W   (QP_W),
       .STREAMS(STREAMS)
   ) u_window (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .in_all_now          (in_all_now),
-      .queue_win_wr_ptr    (wr_ptr_q),
-      .queue_win_rt_ptr    (rt_ptr_q),
-      .queue_win_retire    (retire),
-      .win_queue_ptr       (chk_ptr),
-      .queue_win_width     (queue_meta_q[chk_slot].set.width),
-      .queue_win_delay     (queue_meta_q[chk_slot].set.out_delay),
-      .queue_win_seq       (queue_meta_q[chk_slot].seq),
-      .queue_win_ts        (queue_meta_q[chk_slot].ts),
-      .queue_win_back      (queue_back_q[chk_slot]),
-      .win_queue_need_ptr  (chk_need_ptr),
-      .queue_win_need_width(queue_meta_q[chk_need_slot].set.width),
-      .queue_win_need_delay(queue_meta_q[chk_need_slot].set.out_delay),
-      .queue_win_need_ts   (queue_meta_q[chk_need_slot].ts),
-      .top_win_done_ptr    ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
-      .top_win_tail        (rel_tail),
-      .top_win_tail_seq    (tail_seq_q),
-      .top_win_drop        (drop_q),
-      .win_top_drop_start  (drop_start),
-      .win_top_drop_more   (drop_more),
-      .win_top_chk_now     (chk_now),
-      .win_top_chk_next    (chk_next),
-      .win_top_chk_seq     (chk_seq)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_all_now        (in_all_now),
+      .queue_win_wr_ptr  (wr_ptr_q),
+      .queue_win_rt_ptr  (rt_ptr_q),
+      .queue_win_retire  (retire),
+      .win_queue_ptr     (chk_ptr),
+      .queue_win_width   (queue_meta_q[chk_slot].set.width),
+      .queue_win_delay   (queue_meta_q[chk_slot].set.out_delay),
+      .queue_win_seq     (queue_meta_q[chk_slot].seq),
+      .queue_win_ts      (queue_meta_q[chk_slot].ts),
+      .queue_win_back    (queue_back_q[chk_slot]),
+      .win_queue_need_ptr(chk_need_ptr),
+      .queue_win_need_due(queue_due_q[chk_need_slot]),
+      .top_win_done_ptr  ({done_ptr_q[S_CMD], done_ptr_q[S_DISP]}),
+      .top_win_tail      (rel_tail),
+      .top_win_tail_seq  (tail_seq_q),
+      .top_win_tail_gone (tail_gone_q),
+      .top_win_gone_seq  (tail_gone_seq_q),
+      .top_win_tail_end  (tail_end_q),
+      .top_win_drop      (drop_q),
+      .win_top_drop_start(drop_start),
+      .win_top_drop_more (drop_more),
+      .win_top_chk_now   (chk_now),
+      .win_top_chk_next  (chk_next),
+      .win_top_chk_seq   (chk_seq)
   );
 
   // Drops
@@ -775,6 +853,9 @@ module csd_depth_out
         passed_q[s] <= 1'b0;
         drop_ptr_q[s] <= '0;
         tail_seq_q[s] <= '0;
+        tail_gone_q[s] <= 1'b0;
+        tail_gone_seq_q[s] <= '0;
+        tail_end_q[s] <= '0;
       end else begin
         abort_q[s] <= drop_new[s];
         if (abort_q[s]) begin
@@ -784,6 +865,13 @@ module csd_depth_out
         end
         if (drop_new[s] && !rel_tail[s]) begin
           tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
+        end
+        if (rel_tail_end[s]) begin
+          tail_gone_q[s] <= 1'b1;
+          tail_gone_seq_q[s] <= tail_seq_q[s];
+          tail_end_q[s] <= in_all_now;
+        end else if (line_done[s]) begin
+          tail_gone_q[s] <= 1'b0;
         end
         if (drop_new[s] || drop_extend[s]) begin
           drop_q[s] <= 1'b1;

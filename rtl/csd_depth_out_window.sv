@@ -1,8 +1,8 @@
 // Output window check of csd_depth_out.
 // A pointer walks the line queue in order. For the first line of each path
 // interval it forms the check time from the timestamp and the line's own OUT_DELAY,
-// less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the last
-// line that must be done can have left on a ready sink, and waits for it. A
+// less the lead W / 2 + LEAD_BASE and W + 64 cycles, but no earlier than the due
+// time of the last line that must be done, and waits for it. A
 // stream is then outside its window when too many lines before the line are
 // unfinished, or when a line it is still finishing from an earlier drop lies at
 // or before the last line that must be done.
@@ -30,15 +30,16 @@ module csd_depth_out_window
     input  logic [BACK_W-1:0] queue_win_back,
 
     // Last line that must be finished
-    output logic [ QP_W-1:0] win_queue_need_ptr,
-    input  logic [   XW-1:0] queue_win_need_width,
-    input  logic [DLY_W-1:0] queue_win_need_delay,
-    input  logic [ TS_W-1:0] queue_win_need_ts,
+    output logic [QP_W-1:0] win_queue_need_ptr,
+    input  logic [TS_W-1:0] queue_win_need_due,
 
     // Streams
     input  logic [STREAMS-1:0][  QP_W-1:0] top_win_done_ptr,
     input  logic [STREAMS-1:0]             top_win_tail,
     input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_tail_seq,
+    input  logic [STREAMS-1:0]             top_win_tail_gone,
+    input  logic [STREAMS-1:0][LSEQ_W-1:0] top_win_gone_seq,
+    input  logic [STREAMS-1:0][  TS_W-1:0] top_win_tail_end,
     input  logic [STREAMS-1:0]             top_win_drop,
     output logic [STREAMS-1:0]             win_top_drop_start,
     output logic [STREAMS-1:0]             win_top_drop_more,
@@ -53,8 +54,6 @@ module csd_depth_out_window
     CHK_IDLE,
     CHK_RELEASE,
     CHK_DEADLINE,
-    CHK_NEED,
-    CHK_DUE,
     CHK_PICK,
     CHK_SETTLE,
     CHK_WAIT
@@ -74,10 +73,6 @@ module csd_depth_out_window
   logic       [  QP_W-1:0] need_ptr_q;
   logic       [  QP_W-1:0] need_age;
   logic                    need_live_q;
-  logic       [  TS_W-1:0] need_ts_q;
-  logic       [ DLY_W-1:0] need_delay_q;
-  logic       [  TS_W-1:0] need_span_q;
-  logic       [  TS_W-1:0] need_release_q;
   logic       [  TS_W-1:0] need_due_q;
   logic       [  TS_W-1:0] due_diff;
   logic       [  TS_W-1:0] time_q;
@@ -86,6 +81,8 @@ module csd_depth_out_window
   logic       [  TS_W-1:0] diff;
   logic                    dead_q;
   logic                    fire;
+  logic       [  TS_W-1:0] early_diff;
+  logic                    early_q;
   logic                    skip;
   logic       [LSEQ_W-1:0] need_seq;
 
@@ -99,9 +96,7 @@ module csd_depth_out_window
     case (state_q)
       CHK_IDLE: state_d = (ptr_q != queue_win_wr_ptr) ? CHK_RELEASE : CHK_IDLE;
       CHK_RELEASE: state_d = CHK_DEADLINE;
-      CHK_DEADLINE: state_d = CHK_NEED;
-      CHK_NEED: state_d = CHK_DUE;
-      CHK_DUE: state_d = CHK_PICK;
+      CHK_DEADLINE: state_d = CHK_PICK;
       CHK_PICK: state_d = CHK_SETTLE;
       CHK_SETTLE: state_d = CHK_WAIT;
       CHK_WAIT: state_d = fire ? CHK_IDLE : CHK_WAIT;
@@ -151,17 +146,9 @@ module csd_depth_out_window
         need_ptr_q <= ptr_q - QP_W'(back_q);
       end
       CHK_DEADLINE: begin
-        deadline_q   <= release_q - lead_q;
-        need_live_q  <= !need_age[QP_W-1];
-        need_ts_q    <= queue_win_need_ts;
-        need_delay_q <= queue_win_need_delay;
-        need_span_q  <= TS_W'(queue_win_need_width) - 1'b1;
-      end
-      CHK_NEED: begin
-        need_release_q <= need_ts_q + TS_W'(need_delay_q);
-      end
-      CHK_DUE: begin
-        need_due_q <= need_release_q + need_span_q;
+        deadline_q  <= release_q - lead_q;
+        need_live_q <= !need_age[QP_W-1];
+        need_due_q  <= queue_win_need_due;
       end
       CHK_PICK: begin
         time_q <= (need_live_q && !due_diff[TS_W-1]) ? need_due_q : deadline_q;
@@ -171,10 +158,26 @@ module csd_depth_out_window
     endcase
   end
 
-  // The check never comes before the last line that must be finished can have
-  // left on a ready sink. A line that has retired is finished on both streams.
-  assign need_age = need_ptr_q - queue_win_rt_ptr;
-  assign due_diff = need_due_q - deadline_q;
+  // The check never comes before the last line that must be finished is due, that
+  // is, before a ready sink can have taken its last beat. A line that has retired
+  // is finished on both streams.
+  assign need_age   = need_ptr_q - queue_win_rt_ptr;
+  assign due_diff   = need_due_q - deadline_q;
+
+  // Tail test from the usual check time
+  // A check that waits for a line still due can come after the deadline of the
+  // checked line. A stream that ends a tail from an earlier drop in that wait
+  // would take up line 0 too late to walk it, so the tail is looked for from
+  // W + 64 cycles before the deadline on, as at an ordinary check.
+  assign early_diff = in_all_now - deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_q <= 1'b0;
+    end else begin
+      early_q <= ((state_q == CHK_SETTLE) || (state_q == CHK_WAIT)) && !early_diff[TS_W-1];
+    end
+  end
 
   assign win_queue_ptr = ptr_q;
   assign win_queue_need_ptr = need_ptr_q;
@@ -183,17 +186,41 @@ module csd_depth_out_window
   assign win_top_chk_seq = need_seq;
 
   // Streams outside their window
+  // In a run of one-line frames the early time of a line 0 can pass while we
+  // still wait for the check of the line 0 before, and a tail can end in that
+  // wait. The stream keeps the line and end time of its last tail, so every
+  // check compares that end with its own early time.
   for (genvar s = 0; s < STREAMS; s++) begin : g_stream
     logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
+    logic              tail_now;
+    logic              tail_q;
+    logic [LSEQ_W-1:0] gone_diff;
+    logic [  TS_W-1:0] end_diff;
+    logic              ended_late_q;
     logic              outside;
 
     assign unfinished = ptr_q - top_win_done_ptr[s];
     assign tail_diff = need_seq - top_win_tail_seq[s];
+    assign tail_now = top_win_tail[s] && !tail_diff[LSEQ_W-1];
+    assign gone_diff = need_seq - top_win_gone_seq[s];
+    assign end_diff = deadline_q - top_win_tail_end[s];
     assign outside = (back_q != '0) && ((!unfinished[QP_W-1] && (unfinished >= QP_W'(back_q)))
-                  || (top_win_tail[s] && !tail_diff[LSEQ_W-1]));
+                  || tail_now || tail_q || ended_late_q);
     assign win_top_drop_start[s] = fire && outside && !top_win_drop[s];
     assign win_top_drop_more[s] = fire && outside && top_win_drop[s];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tail_q <= 1'b0;
+        ended_late_q <= 1'b0;
+      end else begin
+        tail_q <= ((state_q == CHK_SETTLE) || ((state_q == CHK_WAIT) && !fire))
+                && (tail_q || (early_q && tail_now));
+        ended_late_q <= ((state_q == CHK_SETTLE) || ((state_q == CHK_WAIT) && !fire))
+                      && top_win_tail_gone[s] && !gone_diff[LSEQ_W-1] && end_diff[TS_W-1];
+      end
+    end
   end
 
 endmodule

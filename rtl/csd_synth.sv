@@ -32,6 +32,7 @@ module csd_synth
     output csd_path_addr_t [EYES-1:0] synth_path_rd_addr,
     input  csd_path_data_t [EYES-1:0] path_synth_rd_data,
     input  csd_path_mark_t            path_synth_avail,
+    input  csd_path_mark_t            path_synth_next,
     output csd_path_mark_t            synth_path_hold,
 
     // Left eye
@@ -131,6 +132,9 @@ module csd_synth
   logic                         chk_skip;
   logic            [LSEQ_W-1:0] chk_need_seq;
   logic            [  EYES-1:0] chk_out;
+  logic            [  TS_W-1:0] chk_early_diff;
+  logic                         chk_early_q;
+  logic            [  EYES-1:0] chk_tail_q;
   logic                         chk_now_q;
   logic                         chk_next_q;
 
@@ -147,6 +151,10 @@ module csd_synth
   csd_line_meta_t  [  EYES-1:0] ctl_meta;
   csd_synth_need_t [  EYES-1:0] take_need_q;
   logic            [LSEQ_W-1:0] tail_seq_q       [    EYES];
+  logic            [  EYES-1:0] tail_was_q;
+  logic            [  EYES-1:0] tail_gone_q;
+  logic            [LSEQ_W-1:0] tail_gone_seq_q  [    EYES];
+  logic            [  TS_W-1:0] tail_end_q       [    EYES];
   logic            [OWED_W-1:0] owed_q           [    EYES];
   logic            [  EYES-1:0] owed_pay;
 
@@ -418,6 +426,7 @@ module csd_synth
         .eye_path_rd_addr   (synth_path_rd_addr[e]),
         .path_eye_rd_data   (path_synth_rd_data[e]),
         .path_synth_avail   (path_synth_avail),
+        .path_synth_next    (path_synth_next),
         .queue_eye_hold_init(hold_init_q),
         .queue_eye_init_need(init_need_q),
         .eye_queue_path_need(path_need[e]),
@@ -517,24 +526,63 @@ module csd_synth
   // line that must be finished can have left on a ready sink. After a frame closed
   // early the next frame follows at once, and that line can still be due then.
   // A line that has retired is finished on both eyes and sets no limit.
-  assign chk_need_age = chk_need_ptr_q - rt_ptr_q;
-  assign chk_due_diff = chk_need_due_q - chk_deadline_q;
+  assign chk_need_age   = chk_need_ptr_q - rt_ptr_q;
+  assign chk_due_diff   = chk_need_due_q - chk_deadline_q;
+
+  // Tail test from the usual check time
+  // A check that waits for a line still due can come after the deadline of the
+  // checked line. An eye that ends a tail from an earlier
+  // drop in that wait takes up line 0 too late to render it, so the tail is
+  // looked for from W + 64 cycles before the deadline on, as at an ordinary check.
+  assign chk_early_diff = in_all_now - chk_deadline_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_early_q <= 1'b0;
+    end else begin
+      chk_early_q <= ((chk_state_q == CHK_SETTLE) || (chk_state_q == CHK_WAIT))
+                   && !chk_early_diff[TS_W-1];
+    end
+  end
 
   // An eye is outside its window when chk_back_q or more lines before the
   // checked one are unfinished, or when the line it is still finishing after
   // a drop lies at or before the last line that must be finished. The eye's
   // line-done flag comes from a register, one cycle after the last beat, so
   // it is added here to count a beat in the cycle of the check as before.
+  // In a run of one-line frames the early time of a line 0 can pass while we
+  // still wait for the check of the line 0 before, and a tail can end in that
+  // wait. The eye keeps the line and end time of its last tail, so every check
+  // compares that end with its own early time.
   for (genvar e = 0; e < EYES; e++) begin : g_window
     logic [  QP_W-1:0] unfinished;
     logic [LSEQ_W-1:0] tail_diff;
+    logic              tail_now;
+    logic [LSEQ_W-1:0] gone_diff;
+    logic [  TS_W-1:0] end_diff;
+    logic              ended_late_q;
+    logic              waiting;
 
     assign unfinished = chk_ptr_q - done_ptr_q[e] - QP_W'(eye_line_done[e] && !drop_q[e]);
     assign tail_diff = chk_need_seq - tail_seq_q[e];
+    assign tail_now = eye_tail[e] && !tail_diff[LSEQ_W-1];
+    assign gone_diff = chk_need_seq - tail_gone_seq_q[e];
+    assign end_diff = chk_deadline_q - tail_end_q[e];
     assign chk_out[e] = (chk_back_q != '0) && ((!unfinished[QP_W-1]
-                     && (unfinished >= QP_W'(chk_back_q)))
-                     || (eye_tail[e] && !tail_diff[LSEQ_W-1]));
+                     && (unfinished >= QP_W'(chk_back_q))) || tail_now || chk_tail_q[e]
+                     || ended_late_q);
     assign drop_start[e] = chk_fire && chk_out[e] && !drop_q[e];
+    assign waiting = (chk_state_q == CHK_SETTLE) || ((chk_state_q == CHK_WAIT) && !chk_fire);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        chk_tail_q[e] <= 1'b0;
+        ended_late_q  <= 1'b0;
+      end else begin
+        chk_tail_q[e] <= waiting && (chk_tail_q[e] || (chk_early_q && tail_now));
+        ended_late_q  <= waiting && tail_gone_q[e] && !gone_diff[LSEQ_W-1] && end_diff[TS_W-1];
+      end
+    end
   end
 
   // Drops
@@ -570,13 +618,30 @@ module csd_synth
         drop_ptr_q[e] <= '0;
         tail_seq_q[e] <= '0;
         take_need_q[e] <= '0;
+        tail_was_q[e] <= 1'b0;
+        tail_gone_q[e] <= 1'b0;
+        tail_gone_seq_q[e] <= '0;
+        tail_end_q[e] <= '0;
       end else begin
+        tail_was_q[e] <= eye_tail[e];
+        // The tail flag falls the cycle after its last beat
+        if (tail_was_q[e] && !eye_tail[e]) begin
+          tail_gone_q[e] <= 1'b1;
+          tail_gone_seq_q[e] <= tail_seq_q[e];
+          tail_end_q[e] <= in_all_now - 1'b1;
+        end else if (eye_line_done[e]) begin
+          tail_gone_q[e] <= 1'b0;
+        end
         abort_q[e] <= drop_start[e];
         if (drop_start[e]) begin
           drop_q[e] <= 1'b1;
           drop_ptr_q[e] <= chk_ptr_q;
           passed_q[e] <= (ahead != '0) && !ahead[QP_W-1];
-          tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0]+QA_W'(eye_line_done[e])].seq;
+          // Found outside again while it still sends a tail, the eye keeps
+          // that tail's line for the tail test
+          if (!eye_tail[e]) begin
+            tail_seq_q[e] <= queue_meta_q[done_ptr_q[e][QA_W-1:0]+QA_W'(eye_line_done[e])].seq;
+          end
         end else if (drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && skip_end[e]) begin
           drop_q[e] <= 1'b0;
         end else if ((skip[e] || eye_take[e]) && (ctl_ptr_q[e] == drop_ptr_q[e])) begin

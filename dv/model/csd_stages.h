@@ -123,6 +123,7 @@ struct Field {
   bool empty = true;
   std::vector<int> value;  // width entries
   std::vector<uint8_t> flag;
+  std::vector<uint8_t> long_gap;  // strictly inside a level segment longer than kFillSpan
 };
 
 // Largest step and largest distance in blocks between two kept samples that
@@ -130,11 +131,21 @@ struct Field {
 constexpr int kFillEdge = 4;
 constexpr int kFillSpan = 16;
 
+// Largest difference between a row's own value and its median that keeps the flag
+constexpr int kMedianAgree = 1;
+
+// A pixel without a valid value of its own takes the lower median of the
+// valid taps when at least kConsensusTaps are valid and span at most kConsensusSpread
+constexpr int kConsensusTaps = 3;
+constexpr int kConsensusSpread = 2;
+
 // Horizontal fill of one sparse row. kept[b] and d[b] are the samples at 4b + 2.
 Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int width, int d_max);
 
-// Vertical median of fine row j over the rows of one field
-Field median_row(const std::vector<Field>& rows, int j);
+// Vertical median of fine row j over the rows of one field. With long_gaps, a
+// long level gap of row j is valid unless row j - 1 is valid there at about
+// the same value.
+Field median_row(const std::vector<Field>& rows, int j, bool long_gaps);
 
 // Fused row r(x) and its flags
 struct Fused {
@@ -150,6 +161,17 @@ std::vector<uint8_t> base_path(const std::vector<int>& r);
 // Interpolated path between two bases with a quarters of B
 std::vector<uint8_t> interp_path(const std::vector<uint8_t>& base_a,
                                  const std::vector<uint8_t>& base_b, int a);
+
+// Largest difference of the fused right pixel between two fine rows, taken at
+// the block sample 4b + 2 of each pixel's block, for which the lines between
+// them keep their flags
+constexpr int kPathNear = 2;
+
+// Flags of a line a quarters (0 to 3) from fine row A towards fine row B: fA
+// for a = 0, else fA & fB where the rows are near at the pixel's block sample
+std::vector<uint8_t> line_flags(const std::vector<int>& r_a, const std::vector<uint8_t>& f_a,
+                                const std::vector<int>& r_b, const std::vector<uint8_t>& f_b,
+                                int a);
 
 // Pack commands 32 to a word, command t at bit t % 32 of word t / 32
 std::vector<uint32_t> pack_bits(const std::vector<uint8_t>& bits, int words);

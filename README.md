@@ -68,7 +68,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, against its unit test |
 | `make test-<unit>`, `make top-<name>` | one unit test (`dv/unit/*/test.mk`) or top-level test (`dv/tests/top.mk`) |
 | `make accuracy` | the reference model's accuracy on every scene at five sizes |
-| `make top-full`, `make top-full-height`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines) and layout size, not in CI |
+| `make top-full`, `make top-full-height`, `make top-full-cut_hold`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines, and one eye held across the check after a frame cut in mid-line) and layout size, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
 | `make hold-<unit>` | fast-corner hold at the RAM macro pins of a unit's layout-size netlist |
 | `make synth-lbuf-blocks` | the layout blocks of `csd_lbuf`, each synthesized alone at the layout size, cell counts only |
@@ -87,12 +87,12 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.20 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | 49bd38d |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
 | the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | 49bd38d |
-| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (92.5% within one pixel, 75.9% valid), `tiled_wall` (92.8%, 70.2%) and `box_aligned` (70.7% valid), at 256x64 by `slanted_planes` (94.3% within one pixel), `tiled_wall` (94.5%, 66.2%) and `box_aligned` (79.2% valid), at 256x128 by `tiled_wall` (78.7% valid) and at every size by `repeated_texture` (10.0% to 11.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
+| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (93.6% within one pixel) and `tiled_wall` (74.6% valid), at 256x64 by `tiled_wall` (68.6% valid) and at every size by `repeated_texture` (74.9% to 92.1% within one pixel, 13.2% to 15.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size, worst +338.6 ps (`csd_dense`) | `make synth SYN_SIZE=layout` | current |
-| the same at full size | the eight units changed last (`csd_in`, `csd_csr`, `csd_interest`, `csd_path`, `csd_tstore`, `csd_depth_out`, `csd_dense`, `csd_synth`) meet setup, worst +463.3 ps (`csd_dense`). `csd_lmatch`, `csd_gmatch` and `csd_lbuf` were not synthesized again at full size and met it on 49bd38d | `make synth` | current |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size. The four units changed last were synthesized again alone: `csd_dense` +413.7 ps, `csd_synth` +486.2 ps, `csd_path` +739.8 ps and `csd_depth_out` +824.0 ps. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth SYN_SIZE=layout`, `make synth-<unit> SYN_SIZE=layout` | current |
+| the same at full size | every unit met setup when last synthesized. `csd_path` (+728.2 ps) and `csd_dense` (+378.8 ps) on the current RTL, `csd_synth` (+646.0 ps) and `csd_depth_out` (+878.4 ps) on 1afc320, before their last change of the take-up after a drop, `csd_in`, `csd_csr`, `csd_interest` and `csd_tstore` on 4b2b031 (worst +463.3 ps over the eight units of that run), and `csd_lmatch`, `csd_gmatch` and `csd_lbuf` on 49bd38d | `make synth`, `make synth-<unit>` | per unit, as given |
 | the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 49bd38d |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
 | line and branch coverage at least 90% | 98.3% of line points (1,214 of 1,235) and 98.3% of branch points (2,062 of 2,098), every unit at 92.9% or more, over the passing top-level tests of the CI run | `make coverage` | 4b2b031 |
@@ -113,7 +113,7 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_in | 27,126 | 0 | | 44.4% | +634.8 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_synth_eye | 40,827 | 1 | | 45.4% | +442.7 | +40.0 | | global routing passed, not routed | 04b9d3a |
 | csd_interest | 11,257 | 0 | 1,478 | 43.4% | +698.4 / +1204.9 | +75.1 / +35.8 | 0 | pass | 49bd38d |
-| csd_csr | 16,595 | 0 | | 50.1% | +586.3 | +40.3 | | global routing passed, not routed | 04b9d3a |
+| csd_csr | 29,651 | 0 | 3,398 | 48.3% | +246.8 / +974.0 | +67.1 / +29.8 | 0 | pass | current |
 | csd_tstore | 32,208 | 14 | | 44.4% | +220.4 | +40.5 | | global routing passed, not routed | 294d88a |
 | csd_path | 21,958 | 10 | | 32.3% | +2.1 | +40.1 | | global routing passed, not routed | 04b9d3a |
 | csd_lbuf_ycbank | 34,716 | 25 | | 64.3% | +83.7 | -106.4 | | missed in two attempts: hold after clock tree synthesis, and global routing still in overflow when stopped | current |
@@ -128,20 +128,20 @@ Accuracy of the reference model per scene, valid disparities within one pixel / 
 
 | scene | 128x64 | 256x64 | 256x128 | 640x128 | 1920x128 |
 |---|---|---|---|---|---|
-| const_plane | 100.0 / 97.4 | 100.0 / 98.8 | 100.0 / 98.8 | 100.0 / 98.6 | 100.0 / 99.8 |
-| slanted_planes | **92.5** / **75.9** | **94.3** / 88.1 | 99.5 / 88.9 | 99.4 / 94.1 | 99.5 / 96.0 |
-| occluding_box | 96.1 / 88.8 | 99.9 / 88.6 | 100.0 / 90.4 | 100.0 / 95.1 | 100.0 / 96.0 |
-| box | 98.2 / 86.5 | 96.4 / 87.9 | 100.0 / 91.8 | 99.9 / 94.1 | 100.0 / 95.6 |
-| box_aligned | 100.0 / **70.7** | 99.8 / **79.2** | 99.9 / 86.4 | 100.0 / 92.1 | 100.0 / 93.9 |
-| depth_edge_wide | 100.0 / 85.7 | 100.0 / 97.7 | 100.0 / 97.7 | 100.0 / 99.2 | 100.0 / 99.7 |
+| const_plane | 100.0 / 97.4 | 100.0 / 98.8 | 100.0 / 98.8 | 100.0 / 99.5 | 100.0 / 99.8 |
+| slanted_planes | **93.6** / 80.3 | 95.9 / 88.0 | 99.5 / 92.1 | 99.6 / 94.3 | 99.7 / 96.0 |
+| occluding_box | 98.2 / 89.2 | 99.8 / 91.4 | 99.9 / 93.9 | 100.0 / 96.3 | 100.0 / 97.2 |
+| box | 99.1 / 86.2 | 99.7 / 87.2 | 100.0 / 93.4 | 100.0 / 95.6 | 100.0 / 96.8 |
+| box_aligned | 99.1 / 85.2 | 99.8 / 87.3 | 99.8 / 89.0 | 100.0 / 94.5 | 100.0 / 95.6 |
+| depth_edge_wide | 100.0 / 90.2 | 100.0 / 97.7 | 100.0 / 97.7 | 100.0 / 99.2 | 100.0 / 99.7 |
 | mask_mixed | 100.0 / 98.4 | 100.0 / 99.2 | 100.0 / 99.2 | 100.0 / 99.7 | 100.0 / 99.9 |
 | plane_d0 | 100.0 / 94.5 | 100.0 / 97.3 | 100.0 / 97.3 | 100.0 / 98.9 | 100.0 / 99.6 |
-| plane_dmax | 100.0 / 94.9 | 100.0 / 98.2 | 100.0 / 98.2 | 100.0 / 99.3 | 100.0 / 99.8 |
-| offset_pos | 99.2 / 87.5 | 99.8 / 83.0 | 99.2 / 93.5 | 100.0 / 94.4 | 100.0 / 95.9 |
+| plane_dmax | 100.0 / 97.3 | 100.0 / 98.6 | 100.0 / 98.8 | 100.0 / 99.3 | 100.0 / 99.8 |
+| offset_pos | 97.8 / 88.0 | 98.4 / 85.2 | 99.8 / 93.4 | 100.0 / 95.5 | 100.0 / 97.1 |
 | offset_neg | 100.0 / 96.0 | 100.0 / 98.0 | 100.0 / 98.0 | 100.0 / 99.2 | 100.0 / 99.8 |
-| repeated_texture | 98.5 / **11.0** | 96.6 / **10.0** | 99.1 / **10.6** | 95.7 / **11.6** | 96.3 / **11.4** |
-| tiled_wall | **92.8** / **70.2** | **94.5** / **66.2** | 99.0 / **78.7** | 99.2 / 86.1 | 99.1 / 88.2 |
-| tiles | 95.5 / 80.6 | 95.6 / 81.4 | 99.2 / 84.8 | 98.7 / 89.5 | 98.6 / 91.2 |
+| repeated_texture | **80.9** / **15.6** | **74.9** / **15.1** | **92.1** / **13.2** | **75.6** / **15.5** | **78.0** / **15.0** |
+| tiled_wall | 95.3 / **74.6** | 96.4 / **68.6** | 96.9 / 86.8 | 99.5 / 90.5 | 99.9 / 92.7 |
+| tiles | 97.9 / 82.1 | 99.4 / 83.3 | 99.7 / 89.5 | 99.8 / 93.3 | 99.9 / 94.5 |
 | flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept | nothing kept |
 
 Open items are in `doc/known_issues.rst`.
