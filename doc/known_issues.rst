@@ -39,7 +39,7 @@ Targets
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)
-     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run of all blocks ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_lbuf_decbank`` and ``csd_interest`` were hardened with no violation, seven more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_csr`` has since been hardened alone on the current RTL with no violation, in 2 hours 15 minutes beside other work. ``csd_synth_eye`` (40,827 cells), ``csd_dense`` (47,475 cells) and ``csd_gmatch`` (61,031 cells after global routing) are above the 40,000 cells we aim at for a block.
+     - Not met, because ``csd_top`` has not been laid out. ``make pnr`` runs 17 flows, and on the 8-core machine with other jobs a detailed route of 27,000 to 30,000 cells took 45 to 65 minutes, with one route at a time, so the whole build takes longer than one working session, and the build folder of one session has not been kept for the next. In the last run of all blocks ``csd_gmatch_cell``, ``csd_lmatch_half``, ``csd_lbuf_decbank`` and ``csd_interest`` were hardened with no violation, seven more blocks passed global routing and were waiting for their detailed routes when the runs were stopped, and ``csd_lbuf_ycbank`` missed (layout table of the README). ``csd_csr`` has since been hardened alone on the current RTL with no violation, in 2 hours 15 minutes beside other work. A run of ``make harden-csd_in`` on the current RTL that followed it was stopped 30% into the first pass of detailed routing, to leave the machine to the CI run. ``csd_synth_eye`` (40,827 cells), ``csd_dense`` (47,475 cells) and ``csd_gmatch`` (61,031 cells after global routing) are above the 40,000 cells we aim at for a block.
 
 Layout
 ------
