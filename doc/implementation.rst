@@ -12,7 +12,7 @@ We run every test on the coverage builds because a test there takes two to three
 
 ``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below used this queue on a fresh clone, so it ran the tests in the order of the makefile.
 
-One run at 4b2b031 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine while a full-size synthesis run took two cores at a lower priority. It failed on two steps, both mended in 17f4b65 and rerun alone as the last column says. The whole run took 23.1 minutes.
+One run at d55b45e on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine. For its first 25 minutes a layout run took about two and a half cores beside it, until it was stopped. The whole run took 56.6 minutes, above the half hour of the target, mostly in ``make test``, where ``top-cut_hold_sweep`` alone ran 10.4 minutes on the coverage harness.
 
 .. list-table::
    :header-rows: 1
@@ -21,25 +21,25 @@ One run at 4b2b031 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - wall time
      - result
    * - ``make lint``
-     - 42 s
+     - 90 s
      - pass
    * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, the top-level tests of both tops)
-     - 16.4 min
-     - fail: 144 passed, and of the four that failed three are listed in ``dv/known_failures.txt``. ``test-lmatch`` did not build, because its testbench left the new prior request slot of csd_lmatch unconnected. After 17f4b65 ``make test-lmatch`` passes, run alone
+     - 43.1 min
+     - pass: 153 passed, and the two that failed (``top-scene_repeated_texture``, ``top-scene_tiled_wall``) are listed in ``dv/known_failures.txt``
    * - ``make coverage``
-     - 5 s
-     - fail: 98.3% of line points (1,214 of 1,235) and 98.3% of branch points (2,062 of 2,098), every unit at 92.9% or more, but four new cover points of csd_synth had no row in the plan. ``make coverage`` on the same counts with the plan and lists of 17f4b65 passes, with 78 of 83 cover points hit and the other five listed
+     - 10 s
+     - pass: 98.2% of line points (1,235 of 1,257) and 98.4% of branch points (2,109 of 2,144), every unit at 92.9% or more, 78 of 83 cover points hit and the other five listed
    * - ``make elab``
-     - 40 s
+     - 70 s
      - pass
    * - ``make formal`` (beside the other steps)
-     - 17.9 min
+     - 45.9 min
      - pass
    * - ``make mutants``
-     - 5.3 min
+     - 10.7 min
      - pass, 29 faults killed and one waived
    * - ``bash .ci/run``
-     - 24.8 min
+     - 56.6 min
      - pass
 
 Constraints
