@@ -4,9 +4,10 @@
 // skids together, one pair a cycle. It pads short lines with black, cuts long
 // ones at W, drops lines outside a frame and closes a frame early at a tuser[0]
 // before H lines, at a skid overflow or when no left line starts for
-// OUT_DELAY/16 cycles, so every line leaves with W pairs. Line errors leave as
-// pulses without a queue, one source per camera, because a camera errs at most
-// once a cycle and missing lines never share a cycle with a camera error.
+// OUT_DELAY/16 cycles, so every line leaves with W pairs. It drops a frame whole
+// when its line 0 would wait too long behind the lines before it. Line errors
+// leave as pulses without a queue, one source per camera, because a camera errs
+// at most once a cycle and missing lines never share a cycle with a camera error.
 
 module csd_in
   import csd_pkg::*;
@@ -106,6 +107,18 @@ module csd_in
   // Overflow and epoch
   logic                                overflow_q;
   logic                                epoch_q;
+
+  // Output time account
+  logic           [    TS_W-1:0]       busy_q;
+  logic           [    TS_W-1:0]       busy_from;
+  logic           [    TS_W-1:0]       busy_lag;
+  logic           [    TS_W-1:0]       late_limit_q;
+  logic           [    TS_W-1:0]       late_margin;
+  logic                                late;
+  logic           [    CAMS-1:0]       skip_q;
+  logic           [    CAMS-1:0]       skip_d;
+  logic                                frame_ready;
+  logic                                late_drop;
 
   // Camera pause
   logic           [ PAUSE_W-1:0]       quiet_q;
@@ -322,15 +335,44 @@ module csd_in
   // The next frame waits until the previous close has left the pipeline
   assign drain_busy = eof_valid_s1 || eof_valid_s2 || eof_valid_s3;
 
+  // Output time account
+  // busy_q is the input time at which the output streams of a ready sink are
+  // done with every line so far, each line taking W cycles after its own
+  // timestamp or after the line before. An idle busy_q is pulled along 2^30
+  // cycles behind the time base, so the signed compares below never wrap.
+  assign busy_from  = busy_q - line_ts_q;
+  assign busy_lag   = now_q - busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      late_limit_q <= '0;
+    end else begin
+      if (line_done) begin
+        busy_q <= (busy_from[TS_W-1] ? line_ts_q : busy_q) + TS_W'(line_set_q.width);
+      end else if (!busy_lag[TS_W-1] && busy_lag[TS_W-2]) begin
+        busy_q <= now_q - (TS_W'(1) << (TS_W - 2));
+      end
+      late_limit_q <= busy_q - TS_W'(IN_WAIT_MAX + 1);
+    end
+  end
+
+  // A line 0 that would wait more than IN_WAIT_MAX cycles drops its frame
+  assign late_margin = late_limit_q - ts_head;
+  assign late = !late_margin[TS_W-1];
+
   // Aligner decision
   always_comb begin
     pop = '0;
     pad_d = pad_q;
     disc_d = disc_q;
+    skip_d = skip_q;
     cut_d = cut_q;
     err_cam = '0;
     err_missing = 1'b0;
     err_new = '0;
+    frame_ready = 1'b0;
+    late_drop = 1'b0;
     start_frame = 1'b0;
     emit = 1'b0;
     missing = 1'b0;
@@ -339,6 +381,7 @@ module csd_in
     if (overflow_q) begin
       // In mid-line the line is finished with black and closes the frame
       disc_d = '0;
+      skip_d = '0;
       if (in_frame_q && !line_start_q) begin
         pad_d = '1;
         cut_d = 1'b1;
@@ -351,6 +394,12 @@ module csd_in
       for (int cam = 0; cam < CAMS; cam++) begin
         if (head_stale[cam]) begin
           pop[cam] = 1'b1;
+        end else if (skip_q[cam] && head_live[cam]) begin
+          if (head_sof[cam]) begin
+            skip_d[cam] = 1'b0;
+          end else begin
+            pop[cam] = 1'b1;
+          end
         end else if (disc_q[cam] && head_live[cam]) begin
           if (head_sof[cam]) begin
             disc_d[cam] = 1'b0;
@@ -366,7 +415,7 @@ module csd_in
       if (!in_frame_q) begin
         // Lines outside a frame
         for (int cam = 0; cam < CAMS; cam++) begin
-          if (!disc_q[cam] && head_live[cam] && !head_sof[cam]) begin
+          if (!disc_q[cam] && !skip_q[cam] && head_live[cam] && !head_sof[cam]) begin
             pop[cam] = 1'b1;
             disc_d[cam] = !head_last[cam];
             err_cam[cam] = 1'b1;
@@ -374,9 +423,16 @@ module csd_in
           end
         end
 
-        // Frame start, with its first pair
-        start_frame = (&head_live) && (&head_sof) && !(|disc_q) && !drain_busy;
+        // Frame start with its first pair, or a late frame skipped to the
+        // next tuser[0] of each camera
+        frame_ready = (&head_live) && (&head_sof) && !(|disc_q) && !(|skip_q) && !drain_busy;
+        late_drop = frame_ready && late;
+        start_frame = frame_ready && !late;
         emit = start_frame;
+        if (late_drop) begin
+          pop = '1;
+          skip_d = '1;
+        end
       end else if (line_start_q) begin
         // Line start or short frame end
         for (int cam = 0; cam < CAMS; cam++) begin
@@ -512,10 +568,12 @@ module csd_in
       cut_q <= 1'b0;
       pad_q <= '0;
       disc_q <= '0;
+      skip_q <= '0;
       line_ts_q <= '0;
     end else begin
       pad_q  <= pad_d;
       disc_q <= disc_d;
+      skip_q <= skip_d;
       cut_q  <= cut_d;
 
       if (in_frame_q) begin
@@ -591,7 +649,12 @@ module csd_in
         sof_frame_s1 <= next_frame_q;
         sof_pset_s1  <= next_pset;
       end
-      evt_s1   <= '{frame: frame_q, overrun: overflow_q, line_err: err_lane[CAM_L], default: '0};
+      evt_s1 <= '{
+          frame: frame_q,
+          overrun: overflow_q || late_drop,
+          line_err: err_lane[CAM_L],
+          default: '0
+      };
       evt_r_s1 <= '{frame: frame_q, line_err: err_lane[CAM_R], default: '0};
     end
   end

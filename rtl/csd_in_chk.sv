@@ -44,6 +44,8 @@ module csd_in_chk
     input logic           [CAMS-1:0] head_stop,
     input logic           [CAMS-1:0] pad_q,
     input logic           [CAMS-1:0] disc_q,
+    input logic           [CAMS-1:0] skip_q,
+    input logic                      late_drop,
     input logic                      x_last_q,
     input logic                      line_done,
     input logic                      cut_q,
@@ -215,13 +217,44 @@ module csd_in_chk
   // Stop entries
   assert property (@(posedge clk) disable iff (!rst_n)
     !overflow_q && head_live[0] && head_stop[0]
-    |-> disc_q[0] || (in_frame_q && !line_start_q && !pad_q[0]))
+    |-> disc_q[0] || skip_q[0] || (in_frame_q && !line_start_q && !pad_q[0]))
   else $error("csd_in: left stop entry outside a line");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !overflow_q && head_live[1] && head_stop[1]
-    |-> disc_q[1] || (in_frame_q && !line_start_q && !pad_q[1]))
+    |-> disc_q[1] || skip_q[1] || (in_frame_q && !line_start_q && !pad_q[1]))
   else $error("csd_in: right stop entry outside a line");
+
+  // Frames dropped for their wait
+  // The account is kept again from the lines that leave, each taking its W of
+  // output time after its timestamp or after the line before.
+  logic [TS_W-1:0] out_busy_q;
+  logic            out_busy_valid_q;
+  logic [TS_W-1:0] out_wait;
+
+  assign out_wait = out_busy_q - in_lbuf_line.ts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_busy_q <= '0;
+      out_busy_valid_q <= 1'b0;
+    end else if (in_lbuf_line_valid) begin
+      out_busy_valid_q <= 1'b1;
+      out_busy_q <= ((out_busy_valid_q && !out_wait[TS_W-1]) ? out_busy_q : in_lbuf_line.ts)
+          + TS_W'(in_lbuf_line.set.width);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_line_valid && in_lbuf_line.line == '0 && out_busy_valid_q && !out_wait[TS_W-1]
+    |-> out_wait <= TS_W'(IN_WAIT_MAX))
+  else $error("csd_in: line 0 waits %0d cycles behind the lines before it", out_wait);
+
+  assert property (@(posedge clk) disable iff (!rst_n) late_drop |=> in_csr_evt.overrun)
+  else $error("csd_in: late frame not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (skip_q != '0) |-> !emit && !in_frame_q)
+  else $error("csd_in: pair taken while a late frame is skipped");
 
   // Timestamp queue in step
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -352,6 +385,8 @@ bind csd_in csd_in_chk u_csd_in_chk (
     .head_stop         (head_stop),
     .pad_q             (pad_q),
     .disc_q            (disc_q),
+    .skip_q            (skip_q),
+    .late_drop         (late_drop),
     .x_last_q          (x_last_q),
     .line_done         (line_done),
     .cut_q             (cut_q),

@@ -45,6 +45,9 @@ package csd_pkg;
   localparam int unsigned LUMA_LINES = 28;
   localparam int unsigned META_DEPTH = 64;
   localparam int unsigned SKID_DEPTH = 64;
+  // Most output wait, in cycles, that a new frame's line 0 may inherit from the
+  // lines before it. Fourteen lines at P - W >= 64 make it up whole.
+  localparam int unsigned IN_WAIT_MAX = 896;
   localparam int unsigned CAMS = 2;
   localparam int unsigned EYES = 2;
   localparam int unsigned CMD_WORD = 32;

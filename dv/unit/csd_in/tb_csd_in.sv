@@ -1096,6 +1096,76 @@ module tb_csd_in;
       check_scenario($sformatf("random round %0d", round));
     end
 
+    // Runs of one-line frames, each cut by the next tuser[0] after one to
+    // three pixels, at W 128. Every line takes W cycles of output after its
+    // timestamp or after the line before, so each cut adds W - s cycles of
+    // wait for a spacing of s. The last frame of the run has its line 0
+    // spaced so that it waits IN_WAIT_MAX - 1, IN_WAIT_MAX or IN_WAIT_MAX + 1
+    // cycles, and only the last is dropped whole, with one overrun and no
+    // line error. A whole frame follows after a long blanking.
+    for (int delta = -1; delta <= 1; delta++) begin
+      int wait_cycles;
+      int pixels;
+      int spacing;
+      int frames;
+      do_reset(5);
+      tcur = gcyc + 10;
+      // Frame 0 waits 0, and each next frame spaced by the pixels of the one
+      // before waits W - pixels more, until the last one fits
+      len_l = {1};
+      len_r = {1};
+      add_frame(128, 16, len_l, len_r, 0, 0, 0, 0, 0, 1'b1, -1, 0, 0, -1, 0);
+      wait_cycles = 0;
+      pixels = 1;
+      frames = 1;
+      while (wait_cycles + 128 - (int'(IN_WAIT_MAX) + delta) < pixels) begin
+        wait_cycles = wait_cycles + 128 - pixels;
+        pixels = 1 + frames % 3;
+        len_l = {pixels};
+        len_r = {pixels};
+        add_frame(128, 16, len_l, len_r, 0, 0, 0, 0, 0, 1'b1, -1, 0, 0, -1, 0);
+        frames++;
+      end
+      spacing = wait_cycles + 128 - (int'(IN_WAIT_MAX) + delta);
+      // The frame before idles after its pixels up to that spacing
+      tcur += spacing - pixels;
+      pixels = 1 + frames % 3;
+      len_l = {pixels};
+      len_r = {pixels};
+      add_frame(128, 16, len_l, len_r, 0, 0, 0, 0, 2000, delta <= 0, -1, 0, 0, -1, 0);
+      if (delta > 0) begin
+        exp_overrun += 1;
+        exp_line_err -= 2;
+      end
+      full_lines(128, 16, len_l, len_r);
+      add_frame(128, 16, len_l, len_r, 0, 0, 64, 64, 100);
+      check_scenario($sformatf("%0d one-line frames, line 0 waits %0d", frames + 1,
+                               int'(IN_WAIT_MAX) + delta));
+    end
+
+    // Runs that stay below the bound: 30 one-line frames at W 64, each cut
+    // after one to three pixels and spaced so that each adds 30 cycles of wait
+    // while the lines in between make up 40, and five at W 128 cut after one
+    // to three pixels back to back. Every frame is kept.
+    do_reset(5);
+    tcur = gcyc + 10;
+    for (int f = 0; f < 30; f++) begin
+      int cut_pixels;
+      cut_pixels = 1 + f % 3;
+      len_l = {cut_pixels};
+      len_r = {cut_pixels};
+      add_frame(64, 16, len_l, len_r, 0, 0, 0, 0, (f % 2 == 0) ? 34 - cut_pixels : 104 - cut_pixels,
+                1'b1, -1, 0, 0, -1, 0);
+    end
+    for (int f = 0; f < 5; f++) begin
+      len_l = {1 + f % 3};
+      len_r = {1 + f % 3};
+      add_frame(128, 16, len_l, len_r, 0, 0, 0, 0, (f == 4) ? 2000 : 0, 1'b1, -1, 0, 0, -1, 0);
+    end
+    full_lines(128, 16, len_l, len_r);
+    add_frame(128, 16, len_l, len_r, 0, 0, 64, 64, 100);
+    check_scenario("one-line runs below the bound");
+
     if (errors == 0) begin
       $display("PASS tb_csd_in");
     end else begin
