@@ -502,7 +502,7 @@ Line 4i - 2, the first of the interval, is released five line periods after line
 
 The read port carries only the line, so the buffer finds the slot itself. Lines 0 to 2 are read from the first-lines buffer. Any later line *y* belongs to interval (y + 2) >> 2, and it is read from interval slot 1 when that is the interval number in slot 1's tag, and from slot 0 otherwise. The two readers can be in different frames, one in the last intervals of a frame and the other at the start of the next, so no single flip bit per frame could tell the slot. The numbers never clash. The last two intervals of a frame with paths are numbered 3 or more, because such a frame has 16 lines or more, and beside them only intervals 1 and 2 of the next frame can be in flight, because its interval 3 takes the slot of interval 1 only after every reader has let go of it. For example, after a frame of 19 lines whose intervals 4 (lines 14 to 17) and 5 (line 18) are in slots 0 and 1, interval 1 of the next frame goes into slot 0 once every reader has passed line 17. A reader still at line 18 then reads slot 1 while the other one reads lines 3 to 5 of the new frame from slot 0. The bound checker asserts that every read of a line from 3 on matches exactly one interval slot.
 
-After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Until then the other stream takes lines 0 to 2 of the new frame from ``path_synth_next``, and interval 0 is built long before, because it waits only for line 2 of the closed frame. Interval 1 is first read for line 3. In a frame of *L* lines interval -2 ends at line *L* - 2 or earlier, which enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
+After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Until then the other stream takes lines 0 to 2 of the new frame from ``path_synth_next``, and interval 0 is built long before, because it waits only for line 2 of the closed frame. Interval 1 is first read for line 3. In a frame of *L* lines (16 or more) interval -2 ends at line *L* - 2 or earlier, but not before line 13. Line *L* - 2 enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between, and an earlier last line one *P* more for each line. The last line is due at its release time plus *W* - 1, or later when it still waits for the lines before it. csd_in drops a frame whose line 0 would wait more than 896 cycles (``interface.rst``, Frames closed early in a row), and every later line of the frame makes up at least *P* - *W* = 64 cycles of the wait. No wait is therefore left from line 14 on, and the at most 64 cycles left at line 13 are less than the line period that it gains. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 

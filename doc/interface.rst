@@ -334,6 +334,9 @@ Input errors
    * - skid overflow (one camera more than 64 pixels ahead)
      - completes the line in progress with black, closes the frame after it and drops both cameras until each has sent ``tuser[0]``
      - overrun
+   * - late frame (line 0 would wait more than 896 cycles for the lines before it, see `Frames closed early in a row`_)
+     - drops the frame whole, up to the next ``tuser[0]`` of each camera
+     - overrun
 
 Every error marks the frame bad (``tuser[1]`` from the affected line on). Every line that csd_in starts is sent whole, with *W* pixels, and leaves at its release time like any other line.
 
@@ -359,6 +362,10 @@ Frames closed early in a row
 ----------------------------
 
 A frame closed early is not followed by the vertical blanking of a whole frame, so further frames closed early can follow it at any spacing while the lines of the first are still waiting for their release times. Three or more frames are then in flight, and every frame leaves as it would alone, with its own parameter set. Each line that entered leaves at its own release time with the pixels of the reference model, a frame of fewer than 16 lines leaves all its lines as late lines (black on the eyes, zero on the depth streams, ``tuser[1]`` set, one ``CNT_LATE_LINE`` each), and the first frame without an error after them is whole and equal to the model. Software may change the configuration registers between any two frames, within two rules that keep the lines in order. A frame that starts while earlier frames are in flight must not have a smaller ``OUT_DELAY`` than theirs, or its first lines can be due before their last lines have left, and *P* must meet the line period rule of `Line period and output delay`_ for the widest frame in flight. For example, at *W* = 64, *H* = 32 and *P* = 300, a frame of which 30 lines are sent, followed at once by one of 4 lines and then by a whole frame, leaves its 30 lines equal to the model (lines 14 to 29 copy base 3), the 4 lines late, and the whole frame equal to the model. A 64 x 48 frame closed after 46 lines, a 64 x 32 frame cut in its line 17 and a 32 x 16 frame, each started at once after the one before, leave every line at its own frame's width.
+
+Every line takes *W* cycles of output, so a line that enters less than *W* cycles after the line before it waits for that line, even on a ready sink, and a run of frames cut after a few pixels each adds to the wait. A line whose frame is cut after *g* pixels is followed by the next frame's line 0 about *g* cycles later, which then waits *W* - *g* cycles more than the line before. csd_in therefore keeps the output time of the lines it has sent, counted from the camera timestamps. Each line ends *W* cycles, with the *W* of its own frame, after its timestamp or after the end of the line before, whichever is later. The wait of a new frame's line 0 is the time from its timestamp to the end of the lines before it, and a frame whose line 0 would wait more than 896 cycles is dropped whole. None of its lines is sent, it has no start of frame, the frame parity does not advance, and it counts one overrun in ``CNT_OVERRUN`` (see `Input errors`_), as a frame dropped by a skid overflow before it starts. A dropped frame adds no output time, so the next frame is judged against the same lines. Within a frame the lines come at least *P* apart, and each makes up *P* - *W* cycles of the wait, so a frame sent with a wait of up to 896 cycles has none left by line 14 (``design.rst``, Path storage). The count uses the timestamps, so a frame with a larger ``OUT_DELAY`` than the lines before it is judged as if it had theirs.
+
+For example, in the test build at *W* = 64 and *P* = 206, take a frame whose line 19 is cut after 2 pixels by a ``tuser[0]``, followed by 15 frames of one line, each cut after 2 pixels by the next ``tuser[0]``, and by a whole frame 2,000 cycles after the last of them. The *n*-th frame of one line waits 62 *n* cycles, so frames 1 to 14 are sent as late lines (the 14th waits 868 cycles), frame 15 would wait 930 cycles and is dropped with one overrun, and the whole frame waits for nothing and is equal to the model. Frames of one line cut after 58 pixels, as in ``top-depth_cut_one_line_run``, wait 6 cycles more each.
 
 Simultaneous requests
 ---------------------
