@@ -331,7 +331,7 @@ Input errors
    * - extra lines (more than *H* lines, and any other line a camera sends after its frame ended with *H* lines or was closed by missing lines and before its next ``tuser[0]``)
      - drops them
      - line error
-   * - skid overflow (one camera more than 64 pixels ahead)
+   * - skid overflow (one camera more than 64 pixels ahead, or a 17th left line start while 16 wait for csd_in)
      - completes the line in progress with black, closes the frame after it and drops both cameras until each has sent ``tuser[0]``
      - overrun
    * - late frame (line 0 would wait more than 896 cycles for the lines before it, see `Frames closed early in a row`_)
@@ -355,6 +355,8 @@ Completing a line with black takes one cycle per missing pixel, while the camera
 On such an overflow the cut line still counts its two line errors, one per camera, is completed with black and is the last line of its frame. The overflow closes the frame, which therefore counts no line error for missing lines, and the new frame is dropped whole as above. The rest of a line ended by a pause waits in the skids in the same way while the cut line is completed, and more than 65 of its pixels arriving before the completion is over overflow them.
 
 A line that lacks ``tlast`` on one camera only overflows the skids when the other camera sends more than 65 further pixels of its line, because the pairs wait for the camera that has stopped. At 65 or fewer, the pause after the other camera's line ends the open line, which is completed with black and counts one line error, and the frame keeps its lines. On the overflow the line keeps the pairs formed before it and closes the frame, and a line completed because of the overflow counts no line error.
+
+csd_in also keeps the timestamps of the left line starts that it has not yet begun to send, up to 16. A left line start that finds 16 waiting overflows the skids in the same way. This limits runs of frames that are shorter than a line, because csd_in sends every line with *W* pairs. For example, at *W* = 64, one-line frames of 1 to 3 pixels that follow each other without idle cycles start about every 2 cycles, while csd_in takes about 68 cycles for each, so about the 17th of them overflows the skids, and the frames still waiting in them are lost with one overrun.
 
 A skid overflow before both cameras have started a frame drops that frame whole. The frame then has no start of frame and no lines, and the frame parity does not advance. After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
 
