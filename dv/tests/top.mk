@@ -8,7 +8,7 @@ TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long e
   random_regs_1 random_regs_2 random_regs_3 random_regs_4 reg_access reg_measured
 TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
 TOP_NAMES += cut_tiny_sizes cut_long_sizes cut_burst cut_random
-TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep
+TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep cut_hold_random
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
@@ -100,6 +100,7 @@ TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_rand
 TOP_DEPTH_NAMES += depth_window_start depth_window_second depth_frame_done_cut depth_in_sof_skid_limit \
   depth_dram_err_same_cycle
 TOP_DEPTH_NAMES += depth_cut_hold_cmd depth_cut_hold_disp depth_cut_one_line_run depth_cut_hold_sweep
+TOP_DEPTH_NAMES += depth_cut_hold_random
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
@@ -111,3 +112,14 @@ $(TOP_DEPTH_TESTS): top-%: $(TB_DEPTH_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_DEPTH_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# top-cut_hold_random and top-depth_cut_hold_random on more seeds, one process
+# per seed and top, FUZZ_JOBS at a time. Not part of make test or CI. For
+# example make fuzz-cut SEEDS="$$(seq 1 40)" FUZZ_TESTS=depth_cut_hold_random.
+# Logs and a summary go to $(BUILD)/harness/fuzz.
+SEEDS ?= $(shell seq 1 40)
+FUZZ_JOBS ?= 2
+FUZZ_TESTS ?= cut_hold_random depth_cut_hold_random
+.PHONY: fuzz-cut
+fuzz-cut: $(TB_BIN) $(TB_DEPTH_BIN)
+	bash dv/tests/fuzz_cut.sh $(BUILD) $(FUZZ_JOBS) "$(FUZZ_TESTS)" "$(SEEDS)"

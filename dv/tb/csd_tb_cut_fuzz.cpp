@@ -1,0 +1,288 @@
+// Random runs of frames closed early on csd_top, with one eye held at a time
+
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <filesystem>
+#include <string>
+#include <vector>
+
+#include "Vcsd_top.h"
+#include "csd_tb.h"
+#include "csd_tb_cut_fuzz.h"
+#include "csd_tb_extra.h"
+#include "verilated.h"
+
+namespace tb {
+
+#if !defined(CSD_TB_DEPTH) && !defined(CSD_TB_FULL) && !defined(CSD_TB_LAYOUT)
+
+namespace {
+
+using namespace cut_fuzz;
+
+constexpr int kLead = kBuildD / 2 + 160;
+
+// Holds of one stream may start only this many line periods after a hold of
+// the other stream has ended, so that the other stream has caught up
+constexpr int kCatchUpPeriods = 10;
+
+// Frames of the plan, then the holds that keep one eye held at a time
+void plan_frames(Env& env, Plan* plan, const csd::Scene& scene) {
+  const size_t images = scene.frames.size();
+  std::vector<int> plans;
+  for (size_t f = 0; f < plan->shapes.size(); ++f) {
+    const Shape& shape = plan->shapes[f];
+    FramePlan frame;
+    frame.image = &scene.frames[f % images];
+    frame.truth = f % images < scene.truth.size() ? &scene.truth[f % images] : nullptr;
+    if (shape.lines == 0) {
+      frame.lines_sent = kHeight;
+      frame.gap_lines = plan->gap_lines;
+    } else {
+      frame.lines_sent = shape.lines;
+      frame.faults[shape.lines - 1] = {Fault::short_line, shape.pixels};
+      frame.open_lines.insert(shape.lines - 1);
+      frame.restart_after = shape.pixels;
+      frame.late_lines_ok = shape.lines < 16;
+    }
+    plans.push_back(env.plan_frame(frame));
+  }
+
+  for (Hold& hold : plan->holds) {
+    hold.from = env.plans[plans[hold.frame]].start +
+                static_cast<uint64_t>(hold.line) * plan->period + plan->out_delay + hold.offset;
+    hold.until = hold.from + hold.length;
+  }
+  std::stable_sort(plan->holds.begin(), plan->holds.end(),
+                   [](const Hold& a, const Hold& b) { return a.from < b.from; });
+  std::vector<Hold> kept;
+  int64_t free_after[2] = {0, 0};
+  for (const Hold& hold : plan->holds) {
+    const int other = 1 - hold.stream;
+    if (static_cast<int64_t>(hold.from) < free_after[other]) {
+      std::printf("hold of eye%d in frame %d line %d not run: eye%d may still be catching up\n",
+                  hold.stream, hold.frame, hold.line, other);
+      continue;
+    }
+    free_after[hold.stream] = std::max<int64_t>(
+        free_after[hold.stream], static_cast<int64_t>(hold.until) + kCatchUpPeriods * plan->period);
+    kept.push_back(hold);
+  }
+  plan->holds = kept;
+  for (const Hold& hold : plan->holds) {
+    std::printf("hold: eye%d from %llu (frame %d line %d release %+d) for %d cycles\n",
+                hold.stream, static_cast<unsigned long long>(hold.from), hold.frame, hold.line,
+                hold.offset, hold.length);
+  }
+}
+
+// One seed on its own environment, reset first
+bool run_seed(Env& env, uint64_t seed) {
+  const int errors_before = env.errors;
+  Plan plan = make_plan(seed);
+  TestCfg cfg;
+  cfg.width = plan.width;
+  cfg.height = kHeight;
+  cfg.period = plan.period;
+  cfg.out_delay = plan.out_delay;
+  cfg.gap_lines = plan.gap_lines;
+  env.cfg = cfg;
+  env.reset_all(kResetCycles);
+  const csd::Scene* scene = env.load_scene("slanted_planes", plan.width, kHeight);
+  if (!scene) {
+    env.fail("seed %llu: no scene", static_cast<unsigned long long>(seed));
+    return false;
+  }
+  cfg.regs = scene->regs;
+  env.program(cfg);
+  env.per_frame_width = false;
+  env.records_in_order = true;
+  env.frames_may_end_early = true;
+  env.stall_checked[0] = env.stall_checked[1] = true;
+  env.err_rise_ok[0] = env.err_rise_ok[1] = true;
+  env.watchdog_extra_periods = 16 * (kHeight + plan.gap_lines);
+  for (EyeSink& sink : env.sinks) {
+    sink.ready_always = false;
+    sink.ready_percent = 100;
+  }
+  std::printf("seed %llu: W %d, H %d, P %d (least %d), OUT_DELAY %d (%.2f P), blanking %d lines, "
+              "frames:%s\n",
+              static_cast<unsigned long long>(seed), plan.width, kHeight, plan.period,
+              least_period(plan.width), plan.out_delay,
+              static_cast<double>(plan.out_delay) / plan.period, plan.gap_lines,
+              shape_text(plan).c_str());
+  if (plusarg(env, "fuzz_holds", "1") == "0") {
+    plan.holds.clear();
+    std::printf("every hold left out (+fuzz_holds=0)\n");
+  }
+  plan_frames(env, &plan, *scene);
+
+  // Run to a few line periods after the last release
+  const InFrame* last = nullptr;
+  const uint64_t last_start = env.plans.back().start;
+  const uint64_t end = last_start + static_cast<uint64_t>(kHeight + 16) * plan.period +
+                       static_cast<uint64_t>(plan.out_delay);
+  while (env.cycle < end && !env.stopped) {
+    bool low[2] = {false, false};
+    for (const Hold& hold : plan.holds) {
+      low[hold.stream] = low[hold.stream] || (env.cycle >= hold.from && env.cycle < hold.until);
+    }
+    env.sinks[0].ready_percent = low[0] ? 0 : 100;
+    env.sinks[1].ready_percent = low[1] ? 0 : 100;
+    env.tick();
+  }
+  env.compare_frames();
+
+  size_t entered = 0;
+  for (const InFrame& frame : env.frames) {
+    if (frame.epoch == env.epoch) {
+      const int want = plan.shapes[entered].lines ? plan.shapes[entered].lines : kHeight;
+      if (static_cast<int>(frame.line_ts.size()) != want) {
+        env.fail("frame %zu entered with %zu lines, %d planned", entered, frame.line_ts.size(),
+                 want);
+      }
+      ++entered;
+      last = &frame;
+    }
+  }
+  if (entered != plan.shapes.size() || !last) {
+    env.fail("%zu frames entered, %zu planned", entered, plan.shapes.size());
+    return false;
+  }
+
+  const std::vector<Entry> entries = entries_of(env, kLead);
+  StreamResult results[2];
+  for (int eye = 0; eye < 2; ++eye) {
+    StreamRule rule;
+    rule.name = "eye" + std::to_string(eye);
+    rule.stream = eye;
+    rule.fill = kBlack;
+    rule.wait_cycles = 1;
+    rule.ring_loss = true;
+    rule.want = [&env, eye](int frame, int line) {
+      WantLine want;
+      if (frame < static_cast<int>(env.expected.size()) &&
+          line < static_cast<int>(env.expected[frame].eye[eye].size())) {
+        want.beats = &env.expected[frame].eye[eye][line].pix;
+        want.err = env.expected[frame].eye[eye][line].err;
+      }
+      return want;
+    };
+    const std::vector<EyeLineRec>& recs = env.sinks[eye].lines;
+    const Walk w = walk(entries, recs);
+    find_catch_up(&plan.holds, eye, entries, w, recs);
+    results[eye] = judge(env, rule, entries, w, recs, plan.holds);
+    print_frames(rule.name.c_str(), entries, w);
+  }
+  for (size_t k = 1; k < plan.holds.size(); ++k) {
+    for (size_t j = 0; j < k; ++j) {
+      if (plan.holds[j].stream != plan.holds[k].stream &&
+          static_cast<int64_t>(plan.holds[k].from) <= plan.holds[j].caught_up) {
+        std::printf("  holds %zu and %zu of both eyes overlap: eye%d had not caught up\n", j, k,
+                    plan.holds[j].stream);
+      }
+    }
+  }
+
+  // Counters: one line error per camera for each cut line and one for the
+  // missing lines, one late line for each line of a frame under 16 lines,
+  // and the overruns of the dropped lines and fill tails. Lost camera words
+  // add ring overruns that the ports do not show, so CNT_OVERRUN then has no
+  // upper bound.
+  uint32_t line_errors = 0, late_lines = 0;
+  for (const Shape& shape : plan.shapes) {
+    line_errors += shape.lines ? 3 : 0;
+    late_lines += shape.lines && shape.lines < 16 ? static_cast<uint32_t>(shape.lines) : 0;
+  }
+  int low = 0, high = 0, ring = 0;
+  for (const StreamResult& res : results) {
+    low += res.dropped + res.lost_low;
+    high += res.dropped + res.lost_high;
+    ring += res.ring_lines;
+  }
+  const uint32_t overrun = env.apb_read(REG_CNT_OVERRUN);
+  const uint32_t line_err = env.apb_read(REG_CNT_LINE_ERR);
+  const uint32_t late = env.apb_read(REG_CNT_LATE_LINE);
+  const uint32_t late_prior = env.apb_read(REG_CNT_LATE_PRIOR);
+  const uint32_t dram_err = env.apb_read(REG_CNT_DRAM_ERR);
+  std::printf("  counters: CNT_OVERRUN %u (%d to %s), CNT_LINE_ERR %u (%u), CNT_LATE_LINE %u (%u), "
+              "CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u\n",
+              overrun, low, ring ? "any, lost camera words" : std::to_string(high).c_str(),
+              line_err, line_errors, late, late_lines, late_prior, dram_err);
+  if (overrun < static_cast<uint32_t>(low) || (!ring && overrun > static_cast<uint32_t>(high))) {
+    env.fail("CNT_OVERRUN reads %u, expected %d to %d", overrun, low, high);
+  }
+  if (line_err != line_errors) {
+    env.fail("CNT_LINE_ERR reads %u, expected %u", line_err, line_errors);
+  }
+  if (late != late_lines) {
+    env.fail("CNT_LATE_LINE reads %u, expected %u", late, late_lines);
+  }
+  if (late_prior || dram_err) {
+    env.fail("CNT_LATE_PRIOR %u, CNT_DRAM_ERR %u, expected 0", late_prior, dram_err);
+  }
+
+  const int new_errors = env.errors - errors_before;
+  std::printf("seed %llu: %s, %d holds, eye0 %d failures (%d under its own hold) and %d dropped, "
+              "eye1 %d failures (%d under its own hold) and %d dropped\n",
+              static_cast<unsigned long long>(seed), new_errors ? "FAIL" : "pass",
+              static_cast<int>(plan.holds.size()), results[0].failures, results[0].held_failures,
+              results[0].dropped, results[1].failures, results[1].held_failures,
+              results[1].dropped);
+  return new_errors == 0;
+}
+
+// The first seed runs on the test's own environment and every later one on
+// a model and harness of its own, because a reset does not let the sinks and
+// the frame records start afresh at another size
+int test_cut_hold_random(Env& env) {
+  const std::vector<uint64_t> seeds =
+      seeds_of(plusarg(env, "fuzz_seeds", ""), {1, 2, 3, 4, 5, 6, 7, 8});
+  std::vector<uint64_t> failed;
+  for (size_t k = 0; k < seeds.size(); ++k) {
+    if (k == 0) {
+      if (!run_seed(env, seeds[k])) {
+        failed.push_back(seeds[k]);
+      }
+      continue;
+    }
+    VerilatedContext context;
+    context.fatalOnError(false);
+    context.errorLimit(1000000);
+    const std::string run_dir = env.run_dir + "/seed" + std::to_string(seeds[k]);
+    std::filesystem::create_directories(run_dir);
+    const std::string cov_arg = "+verilator+coverage+file+" + run_dir + "/coverage.dat";
+    const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1",
+                          cov_arg.c_str()};
+    context.commandArgs(4, args);
+    Env seed_env(&context, seeds[k], run_dir);
+    const bool ok = run_seed(seed_env, seeds[k]);
+    const int result = seed_env.finish(("cut_hold_random seed " + std::to_string(seeds[k])).c_str());
+    if (!ok || result) {
+      failed.push_back(seeds[k]);
+    }
+  }
+  g_env = &env;
+  std::string text;
+  for (uint64_t seed : failed) {
+    text += " " + std::to_string(seed);
+  }
+  std::printf("%zu seeds run, %zu failed%s\n", seeds.size(), failed.size(),
+              failed.empty() ? "" : (":" + text).c_str());
+  if (!failed.empty()) {
+    env.fail("seeds failed:%s", text.c_str());
+  }
+  return env.finish("cut_hold_random");
+}
+
+const TestRegistrar reg_cut_hold_random(
+    "cut_hold_random", test_cut_hold_random,
+    "random runs of 6 to 12 frames, whole or closed early in a random line, with zero to two "
+    "holds of one eye per frame, on fixed seeds or +fuzz_seeds=A,B");
+
+}  // namespace
+
+#endif
+
+}  // namespace tb
