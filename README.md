@@ -69,6 +69,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make test-<unit>`, `make top-<name>` | one unit test (`dv/unit/*/test.mk`) or top-level test (`dv/tests/top.mk`) |
 | `make accuracy` | the reference model's accuracy on every scene at five sizes |
 | `make top-full`, `make top-full-height`, `make top-full-cut_hold`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines, and one eye held across the check after a frame cut in mid-line) and layout size, not in CI |
+| `make fuzz-cut` | `top-cut_hold_random` and `top-depth_cut_hold_random` on the seeds in `SEEDS` (1 to 40 unless given), one process per seed, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
 | `make hold-<unit>` | fast-corner hold at the RAM macro pins of a unit's layout-size netlist |
 | `make synth-lbuf-blocks` | the layout blocks of `csd_lbuf`, each synthesized alone at the layout size, cell counts only |
