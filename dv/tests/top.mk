@@ -9,6 +9,7 @@ TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long e
 TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
 TOP_NAMES += cut_tiny_sizes cut_long_sizes cut_burst cut_random
 TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep
+TOP_NAMES += cut_chain
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
@@ -48,6 +49,16 @@ top-full: $(TB_FULL_BIN)
 top-full-cut_hold: $(TB_FULL_BIN)
 	@mkdir -p $(BUILD)/harness/run_full
 	$(TB_FULL_BIN) +test=full_cut_hold +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# Full-size csd_top at W 64, P 128 and OUT_DELAY 47 P (dv/tb/csd_tb_cut_chain.cpp):
+# runs of 10, 14, 18 and 24 one-line frames cut by tuser[0], each followed by a
+# frame closed early with one eye held across the check of the next frame's
+# line 0. Not part of make test or CI, on the harness of make top-full.
+.PHONY: top-full-cut_chain
+top-full-cut_chain: $(TB_FULL_BIN)
+	@mkdir -p $(BUILD)/harness/run_full
+	$(TB_FULL_BIN) +test=full_cut_chain +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # The same run at the full height: FRAME_H 1440 with the least frame blanking
