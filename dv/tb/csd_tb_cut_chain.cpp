@@ -73,6 +73,9 @@ struct ChainCase {
   // CNT_LATE_LINE and CNT_OVERRUN
   uint32_t before[4] = {0, 0, 0, 0};
 
+  int input_dropped = 0;  // frames of the case that the wait bound drops at the input
+  bool no_hold = false;   // C or A dropped at the input, so the case holds no eye
+
   // From the run
   int64_t hold_at = 0;
   int64_t release_at = 0;
@@ -559,6 +562,28 @@ Judged judge(const Env& env, int eye) {
   return out;
 }
 
+// Input wait bound
+
+// Marks the planned frames that csd_in drops whole because their line 0
+// would wait more than `bound` cycles for the output time of the lines
+// before it. Each line ends W cycles after its timestamp or after the end
+// of the line before, whichever is later, and a dropped frame adds nothing.
+// A bound of 0 drops nothing.
+void mark_wait_drops(Env& env, int first_plan, int bound) {
+  int64_t end = 0;
+  for (size_t p = static_cast<size_t>(first_plan); p < env.plans.size(); ++p) {
+    FramePlan& plan = env.plans[p];
+    const int64_t start = static_cast<int64_t>(plan.start);
+    if (bound > 0 && end - start > bound) {
+      plan.dropped = true;
+      continue;
+    }
+    for (int y = 0; y < plan.lines_sent; ++y) {
+      end = std::max(start + static_cast<int64_t>(y) * env.cfg.period, end) + env.cfg.width;
+    }
+  }
+}
+
 // Running
 
 const InFrame* frame_of_plan(const Env& env, int plan) {
@@ -653,6 +678,9 @@ void run_case(Env& env, ChainCase* c) {
   if (env.shadow.eye_x != c->eye_x) {
     env.apb_write(REG_EYE_X, static_cast<uint32_t>(c->eye_x) & 0xFFFF);
   }
+  if (c->no_hold) {
+    return;
+  }
   const bool entered = env.run_until(
       [&]() {
         const InFrame* next = frame_of_plan(env, c->next_plan);
@@ -671,7 +699,12 @@ void run_case(Env& env, ChainCase* c) {
   }
   for (int plan : c->run_plans) {
     const InFrame* one = frame_of_plan(env, plan);
-    if (!one || one->line_ts.size() != 1) {
+    if (env.plans[plan].dropped) {
+      if (one) {
+        env.fail("case %s: a one-line frame of plan %d entered, although the wait bound drops it",
+                 case_name(*c).c_str(), plan);
+      }
+    } else if (!one || one->line_ts.size() != 1) {
       env.fail("case %s: a one-line frame of plan %d did not enter with its line",
                case_name(*c).c_str(), plan);
     }
@@ -768,6 +801,29 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
   whole.image = &scene->frames[image++ % scene->frames.size()];
   env.plan_frame(whole);
   env.watchdog_extra_periods = 128 * (run_frames + 8);
+
+  // +in_wait_max=N drops at the input every frame whose line 0 would wait
+  // more than N cycles of output, none when it is 0 or not given
+  const int wait_max = std::atoi(plusarg(env, "in_wait_max", "0").c_str());
+  mark_wait_drops(env, 0, wait_max);
+  int input_dropped = 0;
+  for (ChainCase& c : cases) {
+    if (c.skipped) {
+      continue;
+    }
+    for (int plan : c.run_plans) {
+      c.input_dropped += env.plans[plan].dropped ? 1 : 0;
+    }
+    c.input_dropped += env.plans[c.cut_plan].dropped ? 1 : 0;
+    c.input_dropped += env.plans[c.next_plan].dropped ? 1 : 0;
+    c.no_hold = env.plans[c.cut_plan].dropped || env.plans[c.next_plan].dropped;
+    input_dropped += c.input_dropped;
+    if (wait_max > 0) {
+      std::printf("case %s: %d frames dropped at the input by the wait bound of %d cycles%s\n",
+                  case_name(c).c_str(), c.input_dropped, wait_max,
+                  c.no_hold ? ", C or A among them, so no eye is held" : "");
+    }
+  }
 
   for (ChainCase& c : cases) {
     if (!c.skipped && !env.stopped) {
@@ -875,10 +931,17 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
       ++skipped;
       continue;
     }
-    const uint32_t case_errors =
-        static_cast<uint32_t>(3 * c.runs + 2 * (c.lines - 1) + 3 + 2 * c.next_short);
+    // A frame dropped at the input counts no line error and sends no line
+    int kept_runs = 0;
+    for (int plan : c.run_plans) {
+      kept_runs += env.plans[plan].dropped ? 0 : 1;
+    }
+    const bool cut_kept = !env.plans[c.cut_plan].dropped;
+    const bool next_kept = !env.plans[c.next_plan].dropped;
+    const uint32_t case_errors = static_cast<uint32_t>(
+        3 * kept_runs + (cut_kept ? 2 * (c.lines - 1) + 3 : 0) + (next_kept ? 2 * c.next_short : 0));
     line_errors += case_errors;
-    late_lines += static_cast<uint32_t>(c.runs);
+    late_lines += static_cast<uint32_t>(kept_runs);
 
     // Counts up to the next case, whose reading comes in the blanking after A
     const uint32_t* until = after;
@@ -888,7 +951,8 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
         break;
       }
     }
-    const uint32_t frames_want = static_cast<uint32_t>(c.runs + 2 + (until == after ? 1 : 0));
+    const uint32_t frames_want =
+        static_cast<uint32_t>(c.runs + 2 - c.input_dropped + (until == after ? 1 : 0));
     std::printf("case %zu: FRAME_COUNT +%u (%u frames started), CNT_LINE_ERR +%u (%u), "
                 "CNT_LATE_LINE +%u (%d), CNT_OVERRUN +%u\n",
                 k, until[0] - c.before[0], frames_want, until[1] - c.before[1], case_errors,
@@ -940,7 +1004,9 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     if (judged[0].late_lines != judged[1].late_lines) {
       env.fail("eye0 sent %d late lines and eye1 %d", judged[0].late_lines, judged[1].late_lines);
     }
-    check_stall_counters(env, {judged[0].loss, judged[1].loss}, line_errors, late_lines);
+    StallLoss input;
+    input.dropped.resize(static_cast<size_t>(input_dropped));
+    check_stall_counters(env, {judged[0].loss, judged[1].loss, input}, line_errors, late_lines);
   }
   return env.finish(name);
 }
