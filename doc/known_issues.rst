@@ -18,6 +18,8 @@ Failing tests
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-cut_chain``
+     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206. csd_in starts fewer frames than it is sent, although the skid model of the test, which follows ``design.rst`` (errors and overruns) with a cycle to spare, keeps every run within 57 of the 65 entries. With a run of 24 frames back to back, 2 of the case's 26 frames start, and with runs of 48 with 29 idle cycles after each frame, 29 to 34 of 50 or 51 (``FRAME_COUNT``). The frames that do not start are sent on neither eye, so the frame counts, the line error counts and the lines of both eyes differ from the test's figures. ``top-full-cut_chain`` fails in the same way at full size (see "runs of one-line frames" below).
 
 Targets
 -------
@@ -139,7 +141,9 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
    * - path margin after long runs of cut lines
-     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
+     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. ``top-full-cut_chain`` aims at this case. With the next frame whole, the skid of csd_in lets such a run through only while the lines after it are short, and it has to drain the run before that frame's line 0 comes, so in the test's plan the wait at line *L* - 2 is at most 28 cycles and the check of line 0 comes at least 178 cycles before the deadline of line 3. With the first three lines of the next frame short as well, the plan leaves 25 and 52 cycles, but csd_in dropped frames of both runs (see the row below), so the case has still not been reached. At the test build's *P* = 206 the skid keeps the check at least 572 cycles before that deadline (``top-cut_chain``).
+   * - runs of one-line frames
+     - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passes. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. After 18 frames back to back csd_in started only the first 2, and on eye 0 lines 1 to 19 of the closed frame left without ``tuser[0]``, after the second frame's line. After 24 frames with 20 idle cycles after each, csd_in started the first 8 and dropped the rest of the run and the closed frame with one overrun, although by the rule of ``design.rst`` the skid then holds fewer than 20 entries. The test plans its runs with a model of the skid that gives each cut one cycle more than ``design.rst`` and keeps 8 entries spare, and in that model the runs that failed need 3 to 5 cycles more per cut to overflow. The ports do not show whether the skid overflowed.
    * - line 0 after a depth stream's drop
      - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
    * - ready eye's line 0 soon after a cut line
