@@ -965,6 +965,10 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
       ++failures[c.held][k];
     }
     const int ready = 1 - c.held;
+    if (c.no_hold) {
+      std::printf("case %zu (%s): C or A dropped at the input, no eye held\n", k,
+                  case_name(c).c_str());
+    }
     std::printf("case %zu (%s): skid peak %d in the plan, C's line %d waits %lld cycles, the check "
                 "of A's line 0 comes %lld cycles after the W + 64 rule and %lld cycles before the "
                 "deadline of A's line 3 (a build takes about %d), hold %lld cycles; held eye "
