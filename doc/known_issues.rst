@@ -141,7 +141,7 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
    * - path margin after long runs of cut lines
-     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. ``top-full-cut_chain`` aims at this case. With the next frame whole, the skid of csd_in lets such a run through only while the lines after it are short, and it has to drain the run before that frame's line 0 comes, so in the test's plan the wait at line *L* - 2 is at most 28 cycles and the check of line 0 comes at least 178 cycles before the deadline of line 3. With the first three lines of the next frame short as well, the plan leaves 25 and 52 cycles, but csd_in dropped frames of both runs (see the row below), so the case has still not been reached. At the test build's *P* = 206 the skid keeps the check at least 572 cycles before that deadline (``top-cut_chain``).
+     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. ``top-full-cut_chain`` aims at this case. With the next frame whole, the skid of csd_in lets such a run through only while the lines after it are short, and it has to drain the run before that frame's line 0 comes, so in the test's plan the wait of the last line that the check of line 0 needs is at most 28 cycles, and that check comes at least 178 cycles before the deadline of line 3. With the first three lines of the next frame short as well, the plan leaves 25 and 52 cycles, but csd_in dropped frames of both runs (see the row below), so the case has still not been reached. At the test build's *P* = 206 the skid keeps the check at least 572 cycles before that deadline (``top-cut_chain``).
    * - runs of one-line frames
      - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passes. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. After 18 frames back to back csd_in started only the first 2, and on eye 0 lines 1 to 19 of the closed frame left without ``tuser[0]``, after the second frame's line. After 24 frames with 20 idle cycles after each, csd_in started the first 8 and dropped the rest of the run and the closed frame with one overrun, although by the rule of ``design.rst`` the skid then holds fewer than 20 entries. The test plans its runs with a model of the skid that gives each cut one cycle more than ``design.rst`` and keeps 8 entries spare, and in that model the runs that failed need 3 to 5 cycles more per cut to overflow. The ports do not show whether the skid overflowed.
    * - line 0 after a depth stream's drop
