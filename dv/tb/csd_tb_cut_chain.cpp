@@ -956,7 +956,7 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     std::printf("case %zu: FRAME_COUNT +%u (%u frames started), CNT_LINE_ERR +%u (%u), "
                 "CNT_LATE_LINE +%u (%d), CNT_OVERRUN +%u\n",
                 k, until[0] - c.before[0], frames_want, until[1] - c.before[1], case_errors,
-                until[2] - c.before[2], c.runs, until[3] - c.before[3]);
+                until[2] - c.before[2], kept_runs, until[3] - c.before[3]);
     if (until[0] - c.before[0] != frames_want || until[1] - c.before[1] != case_errors) {
       texts[k].push_back("csd_in started " + std::to_string(until[0] - c.before[0]) +
                          " frames and counted " + std::to_string(until[1] - c.before[1]) +
