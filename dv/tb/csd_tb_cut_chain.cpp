@@ -802,9 +802,10 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
   env.plan_frame(whole);
   env.watchdog_extra_periods = 128 * (run_frames + 8);
 
-  // +in_wait_max=N drops at the input every frame whose line 0 would wait
-  // more than N cycles of output, none when it is 0 or not given
-  const int wait_max = std::atoi(plusarg(env, "in_wait_max", "0").c_str());
+  // csd_in drops every frame whose line 0 would wait more than 896 cycles
+  // of output (interface.rst, frames closed early in a row); +in_wait_max=N
+  // moves the bound, and 0 turns it off
+  const int wait_max = std::atoi(plusarg(env, "in_wait_max", "896").c_str());
   mark_wait_drops(env, 0, wait_max);
   int input_dropped = 0;
   for (ChainCase& c : cases) {
