@@ -100,6 +100,7 @@ TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_rand
 TOP_DEPTH_NAMES += depth_window_start depth_window_second depth_frame_done_cut depth_in_sof_skid_limit \
   depth_dram_err_same_cycle
 TOP_DEPTH_NAMES += depth_cut_hold_cmd depth_cut_hold_disp depth_cut_one_line_run depth_cut_hold_sweep
+TOP_DEPTH_NAMES += depth_cut_late_line0
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
