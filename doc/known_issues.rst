@@ -19,7 +19,7 @@ Failing tests
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-depth_cut_late_line0``
-     - The test fails 26 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Most failing cases hold the command sink from the cut frame's last line, with two one-line frames. When that sink takes beats again 40 to 3 cycles before the check of the second one-line frame's line 0, the command stream is within its window there, yet both streams send D's line 0 as a late line and set ``tuser[1]`` on the rest of D. D's line 0 was due from 9 cycles before that check to 11 after it in these cases. When the check finds the command stream outside, the ready disparity stream sends every line of D as a late line, with D's line 0 due from 1 cycle before the check to 20 after it, and the command stream drops D and then sends the whole frame after D as late lines. At *W* = 128 and *P* = 206, with D's line 0 due 87 cycles after the check, a command stream found outside there leaves D's line 0 late on the disparity stream, again sends the frame after D as late lines, and csd_path's checker reports lines made available to the renderer's frame before they were built. In four more cases, two with each sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops. The other cases with the disparity sink held pass, and so does every case with a single one-line frame, whose line 0 check comes at least 49 cycles before D's deadline at *W* = 64.
+     - The test fails 26 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Most failing cases hold the command sink from the cut frame's last line, with two one-line frames. When that sink takes beats again 40 to 3 cycles before the check of the second one-line frame's line 0, the command stream is within its window there, yet both streams send D's line 0 as a late line and set ``tuser[1]`` on the rest of D. D's line 0 was due from 9 cycles before that check to 11 after it in these cases. When the check finds the command stream outside, the ready disparity stream sends every line of D as a late line, with D's line 0 due from 1 cycle before the check to 20 after it, and the command stream drops D and then sends the whole frame after D as late lines. At *W* = 128 and *P* = 206, with D's line 0 due 87 cycles after the check, a command stream found outside there leaves D's line 0 late on the disparity stream, again sends the frame after D as late lines, and csd_path's checker reports lines made available to the renderer's frame before they were built. In four more cases, two with each sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 cycles after its release time. The other cases with the disparity sink held pass, and so does every case with a single one-line frame, whose line 0 check comes at least 49 cycles before D's deadline at *W* = 64.
 
 Targets
 -------
@@ -143,7 +143,7 @@ Weaknesses
    * - path margin after long runs of cut lines
      - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
    * - line 0 after a depth stream's drop
-     - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs. ``top-depth_cut_late_line0`` meets it after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails when the command sink is held (see Failing tests). With the disparity sink held, both streams sent that line 0 at its time in every case, also when the held stream kept it after dropping the one-line frame before it.
+     - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs. ``top-depth_cut_late_line0`` meets it after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails when the command sink is held (see Failing tests). With the disparity sink held, both streams sent that line 0 at its time, also when the held stream kept it after dropping the one-line frame before it, except in two cases where the held stream sent that one-line frame against the window rule and the line 0 waited behind it.
    * - ready eye's line 0 soon after a cut line
      - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
    * - ``csd_synth`` drop case
