@@ -114,6 +114,28 @@ std::vector<LateCase> late_cases() {
   return cases;
 }
 
+// The wider sweep of make top-depth_cut_late_line0_wide, outside make test:
+// at W 64 every third cycle of D's deadline from 9 before the check to 20
+// after it, each with thirteen releases of either sink around the check
+std::vector<LateCase> wide_late_cases() {
+  std::vector<LateCase> cases;
+  static const int offsets[] = {-40, -20, -8, -4, -3, -2, -1, 0, 1, 4, 8, 20, 40};
+  for (int diff = -9; diff <= 20; diff += 3) {
+    const int total = 33 - diff;
+    const int last = total / 3;
+    const int first = (total - last) / 2;
+    const int lines = 18 + (diff + 9) / 3 % 3;
+    const int hold_line = std::min(lines - 1, 18);
+    for (int stream : {DS_CMD, DS_DISP}) {
+      for (int offset : offsets) {
+        cases.push_back(late_case(64, stream, lines, last, {first, total - last - first},
+                                  hold_line, 1, offset));
+      }
+    }
+  }
+  return cases;
+}
+
 // Plans A whole and the case with its hold, and prints the checks of the
 // one-line frames' lines 0 against the next line 0's deadline
 void plan_case(Env& env, Depth& depth, Bench& bench, const csd::Scene& scene,
@@ -195,16 +217,13 @@ int run_case(Env& env, Depth& depth, const LateCase& lc, const std::string& name
   return env.finish(name.c_str());
 }
 
-}  // namespace
-
 // A drop that breaks the engine would spoil every case after it, so each
 // case after the first runs on a model and harness of its own. Only the
 // first case counts in the test's own coverage.
-int test_depth_cut_late_line0(Env& env, Depth& depth) {
-  const std::vector<LateCase> cases = late_cases();
+int run_cases(Env& env, Depth& depth, const char* test, const std::vector<LateCase>& cases) {
   std::vector<size_t> failed;
   for (size_t c = 0; c < cases.size(); ++c) {
-    const std::string name = "depth_cut_late_line0 case " + std::to_string(c);
+    const std::string name = std::string(test) + " case " + std::to_string(c);
     int result = 1;
     if (c == 0) {
       result = run_case(env, depth, cases[c], name);
@@ -232,12 +251,22 @@ int test_depth_cut_late_line0(Env& env, Depth& depth) {
     text += " " + std::to_string(c);
   }
   if (!failed.empty()) {
-    std::printf("FAIL depth_cut_late_line0: %zu of %zu cases failed:%s\n", failed.size(),
-                cases.size(), text.c_str());
+    std::printf("FAIL %s: %zu of %zu cases failed:%s\n", test, failed.size(), cases.size(),
+                text.c_str());
     return 1;
   }
-  std::printf("PASS depth_cut_late_line0: %zu cases\n", cases.size());
+  std::printf("PASS %s: %zu cases\n", test, cases.size());
   return 0;
+}
+
+}  // namespace
+
+int test_depth_cut_late_line0(Env& env, Depth& depth) {
+  return run_cases(env, depth, "depth_cut_late_line0", late_cases());
+}
+
+int test_depth_cut_late_line0_wide(Env& env, Depth& depth) {
+  return run_cases(env, depth, "depth_cut_late_line0_wide", wide_late_cases());
 }
 
 }  // namespace tb

@@ -112,3 +112,12 @@ $(TOP_DEPTH_TESTS): top-%: $(TB_DEPTH_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_DEPTH_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# Wider sweep of top-depth_cut_late_line0 (dv/tb/csd_tb_depth_cut_late.cpp):
+# 260 cases at W 64, each on its own model. Not part of make test or CI,
+# on the harness of make tb-depth.
+.PHONY: top-depth_cut_late_line0_wide
+top-depth_cut_late_line0_wide: $(TB_DEPTH_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_DEPTH_BIN) +test=depth_cut_late_line0_wide +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
