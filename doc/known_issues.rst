@@ -19,7 +19,7 @@ Failing tests
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-depth_cut_late_line0``
-     - The test fails 26 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Most failing cases hold the command sink from the cut frame's last line, with two one-line frames. When that sink takes beats again 40 to 3 cycles before the check of the second one-line frame's line 0, the command stream is within its window there, yet both streams send D's line 0 as a late line and set ``tuser[1]`` on the rest of D. D's line 0 was due from 9 cycles before that check to 11 after it in these cases. When the check finds the command stream outside, the ready disparity stream sends every line of D as a late line, with D's line 0 due from 1 cycle before the check to 20 after it, and the command stream drops D and then sends the whole frame after D as late lines. At *W* = 128 and *P* = 206, with D's line 0 due 87 cycles after the check, a command stream found outside there leaves D's line 0 late on the disparity stream, again sends the frame after D as late lines, and csd_path's checker reports lines made available to the renderer's frame before they were built. In four more cases, two with each sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 cycles after its release time. The other cases with the disparity sink held pass, and so does every case with a single one-line frame, whose line 0 check comes at least 49 cycles before D's deadline at *W* = 64. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case now runs on a model of its own.
+     - The test fails 26 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Most failing cases hold the command sink from the cut frame's last line, with two one-line frames. When that sink takes beats again 40 to 3 cycles before the check of the second one-line frame's line 0, the command stream is within its window there, yet both streams send D's line 0 as a late line and set ``tuser[1]`` on the rest of D. D's line 0 was due from 9 cycles before that check to 11 after it in these cases. When the check finds the command stream outside, the ready disparity stream sends every line of D as a late line, with D's line 0 due from 1 cycle before the check to 20 after it, and the command stream drops D and then sends the whole frame after D as late lines. At *W* = 128 and *P* = 206, with D's line 0 due 87 cycles after the check, a command stream found outside there leaves D's line 0 late on the disparity stream, again sends the frame after D as late lines, and csd_path's checker reports lines made available to the renderer's frame before they were built. In four more cases, two with each sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 cycles after its release time. The other cases with the disparity sink held pass, and so does every case with a single one-line frame, whose line 0 check comes at least 49 cycles before D's deadline at *W* = 64. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case now runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) fails 126 of its 260 cases. Every case with the command sink held fails, except the release 40 cycles before the check with D's line 0 due 9 or more cycles after it, and every case with the disparity sink held passes.
 
 Targets
 -------
