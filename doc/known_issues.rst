@@ -24,6 +24,8 @@ Failing tests
      - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206. csd_in starts fewer frames than it is sent, although the skid model of the test, which follows ``design.rst`` (errors and overruns) with a cycle to spare, keeps every run within 57 of the 65 entries. With a run of 24 frames back to back, 2 of the case's 26 frames start, and with runs of 48 with 29 idle cycles after each frame, 29 to 34 of 50 or 51 (``FRAME_COUNT``). The frames that do not start are sent on neither eye, so the frame counts, the line error counts and the lines of both eyes differ from the test's figures. ``top-full-cut_chain`` fails in the same way at full size (see "runs of one-line frames" below).
+   * - ``top-depth_cut_late_line0``
+     - The test fails 26 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Most failing cases hold the command sink from the cut frame's last line, with two one-line frames. When that sink takes beats again 40 to 3 cycles before the check of the second one-line frame's line 0, the command stream is within its window there, yet both streams send D's line 0 as a late line and set ``tuser[1]`` on the rest of D. D's line 0 was due from 9 cycles before that check to 11 after it in these cases. When the check finds the command stream outside, the ready disparity stream sends every line of D as a late line, with D's line 0 due from 1 cycle before the check to 20 after it, and the command stream drops D and then sends the whole frame after D as late lines. At *W* = 128 and *P* = 206, with D's line 0 due 87 cycles after the check, a command stream found outside there leaves D's line 0 late on the disparity stream, again sends the frame after D as late lines, and csd_path's checker reports lines made available to the renderer's frame before they were built. In four more cases, two with each sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 cycles after its release time. The other cases with the disparity sink held pass, and so does every case with a single one-line frame, whose line 0 check comes at least 49 cycles before D's deadline at *W* = 64. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case now runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) fails 126 of its 260 cases. Every case with the command sink held fails, except the release 40 cycles before the check with D's line 0 due 9 or more cycles after it, and every case with the disparity sink held passes.
 
 Targets
 -------
@@ -149,7 +151,7 @@ Weaknesses
    * - runs of one-line frames
      - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passes. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. After 18 frames back to back csd_in started only the first 2, and on eye 0 lines 1 to 19 of the closed frame left without ``tuser[0]``, after the second frame's line. After 24 frames with 20 idle cycles after each, csd_in started the first 8 and dropped the rest of the run and the closed frame with one overrun, although by the rule of ``design.rst`` the skid then holds fewer than 20 entries. The test plans its runs with a model of the skid that gives each cut one cycle more than ``design.rst`` and keeps 8 entries spare, and in that model the runs that failed need 3 to 5 cycles more per cut to overflow. The ports do not show whether the skid overflowed.
    * - line 0 after a depth stream's drop
-     - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
+     - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs. ``top-depth_cut_late_line0`` meets it after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails when the command sink is held (see Failing tests). With the disparity sink held, both streams sent that line 0 at its time, also when the held stream kept it after dropping the one-line frame before it, except in two cases where the held stream sent that one-line frame against the window rule and the line 0 waited behind it.
    * - ready eye's line 0 soon after a cut line
      - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
    * - ``csd_synth`` drop case

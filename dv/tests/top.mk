@@ -112,6 +112,7 @@ TOP_DEPTH_NAMES += depth_window_start depth_window_second depth_frame_done_cut d
   depth_dram_err_same_cycle
 TOP_DEPTH_NAMES += depth_cut_hold_cmd depth_cut_hold_disp depth_cut_one_line_run depth_cut_hold_sweep
 TOP_DEPTH_NAMES += depth_cut_hold_random
+TOP_DEPTH_NAMES += depth_cut_late_line0
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
@@ -134,3 +135,11 @@ FUZZ_TESTS ?= cut_hold_random depth_cut_hold_random
 .PHONY: fuzz-cut
 fuzz-cut: $(TB_BIN) $(TB_DEPTH_BIN)
 	bash dv/tests/fuzz_cut.sh $(BUILD) $(FUZZ_JOBS) "$(FUZZ_TESTS)" "$(SEEDS)"
+# Wider sweep of top-depth_cut_late_line0 (dv/tb/csd_tb_depth_cut_late.cpp):
+# 260 cases at W 64, each on its own model. Not part of make test or CI,
+# on the harness of make tb-depth.
+.PHONY: top-depth_cut_late_line0_wide
+top-depth_cut_late_line0_wide: $(TB_DEPTH_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_DEPTH_BIN) +test=depth_cut_late_line0_wide +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
