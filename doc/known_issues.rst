@@ -142,8 +142,6 @@ Weaknesses
      - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
    * - line 0 after a depth stream's drop
      - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
-   * - ready eye's line 0 soon after a cut line
-     - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window

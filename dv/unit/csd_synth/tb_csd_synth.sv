@@ -94,6 +94,7 @@ module tb_csd_synth;
   csd_path_addr_t [EYES-1:0]           path_rd_addr;
   csd_path_data_t [EYES-1:0]           path_rd_data;
   csd_path_mark_t                      path_avail;
+  csd_path_mark_t                      path_next;
   csd_path_mark_t                      path_hold;
   logic           [EYES-1:0]           tvalid;
   logic           [EYES-1:0]           tready;
@@ -120,6 +121,7 @@ module tb_csd_synth;
       .synth_path_rd_addr   (path_rd_addr),
       .path_synth_rd_data   (path_rd_data),
       .path_synth_avail     (path_avail),
+      .path_synth_next      (path_next),
       .synth_path_hold      (path_hold),
       .eye0_tvalid          (tvalid[0]),
       .eye0_tready          (tready[0]),
@@ -212,6 +214,8 @@ module tb_csd_synth;
   int                               avail_frame;
   int                               avail_line;
   bit                               avail_valid;
+  int                               next_line;
+  bit                               next_valid;
 
   // csd_path's marks, from the frame the renderer's hold is in
   int                               frame_avail            [int];
@@ -545,6 +549,7 @@ module tb_csd_synth;
   end
 
   assign path_avail = '{valid: avail_valid, frame: avail_frame[0], line: LINE_W'(avail_line)};
+  assign path_next = '{valid: next_valid, frame: !avail_frame[0], line: LINE_W'(next_line)};
 
   // Monitors
   always @(posedge clk) begin
@@ -753,7 +758,9 @@ module tb_csd_synth;
   // The hold enters a new frame when its parity changes or its line goes back,
   // as csd_path counts it. The mark is the hold's frame while that frame is
   // being built or still held, and otherwise the next frame's progress, so it
-  // never names a frame more than one past the hold's.
+  // never names a frame more than one past the hold's. While a finished frame
+  // with paths is held, the second mark names lines 0 to 2 of the next frame
+  // as they come, from the first-lines buffer.
   function automatic int avail_of(input int f);
     return frame_avail.exists(f) ? frame_avail[f] : 0;
   endfunction
@@ -781,9 +788,15 @@ module tb_csd_synth;
     h = hold_fnum;
     built = frame_len.exists(h) && avail_of(h) >= frame_len[h];
     avail_valid = 1'b1;
+    next_valid = 1'b0;
+    next_line = 0;
     if (frame_paths.exists(h) && frame_paths[h] && (!built || hold_prev_line < frame_len[h])) begin
       avail_frame = h;
       avail_line  = avail_of(h);
+      if (built && frame_paths.exists(h + 1) && frame_paths[h+1] && avail_of(h + 1) > 0) begin
+        next_valid = 1'b1;
+        next_line  = (avail_of(h + 1) < 3) ? avail_of(h + 1) : 3;
+      end
     end else begin
       avail_frame = h + 1;
       avail_line  = (frame_paths.exists(h + 1) && frame_paths[h+1]) ? avail_of(h + 1) : 0;
@@ -1133,6 +1146,51 @@ module tb_csd_synth;
     wait_drain();
   endtask
 
+  // One run of the take-up bench, judged as phase 9 describes
+  task automatic takeup_run(input int run, input int gap, input int tail_end);
+    int     overruns_before;
+    int     skipped_before[2];
+    int     lost_before[2];
+    int     want;
+    longint rel_next;
+    overruns_before = overrun_seen;
+    skipped_before  = skipped;
+    lost_before     = lost_beats;
+    sof_seen_at     = -1;
+    sof_watch_from  = tcyc + (int'(W_MAX) + 64) + 2 * W_MAX + 64 + LEAD + 400;
+    drop0_at.delete();
+    black_at = '{-1, -1};
+    black_end_at = '{-1, -1};
+    run_takeup(gap, tail_end, rel_next);
+    sof_watch_from = -1;
+    foreach (drop0_at[i])
+      $display("take-up run %0d: drop of eye 0 at %0d from the release of the next line 0", run,
+               drop0_at[i] - rel_next);
+    $display("take-up run %0d: line 9 black from %0d to %0d", run, black_at[0] - rel_next,
+             black_end_at[0] - rel_next);
+    if (drop0_at.size() != 3)
+      fail($sformatf("take-up run %0d: %0d drops of eye 0, expected 3", run, drop0_at.size()));
+    else if (run == 2 && (black_at[0] < 0 || black_at[0] >= drop0_at[2]
+                          || black_end_at[0] <= drop0_at[2]))
+      fail("take-up run 2: the black beats of line 9 do not span the drop at the next line 0");
+    want = 17 + ((lost_beats[0] != lost_before[0]) ? 1 : 0);
+    $display("take-up run %0d: eye 0 passed %0d dropped lines, %0d beats of line 9 black, %0d overruns",
+             run, skipped[0] - skipped_before[0], lost_beats[0] - lost_before[0],
+             overrun_seen - overruns_before);
+    if (sof_seen_at >= 0 && sof_seen_at < rel_next + 10 * (int'(W_MAX) + 64)) begin
+      $display("take-up run %0d: eye 0 sent the next frame's line 0, %0d cycles after its release time",
+               run, sof_seen_at - rel_next);
+      fail("eye 0 took up again with the frame it must drop");
+    end
+    if (skipped[0] - skipped_before[0] != 17)
+      fail($sformatf("eye 0 passed %0d dropped lines, expected 17",
+                     skipped[0] - skipped_before[0]));
+    if (overrun_seen - overruns_before != want)
+      fail($sformatf("%0d overruns, expected %0d", overrun_seen - overruns_before, want));
+    if (skipped[1] != skipped_before[1] || lost_beats[1] != lost_before[1])
+      fail("eye 1 lost lines or beats in the take-up phase");
+  endtask
+
   task automatic wait_drain();
     int guard;
     guard = 0;
@@ -1157,6 +1215,8 @@ module tb_csd_synth;
     avail_valid = 1'b0;
     avail_frame = 0;
     avail_line  = 0;
+    next_valid = 1'b0;
+    next_line = 0;
     frame_avail.delete();
     frame_len.delete();
     frame_paths.delete();
@@ -1212,6 +1272,8 @@ module tb_csd_synth;
     avail_valid = 1'b0;
     avail_frame = 0;
     avail_line = 0;
+    next_valid = 1'b0;
+    next_line = 0;
     first_after_reset = 1'b1;
     bad_frame = '{0, 0};
     ready_pct = 100;
@@ -1487,50 +1549,16 @@ module tb_csd_synth;
         dmax: 1,
         out_delay: 2 * W_MAX + 64 + LEAD + 400
     };
-    for (int run = 0; run < 3; run++) begin
-      int     overruns_before;
-      int     skipped_before[2];
-      int     lost_before[2];
-      int     want;
-      longint rel_next;
-      overruns_before = overrun_seen;
-      skipped_before  = skipped;
-      lost_before     = lost_beats;
-      sof_seen_at     = -1;
-      sof_watch_from  = tcyc + (int'(W_MAX) + 64) + 2 * W_MAX + 64 + LEAD + 400;
-      drop0_at.delete();
-      black_at = '{-1, -1};
-      black_end_at = '{-1, -1};
-      run_takeup(150, (run == 0) ? 300 : (run == 1) ? -50 : 115, rel_next);
-      sof_watch_from = -1;
-      foreach (drop0_at[i])
-        $display("take-up run %0d: drop of eye 0 at %0d from the release of the next line 0", run,
-                 drop0_at[i] - rel_next);
-      $display("take-up run %0d: line 9 black from %0d to %0d", run, black_at[0] - rel_next,
-               black_end_at[0] - rel_next);
-      if (drop0_at.size() != 3)
-        fail($sformatf("take-up run %0d: %0d drops of eye 0, expected 3", run, drop0_at.size()));
-      else if (run == 2 && (black_at[0] < 0 || black_at[0] >= drop0_at[2]
-                            || black_end_at[0] <= drop0_at[2]))
-        fail("take-up run 2: the black beats of line 9 do not span the drop at the next line 0");
-      want = 17 + ((lost_beats[0] != lost_before[0]) ? 1 : 0);
-      $display("take-up run %0d: eye 0 passed %0d dropped lines, %0d beats of line 9 black, %0d overruns",
-               run, skipped[0] - skipped_before[0], lost_beats[0] - lost_before[0],
-               overrun_seen - overruns_before);
-      if (sof_seen_at >= 0 && sof_seen_at < rel_next + 10 * (int'(W_MAX) + 64)) begin
-        $display("take-up run %0d: eye 0 sent the next frame's line 0, %0d cycles after its release time",
-                 run, sof_seen_at - rel_next);
-        fail("eye 0 took up again with the frame it must drop");
-      end
-      if (skipped[0] - skipped_before[0] != 17)
-        fail($sformatf("eye 0 passed %0d dropped lines, expected 17",
-                       skipped[0] - skipped_before[0]));
-      if (overrun_seen - overruns_before != want)
-        fail($sformatf("%0d overruns, expected %0d", overrun_seen - overruns_before, want));
-      if (skipped[1] != skipped_before[1] || lost_beats[1] != lost_before[1])
-        fail("eye 1 lost lines or beats in the take-up phase");
-    end
+    for (int run = 0; run < 3; run++) takeup_run(run, 150, (run == 0) ? 300 : (run == 1) ? -50 : 115);
     $display("phase 9 done: %0d lines, %0d errors", checked_lines, errors);
+
+    // Phase 10: the take-up bench with the next frame's line 0 20 cycles after
+    // the cut line starts. Eye 1 walks line 18 until after the deadline of that
+    // line 0, so while its hold is still in the closed frame it must take the
+    // line 0 from the next frame's mark, and it must send it at its release
+    // time, right after line 18. Eye 0 drops as in the first run of phase 9.
+    takeup_run(3, 20, 300);
+    $display("phase 10 done: %0d lines, %0d errors", checked_lines, errors);
 
     if (late_seen != late_expected)
       fail($sformatf("late_line events %0d, expected %0d", late_seen, late_expected));
