@@ -142,6 +142,7 @@ module csd_synth
   logic            [  EYES-1:0] drop_q;
   logic            [  EYES-1:0] drop_start;
   logic            [  EYES-1:0] abort_q;
+  logic            [  EYES-1:0] abort_late_q;
   logic            [  EYES-1:0] passed_q;
   logic            [  QP_W-1:0] drop_ptr_q       [    EYES];
   logic            [  EYES-1:0] skip;
@@ -157,6 +158,15 @@ module csd_synth
   logic            [  TS_W-1:0] tail_end_q       [    EYES];
   logic            [OWED_W-1:0] owed_q           [    EYES];
   logic            [  EYES-1:0] owed_pay;
+  logic                         zero_found;
+  logic            [  QP_W-1:0] zero_ptr;
+  logic                         zero_found_q;
+  logic            [  QP_W-1:0] zero_ptr_q;
+  logic            [  EYES-1:0] rewind;
+  logic            [  EYES-1:0] rewind_q;
+  logic            [  EYES-1:0] take_count;
+  logic            [       2:0] rewind_cnt_q     [    EYES];
+  logic            [       2:0] refund_q         [    EYES];
 
   // Holds
   logic            [LSEQ_W-1:0] path_diff;
@@ -168,6 +178,7 @@ module csd_synth
   logic            [ NUM_W-1:0] path_old_num;
   logic            [LSEQ_W-1:0] path_old_seq;
   logic            [ NUM_W-1:0] hold_step;
+  logic            [LSEQ_W-1:0] hold_back;
   logic            [ NUM_W-1:0] hold_num_q;
   logic            [LSEQ_W-1:0] hold_seq_q;
   logic                         hold_exact_q;
@@ -223,14 +234,14 @@ module csd_synth
         rt_ptr_q <= rt_ptr_q + 1'b1;
       end
       for (int e = 0; e < EYES; e++) begin
-        ctl_ptr_q[e]  <= ctl_next[e];
+        ctl_ptr_q[e]  <= rewind[e] ? zero_ptr_q : ctl_next[e];
         done_ptr_q[e] <= done_now[e];
       end
       for (int i = 0; i < LINEQ_DEPTH; i++) begin
         if (push && (wr_ptr_q[QA_W-1:0] == QA_W'(i))) begin
           queue_late_q[i] <= 1'b0;
-        end else if ((eye_late[0] && (ctl_ptr_q[0][QA_W-1:0] == QA_W'(i)))
-                  || (eye_late[1] && (ctl_ptr_q[1][QA_W-1:0] == QA_W'(i)))) begin
+        end else if ((eye_late[0] && !rewind_q[0] && (ctl_ptr_q[0][QA_W-1:0] == QA_W'(i)))
+                  || (eye_late[1] && !rewind_q[1] && (ctl_ptr_q[1][QA_W-1:0] == QA_W'(i)))) begin
           queue_late_q[i] <= 1'b1;
         end
       end
@@ -585,27 +596,65 @@ module csd_synth
     end
   end
 
+  // First line 0 queued after the checked line
+  // The check pointer rests on its line for several cycles before a drop, so
+  // a registered search is current when the drop starts. A line queued in the
+  // last cycle cannot have been taken yet.
+  always_comb begin
+    zero_found = 1'b0;
+    zero_ptr   = '0;
+    for (int d = LINEQ_DEPTH - 1; d > 0; d--) begin
+      if ((QP_W'(d) < wr_ptr_q - chk_ptr_q)
+          && (queue_meta_q[QA_W'(chk_ptr_q[QA_W-1:0] + QA_W'(d))].line == '0)) begin
+        zero_found = 1'b1;
+        zero_ptr   = chk_ptr_q + QP_W'(d);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zero_found_q <= 1'b0;
+      zero_ptr_q   <= '0;
+    end else begin
+      zero_found_q <= zero_found;
+      zero_ptr_q   <= zero_ptr;
+    end
+  end
+
   // Drops
   // A dropping eye gives up every line it has taken, finishing only the one it is
   // sending, then skips queued lines up to the first line 0 after the checked one.
+  // When it has already taken that line 0, it takes it again once its stages
+  // are empty, because that line's own check may keep the eye. In a run of
+  // one-line frames the check of a line 0 can wait for a line of the frame
+  // before until after the next line 0 has been taken.
   for (genvar e = 0; e < EYES; e++) begin : g_drop
     logic [QP_W-1:0] ahead;
+    logic [QP_W-1:0] zero_diff;
 
     assign ahead = ctl_next[e] - chk_ptr_q;
+    assign zero_diff = ctl_next[e] - zero_ptr_q;
+    assign rewind[e] = drop_start[e] && zero_found_q && !zero_diff[QP_W-1];
+    assign take_count[e] = eye_take[e] && !rewind_q[e];
     assign skip_end[e] = passed_q[e] && (ctl_meta[e].line == '0);
     assign skip[e] = drop_q[e] && (ctl_ptr_q[e] != wr_ptr_q) && !skip_end[e] && !eye_take[e];
-    assign ctl_next[e] = ctl_ptr_q[e] + QP_W'(eye_take[e] || skip[e]);
+    assign ctl_next[e] = ctl_ptr_q[e] + QP_W'(take_count[e] || skip[e]);
 
     // The eye reports a take one cycle after it issues the line, so a line
     // issued in the cycle of drop_start arrives with abort_q and is given up
     // like a skipped one. The eye counts it among its lost lines, so it is not
     // also a skip, and when it is the checked line it marks that line passed
-    // as a skip would.
+    // as a skip would. After a rewind that line lies at or past the line 0
+    // taken again, so it is neither given up nor counted.
     always_comb begin
       done_now[e] = done_ptr_q[e];
-      if (drop_start[e]) begin
+      if (rewind[e]) begin
+        done_now[e] = zero_ptr_q;
+      end else if (drop_start[e]) begin
         done_now[e] = ctl_next[e];
-      end else if (skip[e] || (eye_take[e] && abort_q[e]) || (eye_line_done[e] && !drop_q[e])) begin
+      end else if (skip[e] || (take_count[e] && abort_q[e])
+                || (eye_line_done[e] && !drop_q[e] && !abort_late_q[e])) begin
         done_now[e] = done_ptr_q[e] + 1'b1;
       end
     end
@@ -614,6 +663,7 @@ module csd_synth
       if (!rst_n) begin
         drop_q[e] <= 1'b0;
         abort_q[e] <= 1'b0;
+        abort_late_q[e] <= 1'b0;
         passed_q[e] <= 1'b0;
         drop_ptr_q[e] <= '0;
         tail_seq_q[e] <= '0;
@@ -622,10 +672,26 @@ module csd_synth
         tail_gone_q[e] <= 1'b0;
         tail_gone_seq_q[e] <= '0;
         tail_end_q[e] <= '0;
+        rewind_q[e] <= 1'b0;
+        rewind_cnt_q[e] <= '0;
+        refund_q[e] <= '0;
       end else begin
+        // The eye counts every line it gave up that had not started, so the
+        // lines from the line 0 it takes again are paid back
+        rewind_q[e] <= rewind[e];
+        rewind_cnt_q[e] <= 3'(zero_diff);
+        refund_q[e] <= rewind_q[e] ? rewind_cnt_q[e] + 3'(eye_take[e]) : '0;
         tail_was_q[e] <= eye_tail[e];
         // The tail flag falls the cycle after its last beat
+        // A line whose last beat goes in one of the two cycles after the check
+        // was being sent at the check, and it ends before the drop reaches the
+        // eye, so it is kept as a tail that has ended for the later checks. It
+        // was given up at the drop and no longer counts as finished.
         if (tail_was_q[e] && !eye_tail[e]) begin
+          tail_gone_q[e] <= 1'b1;
+          tail_gone_seq_q[e] <= tail_seq_q[e];
+          tail_end_q[e] <= in_all_now - 1'b1;
+        end else if ((abort_q[e] || abort_late_q[e]) && eye_line_done[e] && !eye_tail[e]) begin
           tail_gone_q[e] <= 1'b1;
           tail_gone_seq_q[e] <= tail_seq_q[e];
           tail_end_q[e] <= in_all_now - 1'b1;
@@ -633,6 +699,7 @@ module csd_synth
           tail_gone_q[e] <= 1'b0;
         end
         abort_q[e] <= drop_start[e];
+        abort_late_q[e] <= abort_q[e];
         if (drop_start[e]) begin
           drop_q[e] <= 1'b1;
           drop_ptr_q[e] <= chk_ptr_q;
@@ -652,7 +719,15 @@ module csd_synth
         end
         if (push && !seen_q) begin
           take_need_q[e] <= init_need;
-        end else if (eye_take[e] || skip[e]) begin
+        end else if (rewind[e]) begin
+          take_need_q[e] <= '{
+              valid: 1'b1,
+              seq: queue_meta_q[zero_ptr_q[QA_W-1:0]].seq,
+              frame: queue_meta_q[zero_ptr_q[QA_W-1:0]].frame,
+              num: queue_num_q[zero_ptr_q[QA_W-1:0]],
+              line: '0
+          };
+        end else if (take_count[e] || skip[e]) begin
           take_need_q[e] <= '{
               valid: 1'b1,
               seq: ctl_meta[e].seq + 1'b1,
@@ -714,6 +789,7 @@ module csd_synth
   // frame's line 0 is queued, a hold past the newest frame's last line rests
   // just past that line, as after a frame whose last line was not marked.
   assign hold_step = path_old_num - hold_num_q;
+  assign hold_back = path_old_seq - hold_seq_q;
   assign step_num  = hold_num_q + 1'b1;
   assign step_left = last_num_q - step_num;
 
@@ -726,9 +802,13 @@ module csd_synth
       hold_exact_q <= 1'b0;
     end else if (hold_eyes_q) begin
       if (hold_step == '0) begin
-        path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[hold_num_q], line: path_old_line};
-        hold_seq_q   <= path_old_seq;
-        hold_exact_q <= 1'b1;
+        // An eye that takes a line 0 again after a drop may have walked past
+        // it, and csd_path would count a hold that moves back as a new frame
+        if (!(hold_exact_q && hold_back[LSEQ_W-1])) begin
+          path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[hold_num_q], line: path_old_line};
+          hold_seq_q   <= path_old_seq;
+          hold_exact_q <= 1'b1;
+        end
       end else if (!hold_step[NUM_W-1] && !step_left[NUM_W-1]) begin
         path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[step_num], line: '0};
         hold_num_q   <= step_num;
@@ -804,7 +884,8 @@ module csd_synth
       end
     end else begin
       for (int e = 0; e < EYES; e++) begin
-        owed_q[e] <= owed_q[e] + OWED_W'(eye_lost[e]) + OWED_W'(skip[e]) - OWED_W'(owed_pay[e]);
+        owed_q[e] <= owed_q[e] + OWED_W'(eye_lost[e]) + OWED_W'(skip[e]) - OWED_W'(owed_pay[e])
+                   - OWED_W'(refund_q[e]);
       end
     end
   end

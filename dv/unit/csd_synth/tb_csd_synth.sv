@@ -184,6 +184,19 @@ module tb_csd_synth;
   int                               hits_hold_skip = 0;
   int                               hits_far_mark = 0;
 
+  // Checks of the line 0 after a frame closed early and of the line 0 after it,
+  // judged from eye 0's own beats
+  longint                           run_chk_at             [    2] = '{-1, -1};
+  longint                           run_need_g             [    2];
+  longint                           run_first_g            [    2];
+  longint                           run_last_g             [    2];
+  bit                               run_out                [    2];
+  bit                               run_flight;
+  longint                           run_drop_lo = -1;
+  longint                           run_drop_hi = -1;
+  longint                           run_flight_g;
+  int                               run_drops;
+
   // First frame start eye 0 presents from a given cycle on
   longint                           sof_watch_from = -1;
   longint                           sof_seen_at = -1;
@@ -427,6 +440,7 @@ module tb_csd_synth;
       bit new_frame;
       ln.dropped[e] = (e == hold_eye) && (fnum == drop_fnum) && (drop_from >= 0) && (line >= drop_from);
       ln.in_flight[e] = (e == hold_eye) && (fnum == drop_fnum) && (line == drop_in_flight);
+      if (e == 0 && ln.g >= run_drop_lo && ln.g <= run_drop_hi) ln.dropped[e] = 1'b1;
       if (ln.late) begin
         foreach (ln.exp_pix[e][i]) ln.exp_pix[e][i] = {10'd512, 10'd64};
       end else begin
@@ -670,6 +684,7 @@ module tb_csd_synth;
           && tuser[0][0])
         sof_seen_at = tcyc;
       if (edge_case && edge_check_at.size() > 0 && tcyc == edge_check_at[0]) edge_check();
+      for (int k = 0; k < 2; k++) if (run_chk_at[k] >= 0 && tcyc == run_chk_at[k]) run_check(k);
       if (u_dut.drop_start[0]) drop0_at.push_back(tcyc);
       if (|u_dut.u_csd_synth_chk.take_abort) hits_take_abort++;
       if (|u_dut.u_csd_synth_chk.done_at_check) hits_done_at_check++;
@@ -963,6 +978,53 @@ module tb_csd_synth;
         : "no line in flight", drop_from, edge_lines - 1);
   endfunction
 
+  // Check k of eye 0 in the run bench, called in its cycle after that cycle's
+  // beats. Check 0 is that of line 0 of the one-line frame, which needs line 17
+  // of the frame closed early, and check 1 that of the next line 0, which needs
+  // line 18. An eye outside at check 0 finishes the line it is sending and drops
+  // lines 17 or 18 to the one-line frame's line. At check 1 it is outside when
+  // it has not finished line 18, or when the line it finished after check 0 was
+  // still being sent then, since that is after the early time of check 1. It
+  // then drops the next frame whole.
+  function automatic void run_check(input int k);
+    bit out;
+    run_chk_at[k] = -1;
+    begin
+      string ends;
+      ends = "";
+      for (longint g = run_need_g[0] - 2; g <= run_need_g[0] + 1; g++)
+        ends = {ends, last_at[0].exists(g) ? $sformatf(" %0d", last_at[0][g] - tcyc) : " -"};
+      $display("run check %0d: eye 0 at line g0+%0d, %s, last beats of lines 15 to 18 at%s", k,
+               mon_idx[0] - (run_need_g[0] - 17), mon_in_line[0] ? "in a line" : "between lines",
+               ends);
+    end
+    out = (!last_at[0].exists(run_need_g[k]) && !(k == 1 && run_out[0])) || (k == 1 && run_flight);
+    run_out[k] = out;
+    if (!out) begin
+      $display("run check %0d: eye 0 within", k);
+      return;
+    end
+    if (k == 1 && !run_out[0]) begin
+      fail("run bench: eye 0 is outside at the check of the second line 0 only");
+      return;
+    end
+    if (k == 0) begin
+      run_flight = mon_in_line[0];
+      run_flight_g = mon_idx[0];
+      run_first_g[0] = run_flight ? mon_idx[0] + 1 : mon_idx[0];
+    end
+    foreach (lines[i]) begin
+      if (k == 0 && run_flight && lines[i].g == run_flight_g) lines[i].in_flight[0] = 1'b1;
+      if (lines[i].g >= run_first_g[k] && lines[i].g <= run_last_g[k]) lines[i].dropped[0] = 1'b1;
+    end
+    run_drop_lo = run_first_g[k];
+    run_drop_hi = run_last_g[k];
+    run_drops += int'(run_last_g[k] - run_first_g[k] + 1);
+    drop_check_at = tcyc;
+    $display("run check %0d: eye 0 outside, %s", k,
+             run_flight ? "a line in flight at check 0" : "no line in flight at check 0");
+  endfunction
+
   // Overruns of one held phase against the rule: one for every dropped line
   // and one for a line in flight that lost beats, none before the check, and
   // every dropped line counted by its deadline. A line whose deadline has
@@ -1146,6 +1208,109 @@ module tb_csd_synth;
     wait_drain();
   endtask
 
+  // A frame closed after 19 lines, whose line 18 a frame of one line follows
+  // gap0 cycles later, and that line's next frame gap1 cycles after it, then
+  // two whole frames. Eye 0 is held from beat 8 of line 16 to hold_end cycles
+  // after the release of line 16.
+  task automatic run_cut_run(input int gap0, input int gap1, input int hold_end);
+    int     fnum;
+    int     w;
+    int     period;
+    longint t0;
+    longint rel16;
+    longint rel17;
+    longint rel_x;
+    longint rel_z;
+    longint g0;
+    int     overruns_before;
+    int     skipped_before;
+    int     lost_before;
+    int     want;
+    w = sw.width;
+    period = w + 64;
+    ph = base_phase();
+    ph.period = period;
+    ph.gapless = 1'b0;
+    ready_pct = 100;
+    gnt_pct = 100;
+    edge_case = 1'b0;
+    drop_fnum = -1;
+    overrun_at.delete();
+    drop_deadline.delete();
+    overruns_before = overrun_seen;
+    skipped_before = skipped[0];
+    lost_before = lost_beats[0];
+    run_drops = 0;
+    run_flight = 1'b0;
+    run_out = '{0, 0};
+    t0 = tcyc;
+    g0 = next_g;
+    rel16 = t0 + 16 * period + sw.out_delay;
+    rel17 = rel16 + period;
+    rel_x = rel17 + period + gap0;
+    rel_z = rel_x + gap1;
+    if (rel_x - longint'(LEAD) - period >= rel17 + w - 1 || rel_z - longint'(LEAD) - period >= rel17 + period + w - 1)
+      fail("run bench: the checks do not wait for lines 17 and 18");
+    run_chk_at[0] = rel17 + w - 1;
+    run_chk_at[1] = rel17 + period + w - 1;
+    run_need_g[0] = g0 + 17;
+    run_need_g[1] = g0 + 18;
+    run_first_g[0] = g0 + 16;
+    run_last_g[0] = g0 + 19;
+    run_first_g[1] = g0 + 20;
+    run_last_g[1] = g0 + 27;
+    hold_eye = 0;
+    hold_t0 = t0;
+    hold_from = rel16 + 8;
+    hold_to = rel16 + hold_end;
+
+    fnum = next_fnum++;
+    frame_regs[fnum&1] = sw;
+    frame_paths[fnum] = 1'b1;
+    for (int y = 0; y < 19; y++) begin
+      new_line(fnum, y, 1'b0);
+      repeat ((y == 18) ? gap0 : period) @(negedge clk);
+    end
+    frame_len[fnum] = 19;
+    fdone_expected++;
+
+    fnum = next_fnum++;
+    frame_regs[fnum&1] = sw;
+    frame_paths[fnum] = 1'b0;
+    frame_no_path = 1'b1;
+    new_line(fnum, 0, 1'b0);
+    frame_no_path = 1'b0;
+    repeat (gap1) @(negedge clk);
+    frame_len[fnum] = 1;
+    fdone_expected++;
+
+    for (int f = 0; f < 2; f++) begin
+      fnum = next_fnum++;
+      frame_regs[fnum&1] = sw;
+      frame_paths[fnum] = 1'b1;
+      frame_len[fnum] = 8;
+      for (int y = 0; y < 8; y++) begin
+        new_line(fnum, y, y == 7);
+        repeat (period) @(negedge clk);
+      end
+      repeat (3 * period) @(negedge clk);
+    end
+    wait_drain();
+    run_chk_at = '{-1, -1};
+    run_drop_lo = -1;
+    run_drop_hi = -1;
+
+    want = run_drops + ((lost_beats[0] != lost_before) ? 1 : 0);
+    $display("run of hold end %0d, gaps %0d %0d: eye 0 passed %0d dropped lines, %0d black beats, %0d overruns, expected %0d",
+             hold_end, gap0, gap1, skipped[0] - skipped_before, lost_beats[0] - lost_before,
+             overrun_seen - overruns_before, want);
+    if (skipped[0] - skipped_before != run_drops)
+      fail($sformatf("eye 0 passed %0d dropped lines, expected %0d", skipped[0] - skipped_before,
+                     run_drops));
+    if (overrun_seen - overruns_before != want)
+      fail($sformatf("%0d overruns, expected %0d", overrun_seen - overruns_before, want));
+  endtask
+
   // One run of the take-up bench, judged as phase 9 describes
   task automatic takeup_run(input int run, input int gap, input int tail_end);
     int     overruns_before;
@@ -1260,6 +1425,8 @@ module tb_csd_synth;
     return p;
   endfunction
 
+  int cut_run_gap1[2] = '{40, 150};
+
   initial begin
     phase_t p;
     foreach (path_owner[i]) path_owner[i] = -1;
@@ -1285,6 +1452,8 @@ module tb_csd_synth;
     rst_n = 1'b1;
     repeat (5) @(negedge clk);
 
+    // Phase 11 alone runs with +cut_run_only
+    if (!$test$plusargs("cut_run_only")) begin
     // Phase 1: shortest line period, sink always ready, error lines
     p = base_phase();
     p.err_line = 3;
@@ -1559,14 +1728,32 @@ module tb_csd_synth;
     // time, right after line 18. Eye 0 drops as in the first run of phase 9.
     takeup_run(3, 20, 300);
     $display("phase 10 done: %0d lines, %0d errors", checked_lines, errors);
+    end
+
+    // Phase 11: a frame closed after 19 lines, a frame of one line 40 cycles
+    // after its line 18, and a whole frame 40 or 150 cycles after that line.
+    // Eye 0 is held in line 16 and let go so that it ends that line from two
+    // cycles before to two cycles after the check of the one-line frame's line
+    // 0, which waits for line 17. Outside there with no line in flight, it is
+    // within at the check of the next line 0, which it has taken by then, and
+    // it must send that frame whole. Each run is judged from eye 0's own beats,
+    // and eye 1 must send every line at its time.
+    begin
+      sw = '{width: 64, eye_x: 0, eye_dist: 64, dmax: 1, out_delay: 2 * 64 + 64 + LEAD + 400};
+      foreach (cut_run_gap1[j])
+        for (int h = 0; h < 5; h++) run_cut_run(40, cut_run_gap1[j], 134 + h);
+      $display("phase 11 done: %0d lines, %0d errors", checked_lines, errors);
+    end
 
     if (late_seen != late_expected)
       fail($sformatf("late_line events %0d, expected %0d", late_seen, late_expected));
     if (fdone_seen != fdone_expected)
       fail($sformatf("frame_done events %0d, expected %0d", fdone_seen, fdone_expected));
-    if (clipped_lines == 0) fail("no line had S clipped");
-    if (resets_mid != 1) fail("the mid-line reset did not run");
-    if (late_expected == 0) fail("no late line was scheduled");
+    if (!$test$plusargs("cut_run_only")) begin
+      if (clipped_lines == 0) fail("no line had S clipped");
+      if (resets_mid != 1) fail("the mid-line reset did not run");
+      if (late_expected == 0) fail("no late line was scheduled");
+    end
     if (gap_cycles != 0)
       fail($sformatf("%0d cycles without a pixel inside lines at full rate", gap_cycles));
     $display(
