@@ -19,7 +19,7 @@ Failing tests
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_hold_random``
-     - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P*, two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) of line 15 on, with ``tuser[1]`` rising at that beat and set on the lines after it, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early. The cause has not been found. One reading is that every cut brings the next camera line in early, so that after a run of cuts the Y/C ring of 52 lines overwrites a line before a ready eye has read it, but this has not been checked.
+     - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
    * - ``top-depth_cut_hold_random``
      - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
 
@@ -142,8 +142,8 @@ Weaknesses
      - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone, the whole disparity stream at the least line period and after a frame closed early, and the command stream only after a frame closed early, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
-   * - lines in flight in long runs of one-line frames
-     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run.
+   * - lines in flight and the Y/C ring after frames closed early
+     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. Seeds 7 and 10 of ``top-cut_hold_random`` are the only runs of this case.
    * - line 0 after a depth stream's drop
      - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
    * - ready eye's line 0 soon after a cut line
@@ -205,7 +205,7 @@ Weaknesses
    * - ``csd_path_chk`` after frames closed early
      - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 9, 14, 17, 32 and 37 end with the assertion of ``csd_path_chk`` that line 3 was reported available to the renderer's frame before it was built, and seed 5 of ``top-depth_cut_hold_random`` with the same assertion (see the failing tests above). Seeds 9 and 14 fail the same way with every hold left out, and their eye lines all equal the model, so the assertion is the only failure. The shortest is seed 14: *W* = 64, *P* = 262, ``OUT_DELAY`` 48.94 *P*, a whole frame, two one-line frames cut after 57 and 54 pixels, then whole frames, and the assertion fires 18 times. Whether the checker or csd_path is wrong has not been found.
    * - ``CNT_OVERRUN`` after frames closed early
-     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P*, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. The lines of these frames are late lines, which read no camera word, so the ring may count overruns of lines that no eye reads, but this has not been checked.
+     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P* or 21,824 cycles, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. A print in a copy of the tree showed that all five come from csd_lbuf's check of the renderer's hold. Six frames closed early lie within the 52 lines from frame 2's line 0 to frame 8's line 27, so line 27 started 21,487 cycles after that line 0, 337 cycles before its release time. At the starts of frame 8's lines 27 to 31 the hold lay exactly 52 lines behind, on frame 2's line 0 and frame 3's lines 0 to 3, which had left the ring before they were sent. They are late lines of frames of fewer than 16 lines and read no camera word, so the eyes lost nothing. This is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below), met by lines that need no camera data, and frames of 16 lines or more at the same spacing lose camera words as in seed 7 of ``top-cut_hold_random``. Seeds 13, 20 and 29 have not been looked at.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
