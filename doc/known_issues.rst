@@ -143,7 +143,7 @@ Weaknesses
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
    * - lines in flight and the Y/C ring after frames closed early
-     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. Seeds 7 and 10 of ``top-cut_hold_random`` are the only runs of this case.
+     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. It was traced in seeds 7 and 10 of ``top-cut_hold_random`` only.
    * - line 0 after a depth stream's drop
      - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
    * - ready eye's line 0 soon after a cut line
