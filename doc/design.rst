@@ -797,7 +797,7 @@ When the check finds a stream outside, the stream gives up every line it has tak
 
 A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
-The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below). After a check at the usual time that line's deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. After a late check of the last line of a frame closed early, when the next frame follows at once, that line 0 can be due during the padding and be walked late. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
+The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, one a cycle, the first of them in the cycle after the emptying starts (a cycle later when a walked word leaves in that cycle), so the walker closes the burst at most 16 cycles after the emptying starts. csd_tstore has reserved room for the whole burst at its first word, so it takes the zero words at that rate, the last of them from csd_depth_out's output register at most 17 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. Its next line is the first line 0 after the checked line (see below), which reaches it at the end of the emptying, so the walker starts it at most 4 cycles later. After a late check that line 0 can be due a few cycles after the check, and the walker then starts it up to 17 cycles after its deadline. That is well inside the margin of the slowest path, whose first word is written 51 cycles before the release time when the walker starts at the deadline (see `Depth output`_), so the line still leaves at its release time. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 15 cycles after the emptying starts and the next line is taken in the cycle after it.
 
 From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. While a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), a line that goes to that stream waits, and every other line goes on to the other stream at once. A check that comes late after a frame closed early (``interface.rst``) can fall within a few cycles of the checked line's deadline, and the other stream still gets that line in time. The only line an emptied stream can be handed is the first line 0 after the checked line, which ends its drop, and the other stream waits with it. That line 0 is due within the 13 cycles only when the checked line is the last line of a frame closed early, the next frame follows at once and the check comes late, and it can then be handed after its deadline on both streams.
 

@@ -157,7 +157,6 @@ module csd_depth_out_walk
   logic             [     YCW_W-1:0] map_index_q;
   logic             [     YCW_W-1:0] map_last_word_q;
   logic                              pad_q;
-  logic             [           1:0] pad_gap_q;
   logic                              pad_fire;
   logic                              pad_line_end;
   logic                              pad_end;
@@ -510,7 +509,9 @@ module csd_depth_out_walk
           last: 1'b0,
           data: '0
       };
-  assign pad_fire = pad_q && (pad_gap_q == '0);
+  // Pads go out one a cycle. csd_tstore reserved room for the whole burst at its
+  // first word, and the walker's next line waits for the last pad.
+  assign pad_fire = pad_q;
   assign pad_line_end = (map_index_q + 1'b1) == map_last_word_q;
   assign pad_end = pad_line_end || (pad_word.index[BURST_W-1:0] == '1);
 
@@ -518,7 +519,6 @@ module csd_depth_out_walk
     if (!rst_n) begin
       map_open_q <= 1'b0;
       pad_q <= 1'b0;
-      pad_gap_q <= '0;
     end else begin
       if (s4_map_valid) begin
         map_open_q <= !s4_map.last && (s4_map.index[BURST_W-1:0] != '1);
@@ -527,12 +527,8 @@ module csd_depth_out_walk
       end
       if (top_walk_abort && map_open_q && !pad_q && !s4_map_valid) begin
         pad_q <= 1'b1;
-        pad_gap_q <= 2'd3;
       end else if (pad_fire) begin
         pad_q <= !pad_end;
-        pad_gap_q <= 2'd3;
-      end else if (pad_q) begin
-        pad_gap_q <= pad_gap_q - 1'b1;
       end
     end
   end

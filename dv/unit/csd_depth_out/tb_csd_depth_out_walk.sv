@@ -197,8 +197,9 @@ module tb_csd_depth_out_walk;
 
   // The longest padding: a line cut just after the first word of a burst,
   // with the next line's descriptor offered as soon as the emptying ends.
-  // The pads come every four cycles, the burst is closed at most 61 cycles
-  // after the emptying starts, and the next line is taken only after that.
+  // The pads come one a cycle from the cycle after the emptying starts, the
+  // burst is closed 15 cycles after it starts, and the next line is taken
+  // only after that.
   task automatic run_worst_pad(string name, int w, int line, int stop);
     int n = w / MAP_PIX;
     int word_base = words.size();
@@ -252,11 +253,11 @@ module tb_csd_depth_out_walk;
       if (words[i].line == LINE_W'(line)) begin
         if (words[i].data == '0) begin
           if (first_pad < 0) first_pad = i - word_base;
-          if (prev_at >= 0 && pads > 0 && word_at[i] - prev_at != 4) begin
+          if (prev_at >= 0 && pads > 0 && word_at[i] - prev_at != 1) begin
             fail($sformatf("%s: pad %0d comes %0d cycles after the one before", name, pads,
                            word_at[i] - prev_at));
           end
-          if (pads == 0 && word_at[i] - abort_at != 4) begin
+          if (pads == 0 && word_at[i] - abort_at != 1) begin
             fail($sformatf("%s: first pad %0d cycles after the emptying starts", name,
                            word_at[i] - abort_at));
           end
@@ -273,7 +274,7 @@ module tb_csd_depth_out_walk;
         fail($sformatf("%s: word of line %0d", name, words[i].line));
       end
     end
-    if (first_pad != stop || pads != BURST - 1 || last_pad_at - abort_at > 61) begin
+    if (first_pad != stop || pads != BURST - 1 || last_pad_at - abort_at != 15) begin
       fail($sformatf("%s: %0d words walked, %0d padded, last pad %0d cycles after the emptying",
                      name, first_pad, pads, last_pad_at - abort_at));
     end

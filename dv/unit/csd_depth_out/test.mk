@@ -9,7 +9,10 @@
 # line 0. The disparity stream runs at each of DEPTH_OUT_TAIL_ENDS, and the
 # command stream at DEPTH_OUT_CMD_TAIL_ENDS, where its zero beats span that check.
 # A fifth does the same with a run of one-line frames after the cut, the line
-# ending at times relative to the release of the run's first line 0.
+# ending at times relative to the release of the run's first line 0. A sixth
+# drops one stream at a check that comes a few cycles before the next frame's
+# line 0 is due, beside a twin whose sinks are both ready, once for each of
+# DEPTH_OUT_LATE_CHK_RUNS.
 
 DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
@@ -27,6 +30,8 @@ DEPTH_OUT_TAIL_ENDS ?= 120 -50
 DEPTH_OUT_CMD_TAIL_ENDS ?= 42
 DEPTH_OUT_TAKEUP_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup_run.sv
 DEPTH_OUT_RUN_ENDS ?= -250 -140 -85 -30
+DEPTH_OUT_LATE_CHK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_late_chk.sv
+DEPTH_OUT_LATE_CHK_RUNS ?= held=0
 DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
@@ -65,6 +70,12 @@ test-depth_out:
 	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_TAKEUP_RUN_TB) > $(DEPTH_OUT_BUILD)/build_takeup_run.log 2>&1; then \
 	  tail -n 20 $(DEPTH_OUT_BUILD)/build_takeup_run.log; echo "FAIL test-depth_out (take-up run build)"; exit 1; \
 	fi
+	@if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    $(DEPTH_OUT_DEFINE) --top-module tb_csd_depth_out_late_chk \
+	    -Mdir $(DEPTH_OUT_BUILD)/obj_late_chk -o tb_csd_depth_out_late_chk --build-jobs $(JOBS) \
+	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_LATE_CHK_TB) > $(DEPTH_OUT_BUILD)/build_late_chk.log 2>&1; then \
+	  tail -n 20 $(DEPTH_OUT_BUILD)/build_late_chk.log; echo "FAIL test-depth_out (late check build)"; exit 1; \
+	fi
 	@failed=""; \
 	log=$(DEPTH_OUT_BUILD)/run_walk.log; \
 	$(DEPTH_OUT_BUILD)/obj_walk/tb_csd_depth_out_walk > $$log 2>&1; \
@@ -97,6 +108,15 @@ test-depth_out:
 	    echo "take-up after one-line frames, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
 	  else \
 	    tail -n 20 $$log; echo "take-up after one-line frames, tail_end $$tail_end: FAIL"; failed="$$failed take-up run $$tail_end"; \
+	  fi; \
+	done; \
+	for run in $(DEPTH_OUT_LATE_CHK_RUNS); do \
+	  log=$(DEPTH_OUT_BUILD)/run_late_chk_$$(echo $$run | tr ':=' '__').log; \
+	  $(DEPTH_OUT_BUILD)/obj_late_chk/tb_csd_depth_out_late_chk $$(echo $$run | tr ':' ' ' | sed 's/[^ ]*/+&/g') > $$log 2>&1; \
+	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
+	    echo "late check before the next line 0, $$run: $$(grep -E '^check of' $$log) PASS"; \
+	  else \
+	    tail -n 20 $$log; echo "late check before the next line 0, $$run: FAIL"; failed="$$failed late-check $$run"; \
 	  fi; \
 	done; \
 	for seed in $(DEPTH_OUT_SEEDS); do \
