@@ -799,9 +799,11 @@ A drop of the disparity stream stops the walker in the middle of its line. csd_t
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, one a cycle, the first of them in the cycle after the emptying starts (a cycle later when a walked word leaves in that cycle), so the walker closes the burst at most 16 cycles after the emptying starts. csd_tstore has reserved room for the whole burst at its first word, so it takes the zero words at that rate, the last of them from csd_depth_out's output register at most 17 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. Its next line is the first line 0 after the checked line (see below), which reaches it at the end of the emptying, so the walker starts it at most 4 cycles later. After a late check that line 0 can be due a few cycles after the check, and the walker then starts it up to 17 cycles after its deadline. That is well inside the margin of the slowest path, whose first word is written 51 cycles before the release time when the walker starts at the deadline (see `Depth output`_), so the line still leaves at its release time. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 15 cycles after the emptying starts and the next line is taken in the cycle after it.
 
-From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. While a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), a line that goes to that stream waits, and every other line goes on to the other stream at once. A check that comes late after a frame closed early (``interface.rst``) can fall within a few cycles of the checked line's deadline, and the other stream still gets that line in time. The only line an emptied stream can be handed is the first line 0 after the checked line, which ends its drop, and the other stream waits with it. That line 0 is due within the 13 cycles only when the checked line is the last line of a frame closed early, the next frame follows at once and the check comes late, and it can then be handed after its deadline on both streams.
+From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. While a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), the only line it can be handed is the first line 0 after the checked line, which ends its drop. The line control hands that line on to the other stream at once and parks it for the emptied stream in a register of that stream, which pushes it into the stream's descriptor FIFOs in the first cycle after the emptying. The stream's next line waits for that push, but it never comes that early. It is either line 1, which enters a line period after line 0, or the next frame's line 0, which the line control holds until the check of the parked line 0. That check needs a line after the one the dropping check needed, and due times grow by at least *W* from line to line, so it comes at least *W* cycles after the drop. A check that comes late after a frame closed early (``interface.rst``) can come a few cycles before that line 0 is due, and the other stream still gets the line at its deadline, as a late line exactly when its path is not available then. A stream found outside again while a line is parked for it gives that line up with the lines in its FIFOs and counts its overrun.
 
 A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and line 10 is handed to the command stream at once, with no cycle of waiting. At full size line 6 has 240 words and is padded to the end of its second burst all the same. Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
+
+The late-check bench of ``make test-depth_out`` runs a check that comes 3 cycles before the next line 0 is due, at W = W_MAX, *P* = *W* + 64 and ``OUT_DELAY`` 46 *P*, beside a twin unit whose sinks are both ready. A frame closed after 19 lines is followed by two frames of one line, and the check of the second one's line 0 waits for the last line of the first frame. With the command sink held across that check, the next line 0's path comes 4 cycles after its deadline, and the disparity stream must match its twin in every cycle. With the disparity sink held, the stream is found outside there only by the tail it ended after an earlier drop, its walker is cut just after the first word of a map burst, and it must send the next two frames at their release times while the command stream matches its twin, once with that line 0's path on time and once 4 cycles after its deadline. Every line 0 path in the bench opens with W - 1 MR commands.
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
 

@@ -64,6 +64,14 @@ module csd_depth_out
   localparam int unsigned S_CMD = 1;
   localparam int unsigned PIX_W_OUT = $bits(csd_depth_pix_t);
 
+  // Descriptor fields of a handed line
+  typedef struct packed {
+    csd_depth_walk_t walk;
+    logic [TS_W-1:0] release_m2;
+    logic            sof;
+    logic            bad;
+  } line_desc_t;
+
   // Line queue
   csd_line_meta_t                                            queue_meta_q       [LINEQ_DEPTH];
   logic            [            LINEQ_DEPTH-1:0]             queue_late_q;
@@ -122,6 +130,13 @@ module csd_depth_out
   logic                                                      prev_frame_q;
 
   // Descriptors
+  line_desc_t                                                line_desc;
+  line_desc_t                                                park_desc_q        [    STREAMS];
+  line_desc_t                                                push_desc          [    STREAMS];
+  logic            [                STREAMS-1:0]             park_q;
+  logic            [                STREAMS-1:0]             park;
+  logic            [                STREAMS-1:0]             unpark;
+  logic            [                STREAMS-1:0]             hand;
   csd_depth_walk_t                                           walk_d;
   csd_depth_read_t                                           read_d;
   csd_depth_rel_t                                            disp_rel_d;
@@ -291,7 +306,7 @@ module csd_depth_out
       end
       ctl_ptr_q <= ctl_next;
       if (issue) begin
-        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late && (|take);
+        queue_late_q[ctl_ptr_q[QA_W-1:0]] <= late && (|hand);
       end
       for (int s = 0; s < STREAMS; s++) begin
         done_ptr_q[s] <= done_now[s];
@@ -510,9 +525,10 @@ module csd_depth_out
   end
 
   // A dropping stream is handed no line and not waited for, up to the first
-  // line 0 after the line whose deadline found it outside its window. While a
-  // stream's stages are emptied, only a line handed to that stream waits, so
-  // the emptying never holds a line back from the other stream.
+  // line 0 after the line whose deadline found it outside its window. A line
+  // handed to a stream whose stages are being emptied is parked in that
+  // stream's own register and enters its descriptor FIFOs after the emptying,
+  // so the other stream gets the line at once.
   for (genvar s = 0; s < STREAMS; s++) begin : g_take
     logic keep_line;
     logic room;
@@ -523,10 +539,31 @@ module csd_depth_out
     end else begin : g_cmd
       assign room = !read_q_full && !cmd_q_full;
     end
-    assign take[s] = issue && keep_line;
+    assign hand[s] = issue && keep_line;
     assign skip[s] = issue && !keep_line;
-    assign stream_ready[s] = !keep_line || (room && !flush[s]);
+    assign park[s] = hand[s] && flush[s];
+    assign unpark[s] = park_q[s] && !flush[s] && room;
+    assign take[s] = (hand[s] && !flush[s]) || unpark[s];
+    assign stream_ready[s] = !keep_line || (!park_q[s] && (flush[s] || room));
     assign drop_end[s] = drop_q[s] && keep_line;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        park_q[s] <= 1'b0;
+      end else if (park[s]) begin
+        park_q[s] <= 1'b1;
+      end else if (unpark[s] || abort_q[s]) begin
+        park_q[s] <= 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (park[s]) begin
+        park_desc_q[s] <= line_desc;
+      end
+    end
+
+    assign push_desc[s] = park_q[s] ? park_desc_q[s] : line_desc;
   end
 
   // Line 0 waits until every check before it has been made. A check that
@@ -555,38 +592,45 @@ module csd_depth_out
   end
 
   // Descriptors
-  assign walk_d = '{
-          late: late,
-          seq: line_q.seq,
-          frame: line_q.frame,
-          line: line_q.line,
-          last: line_q.last,
-          set: line_q.set
+  assign line_desc = '{
+          walk: '{
+              late: late,
+              seq: line_q.seq,
+              frame: line_q.frame,
+              line: line_q.line,
+              last: line_q.last,
+              set: line_q.set
+          },
+          release_m2: release_q - TS_W'(2),
+          sof: first_q || (line_q.line == '0),
+          bad: bad_line
       };
 
+  assign walk_d = push_desc[S_DISP].walk;
+
   assign read_d = '{
-          late: late,
-          seq: line_q.seq,
-          frame: line_q.frame,
-          line: line_q.line,
-          last: line_q.last,
-          words: PWORD_W'(line_q.set.width >> 4)
+          late: push_desc[S_CMD].walk.late,
+          seq: push_desc[S_CMD].walk.seq,
+          frame: push_desc[S_CMD].walk.frame,
+          line: push_desc[S_CMD].walk.line,
+          last: push_desc[S_CMD].walk.last,
+          words: PWORD_W'(push_desc[S_CMD].walk.set.width >> 4)
       };
 
   assign disp_rel_d = '{
-          release_m2: release_q - TS_W'(2),
-          seq: line_q.seq,
-          beats: line_q.set.width,
-          sof: first_q || (line_q.line == '0),
-          bad: bad_line
+          release_m2: push_desc[S_DISP].release_m2,
+          seq: push_desc[S_DISP].walk.seq,
+          beats: push_desc[S_DISP].walk.set.width,
+          sof: push_desc[S_DISP].sof,
+          bad: push_desc[S_DISP].bad
       };
 
   assign cmd_rel_d = '{
-          release_m2: release_q - TS_W'(2),
-          seq: line_q.seq,
-          beats: line_q.set.width >> 4,
-          sof: first_q || (line_q.line == '0),
-          bad: bad_line
+          release_m2: push_desc[S_CMD].release_m2,
+          seq: push_desc[S_CMD].walk.seq,
+          beats: push_desc[S_CMD].walk.set.width >> 4,
+          sof: push_desc[S_CMD].sof,
+          bad: push_desc[S_CMD].bad
       };
 
   csd_fifo #(
@@ -886,8 +930,11 @@ module csd_depth_out
     end
   end
 
-  assign lost[S_DISP] = (abort_q[S_DISP] ? 4'(disp_q_count) : 4'd0) + 4'(rel_lost[S_DISP]);
-  assign lost[S_CMD]  = (abort_q[S_CMD] ? 4'(cmd_q_count) : 4'd0) + 4'(rel_lost[S_CMD]);
+  // A line parked for the stream is given up with its descriptors
+  assign lost[S_DISP] = (abort_q[S_DISP] ? 4'(disp_q_count) + 4'(park_q[S_DISP]) : 4'd0)
+                      + 4'(rel_lost[S_DISP]);
+  assign lost[S_CMD]  = (abort_q[S_CMD] ? 4'(cmd_q_count) + 4'(park_q[S_CMD]) : 4'd0)
+                      + 4'(rel_lost[S_CMD]);
 
   // Next line each reader still needs
   // While a stream is held off, this is the line after the last one that the line

@@ -31,7 +31,7 @@ DEPTH_OUT_CMD_TAIL_ENDS ?= 42
 DEPTH_OUT_TAKEUP_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup_run.sv
 DEPTH_OUT_RUN_ENDS ?= -250 -140 -85 -30
 DEPTH_OUT_LATE_CHK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_late_chk.sv
-DEPTH_OUT_LATE_CHK_RUNS ?= held=0
+DEPTH_OUT_LATE_CHK_RUNS ?= held=1:path_lag=4 held=0 held=0:path_lag=4
 DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
