@@ -795,7 +795,7 @@ A stream is outside its window when at least that many lines before the checked 
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
+A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one a cycle, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
 The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, one a cycle, the first of them in the cycle after the emptying starts (a cycle later when a walked word leaves in that cycle), so the walker closes the burst at most 16 cycles after the emptying starts. csd_tstore has reserved room for the whole burst at its first word, so it takes the zero words at that rate, the last of them from csd_depth_out's output register at most 17 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. Its next line is the first line 0 after the checked line (see below), which reaches it at the end of the emptying, so the walker starts it at most 4 cycles later. After a late check that line 0 can be due a few cycles after the check, and the walker then starts it up to 17 cycles after its deadline. That is well inside the margin of the slowest path, whose first word is written 51 cycles before the release time when the walker starts at the deadline (see `Depth output`_), so the line still leaves at its release time. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 15 cycles after the emptying starts and the next line is taken in the cycle after it.
 
