@@ -182,10 +182,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 24,576
      - +878.4
      - 1afc320
-     - 51,353
-     - 9,167
+     - 52,843
+     - 9,418
      - 24,576
-     - +824.0
+     - +868.2
      - current
    * - ``csd_top`` whole
      - not run
