@@ -141,9 +141,9 @@ Weaknesses
    * - path margin after long runs of cut lines
      - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
    * - line 0 after a late check of the line 0 before
-     - The line control of ``csd_depth_out`` holds a line 0 until the check of the line 0 before it has been made (``design.rst``, Output backpressure). After a frame closed early and two one-line frames that check can come after the deadline of the next frame's line 0, and a disparity stream that takes up again with that line 0 after a drop starts walking it about 18 cycles after the check, once its emptying and the padding of its cut burst are over. In scratch runs of the late-check bench of ``make test-depth_out`` (*W* = 256, *P* = *W* + 64, every line 0 path opening with W - 1 MR commands, the disparity sink held) with the check 13, 33 and 53 cycles after that deadline (``+gap3=60``, ``40`` and ``20``, each with ``+tail_at`` at half of it), the disparity stream, which the rule keeps, presented frame 3's line 0 at its release time, 3 cycles late and 23 cycles late. A stream that sent the lines before that line 0 starts it no earlier than *W* cycles after the last of them is due, so only a stream taking up after a drop is affected. These runs are not part of the test.
+     - The line control of ``csd_depth_out`` holds a line 0 until every check before it has been made (``design.rst``, Output backpressure). After a frame closed early and two one-line frames that check can come after the deadline of the next frame's line 0, and a disparity stream that takes up again with that line 0 after a drop starts walking it about 18 cycles after the check, once its emptying and the padding of its cut burst are over. In scratch runs of the late-check bench of ``make test-depth_out`` (*W* = 256, *P* = *W* + 64, every line 0 path opening with W - 1 MR commands, the disparity sink held) with the check 13, 33 and 53 cycles after that deadline (``+gap3=60``, ``40`` and ``20``, each with ``+tail_at`` at half of it), the disparity stream, which the rule keeps, presented frame 3's line 0 at its release time, 3 cycles late and 23 cycles late. By the due times, a stream that sent the lines before that line 0 starts it no earlier than *W* cycles after the last of them is due, so only a stream taking up after a drop should be affected. These runs are not part of the test.
    * - ready depth stream two frames past the other stream's hold
-     - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without, both before and after lines were parked for an emptied stream. Since the parking the same happens when the held stream is dropped at that check a few cycles before the deadline, because the dropped stream's hold reaches the new frame only about 5 cycles after the drop, where the line control used to hand the line on after the emptying. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way.
+     - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without. The same happens when the held stream is dropped at that check a few cycles before the deadline (``+held=1`` alone), because the dropped stream's hold reaches the new frame only about 5 cycles after the drop. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way.
    * - ready eye's line 0 soon after a cut line
      - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
    * - ``csd_synth`` drop case
