@@ -16,6 +16,8 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+   * - ``top-cut_line0_keep``
+     - 18 of the 58 cases fail. In 16 the held eye drops the whole frame that follows a run of one-line frames, although the check of that frame's line 0 keeps it (see ``csd_synth`` take-up after one-line frames below). In the other 2, a frame cut in line 18 after 58 pixels followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` counts both lines.
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
 
@@ -115,7 +117,7 @@ Weaknesses
    * - unit
      - weakness
    * - csd_synth take-up after one-line frames
-     - A dropping eye gives up every line it has taken, and unlike the line control of csd_depth_out the eyes do not hold a line 0 until every check before it has been made. In a run of one-line frames an eye could therefore take the next line 0 before a late check of the line 0 before it finds the eye outside, and drop that next frame although its own check keeps it. This comes from reading the RTL and has not been placed by a test, because ``make test-synth`` has no bench with a run of one-line frames after a held eye.
+     - A dropping eye gives up every line it has taken, and unlike the line control of csd_depth_out the eyes do not hold a line 0 until every check before it has been made. In a run of one-line frames an eye could therefore take the next line 0 before a late check of the line 0 before it finds the eye outside, and drop that next frame although its own check keeps it. ``top-cut_line0_keep`` places it at *W* = 64 and 128. For example, at *W* = 64 and *P* = 206 a frame is cut in line 18 after 58 pixels and followed by two one-line frames of 58 pixels, and eye 0 is held from the release time of line 13 until 80 cycles before the check of the first one-line frame's line 0. Eye 0 leaves its window at the check of line 18, finishes line 13 with a black tail and drops the two one-line frames, because that line ends after W + 64 cycles before each of their deadlines. It ends 17 cycles before that time for the whole frame after them, so the check of its line 0 keeps the eye, but the eye drops that frame whole. The line 0 checks of the one-line frames need the cut frame's last line and the first one-line frame's line, so they come when those lines are due, and at *W* = 64 the deadline of the next line 0 comes up to 93 cycles before them. With the skids limiting the cut pixels, the deadline of the line 0 after the first one-line frame always comes after the check of that frame's line 0 in the test build, so the late check that drops the frame is that of a later one-line frame's line 0. The failures of the test also show drops at *W* = 128, where no line 0 deadline comes before the check of the line 0 before it.
    * - register access
      - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets
@@ -143,7 +145,7 @@ Weaknesses
    * - line 0 after a depth stream's drop
      - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
    * - ready eye's line 0 soon after a cut line
-     - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
+     - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it. ``top-cut_w256_line0`` runs the case on ``csd_top`` at *W* = 256 and *P* = 823, the least line period of the test build, with the new line 0 entering 10 to 60 cycles after the cut line started and eye 0 ready or held across its check. A ``tuser[0]`` that early leaves more than 64 pixels of the cut line to be completed, so a new line of *W* pixels would overflow the skids and drop the new frame whole. The new frame's line 0 is therefore a short line of 16 pixels. In all 12 runs eye 1 sent that line 0 equal to the model right after the cut line.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window

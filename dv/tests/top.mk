@@ -9,6 +9,7 @@ TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long e
 TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
 TOP_NAMES += cut_tiny_sizes cut_long_sizes cut_burst cut_random
 TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep
+TOP_NAMES += cut_line0_keep cut_w256_line0
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
@@ -25,6 +26,16 @@ TB_PREREQ ?= $(TB_BIN)
 $(addprefix top-,$(TOP_NAMES)): top-%: $(TB_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# The wider sweep of top-cut_line0_keep (dv/tb/csd_tb_cut_late.cpp): hold
+# lines 12 to 18 and releases in steps of 10 cycles, at W 64 and 128. Not part
+# of make test or CI, because it runs far longer than the 4 minutes a test of
+# make test may take.
+.PHONY: top-cut_line0_keep_wide
+top-cut_line0_keep_wide: $(TB_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_BIN) +test=cut_line0_keep +wide=1 +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # Full-size run through csd_top (dv/tb/csd_tb_full.cpp): W 1920, P 3148,
