@@ -470,22 +470,20 @@ EyeResult judge_eye(const Env& env, int eye, const std::vector<Entry>& entries) 
   return best;
 }
 
-const InFrame* frame_of_plan(const Env& env, int plan) {
-  for (const InFrame& frame : env.frames) {
-    if (frame.plan == plan) {
-      return &frame;
-    }
-  }
-  return nullptr;
-}
-
+// From the newest frame back, because the runs look for recent plans in
+// every cycle
 int frame_index_of_plan(const Env& env, int plan) {
-  for (size_t f = 0; f < env.frames.size(); ++f) {
+  for (size_t f = env.frames.size(); f-- > 0;) {
     if (env.frames[f].plan == plan) {
       return static_cast<int>(f);
     }
   }
   return -1;
+}
+
+const InFrame* frame_of_plan(const Env& env, int plan) {
+  const int f = frame_index_of_plan(env, plan);
+  return f < 0 ? nullptr : &env.frames[f];
 }
 
 bool advance(Env& env, int64_t at, const char* what) {
