@@ -16,6 +16,8 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+   * - ``top-cut_line0_keep``
+     - 18 of the 58 cases fail. In 16 the held eye drops the whole frame that follows a run of one-line frames, although the check of that frame's line 0 keeps it (see ``csd_synth`` take-up after one-line frames below). In the other 2, a frame cut in line 18 after 58 pixels followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` counts both lines.
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_hold_random``
