@@ -71,11 +71,11 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 4,598
      - 0
      - +1136.6
-     - current
-     - 22,199
-     - 4,572
+     - 430dfbe
+     - 25,463
+     - 5,150
      - 0
-     - +1199.5
+     - +1226.8
      - current
    * - csd_lbuf
      - 111,089
@@ -160,10 +160,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 65,536
      - +646.0
      - 1afc320
-     - 89,955
-     - 15,243
+     - 91,861
+     - 15,276
      - 32,768
-     - +486.2
+     - +520.8
      - current
    * - csd_csr
      - 11,822
