@@ -55,7 +55,9 @@ module csd_in
 
   localparam int unsigned CAM_L = 0;
   localparam int unsigned CAM_R = 1;
-  localparam int unsigned TS_DEPTH = 16;
+  // One timestamp for every entry that the left skid can hold, so the queue
+  // is never full when a left line start is pushed
+  localparam int unsigned TS_DEPTH = SKID_DEPTH + 5;
   localparam int unsigned TS_CNT_W = $clog2(TS_DEPTH + 1);
   localparam csd_yc_t BLACK_YC = '{c: BLACK_C, y: BLACK_Y};
 
@@ -107,6 +109,7 @@ module csd_in
   // Overflow and epoch
   logic                                overflow_q;
   logic                                epoch_q;
+  logic                                drop;
 
   // Output time account
   logic           [    TS_W-1:0]       busy_q;
@@ -227,7 +230,7 @@ module csd_in
         .cam_tuser          (cam_tuser[cam]),
         .cam_tlast          (cam_tlast[cam]),
         .align_cam_epoch    (epoch_q),
-        .align_cam_drop     (overflow_q),
+        .align_cam_drop     (drop),
         .align_cam_line_room(line_room[cam]),
         .align_cam_pop      (pop[cam]),
         .align_cam_pause    (pause),
@@ -294,6 +297,11 @@ module csd_in
   );
 
   // Overflow, dropping everything queued
+  // The cameras stay dropped until no stale entry is left in either skid.
+  // A second overflow during the flush would flip the epoch back and bring
+  // the entries of the first one to life again.
+  assign drop = overflow_q || (head_stale != '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= 1'b0;

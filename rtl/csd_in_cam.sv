@@ -2,9 +2,10 @@
 //
 // Beats are registered once and pushed into the skid FIFO while the camera is
 // locked, which it becomes at a beat with tuser[0]. A beat that finds no room
-// is lost and reported as an overflow, and csd_in drops the camera until its
-// next tuser[0]. Each entry carries the epoch in which it was pushed, so the
-// aligner can flush everything that was queued before an overflow. When both
+// is lost and reported as an overflow, and csd_in drops both cameras until
+// the skids are flushed and then until each camera's next tuser[0]. Each
+// entry carries the epoch in which it was pushed, so the aligner can flush
+// everything that was queued before an overflow. When both
 // cameras pause while this camera's line has had no tlast, a stop entry without
 // a pixel is pushed to end the line, and the next beat starts a new one.
 

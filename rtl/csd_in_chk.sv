@@ -36,8 +36,11 @@ module csd_in_chk
     input logic                      start_frame,
     input logic                      line_start_q,
     input logic           [CAMS-1:0] head_first,
+    input logic                      ts_push,
     input logic                      ts_pop,
     input logic                      ts_empty,
+    input logic                      ts_full,
+    input logic           [CAMS-1:0] head_stale,
     input logic           [CAMS-1:0] head_live,
     input logic           [CAMS-1:0] head_sof,
     input logic           [CAMS-1:0] head_last,
@@ -264,6 +267,13 @@ module csd_in_chk
   assert property (@(posedge clk) disable iff (!rst_n) ts_pop |-> !ts_empty)
   else $error("csd_in: timestamp queue empty");
 
+  assert property (@(posedge clk) disable iff (!rst_n) ts_push |-> !ts_full)
+  else $error("csd_in: left line start with the timestamp queue full");
+
+  // An overflow only while no stale entry is left
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_q |-> $past(head_stale == '0))
+  else $error("csd_in: overflow while the skids are flushed");
+
   // Time base
   assert property (@(posedge clk) disable iff (!rst_n)
       running_q |-> in_all_now == now_prev_q + 1'b1)
@@ -377,8 +387,11 @@ bind csd_in csd_in_chk u_csd_in_chk (
     .start_frame       (start_frame),
     .line_start_q      (line_start_q),
     .head_first        (head_first),
+    .ts_push           (ts_push),
     .ts_pop            (ts_pop),
     .ts_empty          (ts_empty),
+    .ts_full           (ts_full),
+    .head_stale        (head_stale),
     .head_live         (head_live),
     .head_sof          (head_sof),
     .head_last         (head_last),

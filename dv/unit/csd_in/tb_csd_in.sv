@@ -578,6 +578,41 @@ module tb_csd_in;
     tcur += frame_blank;
   endtask
 
+  // Frame of n lines of len pixels on both cameras, kept or dropped by the
+  // wait bound as csd_in keeps the output time. Each kept line ends W cycles
+  // after its timestamp or after the line before, and a frame whose line 0
+  // would wait more than IN_WAIT_MAX cycles is dropped with one overrun.
+  longint busy_model;
+  int     chain_idle  [3] = '{0, 20, 0};
+  int     chain_frames[3] = '{24, 24, 32};
+  int     chain_cycle [3] = '{3, 3, 2};
+
+  task automatic add_timed_frame(input int w, input int h, input int n, input int len,
+                                 input bit tlast, input int blank, input int frame_blank);
+    int lens[$];
+    bit keep;
+    int line_err_before;
+    lens = {};
+    for (int i = 0; i < n; i++) begin
+      lens.push_back(len);
+    end
+    keep = (busy_model - tcur) <= longint'(IN_WAIT_MAX);
+    if (keep) begin
+      for (int i = 0; i < n; i++) begin
+        longint t;
+        t = tcur + longint'(i) * (len + blank);
+        busy_model = ((t > busy_model) ? t : busy_model) + w;
+      end
+    end
+    line_err_before = exp_line_err;
+    add_frame(w, h, lens, lens, 0, 0, blank, blank, frame_blank, keep, -1, 0, 0, -1,
+              tlast ? -1 : 0);
+    if (!keep) begin
+      exp_line_err = line_err_before;
+      exp_overrun += 1;
+    end
+  endtask
+
   task automatic run_until_idle();
     while (cam_queue[0].size() > 0 || cam_queue[1].size() > 0) begin
       @(posedge clk);
@@ -958,11 +993,12 @@ module tb_csd_in;
     tcur = gcyc + 10;
 
     // Skew past 64 at a frame start. The left skid overflows before the
-    // right tuser[0] arrives; the right camera then locks on that tuser[0]
-    // and overflows its own skid while the left waits for its next frame.
+    // right tuser[0] arrives, and that tuser[0] comes while the left skid is
+    // still flushed, so the right camera does not lock on it either and the
+    // frame is lost with one overrun.
     full_lines(128, 16, len_l, len_r);
     add_frame(128, 16, len_l, len_r, 70, 0, 30, 30, 100, 1'b0);
-    exp_overrun += 2;
+    exp_overrun += 1;
     full_lines(64, 16, len_l, len_r);
     add_frame(64, 16, len_l, len_r, 0, 10, 4, 30, 30);
     check_scenario("skew 70");
@@ -1165,6 +1201,26 @@ module tb_csd_in;
     full_lines(128, 16, len_l, len_r);
     add_frame(128, 16, len_l, len_r, 0, 0, 64, 64, 100);
     check_scenario("one-line runs below the bound");
+
+    // Runs of one-line frames with far more line starts waiting than the
+    // frames csd_in can send. Each frame is cut by the next tuser[0] after one
+    // to three pixels (one or two in the last run), back to back or with 20
+    // idle cycles after it, and is followed by a frame of 20 short lines
+    // closed early and a whole frame. The skids do not overflow, so every
+    // frame is either sent whole from its tuser[0] or dropped whole by the
+    // wait bound, which the model follows line by line.
+    foreach (chain_idle[k]) begin
+      do_reset(5);
+      tcur = gcyc + 10;
+      busy_model = tcur - 100000;
+      for (int f = 0; f < chain_frames[k]; f++) begin
+        add_timed_frame(64, 32, 1, 1 + (f * 7 + k) % chain_cycle[k], 1'b0, 0, chain_idle[k]);
+      end
+      add_timed_frame(64, 32, 20, 4, 1'b1, 202, 0);
+      add_timed_frame(64, 32, 32, 64, 1'b1, 142, 2000);
+      check_scenario($sformatf("%0d one-line frames, %0d idle cycles after each", chain_frames[k],
+                               chain_idle[k]));
+    end
 
     if (errors == 0) begin
       $display("PASS tb_csd_in");
