@@ -875,7 +875,7 @@ csd_in also closes a frame that stops before *H* lines. It counts the cycles sin
 
 A pause in mid-line is different, because the rest of the line may come as soon as the pause has ended it. Its pixels then wait in the skids while the cut line is completed, and the two lines leave csd_in with no idle cycle between them. In the top-level runs of such a pause, csd_interest was the only unit that needed idle cycles after a line. Its operator clamps the right edge by shifting in two more copies of the last column in the two cycles after it, and the next line's columns 0 and 1 can arrive in those cycles. They are parked in a start window of two columns and loaded into the operator's window once the flush is done. Neither column fires a centre, so every centre of both lines is computed, in order, and ``csd_interest_chk`` asserts this on the operator's output.
 
-A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. When it comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
+A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. Every entry carries a one-bit epoch, the overflow flips the epoch, and the aligner pops entries of the old epoch one a cycle. The cameras stay dropped until no entry of the old epoch is left in either skid, because a second overflow during the flush would flip the epoch back and make the first overflow's entries live again. The flush takes at most 69 cycles. The timestamp queue has 69 entries too, one for every entry of the left skid, so a left line start never finds it full and its entries leave with the flushed lines. When the overflow comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
 
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 

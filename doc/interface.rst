@@ -331,8 +331,8 @@ Input errors
    * - extra lines (more than *H* lines, and any other line a camera sends after its frame ended with *H* lines or was closed by missing lines and before its next ``tuser[0]``)
      - drops them
      - line error
-   * - skid overflow (one camera more than 64 pixels ahead, or a 17th left line start while 16 wait for csd_in)
-     - completes the line in progress with black, closes the frame after it and drops both cameras until each has sent ``tuser[0]``
+   * - skid overflow (a pixel that finds 65 pixels of its camera waiting in csd_in, for example when one camera is more than 64 pixels ahead)
+     - completes the line in progress with black, closes the frame after it, drops every pixel waiting in csd_in and drops both cameras until the skids are empty and then until each has sent ``tuser[0]``
      - overrun
    * - late frame (line 0 would wait more than 896 cycles for the lines before it, see `Frames closed early in a row`_)
      - drops the frame whole, up to the next ``tuser[0]`` of each camera
@@ -356,7 +356,29 @@ On such an overflow the cut line still counts its two line errors, one per camer
 
 A line that lacks ``tlast`` on one camera only overflows the skids when the other camera sends more than 65 further pixels of its line, because the pairs wait for the camera that has stopped. At 65 or fewer, the pause after the other camera's line ends the open line, which is completed with black and counts one line error, and the frame keeps its lines. On the overflow the line keeps the pairs formed before it and closes the frame, and a line completed because of the overflow counts no line error.
 
-csd_in also keeps the timestamps of the left line starts that it has not yet begun to send, up to 16. A left line start that finds 16 waiting overflows the skids in the same way. This limits runs of frames that are shorter than a line, because csd_in sends every line with *W* pairs. For example, at *W* = 64, one-line frames of 1 to 3 pixels that follow each other without idle cycles start about every 2 cycles, while csd_in takes about 68 cycles for each, so about the 17th of them overflows the skids, and the frames still waiting in them are lost with one overrun.
+After a skid overflow csd_in empties the skids one pixel a cycle, at most 69 cycles, and both cameras stay dropped until the fuller skid is empty. A frame whose ``tuser[0]`` comes in that time is lost in the same overrun, and the cameras start again at the next ``tuser[0]`` after it.
+
+Runs of frames shorter than a line
+----------------------------------
+
+csd_in sends every line with *W* pairs, so a run of frames that are cut after a few pixels each comes in much faster than csd_in can send it. Such a run is limited by the skids and by the wait bound of `Frames closed early in a row`_ only. csd_in keeps a timestamp for every pixel that a skid can hold, so the number of waiting line starts sets no limit of its own. A verifier can plan a run of one-line frames, each cut after *g* pixels (1 to *W*) by the next ``tuser[0]``, with the schedule below, in which a pixel accepted in cycle *a* can be taken from its skid in cycle *a* + 2 at the earliest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frame
+     - first pair taken
+     - next frame's first pair
+   * - sent
+     - in cycle *s*, its pixels in cycles *s* to *s* + *g* - 1 as they arrive
+     - *s* + *W* + 4, or later if a pixel of the frame came late
+   * - dropped by the wait bound
+     - none, its pixels leave the skids in cycles *s* to *s* + *g* - 1
+     - *s* + *g* + 1
+
+A frame's line 0 with timestamp *T* is dropped when *E* - *T* exceeds 896 cycles. *E* is the output end of the lines sent before it, where each sent line of width *W* and timestamp *t* moves *E* to max(*E*, *t*) + *W*. The skids must never hold more than 65 pixels of one camera, counting every pixel accepted and not yet taken, so a pixel that is accepted while 65 of its camera wait overflows them. The skew between the cameras adds to the earlier camera's count.
+
+For example, in the test build at *W* = 64, take 24 one-line frames cut after 1, 2, 3, 1, 2, 3 and so on pixels, back to back, then a frame of 20 lines of 4 pixels with ``tlast`` at *P* = 206 closed early by a ``tuser[0]``, then a whole frame. The first frame starts 2 cycles after its ``tuser[0]`` and each sent frame 68 cycles after the one before. Frames 0 to 14 are sent, 15 to 23 would wait more than 896 cycles and are dropped, each with one overrun, and the frame of 20 lines is dropped the same way, because its line 0 comes 48 cycles after the run's first ``tuser[0]`` and would wait 912 cycles. The skids hold at most 51 pixels of each camera, and the whole frame is sent. With 20 idle cycles after each one-line frame, cut after 2, 3, 1 and so on pixels, frames 0 to 21 are sent, 22 and 23 are dropped, and the frame of 20 lines waits 880 cycles and is sent, with at most 35 pixels in a skid. Both runs are phases of ``make test-csd_in``.
 
 A skid overflow before both cameras have started a frame drops that frame whole. The frame then has no start of frame and no lines, and the frame parity does not advance. After ``rst_n`` both cameras are dropped until each sends ``tuser[0]``.
 
