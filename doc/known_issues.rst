@@ -23,7 +23,7 @@ Failing tests
    * - ``top-depth_cut_hold_random``
      - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
    * - ``top-cut_chain``
-     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206. csd_in starts fewer frames than it is sent, although the skid model of the test, which follows ``design.rst`` (errors and overruns) with a cycle to spare, keeps every run within 57 of the 65 entries. With a run of 24 frames back to back, 2 of the case's 26 frames start, and with runs of 48 with 29 idle cycles after each frame, 29 to 34 of 50 or 51 (``FRAME_COUNT``). The frames that do not start are sent on neither eye, so the frame counts, the line error counts and the lines of both eyes differ from the test's figures. ``top-full-cut_chain`` fails in the same way at full size (see "runs of one-line frames" below).
+     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them, and ``CNT_OVERRUN`` reads 284 against 313.
 
 Targets
 -------
@@ -147,7 +147,7 @@ Weaknesses
    * - lines in flight in long runs of one-line frames
      - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run.
    * - runs of one-line frames
-     - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passes. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. After 18 frames back to back csd_in started only the first 2, and on eye 0 lines 1 to 19 of the closed frame left without ``tuser[0]``, after the second frame's line. After 24 frames with 20 idle cycles after each, csd_in started the first 8 and dropped the rest of the run and the closed frame with one overrun, although by the rule of ``design.rst`` the skid then holds fewer than 20 entries. The test plans its runs with a model of the skid that gives each cut one cycle more than ``design.rst`` and keeps 8 entries spare, and in that model the runs that failed need 3 to 5 cycles more per cut to overflow. The ports do not show whether the skid overflowed.
+     - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passed in its last run, which came before csd_in kept a timestamp for every skid entry. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. The runs of 18 frames back to back and of 24 with 20 idle cycles after each lost frames then at the limit of 16 waiting line starts that csd_in had, and after 18 frames lines of the closed frame left without ``tuser[0]``. csd_in has no such limit now (``interface.rst``, Runs of frames shorter than a line), and the full-size run has not been repeated since.
    * - line 0 after a depth stream's drop
      - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
    * - ready eye's line 0 soon after a cut line
