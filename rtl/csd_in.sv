@@ -55,8 +55,8 @@ module csd_in
 
   localparam int unsigned CAM_L = 0;
   localparam int unsigned CAM_R = 1;
-  // One timestamp for every entry that the left skid can hold, so the queue
-  // is never full when a left line start is pushed
+  // The left skid of csd_in_cam holds SKID_DEPTH + 5 entries, and the queue
+  // has a timestamp for each, so it is never full at a left line start
   localparam int unsigned TS_DEPTH = SKID_DEPTH + 5;
   localparam int unsigned TS_CNT_W = $clog2(TS_DEPTH + 1);
   localparam csd_yc_t BLACK_YC = '{c: BLACK_C, y: BLACK_Y};

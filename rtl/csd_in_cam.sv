@@ -5,9 +5,9 @@
 // is lost and reported as an overflow, and csd_in drops both cameras until
 // the skids are flushed and then until each camera's next tuser[0]. Each
 // entry carries the epoch in which it was pushed, so the aligner can flush
-// everything that was queued before an overflow. When both
-// cameras pause while this camera's line has had no tlast, a stop entry without
-// a pixel is pushed to end the line, and the next beat starts a new one.
+// everything that was queued before an overflow. When both cameras pause
+// while this camera's line has had no tlast, a stop entry without a pixel is
+// pushed to end the line, and the next beat starts a new one.
 
 module csd_in_cam
   import csd_pkg::*;
