@@ -71,11 +71,11 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 4,598
      - 0
      - +1136.6
-     - current
-     - 22,199
-     - 4,572
+     - b806c06
+     - 33,786
+     - 6,854
      - 0
-     - +1199.5
+     - +1102.1
      - current
    * - csd_lbuf
      - 111,089
