@@ -144,6 +144,8 @@ Weaknesses
      - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone, the whole disparity stream at the least line period and after a frame closed early, and the command stream only after a frame closed early, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
+   * - camera lock after a skid overflow
+     - After an overflow each camera locks again at its own next ``tuser[0]`` once the skids are flushed (found by reading the RTL, not placed by a test). When the flush ends between the two cameras' ``tuser[0]`` beats of one frame, only the later camera takes that frame. A frame of more than 65 pixels then overflows that camera's skid, and the frame is dropped with one more overrun, as after a ``tready`` rise between the two beats (``interface.rst``, Video streams). A frame of 65 pixels or fewer, such as a frame of one line cut after a few pixels, is paired with the other camera's next frame instead, and the two cameras stay one frame apart until the next overflow or reset. The same holds for the first frame after ``rst_n``. The flush lasts as many cycles as the fuller skid holds entries, up to 69, so with skewed cameras this can only happen in a run of such short frames that comes within 69 cycles of an overflow.
    * - lines in flight in long runs of one-line frames
      - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run.
    * - runs of one-line frames
