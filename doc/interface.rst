@@ -359,7 +359,7 @@ A line that lacks ``tlast`` on one camera only overflows the skids when the othe
 After a skid overflow csd_in empties the skids one pixel a cycle, at most 69 cycles, and both cameras stay dropped until the fuller skid is empty. A frame whose ``tuser[0]`` comes in that time is lost in the same overrun, and the cameras start again at the next ``tuser[0]`` after it.
 
 Runs of frames shorter than a line
-----------------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 csd_in sends every line with *W* pairs, so a run of frames that are cut after a few pixels each comes in much faster than csd_in can send it. Such a run is limited by the skids and by the wait bound of `Frames closed early in a row`_ only. csd_in keeps a timestamp for every pixel that a skid can hold, so the number of waiting line starts sets no limit of its own. A verifier can plan a run of one-line frames, each cut after *g* pixels (1 to *W*) by the next ``tuser[0]`` less than 32 cycles after its last pixel, so that no pause ends it, with the schedule below, in which a pixel accepted in cycle *a* can be taken from its skid in cycle *a* + 2 at the earliest.
 
