@@ -71,11 +71,11 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 4,598
      - 0
      - +1136.6
-     - 430dfbe
-     - 25,463
-     - 5,150
+     - current
+     - 33,786
+     - 6,854
      - 0
-     - +1226.8
+     - +1102.1
      - current
    * - csd_lbuf
      - 111,089
