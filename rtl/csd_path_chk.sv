@@ -70,6 +70,8 @@ module csd_path_chk
     input logic                          build_interp,
     input logic                          interp,
     // Frame-end logic
+    input logic                          in_eof_valid,
+    input csd_frame_end_t                in_eof,
     input csd_path_mark_t                hold,
     input csd_path_mark_t                hold_q,
     input csd_path_mark_t                built_q,
@@ -438,10 +440,40 @@ module csd_path_chk
     build_start && slot_valid_q[target_slot] && hold_q.valid
     |-> target_behind > 0 || (target_behind == 0 && hold_q.line > slot_last_q[target_slot]))
   else $error("csd_path: interval slot rebuilt while the renderer holds its lines");
+
+  // Line counts by frame number
+  // A hold resting at or past the end of its frame names line 0 of the next
+  // frame, and the frame after that may be marked then. After a frame of one
+  // line that frame has the hold's parity, so its mark is taken as the hold's
+  // frame only while the hold still has lines left in it.
+  logic [NUM_C_W-1:0] in_count_q;
+  logic [ LINE_W-1:0] frame_lines_q    [1<<NUM_C_W];
+  logic [NUM_C_W-1:0] hold_ended;
+  logic               hold_past_end;
+  logic [ LINE_W-1:0] built_after_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_count_q <= '0;
+    end else if (in_eof_valid && in_eof.lines != '0) begin
+      frame_lines_q[in_count_q] <= in_eof.lines;
+      in_count_q <= in_count_q + 1'b1;
+    end
+  end
+
+  assign hold_ended = in_count_q - hold_count_q;
+  assign hold_past_end = hold_ended != '0 && !hold_ended[NUM_C_W-1]
+                         && hold_q.line >= frame_lines_q[hold_count_q];
+  assign built_after_hold = (built_lines_q[hold_count_q+NUM_C_W'(1)]
+                             > built_lines_q[hold_count_q+NUM_C_W'(2)])
+                            ? built_lines_q[hold_count_q+NUM_C_W'(1)]
+                            : built_lines_q[hold_count_q+NUM_C_W'(2)];
+
   assert property (@(posedge clk) disable iff (!rst_n)
     path_synth_avail.valid && hold_q.valid && path_synth_avail.frame == hold_q.frame
     && path_synth_avail.line > hold_q.line
-    |-> path_synth_avail.line <= built_lines_q[hold_count_q])
+    |-> path_synth_avail.line <= built_lines_q[hold_count_q]
+        || (hold_past_end && path_synth_avail.line <= built_after_hold))
   else
     $error(
         "csd_path: line %0d reported available to the renderer's frame before it was built",
@@ -605,6 +637,8 @@ bind csd_path csd_path_chk #(
     .first_interval       (int_id_q == '0),
     .build_interp         (int_interp),
     .interp               (interp_q),
+    .in_eof_valid         (in_all_eof_valid),
+    .in_eof               (in_all_eof),
     .hold                 (synth_path_hold),
     .hold_q               (hold_q),
     .built_q              (built_q),

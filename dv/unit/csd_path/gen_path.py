@@ -199,6 +199,15 @@ def main():
         *[(64, 64, 1 + n % 3, None, None, True) for n in range(12)],
         (64, 48, None, None, None, True),
         (96, 48, None, None),
+        # Two frames of one line whose ends come apart, as when each is closed by
+        # the next tuser[0]. The renderer rests past the end of the first one
+        # until the next whole frame has interval 0, whose mark has the parity
+        # of the frame where the hold rests.
+        (64, 48, None, None),
+        (64, 64, 1, None),
+        (64, 64, 1, None, None, False, 3000),
+        (96, 48, None, None),
+        (64, 32, None, None),
     ]
 
     script = []
@@ -218,6 +227,7 @@ def main():
         width, height, eof_lines, reset_after = entry[:4]
         next_late = entry[4] if len(entry) > 4 else None
         burst = len(entry) > 5 and entry[5]
+        rest = entry[6] if len(entry) > 6 else 0
         parity ^= 1
         pset = next(
             (pset + step) % 4 for step in (1, 2, 3) if (pset + step) % 4 not in work_psets
@@ -253,8 +263,11 @@ def main():
             late = held[1]
         else:
             late = 0
-        script.append(f"H {parity} {lines} {words} {int(rows > 0)} {late}")
+        script.append(f"H {parity} {lines} {words} {int(rows > 0)} {late} {rest}")
         body = []
+        if rest:
+            # The frame before is finished before this frame's end comes
+            body.append(f"W {done - 2} 0")
         if held is not None:
             # The renderer has reached line late of this frame before the held-back
             # frame's end and bases come; its line paths are all built before this

@@ -53,6 +53,7 @@ module tb_csd_path;
   int empty_frames_rendered = 0;
   int late_lines = 0;
   int stale_checks = 0;
+  int marks_two_on = 0;
   int mon_lines = 0;
   int cum_lines = 0;
   int frame_line_base[int];
@@ -67,6 +68,7 @@ module tb_csd_path;
   int fq_words[$];
   int fq_paths[$];
   int fq_late[$];
+  int fq_rest[$];
 
   // Each eye renders on its own. Eye 0 stops now and then for up to a few
   // thousand cycles, so that it is often in the last intervals of a frame
@@ -190,6 +192,11 @@ module tb_csd_path;
     if (rst_n && evt.overrun) begin
       overruns++;
     end
+    // Mark of the frame two past the hold, with the hold's parity
+    if (rst_n && hold.valid && avail.valid && avail.frame == hold.frame && avail.line > hold.line
+        && u_dut.build_num_q - u_dut.hold_num_q == 8'd2) begin
+      marks_two_on++;
+    end
     if (frame_index - frames_rendered > most_in_flight) begin
       most_in_flight = frame_index - frames_rendered;
     end
@@ -206,7 +213,7 @@ module tb_csd_path;
 
   for (genvar e = 0; e < EYES; e++) begin : g_render
     localparam int Other = 1 - e;
-    int parity, lines, words, paths, late, delay, f;
+    int parity, lines, words, paths, late, rest, delay, f;
 
     initial begin
     f = 0;
@@ -226,6 +233,10 @@ module tb_csd_path;
       words  = fq_words[f];
       paths  = fq_paths[f];
       late   = fq_late[f];
+      rest   = fq_rest[f];
+      // Rest past the end of the frame before, as a renderer whose next line is
+      // not queued yet
+      repeat (rest) @(posedge clk);
       for (int y = 0; y < late; y++) begin
         eye_line[e] = y;
         if (!(y == 0 && eye_hold[e].valid && eye_hold[e].frame != 1'(parity) && $urandom % 2 == 0)) begin
@@ -377,8 +388,8 @@ module tb_csd_path;
         params[p].width  = XW'(w);
         params[p].height = LINE_W'(h);
       end else if (op == "H") begin
-        int p, l, w, k, late;
-        void'($fscanf(fd, "%d %d %d %d %d\n", p, l, w, k, late));
+        int p, l, w, k, late, rest;
+        void'($fscanf(fd, "%d %d %d %d %d %d\n", p, l, w, k, late, rest));
         frame_index++;
         frame_first_row[frame_index] = rows_sent;
         frame_line_base[frame_index] = cum_lines;
@@ -392,6 +403,7 @@ module tb_csd_path;
         fq_words.push_back(w);
         fq_paths.push_back(k);
         fq_late.push_back(late);
+        fq_rest.push_back(rest);
       end else if (op == "E") begin
         int p, s, l;
         void'($fscanf(fd, "%d %d %d\n", p, s, l));
@@ -501,12 +513,14 @@ module tb_csd_path;
     $display(
         "csd_path: eye 1 read %0d lines 0 to 2 and %0d later lines of a frame while eye 0 was in the frame before, %0d line 0 before eye 0 reached the last interval",
         reads_ahead_first, reads_ahead_later, reads_before_last);
+    $display("csd_path: %0d cycles with the mark of the frame two past a hold resting past its frame's end",
+             marks_two_on);
     // The burst of short frames must have put at least ten frames in flight, and
     // eye 1 must have read from both kinds of slot while eye 0 was a frame behind,
     // and line 0 while eye 0 was still in the interval before the last
     if (errors == 0 && mon_seen > 0 && resets > 0 && empty_frames_rendered > 0 && late_lines > 0
         && stale_checks > 0 && most_in_flight >= 9 && reads_ahead_first > 0
-        && reads_ahead_later > 0 && reads_before_last > 0) begin
+        && reads_ahead_later > 0 && reads_before_last > 0 && marks_two_on > 0) begin
       $display("PASS test-csd_path");
     end else begin
       $display("FAIL test-csd_path");
