@@ -807,7 +807,7 @@ While a stream drops lines, empties its stages or finishes a line, its path hold
 
 csd_path counts the renderer's frames by the parity changes of the hold, so csd_synth's path hold must enter every frame that has lines. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
 
-The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
+The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. For example, when two frames of one line end apart, the second is finished alone once the hold rests past the end of the first, and the next whole frame then marks line 3 with the parity of the frame where the hold rests. The renderer has no line left in that frame, so it takes nothing from the mark. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
 
 The window check, the drops and the 16-line queues cost area, which the synthesis figures of ``implementation.rst`` include.
 
@@ -834,7 +834,7 @@ The bound checker asserts these frame-end rules in every simulation:
 - Interval 0 copies base 0, an interval at or below the last base copies the last base (also in a frame cut after its first block-row, such as one of 20 lines with *J'* = 4), and every other interval *i* lies between bases *i* - 1 and *i*.
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
-- An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame.
+- An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame. While the hold rests at or past the end of its frame, a mark with its parity may instead belong to one of the two frames after it, and its lines must have been built for that frame.
 - ``path_synth_next`` names only built lines of the frame being built, whose parity differs from the held mark's.
 - No row 0 starts while four frames keep their bases, and every base ends in the newest of them.
 

@@ -21,7 +21,7 @@ Failing tests
    * - ``top-cut_hold_random``
      - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P*, two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) of line 15 on, with ``tuser[1]`` rising at that beat and set on the lines after it, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early. The cause has not been found. One reading is that every cut brings the next camera line in early, so that after a run of cuts the Y/C ring of 52 lines overwrites a line before a ready eye has read it, but this has not been checked.
    * - ``top-depth_cut_hold_random``
-     - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
+     - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. In seed 5 the cause lies in csd_depth_out's path hold, which is the need of the stream further behind. When a held stream is dropped, its need takes the line control's next line in one step, and that line can lie frames ahead of the line the stream had reached, so the hold jumps over whole frames instead of stepping through every line the stream drops (``design.rst``, Output backpressure). csd_path counts the renderer's frames by the parity changes of the hold, so it counts one frame for the jump, its number for the hold stays behind the true one, and from then on it holds back the marks of the next frame, whose lines go late on both streams, while csd_path_chk, which counts the hold the same way, reports lines as available before they were built. This was found by reading ``csd_depth_out`` beside the run's log, and the hold itself was not printed. Seed 8 was not run again. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
 
 Targets
 -------
@@ -191,7 +191,7 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). The same follows from any hold that jumps over a frame with lines, which csd_depth_out's hold does when a held stream is dropped (see ``top-depth_cut_hold_random`` above), and csd_path cannot tell such a jump from a step to the next frame. csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
    * - parameter set slots
      - The four slots rest on the schedule: a frame with a complete block-row keeps its slot until two more such frames have ended, at least 32 *P* later, and the matching units finish it within about 21 *P*. csd_gmatch's bound checker asserts that no start of frame takes a slot with a block-row in flight, and csd_lmatch and csd_dense drop a frame whose slot is taken back. csd_tstore can still see a frame later through DRAM, because a prior write answer that comes after the frame's slot has been reused by a frame of the same parity would count as a row of the new frame (found by reading ``csd_tstore``, not run). The frame drop of csd_lmatch and csd_dense when a slot is taken back, and the cross-frame placement of csd_lmatch's global-row banks, are reached only by their unit tests.
    * - statistics after frames closed early
