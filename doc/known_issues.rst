@@ -99,7 +99,7 @@ Proofs and netlist runs
    * - sizes of the ``csd_tstore`` proof
      - ``make formal`` proves the AXI channel logic without a bound at reduced sizes: words of two bits, data queues of 4 words rather than 32, bursts of up to 4 beats rather than 16, 4 jobs and 4 bursts a queue rather than 8, and read jobs of one beat. With 8 jobs and bursts a queue (``AW_MAX`` 8 in the harness) PDR had proved 14 of the 18 assertions when it was stopped after 40 minutes. ``pipe_quiesce`` is held low, so the dropping of old jobs, words, bursts and responses after a pipeline reset is checked only by ``csd_tstore_axi_chk`` in simulation. ``csd_fifo_ram`` is proved at its real depth of 32 words by k-induction with invariants in its harness, because PDR at that depth had not finished after 20 minutes.
    * - frame-end proof of ``csd_path``
-     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
+     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The ``render`` group still asserts that every line marked with the hold's parity past the hold's line was built for the hold's own frame. While the hold rests past the end of a frame of one line, csd_path can mark the frame two on, which ``design.rst`` allows and ``csd_path_chk`` accepts (``make test-csd_path``), so that group cannot be proved as written. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
    * - the whole top on the netlist
      - ``make gls-top`` has run the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame, and both pass. ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. Verilator's conversion of several netlists together spends its time in module inlining, whose work grows with the square of the instance count of each cell type, so a build with all ten was stopped after 35 minutes at 5.0 GB (``implementation.rst``, netlist top-level test). ``csd_top`` synthesized whole was not simulated.
    * - ``make gls-reset``
@@ -202,8 +202,6 @@ Weaknesses
      - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. The tests work out every window check from the camera lines as they entered, with the chained due times of ``interface.rst`` on both streams. A ready stream must send every line at its release time or right after the line before, equal to the model. A held stream is judged at the cycle of each check, and the line it finishes after a drop counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. A line with ``tuser[0]`` is matched to a line 0 released by its first beat, so a frame that a stream sends or drops against the rule is reported on its own and the frames after it are still judged. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it. The tests leave out the beats of lines sent against the rule, which are counted but not compared, and the map of lines a held stream dropped, which is printed but not checked, because the map is checked only for disparity lines sent equal to the model. Every hold is a single stop and start of one sink. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - random runs of frames closed early with held sinks
      - ``top-cut_hold_random`` and ``top-depth_cut_hold_random`` run seeds 1 to 8 each, and ``make fuzz-cut`` runs any list of seeds on both tops, one process per seed. A seed draws *W* (64 or 128), *P* between the test build's least line period and 1.5 times it, ``OUT_DELAY`` between 46 *P* and 49 *P*, and 6 to 12 frames that are whole or cut in a random line by the next ``tuser[0]`` 1 to 24 pixels before its end, with at most four one-line frames in a row. The cut lines of a run of one-line frames miss fewer than 60 pixels in all, so that the skids never overflow. Each frame has zero to two holds of one stream, at a random line and up to four line periods long. A hold of one stream is left out when it would start less than 10 line periods after a hold of the other stream has ended, so only one stream is held at a time, and the other stream is judged as ready. A stream counts as held from the start of its hold until the first line after the release that it presents at its release time. Every window check is worked out as in ``top-depth_cut_hold_sweep``, on the eyes with their own lead, and a check found outside is accepted only while that stream is held. Every line is judged at its cycle, with the model's beats and ``tuser[1]``, and a line finished after a drop may end in black or zero beats. On a held eye a line whose differing beats are all black, with ``tuser[1]`` from the first of them, is taken as lost camera words (``interface.rst``, Output backpressure), and ``CNT_OVERRUN`` is then checked against its lower bound alone, because the ring's count does not show at the ports. The depth runs keep the map on and do not check it. Checks within 8 cycles of the beat that decides them are printed as open while the stream is held.
-   * - ``csd_path_chk`` after frames closed early
-     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 9, 14, 17, 32 and 37 end with the assertion of ``csd_path_chk`` that line 3 was reported available to the renderer's frame before it was built, and seed 5 of ``top-depth_cut_hold_random`` with the same assertion (see the failing tests above). Seeds 9 and 14 fail the same way with every hold left out, and their eye lines all equal the model, so the assertion is the only failure. The shortest is seed 14: *W* = 64, *P* = 262, ``OUT_DELAY`` 48.94 *P*, a whole frame, two one-line frames cut after 57 and 54 pixels, then whole frames, and the assertion fires 18 times. Whether the checker or csd_path is wrong has not been found.
    * - ``CNT_OVERRUN`` after frames closed early
      - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P*, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. The lines of these frames are late lines, which read no camera word, so the ring may count overruns of lines that no eye reads, but this has not been checked.
    * - frames closed early with the prior on
