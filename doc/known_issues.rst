@@ -23,7 +23,7 @@ Failing tests
    * - ``top-cut_hold_random``
      - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
    * - ``top-depth_cut_hold_random``
-     - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
+     - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. In seed 5 the cause lies in csd_depth_out's path hold, which is the need of the stream further behind. When a held stream is dropped, its need takes the line control's next line in one step, and that line can lie frames ahead of the line the stream had reached, so the hold jumps over whole frames instead of stepping through every line the stream drops (``design.rst``, Output backpressure). csd_path counts the renderer's frames by the parity changes of the hold, so it counts one frame for the jump, its number for the hold stays behind the true one, and from then on it holds back the marks of the next frame, whose lines go late on both streams, while csd_path_chk, which counts the hold the same way, reports lines as available before they were built. With prints in a copy of the tree, the hold went from line 9 of frame 3 to line 1 of frame 5 in one step, four cycles after the check at cycle 39,561, past frame 4 (one line), and csd_path's number for the hold stayed one behind from then on. Seed 8 was not printed. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them, and ``CNT_OVERRUN`` reads 284 against 313.
    * - ``top-depth_cut_late_line0``
@@ -105,7 +105,7 @@ Proofs and netlist runs
    * - sizes of the ``csd_tstore`` proof
      - ``make formal`` proves the AXI channel logic without a bound at reduced sizes: words of two bits, data queues of 4 words rather than 32, bursts of up to 4 beats rather than 16, 4 jobs and 4 bursts a queue rather than 8, and read jobs of one beat. With 8 jobs and bursts a queue (``AW_MAX`` 8 in the harness) PDR had proved 14 of the 18 assertions when it was stopped after 40 minutes. ``pipe_quiesce`` is held low, so the dropping of old jobs, words, bursts and responses after a pipeline reset is checked only by ``csd_tstore_axi_chk`` in simulation. ``csd_fifo_ram`` is proved at its real depth of 32 words by k-induction with invariants in its harness, because PDR at that depth had not finished after 20 minutes.
    * - frame-end proof of ``csd_path``
-     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
+     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The ``render`` group still asserts that every line marked with the hold's parity past the hold's line was built for the hold's own frame. While the hold rests past the end of a frame of one line, csd_path can mark the frame two on, which ``design.rst`` allows and ``csd_path_chk`` accepts (``make test-csd_path``), so that group cannot be proved as written. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
    * - the whole top on the netlist
      - ``make gls-top`` has run the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame, and both pass. ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. Verilator's conversion of several netlists together spends its time in module inlining, whose work grows with the square of the instance count of each cell type, so a build with all ten was stopped after 35 minutes at 5.0 GB (``implementation.rst``, netlist top-level test). ``csd_top`` synthesized whole was not simulated.
    * - ``make gls-reset``
@@ -201,7 +201,7 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). The same follows from any hold that jumps over a frame with lines, which csd_depth_out's hold does when a held stream is dropped (see ``top-depth_cut_hold_random`` above), and csd_path cannot tell such a jump from a step to the next frame. csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
    * - parameter set slots
      - The four slots rest on the schedule: a frame with a complete block-row keeps its slot until two more such frames have ended, at least 32 *P* later, and the matching units finish it within about 21 *P*. csd_gmatch's bound checker asserts that no start of frame takes a slot with a block-row in flight, and csd_lmatch and csd_dense drop a frame whose slot is taken back. csd_tstore can still see a frame later through DRAM, because a prior write answer that comes after the frame's slot has been reused by a frame of the same parity would count as a row of the new frame (found by reading ``csd_tstore``, not run). The frame drop of csd_lmatch and csd_dense when a slot is taken back, and the cross-frame placement of csd_lmatch's global-row banks, are reached only by their unit tests.
    * - statistics after frames closed early
@@ -212,8 +212,6 @@ Weaknesses
      - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. The tests work out every window check from the camera lines as they entered, with the chained due times of ``interface.rst`` on both streams. A ready stream must send every line at its release time or right after the line before, equal to the model. A held stream is judged at the cycle of each check, and the line it finishes after a drop counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. A line with ``tuser[0]`` is matched to a line 0 released by its first beat, so a frame that a stream sends or drops against the rule is reported on its own and the frames after it are still judged. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it. The tests leave out the beats of lines sent against the rule, which are counted but not compared, and the map of lines a held stream dropped, which is printed but not checked, because the map is checked only for disparity lines sent equal to the model. Every hold is a single stop and start of one sink. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
    * - random runs of frames closed early with held sinks
      - ``top-cut_hold_random`` and ``top-depth_cut_hold_random`` run seeds 1 to 8 each, and ``make fuzz-cut`` runs any list of seeds on both tops, one process per seed. A seed draws *W* (64 or 128), *P* between the test build's least line period and 1.5 times it, ``OUT_DELAY`` between 46 *P* and 49 *P*, and 6 to 12 frames that are whole or cut in a random line by the next ``tuser[0]`` 1 to 24 pixels before its end, with at most four one-line frames in a row. The cut lines of a run of one-line frames miss fewer than 60 pixels in all, so that the skids never overflow. Each frame has zero to two holds of one stream, at a random line and up to four line periods long. A hold of one stream is left out when it would start less than 10 line periods after a hold of the other stream has ended, so only one stream is held at a time, and the other stream is judged as ready. A stream counts as held from the start of its hold until the first line after the release that it presents at its release time. Every window check is worked out as in ``top-depth_cut_hold_sweep``, on the eyes with their own lead, and a check found outside is accepted only while that stream is held. Every line is judged at its cycle, with the model's beats and ``tuser[1]``, and a line finished after a drop may end in black or zero beats. On a held eye a line whose differing beats are all black, with ``tuser[1]`` from the first of them, is taken as lost camera words (``interface.rst``, Output backpressure), and ``CNT_OVERRUN`` is then checked against its lower bound alone, because the ring's count does not show at the ports. The depth runs keep the map on and do not check it. Checks within 8 cycles of the beat that decides them are printed as open while the stream is held.
-   * - ``csd_path_chk`` after frames closed early
-     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 9, 14, 17, 32 and 37 end with the assertion of ``csd_path_chk`` that line 3 was reported available to the renderer's frame before it was built, and seed 5 of ``top-depth_cut_hold_random`` with the same assertion (see the failing tests above). Seeds 9 and 14 fail the same way with every hold left out, and their eye lines all equal the model, so the assertion is the only failure. The shortest is seed 14: *W* = 64, *P* = 262, ``OUT_DELAY`` 48.94 *P*, a whole frame, two one-line frames cut after 57 and 54 pixels, then whole frames, and the assertion fires 18 times. Whether the checker or csd_path is wrong has not been found.
    * - ``CNT_OVERRUN`` after frames closed early
      - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P* or 21,824 cycles, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. A print in a copy of the tree showed that all five come from csd_lbuf's check of the renderer's hold. Six frames closed early lie within the 52 lines from frame 2's line 0 to frame 8's line 27, so line 27 started 21,487 cycles after that line 0, 337 cycles before its release time. At the starts of frame 8's lines 27 to 31 the hold lay exactly 52 lines behind, on frame 2's line 0 and frame 3's lines 0 to 3, which had left the ring before they were sent. They are late lines of frames of fewer than 16 lines and read no camera word, so the eyes lost nothing. This is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below), met by lines that need no camera data, and frames of 16 lines or more at the same spacing lose camera words as in seed 7 of ``top-cut_hold_random``. Seeds 13, 20 and 29 have not been looked at.
    * - frames closed early with the prior on
