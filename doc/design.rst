@@ -502,7 +502,7 @@ Line 4i - 2, the first of the interval, is released five line periods after line
 
 The read port carries only the line, so the buffer finds the slot itself. Lines 0 to 2 are read from the first-lines buffer. Any later line *y* belongs to interval (y + 2) >> 2, and it is read from interval slot 1 when that is the interval number in slot 1's tag, and from slot 0 otherwise. The two readers can be in different frames, one in the last intervals of a frame and the other at the start of the next, so no single flip bit per frame could tell the slot. The numbers never clash. The last two intervals of a frame with paths are numbered 3 or more, because such a frame has 16 lines or more, and beside them only intervals 1 and 2 of the next frame can be in flight, because its interval 3 takes the slot of interval 1 only after every reader has let go of it. For example, after a frame of 19 lines whose intervals 4 (lines 14 to 17) and 5 (line 18) are in slots 0 and 1, interval 1 of the next frame goes into slot 0 once every reader has passed line 17. A reader still at line 18 then reads slot 1 while the other one reads lines 3 to 5 of the new frame from slot 0. The bound checker asserts that every read of a line from 3 on matches exactly one interval slot.
 
-After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Until then the other stream takes lines 0 to 2 of the new frame from ``path_synth_next``, and interval 0 is built long before, because it waits only for line 2 of the closed frame. Interval 1 is first read for line 3. In a frame of *L* lines interval -2 ends at line *L* - 2 or earlier, which enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
+After a frame closed early the next frame starts at once, and the window check of its line 0 can come as late as the due time of the last line of interval -2 (``interface.rst``, Output backpressure). A stream found outside there lets go of that interval only when it drops it, and interval 1 of the new frame waits for the slot. Until then the other stream takes lines 0 to 2 of the new frame from ``path_synth_next``, and interval 0 is built long before, because it waits only for line 2 of the closed frame. Interval 1 is first read for line 3. In a frame of *L* lines (16 or more) interval -2 ends at line *L* - 2 or earlier, but not before line 13. Line *L* - 2 enters at least 4 *P* before line 3 of the next frame, with line *L* - 1 between, and an earlier last line one *P* more for each line. The last line is due at its release time plus *W* - 1, or later when it still waits for the lines before it. csd_in drops a frame whose line 0 would wait more than 896 cycles (``interface.rst``, Frames closed early in a row), and every later line of the frame makes up at least *P* - *W* = 64 cycles of the wait. No wait is therefore left from line 14 on, and the at most 64 cycles left at line 13 are less than the line period that it gains. Line 3 is therefore due at least 4P - lead - W + 1 cycles after such a check, and 3P + W + 64 cycles after a check at the first rule's time. At P = W + 64 the later check leaves 3W + 257 - lead cycles, that is 162 for an eye at full size and W = 64 (lead 287), 2.5W + 193 for the disparity and command streams (353 at W = 64), and more in the test and layout builds, whose least line periods are far above W + 64. By our count from the RTL, the drop, the held stream's hold stepping over its dropped lines, csd_path's registered copy of the hold, the build of W/2 + 3 cycles and the registered marks take about W/2 + 15 cycles of these on either top. We read line 2 from the first-lines buffer for this reason, because from interval 1 it would have had 3P - lead - W + 1 cycles, only 34 for the eyes at full size and W = 64. Interval 2 needs the last interval of the frame before, which the check of line 2 settles, and it is first read for line 6, four line periods later.
 
 The ring's 16 slots hold the 13 or so fine rows that the Y/C ring keeps in flight, and three more. A new base takes the slot of the base 16 before it, so base *i* + 15 shares a slot with base *i* - 1, the first base of interval *i*. Base *i* + 15 needs camera line 4i + 63, while interval *i* is built by the deadline of its first line. With ``OUT_DELAY`` within its maximum that deadline comes before camera line 4i + 48 starts, so the new base cannot start until at least 15 line periods after the interval is built. Above the maximum the build follows ``OUT_DELAY`` and the gap closes, first at the end of a frame, because the matching delivers the last bases of a frame soonest after their lines (about 8 *P* after the frame's last line at W = 128 and P = 512). The last base also fills the ring for the interval after the one whose base it overwrites, although the next base only comes with the next frame, so that interval is skipped first.
 
@@ -791,23 +791,25 @@ Each line carries its window as the number of lines back to the last line that m
    * - any other
      - none, not checked
 
-A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
+A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye. The eye keeps it as a tail that has ended, so the later checks judge it as the rule does. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
-A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one every four cycles, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
+A drop of the disparity stream stops the walker in the middle of its line. csd_tstore has queued the words of the map burst being written ahead of the burst's job, so the walker completes that burst with zero words, one a cycle, up to its sixteenth word or the line's last word. These words never carry ``last``, and the map writer ends a burst at the line's last word, which it finds from the line's width, so a line counts as written only when the walker finished it. A line cut this way keeps its frame from raising MAP_DONE. The lines whose last word the walker sent before the drop stay in the map whole, whether the stream sends them or not, unless one of their bursts found no room in the queue or was lost to an AXI reset (see `AXI reset`_). ``make test-depth_out`` checks these words at W = 128, 224 and 256, with a line cut in its only burst, in the first of two, in a full last burst and in a short one.
 
-The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, 4 cycles apart, the first of them 4 cycles after the emptying starts (5 when a walked word leaves in that cycle), so the walker closes the burst at most 61 cycles after the emptying starts. csd_tstore takes that word from csd_depth_out's output register a cycle later, at most 62 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. The line control does not wait for the padding. Its next line for the walker is the first line 0 after the checked line (see below). After a check at the usual time that line's deadline is at least *P* + *W* + 64 >= 192 cycles after the check, so the padding is over long before that line is due. After a late check of the last line of a frame closed early, when the next frame follows at once, that line 0 can be due during the padding and be walked late. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 60 cycles after the emptying starts and the next line is taken in the cycle after it.
+The padding takes longest when the cut comes just after the first word of a burst. The walker then sends 15 zero words, one a cycle, the first of them in the cycle after the emptying starts (a cycle later when a walked word leaves in that cycle), so the walker closes the burst at most 16 cycles after the emptying starts. csd_tstore has reserved room for the whole burst at its first word, so it takes the zero words at that rate, the last of them from csd_depth_out's output register at most 17 cycles after the emptying starts. The walker takes no new line until the last zero word has been sent, so the words of its next line never follow an open burst. Its next line is the first line 0 after the checked line (see below), which reaches it at the end of the emptying, so the walker starts it at most 4 cycles later. After a late check that line 0 can be due a few cycles after the check, and the walker then starts it up to 17 cycles after its deadline. That is well inside the margin of the slowest path, whose first word is written 51 cycles before the release time when the walker starts at the deadline (see `Depth output`_), so the line still leaves at its release time. The walker bench of ``make test-depth_out`` cuts a line after the first word of its only burst (W = 128) and of its second burst (W = 256), offers the next line as soon as the emptying ends, and checks the 15 zero words, their spacing, and that the next line is taken only after the last of them. In both cases the last zero word leaves 15 cycles after the emptying starts and the next line is taken in the cycle after it.
 
-From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. While a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), a line that goes to that stream waits, and every other line goes on to the other stream at once. A check that comes late after a frame closed early (``interface.rst``) can fall within a few cycles of the checked line's deadline, and the other stream still gets that line in time. The only line an emptied stream can be handed is the first line 0 after the checked line, which ends its drop, and the other stream waits with it. That line 0 is due within the 13 cycles only when the checked line is the last line of a frame closed early, the next frame follows at once and the check comes late, and it can then be handed after its deadline on both streams.
+From then on the stream skips queued lines up to the first line 0 after the checked line. An eye skips with its own control pointer, one line a cycle, as soon as a line is queued. In csd_depth_out the two streams share one line control, which hands each line only to the streams that are not dropping and does not wait for a dropping stream's descriptor FIFOs. A line is dropped there when the line control reaches it, once its path is available or at its deadline. A stream's drop therefore ends only when the line control hands on the next line 0, and after a frame of late lines that comes at the frame's last deadline, which can be after the check of the next frame's line 0. When that check finds the dropping stream outside again, for example because it is still finishing its line from the drop, the skip is extended to the first line 0 after the newly checked line, with no new emptying because the stream holds no line. If the line control hands the first line 0 to that stream in the cycle of the check, the stream starts a new drop instead, which gives that line up. Every descriptor FIFO of csd_depth_out holds 8 lines, because a stream held off within its window can still have seven lines queued behind the one it is sending when the other stream is handed the next one. While a stream's stages are emptied (13 cycles, one more than ``ABORT_CYCLES``), the only line it can be handed is the first line 0 after the checked line, which ends its drop. The line control hands that line on to the other stream at once and parks it for the emptied stream in a register of that stream, which pushes it into the stream's descriptor FIFOs in the first cycle after the emptying. The stream's next line waits for that push, but it never comes that early. It is either line 1, which enters a line period after line 0, or the next frame's line 0, which the line control holds until the check of the parked line 0. That check needs a line after the one the dropping check needed, and due times grow by at least *W* from line to line, so it comes at least *W* cycles after the drop. A check that comes late after a frame closed early (``interface.rst``) can come a few cycles before that line 0 is due, and the other stream still gets the line at its deadline, as a late line exactly when its path is not available then. A stream found outside again while a line is parked for it gives that line up with the lines in its FIFOs and counts its overrun.
 
 A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the test build) with lines exactly *W* + 64 cycles apart and ``OUT_DELAY`` 46 *P*. In each of six frames the disparity sink stops inside line 5 until after the check of line 10, so the walker stalls just after the first word of line 6's second burst and pads 15 zero words, and the path of line 9 comes between 3 cycles before and 2 cycles after its deadline. Line 9 is handed in the cycle of the check at the latest, and in the last frame line 10's path comes during the emptying and line 10 is handed to the command stream at once, with no cycle of waiting. At full size line 6 has 240 words and is padded to the end of its second burst all the same. Every command line and every disparity line up to line 5 leaves at its release time, the disparity stream counts 10 overruns a frame, and the walker sends lines 0 to 5 to the map whole and line 6 cut.
+
+The late-check bench of ``make test-depth_out`` runs a check that comes 3 cycles before the next line 0 is due, at W = W_MAX, *P* = *W* + 64 and ``OUT_DELAY`` 46 *P*, beside a twin unit whose sinks are both ready. A frame closed after 19 lines is followed by two frames of one line, and the check of the second one's line 0 waits for the last line of the first frame. With the command sink held across that check, the next line 0's path comes 4 cycles after its deadline, and the disparity stream must match its twin in every cycle. With the disparity sink held, the stream is found outside there only by the tail it ended after an earlier drop, its walker is cut just after the first word of a map burst, and it must send the next two frames at their release times while the command stream matches its twin, once with that line 0's path on time and once 4 cycles after its deadline. Every line 0 path in the bench opens with W - 1 MR commands.
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
 
 csd_path counts the renderer's frames by the parity changes of the hold, so csd_synth's path hold must enter every frame that has lines. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
 
-The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
+The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. For example, when two frames of one line end apart, the second is finished alone once the hold rests past the end of the first, and the next whole frame then marks line 3 with the parity of the frame where the hold rests. The renderer has no line left in that frame, so it takes nothing from the mark. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
 
 The window check, the drops and the 16-line queues cost area, which the synthesis figures of ``implementation.rst`` include.
 
@@ -834,7 +836,7 @@ The bound checker asserts these frame-end rules in every simulation:
 - Interval 0 copies base 0, an interval at or below the last base copies the last base (also in a frame cut after its first block-row, such as one of 20 lines with *J'* = 4), and every other interval *i* lies between bases *i* - 1 and *i*.
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
-- An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame.
+- An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame. While the hold rests at or past the end of its frame, a mark with its parity may instead belong to one of the two frames after it, and its lines must have been built for that frame.
 - ``path_synth_next`` names only built lines of the frame being built, whose parity differs from the held mark's.
 - No row 0 starts while four frames keep their bases, and every base ends in the newest of them.
 
@@ -875,7 +877,7 @@ csd_in also closes a frame that stops before *H* lines. It counts the cycles sin
 
 A pause in mid-line is different, because the rest of the line may come as soon as the pause has ended it. Its pixels then wait in the skids while the cut line is completed, and the two lines leave csd_in with no idle cycle between them. In the top-level runs of such a pause, csd_interest was the only unit that needed idle cycles after a line. Its operator clamps the right edge by shifting in two more copies of the last column in the two cycles after it, and the next line's columns 0 and 1 can arrive in those cycles. They are parked in a start window of two columns and loaded into the operator's window once the flush is done. Neither column fires a centre, so every centre of both lines is computed, in order, and ``csd_interest_chk`` asserts this on the operator's output.
 
-A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. When it comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
+A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. Every entry carries a one-bit epoch, the overflow flips the epoch, and the aligner pops entries of the old epoch one a cycle. The cameras stay dropped until no entry of the old epoch is left in either skid, because a second overflow during the flush would flip the epoch back and make the first overflow's entries live again. The flush takes at most 69 cycles. The timestamp queue has 69 entries too, one for every entry of the left skid, so a left line start never finds it full and its entries leave with the flushed lines. When the overflow comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
 
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 

@@ -72,10 +72,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 0
      - +1136.6
      - current
-     - 22,199
-     - 4,572
+     - 33,786
+     - 6,854
      - 0
-     - +1199.5
+     - +1102.1
      - current
    * - csd_lbuf
      - 111,089
@@ -160,10 +160,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 65,536
      - +646.0
      - 1afc320
-     - 89,955
-     - 15,243
+     - 91,861
+     - 15,276
      - 32,768
-     - +486.2
+     - +520.8
      - current
    * - csd_csr
      - 11,822
@@ -182,10 +182,10 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 24,576
      - +878.4
      - 1afc320
-     - 51,353
-     - 9,167
+     - 52,843
+     - 9,418
      - 24,576
-     - +824.0
+     - +868.2
      - current
    * - ``csd_top`` whole
      - not run

@@ -16,8 +16,18 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+   * - ``top-cut_line0_keep``
+     - 18 of the 58 cases fail. In 16 the held eye drops the whole frame that follows a run of one-line frames, although the check of that frame's line 0 keeps it (see ``csd_synth`` take-up after one-line frames below). In the other 2, a frame cut in line 18 after 58 pixels followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` counts both lines.
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-cut_hold_random``
+     - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
+   * - ``top-depth_cut_hold_random``
+     - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. In seed 5 the cause lies in csd_depth_out's path hold, which is the need of the stream further behind. When a held stream is dropped, its need takes the line control's next line in one step, and that line can lie frames ahead of the line the stream had reached, so the hold jumps over whole frames instead of stepping through every line the stream drops (``design.rst``, Output backpressure). csd_path counts the renderer's frames by the parity changes of the hold, so it counts one frame for the jump, its number for the hold stays behind the true one, and from then on it holds back the marks of the next frame, whose lines go late on both streams, while csd_path_chk, which counts the hold the same way, reports lines as available before they were built. With prints in a copy of the tree, the hold went from line 9 of frame 3 to line 1 of frame 5 in one step, four cycles after the check at cycle 39,561, past frame 4 (one line), and csd_path's number for the hold stayed one behind from then on. Seed 8 was not printed. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
+   * - ``top-cut_chain``
+     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them, and ``CNT_OVERRUN`` reads 284 against 313.
+   * - ``top-depth_cut_late_line0``
+     - The test fails 26 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Most failing cases hold the command sink from the cut frame's last line, with two one-line frames. When that sink takes beats again 40 to 3 cycles before the check of the second one-line frame's line 0, the command stream is within its window there, yet both streams send D's line 0 as a late line and set ``tuser[1]`` on the rest of D. D's line 0 was due from 9 cycles before that check to 11 after it in these cases. When the check finds the command stream outside, the ready disparity stream sends every line of D as a late line, with D's line 0 due from 1 cycle before the check to 20 after it, and the command stream drops D and then sends the whole frame after D as late lines. At *W* = 128 and *P* = 206, with D's line 0 due 87 cycles after the check, a command stream found outside there leaves D's line 0 late on the disparity stream, again sends the frame after D as late lines, and csd_path's checker reports lines made available to the renderer's frame before they were built. In four more cases, two with each sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 cycles after its release time. The other cases with the disparity sink held pass, and so does every case with a single one-line frame, whose line 0 check comes at least 49 cycles before D's deadline at *W* = 64. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case now runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) fails 126 of its 260 cases. Every case with the command sink held fails, except the release 40 cycles before the check with D's line 0 due 9 or more cycles after it, and every case with the disparity sink held passes.
 
 Targets
 -------
@@ -95,7 +105,7 @@ Proofs and netlist runs
    * - sizes of the ``csd_tstore`` proof
      - ``make formal`` proves the AXI channel logic without a bound at reduced sizes: words of two bits, data queues of 4 words rather than 32, bursts of up to 4 beats rather than 16, 4 jobs and 4 bursts a queue rather than 8, and read jobs of one beat. With 8 jobs and bursts a queue (``AW_MAX`` 8 in the harness) PDR had proved 14 of the 18 assertions when it was stopped after 40 minutes. ``pipe_quiesce`` is held low, so the dropping of old jobs, words, bursts and responses after a pipeline reset is checked only by ``csd_tstore_axi_chk`` in simulation. ``csd_fifo_ram`` is proved at its real depth of 32 words by k-induction with invariants in its harness, because PDR at that depth had not finished after 20 minutes.
    * - frame-end proof of ``csd_path``
-     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
+     - ``make formal`` proves three of the seven property groups of ``formal/csd_path/csd_path_frame.sby`` without a bound (``order`` by k-induction of depth 8 in 13 s, ``lines`` and ``intervals`` by PDR in 8 s each, 14 s of wall time for ``make formal-csd_path_frame``). ``bases``, ``finish`` and ``render`` were still open when PDR stopped at its limit of 11 minutes each on the current harness, with the invariants of ``order`` assumed, and ``bases`` is not k-inductive at depth 8. ``no_bases`` passed in 11 s but assumes the ``bases`` lemmas, so it does not count as proved, so ``make formal`` leaves them out (``PATH_FRAME_TASKS``) and only ``csd_path_chk`` asserts them, in every simulation. The ``render`` group still asserts that every line marked with the hold's parity past the hold's line was built for the hold's own frame. While the hold rests past the end of a frame of one line, csd_path can mark the frame two on, which ``design.rst`` allows and ``csd_path_chk`` accepts (``make test-csd_path``), so that group cannot be proved as written. The proof covers *W* = 32 and *H* of 16 or 32 with one parameter set for both parities, leaves out frames without lines, and is a safety proof only, so an interval that waits forever for a base is not found. Of three faults planted on copies of the tree, one that read a base past the last at the bottom edge hung the unit test, which its cycle watchdog caught while the checker saw no build start, and the ``order`` group (in 12 s) and the checker's slot assertion in ``make test-csd_path`` found the other two.
    * - the whole top on the netlist
      - ``make gls-top`` has run the layout-size top-level test with six units as netlists (``csd_in``, ``csd_interest``, ``csd_dense``, ``csd_path``, ``csd_tstore`` and ``csd_csr``) for two frames, and with ``csd_lbuf`` added for one frame, and both pass. ``csd_gmatch``, ``csd_lmatch`` and ``csd_synth`` have not run as netlists in any top-level test, so neither has ``fakeram7_64x28``. Verilator's conversion of several netlists together spends its time in module inlining, whose work grows with the square of the instance count of each cell type, so a build with all ten was stopped after 35 minutes at 5.0 GB (``implementation.rst``, netlist top-level test). ``csd_top`` synthesized whole was not simulated.
    * - ``make gls-reset``
@@ -115,7 +125,7 @@ Weaknesses
    * - unit
      - weakness
    * - csd_synth take-up after one-line frames
-     - A dropping eye gives up every line it has taken, and unlike the line control of csd_depth_out the eyes do not hold a line 0 until every check before it has been made. In a run of one-line frames an eye could therefore take the next line 0 before a late check of the line 0 before it finds the eye outside, and drop that next frame although its own check keeps it. This comes from reading the RTL and has not been placed by a test, because ``make test-synth`` has no bench with a run of one-line frames after a held eye.
+     - An eye that a drop finds holding the first line 0 after the checked line takes it again once its stages are empty, about 30 cycles after the check by our count from the RTL. In a run of one-line frames that check can come after the deadline of that line 0, for example 46 cycles after it in phase 11 of ``make test-synth`` (test build, *W* = 64, frames 40 cycles apart) and 142 cycles after it in the same phase of ``make test-synth-full``, so the line is walked with less than its lead. It left at its release time in both with the path shapes of that phase. A path that needs the whole lead, such as one that opens with a run of MR commands as long as the line, has not been run in this case and could leave late. With the eye's lead at full size (287 cycles), *W* = 64 and *P* = *W* + 64, the check comes lead - 65 - *g* cycles after that deadline, where *g* is the time from the cut line's start to that line 0, so nearly 222 cycles when the frames follow each other closely.
    * - register access
      - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets
@@ -138,12 +148,16 @@ Weaknesses
      - The drop tests (``top-eye_stall_frame``, ``top-depth_stall_frame``, ``top-eye_stall_line0``, ``top-depth_stall_line0``) run one seed each at *W* = 128 and ``OUT_DELAY`` 48 *P*, with the sinks taking beats again at least 64 cycles after a check. The unit test of ``csd_depth_out`` drops the disparity walker alone, the whole disparity stream at the least line period and after a frame closed early, and the command stream only after a frame closed early, and its ``heavy`` phase keeps both streams within their windows. A line that waited starts in the cycle after the line before it has left, and on the command stream up to a cycle later (``interface.rst``). The stall checker and the release check of the eye tests hold every stream to that cycle. In the runs the command stream took the second cycle (``top-depth_stall_hold``), and no run had a line wait for a line finished with a black or zero tail.
    * - output backpressure at a frame start
      - A stream that leaves its window after it has already taken line 0 of the next frame gives that line up too and drops the next frame as well (found by reading the RTL). ``top-eye_stall_short`` and ``top-depth_stall_short`` aim at it with a frame cut after 20 lines, but the ports do not show whether a stream had taken that line by the check, so the case may not have been reached. While a stream's stages are emptied, ``csd_depth_out`` hands every line that the stream does not take to the other stream at once (drop bench of ``make test-depth_out``).
-   * - path margin after long runs of cut lines
-     - After a frame closed early, csd_path builds interval 1 of the next frame once a stream held across the check of line 0 has dropped interval -2, and ``design.rst`` (Path storage) counts the margin to line 3 from a check at the release time of line *L* - 2 plus *W* - 1. A line that waits for the line before it is due later, and each line of a whole frame makes up only *P* - *W* cycles of such a wait. After a long run of one-line frames cut by ``tuser[0]`` in quick succession, about 14 of them at full size with *W* = 64 and *P* = 128, the wait can still be there at line *L* - 2 of a frame of 16 lines or more and take the margin. This was found by reasoning and has not been run.
-   * - line 0 after a depth stream's drop
-     - In ``csd_depth_out`` one line control hands each line to both streams, and the first line 0 after a drop waits for the dropped stream's emptying of 13 cycles. After a late check of the last line of a frame closed early, with the next frame following at once, that line 0 can be due within those 13 cycles, and it is then handed after its deadline to both streams, the ready one included (``design.rst``, Output backpressure). The last line of a frame closed early is checked late only when that frame is short, such as a frame of one line after another frame closed early. In the same case the disparity walker can still be padding the map burst of its cut line when that line 0 is due, and then walks it late. Both were found by reading the RTL and have not been run. ``top-depth_cut_hold_sweep`` runs holds across runs of up to four one-line frames and did not meet the case in its 32 runs.
-   * - ready eye's line 0 soon after a cut line
-     - csd_path reports a finished frame while the renderer's hold is in it, and an eye's hold stays on a line until its walker has finished that line. In a scratch run of the ``make test-synth`` testbench (test build, *W* = 256, *P* = *W* + 64, csd_path's marks modelled by the testbench), a frame closed in its line 18 was followed by a frame whose line 0 entered 20 cycles after that line started. Eye 1, whose sink was ready, finished walking line 18 99 cycles before its release time, which was later than the deadline of the new line 0 (171 cycles before that release time), so that line 0 left as a late line. Phase 9 of ``make test-synth`` puts its line 0 150 cycles after the cut line for this reason. ``csd_top`` has not been run this way. The ready command stream of the take-up bench of ``make test-depth_out`` sends the same line 0 at its release time, 20 cycles after the cut line. The run came before csd_synth read csd_path's mark of the next frame (``path_synth_next``) and was not repeated after it.
+   * - camera lock after a skid overflow
+     - After an overflow each camera locks again at its own next ``tuser[0]`` once the skids are flushed (found by reading the RTL, not placed by a test). When the flush ends between the two cameras' ``tuser[0]`` beats of one frame, only the later camera takes that frame. A frame of more than 65 pixels then overflows that camera's skid, and the frame is dropped with one more overrun, as after a ``tready`` rise between the two beats (``interface.rst``, Video streams). A frame of 65 pixels or fewer, such as a frame of one line cut after a few pixels, is paired with the other camera's next frame instead, and the two cameras stay one frame apart until the next overflow or reset. The same holds for the first frame after ``rst_n``. The flush lasts as many cycles as the fuller skid holds entries, up to 69, so with skewed cameras this can only happen in a run of such short frames that comes within 69 cycles of an overflow.
+   * - lines in flight and the Y/C ring after frames closed early
+     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. It was traced in seeds 7 and 10 of ``top-cut_hold_random`` only.
+   * - runs of one-line frames
+     - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passed in its last run, which came before csd_in kept a timestamp for every skid entry. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. The runs of 18 frames back to back and of 24 with 20 idle cycles after each lost frames then at the limit of 16 waiting line starts that csd_in had, and after 18 frames lines of the closed frame left without ``tuser[0]``. csd_in has no such limit now (``interface.rst``, Runs of frames shorter than a line), and the full-size run has not been repeated since.
+   * - line 0 after a late check of the line 0 before
+     - The line control of ``csd_depth_out`` holds a line 0 until every check before it has been made (``design.rst``, Output backpressure). After a frame closed early and two one-line frames that check can come after the deadline of the next frame's line 0, and a disparity stream that takes up again with that line 0 after a drop starts walking it about 18 cycles after the check, once its emptying and the padding of its cut burst are over. In scratch runs of the late-check bench of ``make test-depth_out`` (*W* = 256, *P* = *W* + 64, every line 0 path opening with W - 1 MR commands, the disparity sink held) with the check 13, 33 and 53 cycles after that deadline (``+gap3=60``, ``40`` and ``20``, each with ``+tail_at`` at half of it), the disparity stream, which the rule keeps, presented frame 3's line 0 at its release time, 3 cycles late and 23 cycles late. By the due times, a stream that sent the lines before that line 0 starts it no earlier than *W* cycles after the last of them is due, so only a stream taking up after a drop should be affected. These runs are not part of the test.
+   * - ready depth stream two frames past the other stream's hold
+     - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without. The same happens when the held stream is dropped at that check a few cycles before the deadline (``+held=1`` alone), because the dropped stream's hold reaches the new frame only about 5 cycles after the drop. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way. ``top-depth_cut_late_line0`` meets this case after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails whenever the command sink is held there (see Failing tests).
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
@@ -187,7 +201,7 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
+     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). The same follows from any hold that jumps over a frame with lines, which csd_depth_out's hold does when a held stream is dropped (see ``top-depth_cut_hold_random`` above), and csd_path cannot tell such a jump from a step to the next frame. csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
    * - parameter set slots
      - The four slots rest on the schedule: a frame with a complete block-row keeps its slot until two more such frames have ended, at least 32 *P* later, and the matching units finish it within about 21 *P*. csd_gmatch's bound checker asserts that no start of frame takes a slot with a block-row in flight, and csd_lmatch and csd_dense drop a frame whose slot is taken back. csd_tstore can still see a frame later through DRAM, because a prior write answer that comes after the frame's slot has been reused by a frame of the same parity would count as a row of the new frame (found by reading ``csd_tstore``, not run). The frame drop of csd_lmatch and csd_dense when a slot is taken back, and the cross-frame placement of csd_lmatch's global-row banks, are reached only by their unit tests.
    * - statistics after frames closed early
@@ -196,6 +210,10 @@ Weaknesses
      - Every line carries its frame's output settings through csd_lbuf's metadata FIFO, 124 bits a line at full size before synthesis drops the fields a build does not read. No synthesis run has measured the cost on the merged RTL.
    * - depth streams held after frames closed early
      - ``top-depth_cut_hold_cmd``, ``top-depth_cut_hold_disp``, ``top-depth_cut_one_line_run`` and ``top-depth_cut_hold_sweep`` run on the test build, because ``make test`` has no full-size depth harness, at *P* = 128 for *W* = 64 and *P* = 206 for *W* = 128. These are the full-size least line periods and lie below the test build's own at four lanes (206 and 412), and in these runs every stage still equalled the model. The tests work out every window check from the camera lines as they entered, with the chained due times of ``interface.rst`` on both streams. A ready stream must send every line at its release time or right after the line before, equal to the model. A held stream is judged at the cycle of each check, and the line it finishes after a drop counts as unfinished at the check of a later line 0 when it ends after *W* + 64 cycles before that line's deadline. A line with ``tuser[0]`` is matched to a line 0 released by its first beat, so a frame that a stream sends or drops against the rule is reported on its own and the frames after it are still judged. The sweep prints every check of a held stream that lies within 8 cycles of the line end or start deciding it. The tests leave out the beats of lines sent against the rule, which are counted but not compared, and the map of lines a held stream dropped, which is printed but not checked, because the map is checked only for disparity lines sent equal to the model. Every hold is a single stop and start of one sink. The hold tests and the sweep at *W* = 128 run ``const_plane`` and the sweep at *W* = 64 ``slanted_planes``, each on one seed.
+   * - random runs of frames closed early with held sinks
+     - ``top-cut_hold_random`` and ``top-depth_cut_hold_random`` run seeds 1 to 8 each, and ``make fuzz-cut`` runs any list of seeds on both tops, one process per seed. A seed draws *W* (64 or 128), *P* between the test build's least line period and 1.5 times it, ``OUT_DELAY`` between 46 *P* and 49 *P*, and 6 to 12 frames that are whole or cut in a random line by the next ``tuser[0]`` 1 to 24 pixels before its end, with at most four one-line frames in a row. The cut lines of a run of one-line frames miss fewer than 60 pixels in all, so that the skids never overflow. Each frame has zero to two holds of one stream, at a random line and up to four line periods long. A hold of one stream is left out when it would start less than 10 line periods after a hold of the other stream has ended, so only one stream is held at a time, and the other stream is judged as ready. A stream counts as held from the start of its hold until the first line after the release that it presents at its release time. Every window check is worked out as in ``top-depth_cut_hold_sweep``, on the eyes with their own lead, and a check found outside is accepted only while that stream is held. Every line is judged at its cycle, with the model's beats and ``tuser[1]``, and a line finished after a drop may end in black or zero beats. On a held eye a line whose differing beats are all black, with ``tuser[1]`` from the first of them, is taken as lost camera words (``interface.rst``, Output backpressure), and ``CNT_OVERRUN`` is then checked against its lower bound alone, because the ring's count does not show at the ports. The depth runs keep the map on and do not check it. Checks within 8 cycles of the beat that decides them are printed as open while the stream is held.
+   * - ``CNT_OVERRUN`` after frames closed early
+     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P* or 21,824 cycles, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. A print in a copy of the tree showed that all five come from csd_lbuf's check of the renderer's hold. Six frames closed early lie within the 52 lines from frame 2's line 0 to frame 8's line 27, so line 27 started 21,487 cycles after that line 0, 337 cycles before its release time. At the starts of frame 8's lines 27 to 31 the hold lay exactly 52 lines behind, on frame 2's line 0 and frame 3's lines 0 to 3, which had left the ring before they were sent. They are late lines of frames of fewer than 16 lines and read no camera word, so the eyes lost nothing. This is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below), met by lines that need no camera data, and frames of 16 lines or more at the same spacing lose camera words as in seed 7 of ``top-cut_hold_random``. Seeds 13, 20 and 29 have not been looked at.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``

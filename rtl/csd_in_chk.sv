@@ -36,14 +36,19 @@ module csd_in_chk
     input logic                      start_frame,
     input logic                      line_start_q,
     input logic           [CAMS-1:0] head_first,
+    input logic                      ts_push,
     input logic                      ts_pop,
     input logic                      ts_empty,
+    input logic                      ts_full,
+    input logic           [CAMS-1:0] head_stale,
     input logic           [CAMS-1:0] head_live,
     input logic           [CAMS-1:0] head_sof,
     input logic           [CAMS-1:0] head_last,
     input logic           [CAMS-1:0] head_stop,
     input logic           [CAMS-1:0] pad_q,
     input logic           [CAMS-1:0] disc_q,
+    input logic           [CAMS-1:0] skip_q,
+    input logic                      late_drop,
     input logic                      x_last_q,
     input logic                      line_done,
     input logic                      cut_q,
@@ -215,13 +220,44 @@ module csd_in_chk
   // Stop entries
   assert property (@(posedge clk) disable iff (!rst_n)
     !overflow_q && head_live[0] && head_stop[0]
-    |-> disc_q[0] || (in_frame_q && !line_start_q && !pad_q[0]))
+    |-> disc_q[0] || skip_q[0] || (in_frame_q && !line_start_q && !pad_q[0]))
   else $error("csd_in: left stop entry outside a line");
 
   assert property (@(posedge clk) disable iff (!rst_n)
     !overflow_q && head_live[1] && head_stop[1]
-    |-> disc_q[1] || (in_frame_q && !line_start_q && !pad_q[1]))
+    |-> disc_q[1] || skip_q[1] || (in_frame_q && !line_start_q && !pad_q[1]))
   else $error("csd_in: right stop entry outside a line");
+
+  // Frames dropped for their wait
+  // The account is kept again from the lines that leave, each taking its W of
+  // output time after its timestamp or after the line before.
+  logic [TS_W-1:0] out_busy_q;
+  logic            out_busy_valid_q;
+  logic [TS_W-1:0] out_wait;
+
+  assign out_wait = out_busy_q - in_lbuf_line.ts;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_busy_q <= '0;
+      out_busy_valid_q <= 1'b0;
+    end else if (in_lbuf_line_valid) begin
+      out_busy_valid_q <= 1'b1;
+      out_busy_q <= ((out_busy_valid_q && !out_wait[TS_W-1]) ? out_busy_q : in_lbuf_line.ts)
+          + TS_W'(in_lbuf_line.set.width);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_line_valid && in_lbuf_line.line == '0 && out_busy_valid_q && !out_wait[TS_W-1]
+    |-> out_wait <= TS_W'(IN_WAIT_MAX))
+  else $error("csd_in: line 0 waits %0d cycles behind the lines before it", out_wait);
+
+  assert property (@(posedge clk) disable iff (!rst_n) late_drop |=> in_csr_evt.overrun)
+  else $error("csd_in: late frame not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (skip_q != '0) |-> !emit && !in_frame_q)
+  else $error("csd_in: pair taken while a late frame is skipped");
 
   // Timestamp queue in step
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -230,6 +266,13 @@ module csd_in_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) ts_pop |-> !ts_empty)
   else $error("csd_in: timestamp queue empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) ts_push |-> !ts_full)
+  else $error("csd_in: left line start with the timestamp queue full");
+
+  // An overflow only while no stale entry is left
+  assert property (@(posedge clk) disable iff (!rst_n) overflow_q |-> $past(head_stale == '0))
+  else $error("csd_in: overflow while the skids are flushed");
 
   // Time base
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -344,14 +387,19 @@ bind csd_in csd_in_chk u_csd_in_chk (
     .start_frame       (start_frame),
     .line_start_q      (line_start_q),
     .head_first        (head_first),
+    .ts_push           (ts_push),
     .ts_pop            (ts_pop),
     .ts_empty          (ts_empty),
+    .ts_full           (ts_full),
+    .head_stale        (head_stale),
     .head_live         (head_live),
     .head_sof          (head_sof),
     .head_last         (head_last),
     .head_stop         (head_stop),
     .pad_q             (pad_q),
     .disc_q            (disc_q),
+    .skip_q            (skip_q),
+    .late_drop         (late_drop),
     .x_last_q          (x_last_q),
     .line_done         (line_done),
     .cut_q             (cut_q),

@@ -8,7 +8,9 @@ TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long e
   random_regs_1 random_regs_2 random_regs_3 random_regs_4 reg_access reg_measured
 TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
 TOP_NAMES += cut_tiny_sizes cut_long_sizes cut_burst cut_random
-TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep
+TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep cut_hold_random
+TOP_NAMES += cut_chain
+TOP_NAMES += cut_line0_keep cut_w256_line0
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
@@ -25,6 +27,16 @@ TB_PREREQ ?= $(TB_BIN)
 $(addprefix top-,$(TOP_NAMES)): top-%: $(TB_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# The wider sweep of top-cut_line0_keep (dv/tb/csd_tb_cut_late.cpp): hold
+# lines 12 to 18 and releases in steps of 10 cycles, at W 64 and 128. Not part
+# of make test or CI, because it runs far longer than the 4 minutes a test of
+# make test may take.
+.PHONY: top-cut_line0_keep_wide
+top-cut_line0_keep_wide: $(TB_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_BIN) +test=cut_line0_keep +wide=1 +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # Full-size run through csd_top (dv/tb/csd_tb_full.cpp): W 1920, P 3148,
@@ -48,6 +60,16 @@ top-full: $(TB_FULL_BIN)
 top-full-cut_hold: $(TB_FULL_BIN)
 	@mkdir -p $(BUILD)/harness/run_full
 	$(TB_FULL_BIN) +test=full_cut_hold +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# Full-size csd_top at W 64, P 128 and OUT_DELAY 47 P (dv/tb/csd_tb_cut_chain.cpp):
+# runs of 10, 14, 18 and 24 one-line frames cut by tuser[0], each followed by a
+# frame closed early with one eye held across the check of the next frame's
+# line 0. Not part of make test or CI, on the harness of make top-full.
+.PHONY: top-full-cut_chain
+top-full-cut_chain: $(TB_FULL_BIN)
+	@mkdir -p $(BUILD)/harness/run_full
+	$(TB_FULL_BIN) +test=full_cut_chain +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
 # The same run at the full height: FRAME_H 1440 with the least frame blanking
@@ -100,6 +122,8 @@ TOP_DEPTH_NAMES += depth_reg_map depth_apb_after_reset depth_random_a depth_rand
 TOP_DEPTH_NAMES += depth_window_start depth_window_second depth_frame_done_cut depth_in_sof_skid_limit \
   depth_dram_err_same_cycle
 TOP_DEPTH_NAMES += depth_cut_hold_cmd depth_cut_hold_disp depth_cut_one_line_run depth_cut_hold_sweep
+TOP_DEPTH_NAMES += depth_cut_hold_random
+TOP_DEPTH_NAMES += depth_cut_late_line0
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
@@ -110,4 +134,23 @@ TB_DEPTH_PREREQ ?= $(if $(TB_PREREQ),$(TB_DEPTH_BIN))
 $(TOP_DEPTH_TESTS): top-%: $(TB_DEPTH_PREREQ)
 	@mkdir -p $(BUILD)/harness/run
 	$(TB_DEPTH_BIN) +test=$* +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
+# top-cut_hold_random and top-depth_cut_hold_random on more seeds, one process
+# per seed and top, FUZZ_JOBS at a time. Not part of make test or CI. For
+# example make fuzz-cut SEEDS="$$(seq 1 40)" FUZZ_TESTS=depth_cut_hold_random.
+# Logs and a summary go to $(BUILD)/harness/fuzz.
+SEEDS ?= $(shell seq 1 40)
+FUZZ_JOBS ?= 2
+FUZZ_TESTS ?= cut_hold_random depth_cut_hold_random
+.PHONY: fuzz-cut
+fuzz-cut: $(TB_BIN) $(TB_DEPTH_BIN)
+	bash dv/tests/fuzz_cut.sh $(BUILD) $(FUZZ_JOBS) "$(FUZZ_TESTS)" "$(SEEDS)"
+# Wider sweep of top-depth_cut_late_line0 (dv/tb/csd_tb_depth_cut_late.cpp):
+# 260 cases at W 64, each on its own model. Not part of make test or CI,
+# on the harness of make tb-depth.
+.PHONY: top-depth_cut_late_line0_wide
+top-depth_cut_late_line0_wide: $(TB_DEPTH_PREREQ)
+	@mkdir -p $(BUILD)/harness/run
+	$(TB_DEPTH_BIN) +test=depth_cut_late_line0_wide +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)

@@ -32,7 +32,7 @@ Clarkston-SDE is a stereo depth and view-synthesis engine in synthesizable Syste
 - Temporal prior in DRAM through a 128-bit AXI4 master that never stalls the video.
 - Dense fields with horizontal fill, a seven-tap vertical median and fusion of the two fields.
 - Disparity paths interpolated between estimated rows, and two eye generators with blending, occlusion handling, shift and black borders.
-- Independent output streams. A sink held off past its window drops the rest of its frame, and the other stream keeps its exact delay.
+- Independent output streams. A sink held off past its window drops the rest of its frame, and the other stream keeps its exact delay, except in the cases after runs of frames closed early that `doc/known_issues.rst` lists as failing tests.
 - Line, slot and row stores in one-port RAM macros, banked where two clients meet.
 - APB4 registers with frame parameter sets, error counters, statistics and an interrupt. The C header is `sw/csd_regs.h`.
 
@@ -68,7 +68,9 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, against its unit test |
 | `make test-<unit>`, `make top-<name>` | one unit test (`dv/unit/*/test.mk`) or top-level test (`dv/tests/top.mk`) |
 | `make accuracy` | the reference model's accuracy on every scene at five sizes |
-| `make top-full`, `make top-full-height`, `make top-full-cut_hold`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines, and one eye held across the check after a frame cut in mid-line) and layout size, not in CI |
+| `make top-full`, `make top-full-height`, `make top-full-cut_hold`, `make top-full-cut_chain`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines, one eye held across the check after a frame cut in mid-line, and runs of one-line frames before such a frame) and layout size, not in CI |
+| `make top-cut_line0_keep_wide`, `make top-depth_cut_late_line0_wide` | wider sweeps of `top-cut_line0_keep` and `top-depth_cut_late_line0`, not in CI |
+| `make fuzz-cut` | `top-cut_hold_random` and `top-depth_cut_hold_random` on the seeds in `SEEDS` (1 to 40 unless given), one process per seed, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
 | `make hold-<unit>` | fast-corner hold at the RAM macro pins of a unit's layout-size netlist |
 | `make synth-lbuf-blocks` | the layout blocks of `csd_lbuf`, each synthesized alone at the layout size, cell counts only |
@@ -91,7 +93,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size. The four units changed last were synthesized again alone: `csd_dense` +413.7 ps, `csd_synth` +486.2 ps, `csd_path` +739.8 ps and `csd_depth_out` +824.0 ps. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth SYN_SIZE=layout`, `make synth-<unit> SYN_SIZE=layout` | current |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size. The units changed last were synthesized again alone: `csd_dense` +413.7 ps, `csd_synth` +520.8 ps, `csd_path` +739.8 ps, `csd_depth_out` +868.2 ps and `csd_in` +1102.1 ps. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth SYN_SIZE=layout`, `make synth-<unit> SYN_SIZE=layout` | current |
 | the same at full size | every unit met setup when last synthesized. `csd_path` (+728.2 ps) and `csd_dense` (+378.8 ps) on the current RTL, `csd_synth` (+646.0 ps) and `csd_depth_out` (+878.4 ps) on 1afc320, before their last change of the take-up after a drop, `csd_in`, `csd_csr`, `csd_interest` and `csd_tstore` on 4b2b031 (worst +463.3 ps over the eight units of that run), and `csd_lmatch`, `csd_gmatch` and `csd_lbuf` on 49bd38d | `make synth`, `make synth-<unit>` | per unit, as given |
 | the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 49bd38d |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
