@@ -125,7 +125,7 @@ Weaknesses
    * - unit
      - weakness
    * - csd_synth take-up after one-line frames
-     - An eye that a drop finds holding the first line 0 after the checked line takes it again once its stages are empty, about 30 cycles after the check by our count from the RTL. In a run of one-line frames that check can come after the deadline of that line 0, for example 46 cycles after it in phase 11 of ``make test-synth`` (test build, *W* = 64, frames 40 cycles apart) and 142 cycles after it in the same phase of ``make test-synth-full``, so the line is walked with less than its lead. It left at its release time in both with the path shapes of that phase. A path that needs the whole lead, such as one that opens with a run of MR commands as long as the line, has not been run in this case and could leave late. With the eye's lead at full size (287 cycles), *W* = 64 and *P* = *W* + 64, the check comes lead - 65 - *g* cycles after that deadline, where *g* is the time from the cut line's start to that line 0, so nearly 222 cycles when the frames follow each other closely.
+     - An eye that a drop finds holding the first line 0 after the checked line takes it again once its stages are empty, about 30 cycles after the check by our count from the RTL. In a run of one-line frames that check can come after the deadline of that line 0, for example 46 cycles after it in phase 11 of ``make test-synth`` (test build, *W* = 64, frames 40 cycles apart) and 142 cycles after it in the same phase of ``make test-synth-full``, so the line is walked with less than its lead. It left at its release time in both with the path shapes of that phase. A path that needs the whole lead, such as one that opens with a run of MR commands as long as the line, has not been run in this case and could leave late. With the eye's lead at full size (287 cycles), *W* = 64 and *P* = *W* + 64, the check comes lead - 65 - *g* cycles after that deadline, where *g* is the time from the cut line's start to that line 0, so nearly 222 cycles when the frames follow each other closely. An eye that goes back more than one frame behind the path hold in this way is reached only in ``top-cut_chain``, where both eyes are dropped in the runs of one-line frames, and not in ``make test-synth`` or in a top-level test that passes.
    * - register access
      - ``pstrb``, ``pprot``, addresses that are not word-aligned and strobed writes to ``IRQ_STATUS`` and the counters are checked by ``top-reg_access`` and ``top-depth_reg_access``, on one seed. An event in the same cycle as the write that clears its counter or status bit is not placed by any test, because the ports do not show the cycle in which an event happens.
    * - resets

@@ -42,7 +42,12 @@ module csd_synth_chk
     input logic [EYES-1:0][$clog2(LINEQ_DEPTH):0] unfinished,
     input logic late_line,
     input logic hold_eyes,
-    input logic [NUM_W-1:0] hold_step
+    input logic [NUM_W-1:0] hold_step,
+    input logic [NUM_W-1:0] hold_num,
+    input logic [EYES-1:0][NUM_W-1:0] need_num,
+    input logic [EYES-1:0][NUM_W-1:0] take_num,
+    input logic [EYES-1:0] eye_late,
+    input logic [EYES-1:0] rewind
 );
 
   logic [EYES-1:0][XW-1:0] count_q;
@@ -195,11 +200,48 @@ module csd_synth_chk
   cover property (@(posedge clk) disable iff (!rst_n) |done_at_drop);
 
   // Frames in flight
-  // The eye behind lags the published hold by at most the one frame of a line
-  // marked last after the other eye took it
-  assert property (@(posedge clk) disable iff (!rst_n)
-    hold_eyes |-> (hold_step == '1) || !hold_step[NUM_W-1])
-  else $error("csd_synth: path hold ahead of the eye behind by more than a frame");
+  // An eye lags the published hold by at most the one frame of a line marked
+  // last after the other eye took it, unless a drop sent it back to a line 0
+  // it had taken. The hold does not go back with it, so it can then lag by
+  // several frames until it has walked back into the hold's frame. Its need
+  // moves back two cycles after the drop.
+  logic [EYES-1:0]            rewind_d1_q;
+  logic [EYES-1:0]            rewind_d2_q;
+  logic [EYES-1:0]            retake_q;
+  logic [EYES-1:0][NUM_W-1:0] need_lag;
+  logic [EYES-1:0][NUM_W-1:0] take_lag;
+  logic [EYES-1:0]            far_back;
+
+  for (genvar e = 0; e < EYES; e++) begin : g_lag
+    assign need_lag[e] = need_num[e] - hold_num;
+    assign take_lag[e] = take_num[e] - hold_num;
+    assign far_back[e] = need_lag[e][NUM_W-1] && (need_lag[e] != '1);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rewind_d1_q[e] <= 1'b0;
+        rewind_d2_q[e] <= 1'b0;
+        retake_q[e]    <= 1'b0;
+      end else begin
+        rewind_d1_q[e] <= rewind[e];
+        rewind_d2_q[e] <= rewind_d1_q[e];
+        if (rewind[e] || rewind_d1_q[e] || rewind_d2_q[e]) begin
+          retake_q[e] <= 1'b1;
+        end else if (!far_back[e]) begin
+          retake_q[e] <= 1'b0;
+        end
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) hold_eyes && far_back[e] |-> retake_q[e])
+    else $error("csd_synth: path hold ahead of eye %0d by more than a frame", e);
+
+    // csd_path may rebuild every slot of a frame the hold has left, so a line of
+    // such a frame must go black. The far flag makes it late.
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hold_eyes && eye_take[e] && !eye_late[e] && !abort[e] |-> !take_lag[e][NUM_W-1])
+    else $error("csd_synth: eye %0d took a path of a frame behind the path hold", e);
+  end
 
   cov_synth_hold_step :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -317,7 +359,12 @@ bind csd_synth csd_synth_chk u_csd_synth_chk (
     .unfinished    ({g_window[1].unfinished, g_window[0].unfinished}),
     .late_line     (evt_q.late_line),
     .hold_eyes     (hold_eyes_q),
-    .hold_step     (hold_step)
+    .hold_step     (hold_step),
+    .hold_num      (hold_num_q),
+    .need_num      ({path_need[1].num, path_need[0].num}),
+    .take_num      (ctl_num),
+    .eye_late      (eye_late),
+    .rewind        (rewind)
 );
 
 bind csd_synth_eye csd_synth_eye_chk u_csd_synth_eye_chk (
