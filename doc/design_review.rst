@@ -256,7 +256,7 @@ The banked Y/C ring of csd_lbuf, the strip word RAMs, guard positions and prior 
    * - 4
      - after a disparity drop the walker pads the open map burst with up to 15 zero words, and the specification did not say whether the line control waits for them, which at *P* = *W* + 64 could make a line of the stream that stayed ready leave late
      - medium
-     - the line control waits only for the 13-cycle emptying and the walker takes no new line until the pad ends, at most 61 cycles after the emptying starts, as the specification says
+     - the line control waits only for the 13-cycle emptying and the walker takes no new line until the pad ends, at most 16 cycles after the emptying starts with one zero word a cycle, as the specification says
      - the drop bench of ``test-depth_out`` (lines *W* + 64 apart, every command line at its release time)
    * - 5
      - "a queue of two bursts, which is far less than a line" is false in the test build, and "finished lines reach the map whole" had exceptions the text did not give
@@ -311,7 +311,7 @@ The registered boundaries between units, the register file queues of csd_tstore_
    * - 4
      - a map word that the walker sends in the last cycle of the quiesce reaches csd_tstore in the first cycle out of reset and is written, where ``interface.rst`` called it lost. The padding bound was given at the walker
      - low
-     - ``interface.rst`` times map words where csd_tstore takes them, and ``design.rst`` gives the padding bound at csd_tstore (62 cycles)
+     - ``interface.rst`` times map words where csd_tstore takes them, and ``design.rst`` gives the padding bound at csd_tstore (17 cycles)
      - ``top-depth_rst_axi_sweep`` (releases 5, 6 and 7 cycles before a line's first word at csd_tstore, which lose the line at 5 only, printed and not asserted), ``top-depth_rst_axi``, ``top-depth_map``. The MAP_DONE case at a frame's line 0 is not run (``known_issues.rst``)
    * - 5
      - the reason given for csd_gmatch's bank write registers implied that they remove the hold buffers, while about 12,263 are still expected
