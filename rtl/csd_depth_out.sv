@@ -189,6 +189,20 @@ module csd_depth_out
   csd_depth_need_t                                           need_old;
   logic            [                 LSEQ_W-1:0]             lbuf_seq_q;
   csd_path_mark_t                                            path_hold_q;
+  logic            [                 FNUM_W-1:0]             pub_fnum_q;
+  logic            [                 LSEQ_W-1:0]             pub_seq_q;
+  logic            [            (1<<FNUM_W)-1:0]             fnum_has_q;
+  logic            [            (1<<FNUM_W)-1:0]             fnum_par_q;
+  logic            [                 LSEQ_W-1:0]             fnum_start_q       [  1<<FNUM_W];
+  logic            [                 FNUM_W-1:0]             step_fnum;
+  logic            [                 FNUM_W-1:0]             step_past;
+  logic            [                 FNUM_W-1:0]             over_fnum;
+  logic            [                 FNUM_W-1:0]             over_past;
+  logic                                                      step_in;
+  logic                                                      step_over;
+  logic            [                 LSEQ_W-1:0]             pub_ahead;
+  logic            [                 LSEQ_W-1:0]             step_ahead;
+  logic            [                 LSEQ_W-1:0]             over_ahead;
   csd_hold_t                                                 lbuf_hold_q;
   csd_evt_t                                                  evt_q;
 
@@ -503,7 +517,7 @@ module csd_depth_out
   // For a cycle or two after a drop the hold can name a line that has already
   // retired, whose slot may hold a new line. It then counts as far behind.
   always_ff @(posedge clk) begin
-    hold_seq_q   <= need_old.seq;
+    hold_seq_q   <= pub_seq_q;
     hold_slot_q  <= ctl_ptr_q[QA_W-1:0] - QA_W'(hold_back);
     hold_gone_q  <= (hold_back > LSEQ_W'(ctl_ptr_q - rt_ptr_q));
     hold_far_q   <= hold_gone_q || (hold_ahead > FNUM_W'(1));
@@ -1004,12 +1018,64 @@ module csd_depth_out
   assign need_diff = walk_need_q.seq - cmd_need_q.seq;
   assign need_old  = need_diff[LSEQ_W-1] ? walk_need_q : cmd_need_q;
 
+  // Frame starts by number
+  // A number skipped for a frame without lines has no start.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fnum_has_q <= '0;
+      fnum_par_q <= '0;
+    end else if (push && (lbuf_synth_meta.line == '0)) begin
+      fnum_has_q[push_fnum] <= 1'b1;
+      fnum_par_q[push_fnum] <= lbuf_synth_meta.frame;
+      if (push_skip) begin
+        fnum_has_q[push_fnum_q+1'b1] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && (lbuf_synth_meta.line == '0)) begin
+      fnum_start_q[push_fnum] <= lbuf_synth_meta.seq;
+    end
+  end
+
+  // Published path hold
+  // csd_path counts our frames by the parity changes of the hold, but a stream
+  // that is dropped takes the line control's need at once, which can lie
+  // frames ahead. The published hold therefore enters one frame a cycle, at
+  // its line 0, while the need lies past the start of the frame after that,
+  // and it never moves back within a frame.
+  assign step_fnum = pub_fnum_q + (fnum_has_q[pub_fnum_q+1'b1] ? FNUM_W'(1) : FNUM_W'(2));
+  assign step_past = push_fnum_q - step_fnum;
+  assign pub_ahead = need_old.seq - pub_seq_q;
+  assign step_ahead = need_old.seq - fnum_start_q[step_fnum];
+  assign step_in = !step_past[FNUM_W-1] && fnum_has_q[step_fnum] && !step_ahead[LSEQ_W-1];
+
+  assign over_fnum = step_fnum + (fnum_has_q[step_fnum+1'b1] ? FNUM_W'(1) : FNUM_W'(2));
+  assign over_past = push_fnum_q - over_fnum;
+  assign over_ahead = need_old.seq - fnum_start_q[over_fnum];
+  assign step_over  = step_in && !over_past[FNUM_W-1] && fnum_has_q[over_fnum]
+                   && !over_ahead[LSEQ_W-1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_hold_q <= '0;
       lbuf_hold_q <= '0;
+      pub_fnum_q  <= '0;
+      pub_seq_q   <= '0;
     end else if (seen_q) begin
-      path_hold_q <= '{valid: 1'b1, frame: need_old.frame, line: need_old.line};
+      if (step_over) begin
+        path_hold_q <= '{valid: 1'b1, frame: fnum_par_q[step_fnum], line: '0};
+        pub_fnum_q  <= step_fnum;
+        pub_seq_q   <= fnum_start_q[step_fnum];
+      end else if (step_in) begin
+        path_hold_q <= '{valid: 1'b1, frame: need_old.frame, line: need_old.line};
+        pub_fnum_q  <= step_fnum;
+        pub_seq_q   <= need_old.seq;
+      end else if (!pub_ahead[LSEQ_W-1]) begin
+        path_hold_q <= '{valid: 1'b1, frame: need_old.frame, line: need_old.line};
+        pub_seq_q   <= need_old.seq;
+      end
       lbuf_hold_q <= '{valid: 1'b1, seq: lbuf_seq_q};
     end else begin
       path_hold_q <= '{
@@ -1018,6 +1084,8 @@ module csd_depth_out
           line: lbuf_synth_meta.line
       };
       lbuf_hold_q <= '{valid: lbuf_synth_meta_valid, seq: lbuf_synth_meta.seq};
+      pub_fnum_q <= push_fnum;
+      pub_seq_q <= lbuf_synth_meta.seq;
     end
   end
 

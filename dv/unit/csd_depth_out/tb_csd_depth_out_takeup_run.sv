@@ -297,6 +297,34 @@ module tb_csd_depth_out_takeup_run;
     if (rst_n) monitor_cycle();
   end
 
+  // Published path hold
+  // csd_path counts frames by the parity changes of the hold, so the hold must
+  // enter every frame, never move back within one and never pass its end.
+  int             hold_f = 0;
+  csd_path_mark_t hold_last = '0;
+
+  function automatic int lines_of(int f);
+    if (f == 0) return CUT_LINES;
+    if (f <= RUN) return 1;
+    return H;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && path_hold.valid) begin
+      if (hold_last.valid && path_hold.frame != hold_last.frame) begin
+        hold_f++;
+      end else if (hold_last.valid && path_hold.line < hold_last.line) begin
+        fail($sformatf("path hold moves back from line %0d to %0d of frame %0d", hold_last.line,
+                       path_hold.line, hold_f));
+      end
+      if (hold_f < FRAMES && int'(path_hold.line) > lines_of(hold_f)) begin
+        fail($sformatf("path hold at line %0d of frame %0d, which has %0d lines", path_hold.line,
+                       hold_f, lines_of(hold_f)));
+      end
+      hold_last <= path_hold;
+    end
+  end
+
   initial begin
     int want;
     int dropped;
@@ -322,6 +350,8 @@ module tb_csd_depth_out_takeup_run;
     want = (CUT_LINES - HELD_LINE - 1) + dropped + ((zero_beats > 0) ? 1 : 0);
     $display("exact releases %0d/%0d, zero beats of line 9 %0d, overruns %0d (expected %0d)",
              exact[0], exact[1], zero_beats, overruns, want);
+    $display("path hold entered %0d frames after frame 0", hold_f);
+    if (hold_f < FRAMES - 1) fail("the path hold missed a frame");
     if (out_g[1] != LINES) fail("not every command line left");
     if (out_g[0] != LINES) fail("disparity lines missing");
     if (overruns != want) fail("overrun count");

@@ -12,7 +12,9 @@
 # ending at times relative to the release of the run's first line 0. A sixth
 # drops one stream at a check that comes a few cycles before the next frame's
 # line 0 is due, beside a twin whose sinks are both ready, once for each of
-# DEPTH_OUT_LATE_CHK_RUNS.
+# DEPTH_OUT_LATE_CHK_RUNS. A seventh holds the command sink from a line near the
+# end of a frame closed early, so that its drop moves the stream's need over a
+# run of one-line frames, and checks that the path hold enters every frame.
 
 DEPTH_OUT_DEFINE ?= +define+CSD_CFG_TEST
 DEPTH_OUT_BUILD ?= build/depth/unit
@@ -32,6 +34,8 @@ DEPTH_OUT_TAKEUP_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup_run.sv
 DEPTH_OUT_RUN_ENDS ?= -250 -140 -85 -30
 DEPTH_OUT_LATE_CHK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_late_chk.sv
 DEPTH_OUT_LATE_CHK_RUNS ?= held=1:path_lag=4 held=0 held=0:path_lag=4
+DEPTH_OUT_HOLD_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_hold_run.sv
+DEPTH_OUT_HOLD_RUNS ?= held_line=18:hold_len=896 held_line=18:hold_len=600 held_line=14:hold_len=896
 DEPTH_OUT_SEEDS ?= 1 12 29
 
 UNIT_TESTS += test-depth_out
@@ -76,6 +80,12 @@ test-depth_out:
 	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_LATE_CHK_TB) > $(DEPTH_OUT_BUILD)/build_late_chk.log 2>&1; then \
 	  tail -n 20 $(DEPTH_OUT_BUILD)/build_late_chk.log; echo "FAIL test-depth_out (late check build)"; exit 1; \
 	fi
+	@if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+	    $(DEPTH_OUT_DEFINE) --top-module tb_csd_depth_out_hold_run \
+	    -Mdir $(DEPTH_OUT_BUILD)/obj_hold_run -o tb_csd_depth_out_hold_run --build-jobs $(JOBS) \
+	    $(DEPTH_OUT_RTL) $(DEPTH_OUT_HOLD_RUN_TB) > $(DEPTH_OUT_BUILD)/build_hold_run.log 2>&1; then \
+	  tail -n 20 $(DEPTH_OUT_BUILD)/build_hold_run.log; echo "FAIL test-depth_out (hold run build)"; exit 1; \
+	fi
 	@failed=""; \
 	log=$(DEPTH_OUT_BUILD)/run_walk.log; \
 	$(DEPTH_OUT_BUILD)/obj_walk/tb_csd_depth_out_walk > $$log 2>&1; \
@@ -117,6 +127,15 @@ test-depth_out:
 	    echo "late check before the next line 0, $$run: $$(grep -E '^check of' $$log) PASS"; \
 	  else \
 	    tail -n 20 $$log; echo "late check before the next line 0, $$run: FAIL"; failed="$$failed late-check $$run"; \
+	  fi; \
+	done; \
+	for run in $(DEPTH_OUT_HOLD_RUNS); do \
+	  log=$(DEPTH_OUT_BUILD)/run_hold_run_$$(echo $$run | tr ':=' '__').log; \
+	  $(DEPTH_OUT_BUILD)/obj_hold_run/tb_csd_depth_out_hold_run $$(echo $$run | tr ':' ' ' | sed 's/[^ ]*/+&/g') > $$log 2>&1; \
+	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
+	    echo "path hold over one-line frames, $$run: $$(grep -E '^path hold entered' $$log) PASS"; \
+	  else \
+	    tail -n 20 $$log; echo "path hold over one-line frames, $$run: FAIL"; failed="$$failed hold-run $$run"; \
 	  fi; \
 	done; \
 	for seed in $(DEPTH_OUT_SEEDS); do \
