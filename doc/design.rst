@@ -805,7 +805,7 @@ A third bench of ``make test-depth_out`` runs this case at W = W_MAX (256 in the
 
 The late-check bench of ``make test-depth_out`` runs a check that comes 3 cycles before the next line 0 is due, at W = W_MAX, *P* = *W* + 64 and ``OUT_DELAY`` 46 *P*, beside a twin unit whose sinks are both ready. A frame closed after 19 lines is followed by two frames of one line, and the check of the second one's line 0 waits for the last line of the first frame. With the command sink held across that check, the next line 0's path comes 4 cycles after its deadline, and the disparity stream must match its twin in every cycle. With the disparity sink held, the stream is found outside there only by the tail it ended after an earlier drop, its walker is cut just after the first word of a map burst, and it must send the next two frames at their release times while the command stream matches its twin, once with that line 0's path on time and once 4 cycles after its deadline. Every line 0 path in the bench opens with W - 1 MR commands.
 
-While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
+While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. In csd_depth_out a stream that is dropped takes the line control's need at once, and with lines of the stream still queued in its descriptor FIFO that need can lie frames ahead of the line the stream had reached. csd_depth_out therefore numbers its frames like csd_synth (see below) and keeps the parity and first ``seq`` of each numbered frame. Its published hold enters one frame a cycle, at line 0, while the need lies at or past the start of the frame after the next, and it never moves back within a frame. For example, when the command stream is dropped on line 18 of a frame closed after 19 lines with its need already at line 0 of the frame after a run of two one-line frames, the hold shows line 0 of each one-line frame for a cycle before it reaches the need. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
 
 csd_path counts the renderer's frames by the parity changes of the hold, so csd_synth's path hold must enter every frame that has lines. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
 

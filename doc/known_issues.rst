@@ -23,7 +23,7 @@ Failing tests
    * - ``top-cut_hold_random``
      - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
    * - ``top-depth_cut_hold_random``
-     - Seeds 5 and 8 fail on the ready disparity stream. In seed 5 (*W* = 64, *P* = 237, ``OUT_DELAY`` 46.87 *P*) the command sink is held for 896 cycles from line 7 of a frame cut after 10 lines, the command stream is found outside at the check of line 0 of the frame after the next and drops the rest of that frame and the two frames after it, and then both streams send the next frame (27 lines) as late lines from its line 0, ``tuser[1]`` set, with ``CNT_LATE_LINE`` at 109 against 37 and csd_path_chk reporting 3,050 times that line 3 was made available to the renderer before it was built. In seed 8 (*W* = 128, *P* = 453, 46.21 *P*) the command sink is held across a run of four one-line frames, the command stream drops them and the whole frame after them, and the disparity stream sends that whole frame and the next one as late lines, with ``CNT_LATE_LINE`` at 75 against 11. Both seeds pass with every hold left out. In seed 5 the cause lies in csd_depth_out's path hold, which is the need of the stream further behind. When a held stream is dropped, its need takes the line control's next line in one step, and that line can lie frames ahead of the line the stream had reached, so the hold jumps over whole frames instead of stepping through every line the stream drops (``design.rst``, Output backpressure). csd_path counts the renderer's frames by the parity changes of the hold, so it counts one frame for the jump, its number for the hold stays behind the true one, and from then on it holds back the marks of the next frame, whose lines go late on both streams, while csd_path_chk, which counts the hold the same way, reports lines as available before they were built. With prints in a copy of the tree, the hold went from line 9 of frame 3 to line 1 of frame 5 in one step, four cycles after the check at cycle 39,561, past frame 4 (one line), and csd_path's number for the hold stayed one behind from then on. Seed 8 was not printed. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way.
+     - Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them, and ``CNT_OVERRUN`` reads 284 against 313.
    * - ``top-depth_cut_late_line0``
@@ -156,6 +156,8 @@ Weaknesses
      - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passed in its last run, which came before csd_in kept a timestamp for every skid entry. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. The runs of 18 frames back to back and of 24 with 20 idle cycles after each lost frames then at the limit of 16 waiting line starts that csd_in had, and after 18 frames lines of the closed frame left without ``tuser[0]``. csd_in has no such limit now (``interface.rst``, Runs of frames shorter than a line), and the full-size run has not been repeated since.
    * - line 0 after a late check of the line 0 before
      - The line control of ``csd_depth_out`` holds a line 0 until every check before it has been made (``design.rst``, Output backpressure). After a frame closed early and two one-line frames that check can come after the deadline of the next frame's line 0, and a disparity stream that takes up again with that line 0 after a drop starts walking it about 18 cycles after the check, once its emptying and the padding of its cut burst are over. In scratch runs of the late-check bench of ``make test-depth_out`` (*W* = 256, *P* = *W* + 64, every line 0 path opening with W - 1 MR commands, the disparity sink held) with the check 13, 33 and 53 cycles after that deadline (``+gap3=60``, ``40`` and ``20``, each with ``+tail_at`` at half of it), the disparity stream, which the rule keeps, presented frame 3's line 0 at its release time, 3 cycles late and 23 cycles late. By the due times, a stream that sent the lines before that line 0 starts it no earlier than *W* cycles after the last of them is due, so only a stream taking up after a drop should be affected. These runs are not part of the test.
+   * - ``csd_depth_out`` path hold after a frame's marked last line
+     - Found by reading the RTL, not run. After a line marked last, a stream's need names line 0 with the other parity until the next line 0 is queued, and csd_depth_out publishes it. When a frame without lines comes between, the next line 0 has the old parity, so the published hold changes parity twice for one frame with lines, where csd_synth rests just past the last line. The published hold also steps one frame a cycle, so after a drop over *k* frames it reaches the stream's need *k* - 1 cycles later than before, and its frame numbers (5 bits) assume that it is fewer than 16 numbers behind the newest queued frame.
    * - ready depth stream two frames past the other stream's hold
      - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without. The same happens when the held stream is dropped at that check a few cycles before the deadline (``+held=1`` alone), because the dropped stream's hold reaches the new frame only about 5 cycles after the drop. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way. ``top-depth_cut_late_line0`` meets this case after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails whenever the command sink is held there (see Failing tests).
    * - ``csd_synth`` drop case
