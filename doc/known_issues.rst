@@ -39,7 +39,7 @@ Targets
    * - target
      - state
    * - one CI run within half an hour
-     - Not met in the last run, at d55b45e: ``bash .ci/run`` took 56.6 minutes, with a layout run beside it for its first 25 minutes, and ``make test`` 43.1 of them. ``top-cut_hold_sweep`` alone ran 10.4 minutes on the coverage harness (``doc/implementation.rst``).
+     - Not met in the last run, at 2a0eca0: ``bash .ci/run`` took 68.0 minutes, with other builds and tests beside it for about its first 40 minutes, and ``make test`` 52.3 of them. ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness (``doc/implementation.rst``).
    * - accuracy on every generated scene
      - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses both targets at every size, with 13.2% to 15.6% valid and 74.9% to 92.1% within one pixel. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules (``design.rst``, dense fields), which is why this scene, at 95.7% or more within one pixel before those rules, now misses that target as well. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
    * - accuracy across horizontal depth edges
