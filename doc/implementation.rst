@@ -186,7 +186,7 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 9,418
      - 24,576
      - +868.2
-     - current
+     - 48cad81
    * - ``csd_top`` whole
      - not run
      -

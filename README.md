@@ -93,7 +93,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size. The units changed last were synthesized again alone: `csd_dense` +413.7 ps, `csd_synth` +520.8 ps, `csd_path` +739.8 ps, `csd_depth_out` +868.2 ps and `csd_in` +1102.1 ps. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth SYN_SIZE=layout`, `make synth-<unit> SYN_SIZE=layout` | current |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size. The units changed last were synthesized again alone: `csd_dense` +413.7 ps, `csd_synth` +520.8 ps, `csd_path` +739.8 ps, `csd_depth_out` +868.2 ps (on 48cad81, before its path hold stepped through frames) and `csd_in` +1102.1 ps. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth SYN_SIZE=layout`, `make synth-<unit> SYN_SIZE=layout` | current |
 | the same at full size | every unit met setup when last synthesized. `csd_path` (+728.2 ps) and `csd_dense` (+378.8 ps) on the current RTL, `csd_synth` (+646.0 ps) and `csd_depth_out` (+878.4 ps) on 1afc320, before their last change of the take-up after a drop, `csd_in`, `csd_csr`, `csd_interest` and `csd_tstore` on 4b2b031 (worst +463.3 ps over the eight units of that run), and `csd_lmatch`, `csd_gmatch` and `csd_lbuf` on 49bd38d | `make synth`, `make synth-<unit>` | per unit, as given |
 | the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 49bd38d |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
