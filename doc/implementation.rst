@@ -12,7 +12,7 @@ We run every test on the coverage builds because a test there takes two to three
 
 ``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below used this queue on a fresh clone, so it ran the tests in the order of the makefile.
 
-One run at 2a0eca0 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine. For about its first 40 minutes other builds and tests ran beside it, up to three of them at a time. The whole run took 68.0 minutes, above the half hour of the target, mostly in ``make test``, where ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness. After 2a0eca0 the checkers ``csd_synth_chk`` and ``csd_path_chk`` and the path hold of ``csd_depth_out`` changed, and the runs listed in ``known_issues.rst`` for them were made on that RTL, but CI has not run on it.
+One run at 2a0eca0 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine. For about its first 40 minutes other builds and tests ran beside it, up to three of them at a time. The whole run took 68.0 minutes, above the half hour of the target, mostly in ``make test``, where ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness. After 2a0eca0 the checker ``csd_synth_chk`` and the path hold of ``csd_depth_out`` changed. Their unit tests, ``make lint`` and the top-level tests that ``known_issues.rst`` quotes for them were run on that RTL, but CI has not run on it.
 
 .. list-table::
    :header-rows: 1
