@@ -220,7 +220,7 @@ An address that is not word aligned is unmapped, and ``pprot`` is ignored, so ac
 
 Line errors count once per camera line affected, so a line short on both cameras counts two, and once per frame closed by missing lines. A skid overflow counts one overrun, and neither the line it completes nor the lines it drops count a line error. Every error is counted however closely errors follow each other. Both cameras may err in the same cycle and in every cycle, for example on back-to-back one-pixel extra lines, and no count is lost short of the counter's saturation. ``CNT_DRAM_ERR`` counts one for every prior read burst and every write burst, of the prior or of the map, that is answered with SLVERR or DECERR, so a read error and a write error in the same cycle count two. Events reach the counters three cycles after they happen. A read therefore shows events up to three cycles old, and events up to two cycles before a clearing write survive it. For example, with the cameras in step, a clearing write whose access phase comes up to 5 cycles after the ``tlast`` beat of a short line leaves that line error counted, and a later one clears it. ``FRAME_W`` and ``FRAME_H`` are not clamped, and software must keep them within the build's maxima.
 
-FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build), ERROR when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n* are latched into the STAT registers. A whole frame *n* is finished by then. When frame *n* was closed early and frame *n* + 1 is short, the latched totals can miss the events of frame *n*'s last block-rows, which never count toward another frame. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
+FRAME_DONE is set when the last line of a frame has left or been dropped on both output streams (both eyes, or the disparity and command streams of the depth build). A line that a stream is finishing when it leaves its window (see `Output backpressure`_) counts as left at that check on both tops, so FRAME_DONE of its frame can rise before the sink has taken the line's last beat. That tail belongs to a frame the stream is dropping. ERROR is set when any error counter counts, and DELAY_OVER when the flag in STATUS rises. Statistics count events by the frame that caused them. At the input start of frame *n* + 2 the totals of frame *n* are latched into the STAT registers. A whole frame *n* is finished by then. When frame *n* was closed early and frame *n* + 1 is short, the latched totals can miss the events of frame *n*'s last block-rows, which never count toward another frame. The valid fraction is ``STAT_L_KEEP`` over the frame's local blocks, (W/4) x (H/4), divided by software, because a block that is not searched (no candidate, too few legal positions, or an ambiguous global block) is invalid too. ``STAT_G_REJECT`` and ``STAT_L_REJECT`` count consistency rejects only, so ``STAT_L_SEARCH - STAT_L_KEEP - STAT_L_REJECT`` is the number of ambiguous local results plus the number of consistent pairs dropped because they differ by more than 4 from a kept result of the fine row above (``design.rst``, local matching).
 
 ``LINE_PERIOD``, ``OUT_DELAY_MAX``, ``FRAME_COUNT`` and ``STATUS`` hold what the block measures. ``OUT_DELAY_MAX`` follows a new ``LINE_PERIOD`` 3 cycles later and ``STATUS.DELAY_OVER`` 4 cycles later. ``presetn`` returns all four to 0, and they stay 0 until the next measured line period and the next input start of frame set them again. ``rst_n`` alone keeps ``LINE_PERIOD``, ``OUT_DELAY_MAX`` and ``STATUS.DELAY_OVER`` until camera lines give a new measurement, because the cameras keep their timing through a pipeline reset. It restarts ``FRAME_COUNT`` from 0 and clears ``STATUS`` bit 1, because no input frame is in flight after it and the first frame has its mask off. For example, after ``rst_n`` alone at *P* = 512 and *W* = 128, ``LINE_PERIOD`` still reads 512 and ``OUT_DELAY_MAX`` 25,408. After ``presetn`` the first new period is checked against ``OUT_DELAY`` and ``FRAME_W`` as they stand then, so ``DELAY_OVER`` and its interrupt rise again when the reset ``OUT_DELAY`` is above the new maximum and software has not written a smaller one before the next camera line.
 
