@@ -791,7 +791,7 @@ Each line carries its window as the number of lines back to the last line that m
    * - any other
      - none, not checked
 
-A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. When both eyes had taken the line 0 of more than one short frame after the checked line, the hold is then several frames ahead of the eye that goes back. Those frames lie in the queue behind the checked line, so each has fewer than 16 lines and no path. The eye takes no mark as available for a line of a frame before the hold's (``queue_eye_far``), so it sends those lines black as late lines and reads no path that csd_path may have given up. ``csd_synth_chk`` allows the eye to lag the hold by more than a frame only after it has taken a line 0 again, and asserts that it takes no path of a frame behind the hold. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye. The eye keeps it as a tail that has ended, so the later checks judge it as the rule does. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
+A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. When both eyes had taken the line 0 of more than one short frame after the checked line, the hold is then several frames ahead of the eye that goes back. Those frames lie in the queue behind the checked line, so each has fewer than 16 lines and no path. The eye takes no mark as available for a line of a frame before the hold's (``queue_eye_far``), so it sends those lines black as late lines and reads no path that csd_path may have given up. ``csd_synth_chk`` allows the eye to lag the hold by more than a frame only after it has taken a line 0 again, and asserts that it takes no path of a frame behind the hold. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye or the release stage of a csd_depth_out stream. The eye or stream keeps it as a tail that has ended, with the cycle of its last beat, so the later checks judge it as the rule does. In the take-up run bench of ``make test-depth_out`` (*W* = 64, *P* = *W* + 64) the disparity sink holds line 17 of a frame closed after 19 lines until it ends one or two cycles after the check of the next frame's line 0, which waits for line 17 to be due. The check of the second one-line frame's line 0 must then find the stream outside, because its early time lies before that end. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 

@@ -924,9 +924,17 @@ module csd_depth_out
         if (drop_new[s] && !rel_tail[s]) begin
           tail_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]+QA_W'(line_done[s])].seq;
         end
-        if (rel_tail_end[s]) begin
+        // A line whose last beat goes in one of the two cycles after the check
+        // was being sent at the check and ends before the drop reaches the
+        // release stage, so it is kept as a tail that has ended. It was given
+        // up at the drop and does not count as finished.
+        if (rel_tail_end[s] || (line_done[s] && abort_q[s])) begin
           tail_gone_q[s] <= 1'b1;
           tail_gone_seq_q[s] <= tail_seq_q[s];
+          tail_end_q[s] <= in_all_now;
+        end else if (line_done[s] && drop_new[s]) begin
+          tail_gone_q[s] <= 1'b1;
+          tail_gone_seq_q[s] <= queue_meta_q[done_ptr_q[s][QA_W-1:0]].seq;
           tail_end_q[s] <= in_all_now;
         end else if (line_done[s]) begin
           tail_gone_q[s] <= 1'b0;

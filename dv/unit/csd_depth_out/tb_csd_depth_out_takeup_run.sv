@@ -15,7 +15,6 @@ module tb_csd_depth_out_takeup_run;
   localparam int GAP = 52;
   localparam int RUN = 3;
   localparam int RUN_GAP = 56;
-  localparam int HELD_LINE = 9;
   localparam int FRAMES = 1 + RUN + 2;
   localparam int LINES = CUT_LINES + RUN + 2 * H;
   localparam int CMD_WORDS = W / 16;
@@ -182,13 +181,23 @@ module tb_csd_depth_out_takeup_run;
   // takes beats again so that the line ends about tail_end cycles from the
   // release of frame 1's line 0 (+tail_end=). The check of line 14 drops the
   // rest of frame 0.
+  // With +chk_after= the sink stops in line 17 instead, which the check of
+  // frame 1's line 0 needs, and the line ends exactly that many cycles after
+  // the check cycle. That check waits for line 17 to be due, after the early
+  // times of the next line 0s.
   localparam longint REL_RUN = T0 + longint'(CUT_LINES - 1) * P + GAP + DELAY;
-  localparam longint HOLD_FROM = T0 + longint'(HELD_LINE) * P + DELAY - 16;
+  localparam int NEED_LINE = CUT_LINES - 2;
+  localparam longint CHK_AT = T0 + longint'(NEED_LINE) * P + DELAY + W - 1;
+  int     held_line = 9;
   int     tail_end = -140;
+  int     chk_after = 0;
+  bit     at_chk = 1'b0;
+  longint hold_from = T0 + 9 * P + DELAY - 16;
   longint hold_to = REL_RUN - 140 - W;
+  longint drop_at[$];
 
   always @(posedge clk) begin
-    disp_tready <= !(cyc >= HOLD_FROM && cyc < hold_to);
+    disp_tready <= !(cyc >= hold_from && cyc < hold_to);
   end
 
   // ---------------------------------------------------------------- monitors
@@ -204,9 +213,9 @@ module tb_csd_depth_out_takeup_run;
   bit     sent_frame [FRAMES];
 
   // Frames after frame 0 that the disparity stream sends, from the first one
-  // whose line 0 has its early time at or after the end of line 9
+  // whose line 0 has its early time at or after the end of the held line
   function automatic bit disp_sends(int g);
-    if (g <= HELD_LINE) return 1'b1;
+    if (g <= held_line) return 1'b1;
     if (g < CUT_LINES || first_kept < 0) return 1'b0;
     return fnum_of(g) >= first_kept;
   endfunction
@@ -248,8 +257,8 @@ module tb_csd_depth_out_takeup_run;
             end
             if (tr) begin
               // Lines of the one-line frames have no path and go out as late lines
-              if (s == 0 && g == HELD_LINE && (td == '0 || zero_beats > 0)) begin
-                if (td != '0) fail($sformatf("disparity beat %0d of line 9 after a zero", out_beat[s]));
+              if (s == 0 && g == held_line && (td == '0 || zero_beats > 0)) begin
+                if (td != '0) fail($sformatf("disparity beat %0d of the held line after a zero", out_beat[s]));
                 zero_beats++;
               end else if (!one_line && td != exp) begin
                 fail($sformatf("stream %0d frame %0d line %0d beat %0d: %h, expected %h", s,
@@ -261,7 +270,7 @@ module tb_csd_depth_out_takeup_run;
               end
               if (out_beat[s] == beats - 1) begin
                 last_end[s] = cyc;
-                if (s == 0 && g == HELD_LINE) begin
+                if (s == 0 && g == held_line) begin
                   tail_end_at = cyc;
                   // The rule's take-up frame from the cycle the line ended
                   for (int f = 1; f < FRAMES && first_kept < 0; f++) begin
@@ -282,6 +291,7 @@ module tb_csd_depth_out_takeup_run;
         end
       end
 
+      if (u_dut.drop_start[0]) drop_at.push_back(cyc);
       if (u_dut.drop_start[1] || u_dut.drop_more[1]) fail("the command stream drops");
       if (evt.overrun) overruns++;
 
@@ -329,15 +339,30 @@ module tb_csd_depth_out_takeup_run;
     int want;
     int dropped;
     if ($value$plusargs("tail_end=%d", tail_end)) hold_to = REL_RUN + tail_end - W;
+    if ($value$plusargs("chk_after=%d", chk_after)) begin
+      at_chk = 1'b1;
+      held_line = NEED_LINE;
+      hold_from = T0 + longint'(held_line) * P + DELAY - 16;
+      hold_to = CHK_AT + chk_after - W;
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     while (out_g[1] < LINES && cyc < WATCHDOG) @(posedge clk);
     repeat (400) @(posedge clk);
 
-    $display("line 9 ended at %0d, early times of frames 1 to 5 at %0d %0d %0d %0d %0d, take-up with frame %0d",
-             tail_end_at - REL_RUN, early_of(1) - REL_RUN, early_of(2) - REL_RUN,
+    $display("line %0d ended at %0d, early times of frames 1 to 5 at %0d %0d %0d %0d %0d, take-up with frame %0d",
+             held_line, tail_end_at - REL_RUN, early_of(1) - REL_RUN, early_of(2) - REL_RUN,
              early_of(3) - REL_RUN, early_of(4) - REL_RUN, early_of(5) - REL_RUN, first_kept);
-    if (first_kept < 1) fail("line 9 did not end");
+    if (first_kept < 1) fail("the held line did not end");
+    if (at_chk) begin
+      if (early_of(1) >= CHK_AT) fail("the check of frame 1's line 0 does not wait for line 17");
+      if (drop_at.size() == 0 || drop_at[0] != CHK_AT + 1) begin
+        fail($sformatf("the disparity stream is not dropped in the cycle after the check at %0d",
+                       CHK_AT - REL_RUN));
+      end
+      $display("line 17 ended %0d cycles after the check of frame 1's line 0", tail_end_at - CHK_AT);
+      if (tail_end_at - CHK_AT != chk_after) fail("the run missed its end cycle");
+    end
     dropped = 0;
     for (int f = 1; f < FRAMES; f++) begin
       if (f < first_kept) begin
@@ -347,8 +372,8 @@ module tb_csd_depth_out_takeup_run;
         fail($sformatf("frame %0d dropped, the rule keeps it", f));
       end
     end
-    want = (CUT_LINES - HELD_LINE - 1) + dropped + ((zero_beats > 0) ? 1 : 0);
-    $display("exact releases %0d/%0d, zero beats of line 9 %0d, overruns %0d (expected %0d)",
+    want = (CUT_LINES - held_line - 1) + dropped + ((zero_beats > 0) ? 1 : 0);
+    $display("exact releases %0d/%0d, zero beats of the held line %0d, overruns %0d (expected %0d)",
              exact[0], exact[1], zero_beats, overruns, want);
     $display("path hold entered %0d frames after frame 0", hold_f);
     if (hold_f < FRAMES - 1) fail("the path hold missed a frame");

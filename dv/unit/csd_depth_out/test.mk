@@ -9,7 +9,9 @@
 # line 0. The disparity stream runs at each of DEPTH_OUT_TAIL_ENDS, and the
 # command stream at DEPTH_OUT_CMD_TAIL_ENDS, where its zero beats span that check.
 # A fifth does the same with a run of one-line frames after the cut, the line
-# ending at times relative to the release of the run's first line 0. A sixth
+# ending at times relative to the release of the run's first line 0, and also
+# holds line 17 so that it ends DEPTH_OUT_RUN_CHECKS cycles after the check
+# that drops it, which waits for that line to be due. A sixth
 # drops one stream at a check that comes a few cycles before the next frame's
 # line 0 is due, beside a twin whose sinks are both ready, once for each of
 # DEPTH_OUT_LATE_CHK_RUNS. A seventh holds the command sink from a line near the
@@ -32,6 +34,7 @@ DEPTH_OUT_TAIL_ENDS ?= 120 -50
 DEPTH_OUT_CMD_TAIL_ENDS ?= 42
 DEPTH_OUT_TAKEUP_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_takeup_run.sv
 DEPTH_OUT_RUN_ENDS ?= -250 -140 -85 -30
+DEPTH_OUT_RUN_CHECKS ?= 1 2
 DEPTH_OUT_LATE_CHK_TB := dv/unit/csd_depth_out/tb_csd_depth_out_late_chk.sv
 DEPTH_OUT_LATE_CHK_RUNS ?= held=1:path_lag=4 held=0 held=0:path_lag=4
 DEPTH_OUT_HOLD_RUN_TB := dv/unit/csd_depth_out/tb_csd_depth_out_hold_run.sv
@@ -118,6 +121,15 @@ test-depth_out:
 	    echo "take-up after one-line frames, tail_end $$tail_end: $$(grep -E '^line 9 ended' $$log) PASS"; \
 	  else \
 	    tail -n 20 $$log; echo "take-up after one-line frames, tail_end $$tail_end: FAIL"; failed="$$failed take-up run $$tail_end"; \
+	  fi; \
+	done; \
+	for chk_after in $(DEPTH_OUT_RUN_CHECKS); do \
+	  log=$(DEPTH_OUT_BUILD)/run_takeup_run_chk_$$chk_after.log; \
+	  $(DEPTH_OUT_BUILD)/obj_takeup_run/tb_csd_depth_out_takeup_run +chk_after=$$chk_after > $$log 2>&1; \
+	  if grep -q '^TB PASS' $$log && ! grep -qiE '%Error|%Warning|ERROR|Assertion failed' $$log; then \
+	    echo "take-up after one-line frames, line 17 ending $$chk_after after its check: $$(grep -E '^line 17 ended at' $$log) PASS"; \
+	  else \
+	    tail -n 20 $$log; echo "take-up after one-line frames, line 17 ending $$chk_after after its check: FAIL"; failed="$$failed take-up run check+$$chk_after"; \
 	  fi; \
 	done; \
 	for run in $(DEPTH_OUT_LATE_CHK_RUNS); do \
