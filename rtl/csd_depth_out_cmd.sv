@@ -59,7 +59,12 @@ module csd_depth_out_cmd
   logic            [  CQ_C_W-1:0] cq_count;
   logic                           unused_ok;
 
-  assign start = !active_q && desc_cmd_valid && !top_cmd_abort && !rel_cmd_flush;
+  // The next line starts in the cycle of the last issue. A held stream that
+  // catches up sends its lines back to back, and with a cycle between the
+  // lines here the first word of a line with only four words of queue ahead
+  // would reach the release stage a cycle after its release time.
+  assign start = (!active_q || (issue && issue_last)) && desc_cmd_valid && !top_cmd_abort
+              && !rel_cmd_flush;
   assign cmd_desc_pop = start;
   assign issue = active_q && ((32'(cq_count) + 32'(rd_q) + 32'(pend_q)) < CMDQ_DEPTH)
               && !top_cmd_abort;

@@ -161,6 +161,7 @@ module tb_csd_depth_out;
   int             map_checked = 0;
   int             exact_releases         [        2] = '{0, 0};
   int             delayed_releases       [        2] = '{0, 0};
+  int             close_releases         [        2] = '{0, 0};
   phase_t         ph;
   bit             ph_gapless = 1'b0;
   bit             ready_mode_full = 1'b1;
@@ -683,6 +684,7 @@ module tb_csd_depth_out;
                        ));
                 end
                 exact_releases[s]++;
+                if (last_hs[s] == r - 1) close_releases[s]++;
               end else begin
                 if (cyc <= last_hs[s]) fail($sformatf("stream %0d line %0d overlaps", s, g));
                 delayed_releases[s]++;
@@ -1193,6 +1195,31 @@ module tb_csd_depth_out;
     if (delayed_releases[0] - delayed_before[0] != 3 || delayed_releases[1] != delayed_before[1]) begin
       fail("cut-chain: expected exactly three waiting disparity lines and no waiting command line");
     end
+
+    // The command sink stops at the release of line 3 and lets go so that the
+    // held lines end from three cycles before to one after the release of the
+    // next line, at W = 128 after one held line and at W = 64 after two. A
+    // line whose release comes in the cycle after the line before has left
+    // must still be presented at its release time.
+    delayed_before = close_releases;
+    for (int k = -2; k <= 2; k++) begin
+      for (int held_lines = 1; held_lines <= 2; held_lines++) begin
+        int width;
+        width = (held_lines == 1) ? 128 : 64;
+        p = mk($sformatf("cmd-close-%0d-%0d", held_lines, k), 1, 6, width, 0, 1'b1, 100, 100, 0);
+        p.fixed_timing = 1'b1;
+        p.min_period = 1'b1;
+        p.hold_stream = 1;
+        p.hold_line = 3;
+        p.hold_cycles = held_lines * (width + 64 - words_of(width)) + k;
+        ph_gapless = 1'b0;
+        run_phase(p);
+        drain();
+      end
+    end
+    $display("cmd-close: command lines presented at their release time right after the line before %0d",
+             close_releases[1] - delayed_before[1]);
+    if (close_releases[1] - delayed_before[1] < 2) fail("cmd-close: the sweep missed its case");
 
     // Backpressure, positive offset
     p = mk("backpressure", 3, 8, 128, 7, 1'b1, 60, 45, -1);
