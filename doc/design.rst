@@ -773,7 +773,7 @@ Output backpressure
 
 Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the due time of the last line that must be finished from the queue, and when that comes later, it takes it as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes at most six cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
 
-A held stream that catches up sends its lines back to back, and the first line that does not wait can be released in the cycle after the line before has left. Its first beat must then be in the stream's output buffer in that cycle. The command reader of csd_depth_out keeps at most ``CMDQ_DEPTH`` = 4 words ahead of the stream, so it starts the reads of the next line in the cycle of the last read of the line before, with no idle cycle between lines. The ``cmd-close`` phases of ``make test-depth_out`` hold the command sink for one line at *W* = 128 and for two lines at *W* = 64, so that the held lines end from three cycles before to one cycle after the next release, and every line that does not wait must be presented at its release time.
+A held stream that catches up sends its lines back to back, and the first line that does not wait can be released in the cycle after the line before has left. Its first beat must then be in the stream's output buffer in that cycle. The command reader of csd_depth_out keeps at most ``CMDQ_DEPTH`` = 4 words ahead of the stream, so it starts the reads of the next line in the cycle of the last read of the line before, with no idle cycle between lines. The ``cmd-close`` and ``disp-close`` phases of ``make test-depth_out`` hold one sink for one line at *W* = 128 and for two lines at *W* = 64, so that the held lines end from three cycles before to one cycle after the next release, and every line that does not wait must be presented at its release time.
 
 Both units keep a due time for each queued line. It is worked out in three steps after the line is queued, as the later of the release time plus *W* - 1 and the due time of the line before plus *W*. A line 0 that enters less than *W* cycles after a line cut by ``tuser[0]`` waits for that line on a ready sink, and frames of one line cut this way build the wait up from frame to frame. Pushes into the queue are at least two cycles apart, so the due time of the line before is ready in time. csd_depth_out checks its command stream against the same due times, although a command line has only *W*/16 beats and never waits on a ready sink, because the window of ``interface.rst`` is defined with *W* for every stream. With the release time plus *W* - 1 alone, checks in ``make test-synth`` (phase 8, second run) found both eyes of ready sinks outside their windows, and the ``cut-chain`` phase of ``make test-depth_out`` found the ready disparity stream outside at the check of line 0 two frames after a frame of one line. In that phase (*W* = 64, *P* = *W* + 64) a frame is cut by ``tuser[0]`` after 58 pixels of its line 27 and two frames of one line follow, each cut the same way, so three disparity lines 0 in a row wait for the line before, and every line must leave.
 

@@ -1196,30 +1196,37 @@ module tb_csd_depth_out;
       fail("cut-chain: expected exactly three waiting disparity lines and no waiting command line");
     end
 
-    // The command sink stops at the release of line 3 and lets go so that the
-    // held lines end from three cycles before to one after the release of the
+    // One sink stops at the release of line 3 and lets go so that the held
+    // lines end from three cycles before to one after the release of the
     // next line, at W = 128 after one held line and at W = 64 after two. A
     // line whose release comes in the cycle after the line before has left
     // must still be presented at its release time.
     delayed_before = close_releases;
-    for (int k = -2; k <= 2; k++) begin
-      for (int held_lines = 1; held_lines <= 2; held_lines++) begin
-        int width;
-        width = (held_lines == 1) ? 128 : 64;
-        p = mk($sformatf("cmd-close-%0d-%0d", held_lines, k), 1, 6, width, 0, 1'b1, 100, 100, 0);
-        p.fixed_timing = 1'b1;
-        p.min_period = 1'b1;
-        p.hold_stream = 1;
-        p.hold_line = 3;
-        p.hold_cycles = held_lines * (width + 64 - words_of(width)) + k;
-        ph_gapless = 1'b0;
-        run_phase(p);
-        drain();
+    for (int stream = 1; stream >= 0; stream--) begin
+      for (int k = -2; k <= 2; k++) begin
+        for (int held_lines = 1; held_lines <= 2; held_lines++) begin
+          int width;
+          int beats;
+          width = (held_lines == 1) ? 128 : 64;
+          beats = stream ? words_of(width) : width;
+          p = mk($sformatf("%s-close-%0d-%0d", stream ? "cmd" : "disp", held_lines, k), 1, 6,
+                 width, 0, 1'b1, 100, 100, 0);
+          p.fixed_timing = 1'b1;
+          p.min_period = 1'b1;
+          p.hold_stream = stream;
+          p.hold_line = 3;
+          p.hold_cycles = held_lines * (width + 64 - beats) + k;
+          ph_gapless = 1'b0;
+          run_phase(p);
+          drain();
+        end
       end
     end
-    $display("cmd-close: command lines presented at their release time right after the line before %0d",
-             close_releases[1] - delayed_before[1]);
-    if (close_releases[1] - delayed_before[1] < 2) fail("cmd-close: the sweep missed its case");
+    $display("close releases: lines presented at their release time right after the line before %0d/%0d",
+             close_releases[0] - delayed_before[0], close_releases[1] - delayed_before[1]);
+    if (close_releases[0] - delayed_before[0] < 2 || close_releases[1] - delayed_before[1] < 2) begin
+      fail("close releases: the sweep missed its case");
+    end
 
     // Backpressure, positive offset
     p = mk("backpressure", 3, 8, 128, 7, 1'b1, 60, 45, -1);
