@@ -33,7 +33,9 @@ module tb_csd_depth_out_late_chk;
   int held = 0;
   int path_lag = -1;
   int tail_at = 24;
-  int hold_to_rel = 300;
+  // 44 cycles past the check of frame 2's line 0, which comes W cycles after
+  // the release of frame 0's last line
+  int hold_to_rel = W + 44;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
