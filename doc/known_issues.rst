@@ -158,6 +158,8 @@ Weaknesses
      - Found by reading the RTL, not run. After a line marked last, a stream's need names line 0 with the other parity until the next line 0 is queued, and csd_depth_out publishes it. When a frame without lines comes between, the next line 0 has the old parity, so the published hold changes parity twice for one frame with lines, where csd_synth rests just past the last line. The published hold also steps one frame a cycle, so after a drop over *k* frames it reaches the stream's need *k* - 1 cycles later than before, and its frame numbers (5 bits) assume that it is fewer than 16 numbers behind the newest queued frame.
    * - ready depth stream two frames past the other stream's hold
      - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without. The same happens when the held stream is dropped at that check a few cycles before the deadline (``+held=1`` alone), because the dropped stream's hold reaches the new frame only about 5 cycles after the drop. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way. ``top-depth_cut_late_line0`` meets this case after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails whenever the command sink is held there (see Failing tests).
+   * - command reader of a held stream
+     - Found by counting cycles in the RTL, not measured. When a held command stream catches up, the first word of a line released in the cycle after the line before has left is written to the command word FIFO in the cycle before that line must start, so it has no cycle to spare. One more cycle of path read latency, or a reader that again idles between lines, would present that line a cycle after its release time. The ``cmd-close`` phases of ``make test-depth_out`` check this case at *W* = 128 and 64.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
