@@ -773,6 +773,8 @@ Output backpressure
 
 Both output units hold their line metadata in a queue of ``LINEQ_DEPTH`` = 16 lines that the two streams read with their own pointers, and a line retires once it has been sent or dropped on both. The window of ``interface.rst`` is checked by a separate pointer that walks this queue in line order. For the first line of each interval it adds the frame's ``OUT_DELAY`` to the timestamp and subtracts the stream's lead and *W* + 64. It then reads the due time of the last line that must be finished from the queue, and when that comes later, it takes it as the check time instead. A line that has already retired is finished on both streams and sets no limit. The pointer waits for the check time and then compares every stream's finished pointer with the line. Other lines take the same steps without the wait, so the walk takes at most six cycles a line, while line starts are at least *W* + 64 cycles apart. The compare is registered and the finished pointer moves in the cycle after the last beat is taken, so a line whose last beat goes in the cycle of the check counts as finished. An eye of csd_synth reports a finished line from a register, one cycle later, and the check adds that report to the eye's finished pointer to keep the same rule. The drop reaches the eye two cycles after the check cycle, too late to stop a line whose first beat the eye presents in the cycle after the check or the one after that, and such a line is not the line being sent at the check. The same holds for the release stage of a csd_depth_out stream. Both units therefore tell their streams of the check cycle a cycle ahead, with the last line that must be finished, and the release descriptors of csd_depth_out carry the line's ``seq`` for this. In the check cycle and the next a stream starts no line at or before that line, and in the next cycle it also starts none while that line's last beat is being taken. A stream within its window never meets either condition, so its lines keep their times.
 
+A held stream that catches up sends its lines back to back, and the first line that does not wait can be released in the cycle after the line before has left. Its first beat must then be in the stream's output buffer in that cycle. The command reader of csd_depth_out keeps at most ``CMDQ_DEPTH`` = 4 words ahead of the stream, so it starts the reads of the next line in the cycle of the last read of the line before, with no idle cycle between lines. The ``cmd-close`` and ``disp-close`` phases of ``make test-depth_out`` hold one sink for one line at *W* = 128 and for two lines at *W* = 64, so that the held lines end from three cycles before to one cycle after the next release, and every line that does not wait must be presented at its release time.
+
 Both units keep a due time for each queued line. It is worked out in three steps after the line is queued, as the later of the release time plus *W* - 1 and the due time of the line before plus *W*. A line 0 that enters less than *W* cycles after a line cut by ``tuser[0]`` waits for that line on a ready sink, and frames of one line cut this way build the wait up from frame to frame. Pushes into the queue are at least two cycles apart, so the due time of the line before is ready in time. csd_depth_out checks its command stream against the same due times, although a command line has only *W*/16 beats and never waits on a ready sink, because the window of ``interface.rst`` is defined with *W* for every stream. With the release time plus *W* - 1 alone, checks in ``make test-synth`` (phase 8, second run) found both eyes of ready sinks outside their windows, and the ``cut-chain`` phase of ``make test-depth_out`` found the ready disparity stream outside at the check of line 0 two frames after a frame of one line. In that phase (*W* = 64, *P* = *W* + 64) a frame is cut by ``tuser[0]`` after 58 pixels of its line 27 and two frames of one line follow, each cut the same way, so three disparity lines 0 in a row wait for the line before, and every line must leave.
 
 Each line carries its window as the number of lines back to the last line that must be finished, worked out when the line is queued:
@@ -791,7 +793,7 @@ Each line carries its window as the number of lines back to the last line that m
    * - any other
      - none, not checked
 
-A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. When both eyes had taken the line 0 of more than one short frame after the checked line, the hold is then several frames ahead of the eye that goes back. Those frames lie in the queue behind the checked line, so each has fewer than 16 lines and no path. The eye takes no mark as available for a line of a frame before the hold's (``queue_eye_far``), so it sends those lines black as late lines and reads no path that csd_path may have given up. ``csd_synth_chk`` allows the eye to lag the hold by more than a frame only after it has taken a line 0 again, and asserts that it takes no path of a frame behind the hold. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye. The eye keeps it as a tail that has ended, so the later checks judge it as the rule does. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
+A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. When both eyes had taken the line 0 of more than one short frame after the checked line, the hold is then several frames ahead of the eye that goes back. Those frames lie in the queue behind the checked line, so each has fewer than 16 lines and no path. The eye takes no mark as available for a line of a frame before the hold's (``queue_eye_far``), so it sends those lines black as late lines and reads no path that csd_path may have given up. ``csd_synth_chk`` allows the eye to lag the hold by more than a frame only after it has taken a line 0 again, and asserts that it takes no path of a frame behind the hold. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye or the release stage of a csd_depth_out stream. The eye or stream keeps it as a tail that has ended, with the cycle of its last beat, so the later checks judge it as the rule does. In the take-up run bench of ``make test-depth_out`` (*W* = 64, *P* = *W* + 64) the disparity sink holds line 17 of a frame closed after 19 lines until it ends one or two cycles after the check of the next frame's line 0, which waits for line 17 to be due. The check of the second one-line frame's line 0 must then find the stream outside, because its early time lies before that end. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 

@@ -22,12 +22,10 @@ Failing tests
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_hold_random``
      - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
-   * - ``top-depth_cut_hold_random``
-     - Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
    * - ``top-depth_cut_late_line0``
-     - The test fails 24 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Twenty of the failing cases hold the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well, and in three (cases 8, 22 and 28) the command stream sends D's line 0 although the check finds it outside and drops D, with ``CNT_OVERRUN`` at 2 or 3 against 34 to 36. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). In the other four failing cases (41, 48, 53 and 54), one sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 or 7 cycles after its release time. Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) failed 126 of its 260 cases before the changes to csd_depth_out of this version and has not been run since.
+     - The test fails 20 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Each failing case holds the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) fails 126 of its 260 cases, all with the command sink held and D's line 0 late on the ready disparity stream and ``tuser[1]`` on the rest of D, as above, and 43 of them also with D's line 0 late on the command stream.
 
 Targets
 -------
@@ -160,6 +158,8 @@ Weaknesses
      - Found by reading the RTL, not run. After a line marked last, a stream's need names line 0 with the other parity until the next line 0 is queued, and csd_depth_out publishes it. When a frame without lines comes between, the next line 0 has the old parity, so the published hold changes parity twice for one frame with lines, where csd_synth rests just past the last line. The published hold also steps one frame a cycle, so after a drop over *k* frames it reaches the stream's need *k* - 1 cycles later than before, and its frame numbers (5 bits) assume that it is fewer than 16 numbers behind the newest queued frame.
    * - ready depth stream two frames past the other stream's hold
      - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without. The same happens when the held stream is dropped at that check a few cycles before the deadline (``+held=1`` alone), because the dropped stream's hold reaches the new frame only about 5 cycles after the drop. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way. ``top-depth_cut_late_line0`` meets this case after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails whenever the command sink is held there (see Failing tests).
+   * - command reader of a held stream
+     - Found by counting cycles in the RTL, not measured. When a held command stream catches up, the first word of a line released in the cycle after the line before has left is written to the command word FIFO in the cycle before that line must start, so it has no cycle to spare. One more cycle of path read latency, or a reader that again idles between lines, would present that line a cycle after its release time. The ``cmd-close`` phases of ``make test-depth_out`` check this case at *W* = 128 and 64.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
