@@ -334,7 +334,7 @@ Input errors
    * - skid overflow (a pixel that finds 65 pixels of its camera waiting in csd_in, for example when one camera is more than 64 pixels ahead)
      - completes the line in progress with black, closes the frame after it, drops every pixel waiting in csd_in and drops both cameras until the skids are empty and then until each has sent ``tuser[0]``
      - overrun
-   * - late frame (line 0 would wait more than 896 cycles for the lines before it, see `Frames closed early in a row`_)
+   * - late frame (line 0 would wait more than 896 cycles for the lines before it, or the frame's lines could overwrite camera lines that a ready eye has not yet read, see `Frames closed early in a row`_)
      - drops the frame whole, up to the next ``tuser[0]`` of each camera
      - overrun
 
@@ -363,7 +363,7 @@ A skid overflow before both cameras have started a frame drops that frame whole.
 Runs of frames shorter than a line
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-csd_in sends every line with *W* pairs, so a run of frames that are cut after a few pixels each comes in much faster than csd_in can send it. Such a run is limited by the skids and by the wait bound of `Frames closed early in a row`_ only. csd_in keeps a timestamp for every pixel that a skid can hold, so the number of waiting line starts sets no limit of its own. A verifier can plan a run of one-line frames, each cut after *g* pixels (1 to *W*) by the next ``tuser[0]`` less than 32 cycles after its last pixel, so that no pause ends it, with the schedule below, in which a pixel accepted in cycle *a* can be taken from its skid in cycle *a* + 2 at the earliest.
+csd_in sends every line with *W* pairs, so a run of frames that are cut after a few pixels each comes in much faster than csd_in can send it. Such a run is limited by the skids and by the two bounds of `Frames closed early in a row`_ only. csd_in keeps a timestamp for every pixel that a skid can hold, so the number of waiting line starts sets no limit of its own. A verifier can plan a run of one-line frames, each cut after *g* pixels (1 to *W*) by the next ``tuser[0]`` less than 32 cycles after its last pixel, so that no pause ends it, with the schedule below, in which a pixel accepted in cycle *a* can be taken from its skid in cycle *a* + 2 at the earliest.
 
 .. list-table::
    :header-rows: 1
@@ -378,7 +378,7 @@ csd_in sends every line with *W* pairs, so a run of frames that are cut after a 
      - none, its pixels leave the skids in cycles *s* to *s* + *g* - 1
      - *s* + *g* + 1
 
-A frame's line 0 with timestamp *T* is dropped when *E* - *T* exceeds 896 cycles. *E* is the output end of the lines sent before it, where each sent line of width *W* and timestamp *t* moves *E* to max(*E*, *t*) + *W*. The skids must never hold more than 65 pixels of one camera, counting every pixel accepted and not yet taken, so a pixel that is accepted while 65 of its camera wait, with no pair taken as it is pushed, overflows them. The skew between the cameras adds to the earlier camera's count.
+A frame's line 0 with timestamp *T* is dropped when *E* - *T* exceeds 896 cycles. *E* is the output end of the lines sent before it, where each sent line of width *W* and timestamp *t* moves *E* to max(*E*, *t*) + *W*. The examples below start after a reset, before csd_in has sent two lines of one frame, so the ring bound drops none of their frames. The skids must never hold more than 65 pixels of one camera, counting every pixel accepted and not yet taken, so a pixel that is accepted while 65 of its camera wait, with no pair taken as it is pushed, overflows them. The skew between the cameras adds to the earlier camera's count.
 
 For example, in the test build at *W* = 64, take 24 one-line frames cut after 1, 2, 3, 1, 2, 3 and so on pixels, back to back, then a frame of 20 lines of 4 pixels with ``tlast`` at *P* = 206 closed early by a ``tuser[0]``, then a whole frame. The first frame starts 2 cycles after its ``tuser[0]`` and each sent frame 68 cycles after the one before. Frames 0 to 14 are sent, 15 to 23 would wait more than 896 cycles and are dropped, each with one overrun, and the frame of 20 lines is dropped the same way, because its line 0 comes 48 cycles after the run's first ``tuser[0]`` and would wait 912 cycles. The skids hold at most 51 pixels of each camera, and the whole frame is sent. With 20 idle cycles after each one-line frame, cut after 2, 3, 1 and so on pixels, frames 0 to 21 are sent, 22 and 23 are dropped, and the frame of 20 lines waits 880 cycles and is sent, with at most 35 pixels in a skid. Both runs are phases of ``make test-csd_in``.
 
@@ -389,7 +389,15 @@ A frame closed early is not followed by the vertical blanking of a whole frame, 
 
 Every line takes *W* cycles of output, so a line that enters less than *W* cycles after the line before it waits for that line, even on a ready sink, and a run of frames cut after a few pixels each adds to the wait. A line whose frame is cut after *g* pixels is followed by the next frame's line 0 about *g* cycles later, which then waits *W* - *g* cycles more than the line before. csd_in therefore keeps the output time of the lines it has sent, counted from the camera timestamps. Each line ends *W* cycles, with the *W* of its own frame, after its timestamp or after the end of the line before, whichever is later. The wait of a new frame's line 0 is the time from its timestamp to the end of the lines before it, and a frame whose line 0 would wait more than 896 cycles is dropped whole. None of its lines is sent, it has no start of frame, the frame parity does not advance, and it counts one overrun in ``CNT_OVERRUN`` (see `Input errors`_), as a frame dropped by a skid overflow before it starts. A dropped frame adds no output time, so the next frame is judged against the same lines. Within a frame the lines come at least *P* apart, and each makes up *P* - *W* cycles of the wait, so a frame sent with a wait of up to 896 cycles has none left by line 14 (``design.rst``, Path storage). The count uses the timestamps, so a frame with a larger ``OUT_DELAY`` than the lines before it is judged as if it had theirs.
 
-For example, in the test build at *W* = 64 and *P* = 206, take a frame whose line 19 is cut after 2 pixels by a ``tuser[0]``, followed by 15 frames of one line, each cut after 2 pixels by the next ``tuser[0]``, and by a whole frame 2,000 cycles after the last of them. The *n*-th frame of one line waits 62 *n* cycles, so frames 1 to 14 are sent as late lines (the 14th waits 868 cycles), frame 15 would wait 930 cycles and is dropped with one overrun, and the whole frame waits for nothing and is equal to the model. Frames of one line cut after 58 pixels, as in ``top-depth_cut_one_line_run``, wait 6 cycles more each.
+The Y/C ring keeps a camera line until the line 51 after it has been written whole, and ``OUT_DELAY_MAX`` keeps that overwrite after the eyes' reads only while line starts come *P* apart. Every cut within those 51 lines brings the overwrite forward by about *P* - *g*. csd_in therefore keeps a second account, the ring bound *R*, and drops a new frame whole, in the same way and with the same one overrun, when one of its lines, coming *P* after the one before, could start less than 51 lines after a line that has not yet left a ready sink. Each line that csd_in sends moves *R* to max(*R* + *P*, *E*), where *E* is the output end above after that line. A new frame whose line 0 has timestamp *T* is dropped when
+
+   *R* + min(``OUT_DELAY``, 50 *P* - *W* - 64) > *T* + 50 *P*
+
+with ``OUT_DELAY`` and *W* of the last frame that csd_in started. Here *P* is the line period within a frame, the difference between the timestamps of the last two lines of one frame that csd_in has sent. It is not ``LINE_PERIOD``, which takes the short spacing after a cut too. Until csd_in has sent two lines of one frame after a reset, *P* is not known and the ring bound drops nothing. A dropped frame moves neither *E* nor *R*. While ``OUT_DELAY`` is within its maximum, the bound never drops a frame when the lines sent before it started *P* apart, all of them or all but the last, so it acts only on runs of two or more cuts within about 51 lines. Above the maximum ``OUT_DELAY`` counts as 50 *P* - *W* - 64, so the frames after a cut are judged as at the maximum. A ready eye has read a camera line by the time its eye line has left, and the line 51 after it is written whole only *W* cycles after it starts, so an eye whose sink is ready keeps the camera data of every line that is sent. Within the ``OUT_DELAY`` limits, the bound also keeps at most 51 sent lines waiting for a ready sink, fewer than an output queue of 16 lines and csd_lbuf's metadata FIFO of 64 entries hold together.
+
+For example, at *W* = 128, *P* = 293 and ``OUT_DELAY`` = 49 *P* = 14,357, a frame is dropped when *R* - *T* exceeds 50 *P* - ``OUT_DELAY`` = 293 cycles. Take whole frames, then frame A, whose line 19 is cut after 121 pixels, frame B of lines 0 to 3 and 117 pixels of line 4, frames C and D of lines 0 to 5 and 126 pixels of line 6 each, frame E of lines 0 to 7 and 127 pixels of line 8, and a whole frame F. The lines of a frame start *P* apart, and each ``tuser[0]`` comes on the beat after the last pixel. Counted from the timestamp of line 19 of A, *R* is 128 after that line, B's line 0 has *T* = 121 and is sent, and after B *R* is 1,593. C's line 0 has *T* = 1,410 and is sent, and after C *R* is 3,644. D's line 0 has *T* = 3,294, so *R* - *T* = 350 and D is dropped with one overrun. E has *T* = 5,178 and is sent, and F's line 0 finds *R* - *T* = 1 and is sent whole (``make test-csd_in``, phase ring bound).
+
+For example, in the test build at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, take a frame whose line 19 is cut after 2 pixels by a ``tuser[0]``, followed by 15 frames of one line, each cut after 2 pixels by the next ``tuser[0]``, and by a whole frame 2,000 cycles after the last of them. The *n*-th frame of one line would wait 62 *n* cycles and finds *R* - *T* = 62 + 204 (*n* - 1) against 3 *P* = 618, so frames 1 to 3 are sent as late lines, frames 4 to 15 are dropped by the ring bound with one overrun each, and the whole frame waits for nothing and is equal to the model. The wait bound alone would send frames 1 to 14 (the 14th waits 868 cycles) and drop frame 15, which would wait 930 cycles.
 
 Simultaneous requests
 ---------------------
