@@ -378,9 +378,9 @@ csd_in sends every line with *W* pairs, so a run of frames that are cut after a 
      - none, its pixels leave the skids in cycles *s* to *s* + *g* - 1
      - *s* + *g* + 1
 
-A frame's line 0 with timestamp *T* is dropped when *E* - *T* exceeds 896 cycles. *E* is the output end of the lines sent before it, where each sent line of width *W* and timestamp *t* moves *E* to max(*E*, *t*) + *W*. The examples below start after a reset, before csd_in has sent two lines of one frame, so the ring bound drops none of their frames. The skids must never hold more than 65 pixels of one camera, counting every pixel accepted and not yet taken, so a pixel that is accepted while 65 of its camera wait, with no pair taken as it is pushed, overflows them. The skew between the cameras adds to the earlier camera's count.
+A frame's line 0 with timestamp *T* is dropped when *E* - *T* exceeds 896 cycles. *E* is the output end of the lines sent before it, where each sent line of width *W* and timestamp *t* moves *E* to max(*E*, *t*) + *W*. The examples below start after a reset, so csd_in learns *P* only at line 1 of the frame of 20 lines, and the ring bound can drop only the whole frame after it. The skids must never hold more than 65 pixels of one camera, counting every pixel accepted and not yet taken, so a pixel that is accepted while 65 of its camera wait, with no pair taken as it is pushed, overflows them. The skew between the cameras adds to the earlier camera's count.
 
-For example, in the test build at *W* = 64, take 24 one-line frames cut after 1, 2, 3, 1, 2, 3 and so on pixels, back to back, then a frame of 20 lines of 4 pixels with ``tlast`` at *P* = 206 closed early by a ``tuser[0]``, then a whole frame. The first frame starts 2 cycles after its ``tuser[0]`` and each sent frame 68 cycles after the one before. Frames 0 to 14 are sent, 15 to 23 would wait more than 896 cycles and are dropped, each with one overrun, and the frame of 20 lines is dropped the same way, because its line 0 comes 48 cycles after the run's first ``tuser[0]`` and would wait 912 cycles. The skids hold at most 51 pixels of each camera, and the whole frame is sent. With 20 idle cycles after each one-line frame, cut after 2, 3, 1 and so on pixels, frames 0 to 21 are sent, 22 and 23 are dropped, and the frame of 20 lines waits 880 cycles and is sent, with at most 35 pixels in a skid. Both runs are phases of ``make test-csd_in``.
+For example, in the test build at *W* = 64, take 24 one-line frames cut after 1, 2, 3, 1, 2, 3 and so on pixels, back to back, then a frame of 20 lines of 4 pixels with ``tlast`` at *P* = 206 closed early by a ``tuser[0]``, then a whole frame. The first frame starts 2 cycles after its ``tuser[0]`` and each sent frame 68 cycles after the one before. Frames 0 to 14 are sent, 15 to 23 would wait more than 896 cycles and are dropped, each with one overrun, and the frame of 20 lines is dropped the same way, because its line 0 comes 48 cycles after the run's first ``tuser[0]`` and would wait 912 cycles. The skids hold at most 51 pixels of each camera, and the whole frame is sent. With 20 idle cycles after each one-line frame, cut after 2, 3, 1 and so on pixels, frames 0 to 21 are sent, 22 and 23 are dropped, and the frame of 20 lines waits 880 cycles and is sent, with at most 35 pixels in a skid. Its lines leave 880 cycles late at first, so the whole frame right after it finds *R* - *T* = 738 and is dropped by the ring bound at any ``OUT_DELAY`` above 50 *P* - 738 = 9,562 cycles. Both runs are phases of ``make test-csd_in``.
 
 Frames closed early in a row
 ----------------------------

@@ -5,9 +5,11 @@
 // ones at W, drops lines outside a frame and closes a frame early at a tuser[0]
 // before H lines, at a skid overflow or when no left line starts for
 // OUT_DELAY/16 cycles, so every line leaves with W pairs. It drops a frame whole
-// when its line 0 would wait too long behind the lines before it. Line errors
-// leave as pulses without a queue, one source per camera, because a camera errs
-// at most once a cycle and missing lines never share a cycle with a camera error.
+// when its line 0 would wait too long behind the lines before it, or when its
+// lines could overwrite Y/C ring lines that a ready eye has still to read. Line
+// errors leave as pulses without a queue, one source per camera, because a
+// camera errs at most once a cycle and missing lines never share a cycle with a
+// camera error.
 
 module csd_in
   import csd_pkg::*;
@@ -122,6 +124,24 @@ module csd_in
   logic           [    CAMS-1:0]       skip_d;
   logic                                frame_ready;
   logic                                late_drop;
+
+  // Y/C ring account
+  logic           [    TS_W-1:0]       ring_q;
+  logic           [    TS_W-1:0]       ring_plus_q;
+  logic                                ring_step_q;
+  logic           [    TS_W-1:0]       ring_lag;
+  logic           [    TS_W-1:0]       ring_next;
+  logic           [    TS_W-1:0]       period_in_q;
+  logic                                period_in_valid_q;
+  logic           [    TS_W-1:0]       fifty_q;
+  logic           [    TS_W-1:0]       delay_q;
+  logic           [    TS_W-1:0]       width_pad_q;
+  logic           [    TS_W-1:0]       delay_cap_q;
+  logic           [    TS_W-1:0]       delay_eff_q;
+  logic           [    TS_W-1:0]       ring_room_q;
+  logic           [    TS_W-1:0]       ring_limit_q;
+  logic           [    TS_W-1:0]       ring_margin;
+  logic                                ring_late;
 
   // Camera pause
   logic           [ PAUSE_W-1:0]       quiet_q;
@@ -369,6 +389,69 @@ module csd_in
   assign late_margin = late_limit_q - ts_head;
   assign late = !late_margin[TS_W-1];
 
+  // Line period within a frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_in_q <= '0;
+      period_in_valid_q <= 1'b0;
+    end else if (emit && line_start_q) begin
+      period_in_q <= ts_head - line_ts_q;
+      period_in_valid_q <= 1'b1;
+    end
+  end
+
+  // Y/C ring account
+  // ring_q is the earliest timestamp that the next line may have so that the
+  // line 51 after every sent line starts no earlier than that line's output
+  // end, with each coming line P after the one before. It steps one cycle
+  // after line_done, when busy_q already holds the new line's end, and is
+  // pulled along behind the time base like busy_q.
+  assign ring_next = ring_plus_q - busy_q;
+  assign ring_lag  = now_q - ring_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_q <= '0;
+      ring_plus_q <= '0;
+      ring_step_q <= 1'b0;
+    end else begin
+      ring_step_q <= line_done;
+      ring_plus_q <= ring_q + period_in_q;
+      if (ring_step_q) begin
+        ring_q <= ring_next[TS_W-1] ? busy_q : ring_plus_q;
+      end else if (!ring_lag[TS_W-1] && ring_lag[TS_W-2]) begin
+        ring_q <= now_q - (TS_W'(1) << (TS_W - 2));
+      end
+    end
+  end
+
+  // The limit is R + min(OUT_DELAY, 50 P - W - 64) - 50 P - 1, with the
+  // settings of the last frame started. Only R has to be current at a frame
+  // start, so the other terms take a stage each.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fifty_q <= '0;
+      delay_q <= '0;
+      width_pad_q <= '0;
+      delay_cap_q <= '0;
+      delay_eff_q <= '0;
+      ring_room_q <= '0;
+      ring_limit_q <= '0;
+    end else begin
+      fifty_q <= (period_in_q << 5) + (period_in_q << 4) + (period_in_q << 1);
+      delay_q <= TS_W'(csr_all_params[pset_q].out_delay);
+      width_pad_q <= TS_W'(csr_all_params[pset_q].width) + TS_W'(64);
+      delay_cap_q <= fifty_q - width_pad_q;
+      delay_eff_q <= ($signed(delay_cap_q) < $signed(delay_q)) ? delay_cap_q : delay_q;
+      ring_room_q <= delay_eff_q - fifty_q - TS_W'(1);
+      ring_limit_q <= ring_q + ring_room_q;
+    end
+  end
+
+  // A line 0 whose frame could overwrite a line not yet read drops its frame
+  assign ring_margin = ring_limit_q - ts_head;
+  assign ring_late = period_in_valid_q && !ring_margin[TS_W-1];
+
   // Aligner decision
   always_comb begin
     pop = '0;
@@ -434,8 +517,8 @@ module csd_in
         // Frame start with its first pair, or a late frame skipped to the
         // next tuser[0] of each camera
         frame_ready = (&head_live) && (&head_sof) && !(|disc_q) && !(|skip_q) && !drain_busy;
-        late_drop = frame_ready && late;
-        start_frame = frame_ready && !late;
+        late_drop = frame_ready && (late || ring_late);
+        start_frame = frame_ready && !late && !ring_late;
         emit = start_frame;
         if (late_drop) begin
           pop = '1;

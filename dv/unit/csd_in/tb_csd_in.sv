@@ -578,35 +578,111 @@ module tb_csd_in;
     tcur += frame_blank;
   endtask
 
-  // Frame of n lines of len pixels on both cameras, kept or dropped by the
-  // wait bound as csd_in keeps the output time. Each kept line ends W cycles
-  // after its timestamp or after the line before, and a frame whose line 0
-  // would wait more than IN_WAIT_MAX cycles is dropped with one overrun.
+  // Output time and Y/C ring accounts of csd_in, kept line by line. Each kept
+  // line ends W cycles after its timestamp or after the line before. A frame
+  // whose line 0 would wait more than IN_WAIT_MAX cycles is dropped with one
+  // overrun, and so is one whose line 0 has timestamp T with
+  // R + min(OUT_DELAY, 50 P - W - 64) > T + 50 P, once P is known.
   longint busy_model;
+  longint ring_model;
+  longint period_model;
+  longint ring_gap;
+  int     started_w;
+  int     started_delay;
   int     chain_idle  [3] = '{0, 20, 0};
   int     chain_frames[3] = '{24, 24, 32};
   int     chain_cycle [3] = '{3, 3, 2};
 
+  task automatic reset_accounts();
+    busy_model = tcur - 100000;
+    ring_model = tcur - 100000;
+    period_model = -1;
+  endtask
+
+  function automatic bit account_keeps(input longint t0);
+    bit keep;
+    keep = (busy_model - t0) <= longint'(IN_WAIT_MAX);
+    ring_gap = 0;
+    if (period_model >= 0) begin
+      longint delay;
+      delay = started_delay;
+      if (50 * period_model - started_w - 64 < delay) begin
+        delay = 50 * period_model - started_w - 64;
+      end
+      ring_gap = ring_model - t0;
+      keep = keep && (ring_model + delay <= t0 + 50 * period_model);
+    end
+    return keep;
+  endfunction
+
+  task automatic account_frame(input int w, input longint starts[$]);
+    foreach (starts[i]) begin
+      if (i > 0) begin
+        period_model = starts[i] - starts[i-1];
+      end
+      busy_model = ((starts[i] > busy_model) ? starts[i] : busy_model) + w;
+      ring_model = ring_model + ((period_model > 0) ? period_model : 0);
+      if (busy_model > ring_model) begin
+        ring_model = busy_model;
+      end
+    end
+    started_w = w;
+    started_delay = cfg_delay;
+  endtask
+
+  // Frame of n lines of len pixels on both cameras, kept or dropped by the
+  // two accounts
   task automatic add_timed_frame(input int w, input int h, input int n, input int len,
                                  input bit tlast, input int blank, input int frame_blank);
     int lens[$];
+    longint starts[$];
     bit keep;
     int line_err_before;
     lens = {};
+    starts = {};
     for (int i = 0; i < n; i++) begin
       lens.push_back(len);
+      starts.push_back(tcur + longint'(i) * (len + blank));
     end
-    keep = (busy_model - tcur) <= longint'(IN_WAIT_MAX);
+    keep = account_keeps(tcur);
     if (keep) begin
-      for (int i = 0; i < n; i++) begin
-        longint t;
-        t = tcur + longint'(i) * (len + blank);
-        busy_model = ((t > busy_model) ? t : busy_model) + w;
-      end
+      account_frame(w, starts);
     end
     line_err_before = exp_line_err;
     add_frame(w, h, lens, lens, 0, 0, blank, blank, frame_blank, keep, -1, 0, 0, -1,
               tlast ? -1 : 0);
+    if (!keep) begin
+      exp_line_err = line_err_before;
+      exp_overrun += 1;
+    end
+  endtask
+
+  // Frame of whole lines P apart, or closed early after its line n - 1, which
+  // has cut pixels and no tlast and is followed by the next tuser[0] idle
+  // cycles after its last pixel
+  task automatic add_ring_frame(input int w, input int h, input int n, input int p,
+                                input int cut, input int idle, input int frame_blank,
+                                output bit keep, output longint gap);
+    int lens[$];
+    longint starts[$];
+    int line_err_before;
+    lens = {};
+    starts = {};
+    for (int i = 0; i < n; i++) begin
+      lens.push_back((cut > 0 && i == n - 1) ? cut : w);
+      starts.push_back(tcur + longint'(i) * p);
+    end
+    keep = account_keeps(tcur);
+    gap = ring_gap;
+    if (keep) begin
+      account_frame(w, starts);
+    end
+    line_err_before = exp_line_err;
+    add_frame(w, h, lens, lens, 0, 0, p - w, p - w, frame_blank, keep, -1, 0, 0, -1,
+              (cut > 0) ? n - 1 : -1);
+    if (cut > 0) begin
+      tcur += idle - (p - w);
+    end
     if (!keep) begin
       exp_line_err = line_err_before;
       exp_overrun += 1;
@@ -1212,7 +1288,7 @@ module tb_csd_in;
     foreach (chain_idle[k]) begin
       do_reset(5);
       tcur = gcyc + 10;
-      busy_model = tcur - 100000;
+      reset_accounts();
       for (int f = 0; f < chain_frames[k]; f++) begin
         add_timed_frame(64, 32, 1, 1 + (f * 7 + k) % chain_cycle[k], 1'b0, 0, chain_idle[k]);
       end
@@ -1221,6 +1297,49 @@ module tb_csd_in;
       check_scenario($sformatf("%0d one-line frames, %0d idle cycles after each", chain_frames[k],
                                chain_idle[k]));
     end
+
+    // Ring bound at W 128, P 293, after two whole frames: frame A cut in its
+    // line 19 after 121 pixels, B in line 4 after 117, C and D in line 6
+    // after 126, E in line 8 after 127, and a whole frame F, each tuser[0] on
+    // the beat after the last pixel. At OUT_DELAY 49 P = 14357 the ring bound
+    // drops D, whose line 0 finds R - T = 350 against 293, and F finds 1. With
+    // OUT_DELAY 14310 (limit 340) and C's tuser[0] 10 or 9 cycles late, D
+    // finds 340 and is sent, or 341 and is dropped.
+    for (int k = 0; k < 3; k++) begin
+      int idle;
+      bit kept[8];
+      longint gaps[8];
+      bit exp_kept[8];
+      do_reset(5);
+      tcur = gcyc + 10;
+      reset_accounts();
+      cfg_delay = (k == 0) ? 14357 : 14310;
+      idle = (k == 0) ? 0 : 11 - k;
+      add_ring_frame(128, 32, 32, 293, 0, 0, 2000, kept[0], gaps[0]);
+      add_ring_frame(128, 32, 32, 293, 0, 0, 2000, kept[1], gaps[1]);
+      add_ring_frame(128, 32, 20, 293, 121, 0, 0, kept[2], gaps[2]);
+      add_ring_frame(128, 32, 5, 293, 117, 0, 0, kept[3], gaps[3]);
+      add_ring_frame(128, 32, 7, 293, 126, idle, 0, kept[4], gaps[4]);
+      add_ring_frame(128, 32, 7, 293, 126, 0, 0, kept[5], gaps[5]);
+      add_ring_frame(128, 32, 9, 293, 127, 0, 0, kept[6], gaps[6]);
+      add_ring_frame(128, 32, 32, 293, 0, 0, 2000, kept[7], gaps[7]);
+      // A sent D leaves E's line 0 at R - T = 507, so E is dropped instead
+      exp_kept = '{1, 1, 1, 1, 1, k == 1, k != 1, 1};
+      for (int f = 0; f < 8; f++) begin
+        if (kept[f] != exp_kept[f]) begin
+          fail($sformatf("ring bound model: frame %0d kept %0d, expected %0d", f, kept[f],
+                         exp_kept[f]));
+        end
+      end
+      if (gaps[5] != ((k == 0) ? 350 : 350 - idle) || (k == 1 && gaps[6] != 507)
+          || (k == 0 && (gaps[3] != 7 || gaps[4] != 183 || gaps[7] != 1))) begin
+        fail($sformatf("ring bound model: R - T %0d %0d %0d %0d %0d", gaps[3], gaps[4], gaps[5],
+                       gaps[6], gaps[7]));
+      end
+      check_scenario($sformatf("ring bound, OUT_DELAY %0d, C's tuser[0] %0d late", cfg_delay,
+                               idle), 1'b0);
+    end
+    cfg_delay = int'(OUT_DELAY_RESET);
 
     if (errors == 0) begin
       $display("PASS tb_csd_in");
