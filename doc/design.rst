@@ -879,6 +879,8 @@ A pause in mid-line is different, because the rest of the line may come as soon 
 
 A skid overflow flushes both skids and drops both cameras until each sends ``tuser[0]``. Every entry carries a one-bit epoch, the overflow flips the epoch, and the aligner pops entries of the old epoch one a cycle. The cameras stay dropped until no entry of the old epoch is left in either skid, because a second overflow during the flush would flip the epoch back and make the first overflow's entries live again. The flush takes at most 69 cycles. The timestamp queue has 69 entries too, one for every entry of the left skid, so a left line start never finds it full and its entries leave with the flushed lines. When the overflow comes in mid-line, the aligner pads both cameras for the rest of that line, sends the line with its line close and its error flag, and closes the frame after it, so the frame counts the line in ``in_all_eof``. At a line start it closes the frame at once. Either way ``csd_in_chk`` asserts that a frame starts and ends only between whole lines, and that the pairs after a mid-line overflow are black.
 
+csd_in drops a frame whole at its line 0 by two accounts, both kept in input time from the camera timestamps (``interface.rst``, Frames closed early in a row). ``busy_q`` is the output end *E* of the lines sent, and it gives the wait bound of 896 cycles. ``ring_q`` is the ring bound *R*, the earliest timestamp the next line may have so that no line starts less than 51 lines after a line that a ready eye has not yet sent. Each sent line adds one in-frame period to *R* and lifts it to *E*, so a term ages by *P* a line, as the next frame's lines will come. The step comes one cycle after ``line_done``, from a registered ``ring_q`` + *P*, so that ``busy_q`` already holds the new end and the compare follows one adder. The other terms of the limit, 50 *P* (three shifts and two adds), the clamp of ``OUT_DELAY`` to 50 *P* - *W* - 64 and the sum, take a register stage each, because *P* and the parameter set change at least a line before the next check. Only ``ring_q`` has to be current, and the next frame cannot be taken until three cycles after a close (``drain_busy``), by which time ``ring_limit_q`` holds the last step. The in-frame period comes from the timestamps of consecutive lines that csd_in sends in one frame, because ``LINE_PERIOD`` takes the spacing after a cut as well. Terms of lines that have already been overwritten are never taken out of *R*, so after a long frame closed early that followed a run of cuts, the bound can drop a frame that would have been safe. It never drops one in a run of lines *P* apart while ``OUT_DELAY`` is within its maximum. The depth build keeps the same bound, because its streams read no camera line but its output queue and csd_lbuf's metadata FIFO still hold the lines in flight.
+
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 
 The opposite case needs a guard in csd_depth_out itself. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the guard the third frame's line 0 is taken as available and its path read from the cut frame's buffer. csd_depth_out therefore numbers the frames in its queue (five bits, enough for the 16 lines it holds) and finds the frame of the line its hold names by that line's ``seq``. A line 0 with the parity of the line queued before it follows a frame without lines, and its frame number goes up by two. A hold that rests just past a cut frame's last line then counts as being in the next frame. A line two or more frames past the hold takes no path mark as available and waits for its deadline or for the hold to move. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available either, whatever the marks say. This matters for ``path_synth_next``, which names the frame csd_path builds. After frames without paths that can be the frame three on, whose parity is that of the frame after the held one. The queue learns that a frame is short when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. Both flags are registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29. In its phase ``burst-next`` the bench shows the frame three on beside a held cut frame for 6,733 cycles while the line control waits at a frame of one line.

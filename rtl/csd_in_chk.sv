@@ -253,6 +253,53 @@ module csd_in_chk
     |-> out_wait <= TS_W'(IN_WAIT_MAX))
   else $error("csd_in: line 0 waits %0d cycles behind the lines before it", out_wait);
 
+  // Frames dropped for the Y/C ring
+  // The ring account is kept again from the lines that leave, with the period
+  // of consecutive lines of one frame and the settings of the line before.
+  logic [TS_W-1:0] out_ring_q;
+  logic [TS_W-1:0] out_period_q;
+  logic            out_period_valid_q;
+  logic [TS_W-1:0] out_prev_ts_q;
+  logic [TS_W-1:0] out_prev_delay_q;
+  logic [TS_W-1:0] out_prev_width_q;
+  logic [TS_W-1:0] out_period;
+  logic [TS_W-1:0] out_end;
+  logic [TS_W-1:0] out_fifty;
+  logic [TS_W-1:0] out_cap;
+  logic [TS_W-1:0] out_ring_room;
+
+  assign out_period = (in_lbuf_line.line != '0) ? in_lbuf_line.ts - out_prev_ts_q : out_period_q;
+  assign out_end = ((out_busy_valid_q && !out_wait[TS_W-1]) ? out_busy_q : in_lbuf_line.ts)
+      + TS_W'(in_lbuf_line.set.width);
+  assign out_fifty = out_period_q * TS_W'(50);
+  assign out_cap = out_fifty - out_prev_width_q - TS_W'(64);
+  assign out_ring_room = in_lbuf_line.ts + out_fifty - out_ring_q
+      - (($signed(out_cap) < $signed(out_prev_delay_q)) ? out_cap : out_prev_delay_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ring_q <= '0;
+      out_period_q <= '0;
+      out_period_valid_q <= 1'b0;
+      out_prev_ts_q <= '0;
+      out_prev_delay_q <= '0;
+      out_prev_width_q <= '0;
+    end else if (in_lbuf_line_valid) begin
+      out_ring_q <= ($signed(out_ring_q + out_period - out_end) < 0) ? out_end
+          : out_ring_q + out_period;
+      out_period_q <= out_period;
+      out_period_valid_q <= out_period_valid_q || (in_lbuf_line.line != '0);
+      out_prev_ts_q <= in_lbuf_line.ts;
+      out_prev_delay_q <= TS_W'(in_lbuf_line.set.out_delay);
+      out_prev_width_q <= TS_W'(in_lbuf_line.set.width);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    in_lbuf_line_valid && in_lbuf_line.line == '0 && out_period_valid_q
+    |-> !out_ring_room[TS_W-1])
+  else $error("csd_in: line 0 sent %0d cycles inside the ring bound", -$signed(out_ring_room));
+
   assert property (@(posedge clk) disable iff (!rst_n) late_drop |=> in_csr_evt.overrun)
   else $error("csd_in: late frame not counted");
 
