@@ -21,11 +21,11 @@ Failing tests
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_hold_random``
-     - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
+     - Seeds 5, 6 and 7 fail because csd_in's ring bound (``interface.rst``, Frames closed early in a row) drops a frame that the test plans as sent, and the test does not model the bound. From that frame on the test expects the dropped frame where csd_in sends the next one, and every stage differs. A model of the rule on the plans of these seeds, with each ``tuser[0]`` on the beat after the cut pixel, drops frame 6 in seeds 5 and 7, after three or four cuts within 51 lines, and in both seeds the stage comparison shows the frame after it where the test expects frame 6. Seed 6 has not been traced frame by frame. ``csd_in_chk`` found no line 0 sent inside the bound in these runs. In seed 7 (*W* = 128, *P* = 601, ``OUT_DELAY`` 48.05 *P*) both eyes now send frame 3 (26 lines) equal to the model, where lines 15 to 25 were black from beat 32 or 34 before the bound, and with every hold left out (``+fuzz_holds=0``) frames 0 to 5 leave equal to the model.
    * - ``top-depth_cut_hold_random``
-     - Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
+     - Seeds 5, 6 and 7 fail as in ``top-cut_hold_random``, because the test does not model csd_in's ring bound. Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
    * - ``top-cut_chain``
-     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
+     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, with one eye held across the check of the next frame's line 0. The test models the wait bound of csd_in but not its ring bound, which drops most frames of each run because each one-line frame adds about *P* - 68 or *P* - 97 cycles to *R* - *T* against 3 *P* = 618. csd_in starts 5, 12, 12 and 13 frames in the four cases where the test expects 16, 39, 39 and 40, and all four cases fail. Before the ring bound, csd_in started exactly the frames that the test planned, and cases 1 to 3 failed on the eyes, which sent 12 lines a case that the test expected dropped at their window checks (``CNT_OVERRUN`` 319 against 217, ``CNT_LATE_LINE`` 105 against 126). Whether the test's plan or the eyes were wrong there was not found, and that case is no longer reached by the test.
    * - ``top-depth_cut_late_line0``
      - The test fails 24 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Twenty of the failing cases hold the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well, and in three (cases 8, 22 and 28) the command stream sends D's line 0 although the check finds it outside and drops D, with ``CNT_OVERRUN`` at 2 or 3 against 34 to 36. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). In the other four failing cases (41, 48, 53 and 54), one sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 or 7 cycles after its release time. Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) failed 126 of its 260 cases before the changes to csd_depth_out of this version and has not been run since.
 
@@ -151,7 +151,7 @@ Weaknesses
    * - camera lock after a skid overflow
      - After an overflow each camera locks again at its own next ``tuser[0]`` once the skids are flushed (found by reading the RTL, not placed by a test). When the flush ends between the two cameras' ``tuser[0]`` beats of one frame, only the later camera takes that frame. A frame of more than 65 pixels then overflows that camera's skid, and the frame is dropped with one more overrun, as after a ``tready`` rise between the two beats (``interface.rst``, Video streams). A frame of 65 pixels or fewer, such as a frame of one line cut after a few pixels, is paired with the other camera's next frame instead, and the two cameras stay one frame apart until the next overflow or reset. The same holds for the first frame after ``rst_n``. The flush lasts as many cycles as the fuller skid holds entries, up to 69, so with skewed cameras this can only happen in a run of such short frames that comes within 69 cycles of an overflow.
    * - lines in flight and the Y/C ring after frames closed early
-     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. It was traced in seeds 7 and 10 of ``top-cut_hold_random`` only.
+     - csd_in's ring bound (``interface.rst``, Frames closed early in a row) keeps every sent line in the Y/C ring until a ready eye has sent it, and at most 51 lines in flight, only within its assumptions. Until csd_in has sent two lines of one frame after a reset it knows no *P* and drops nothing for the ring, so a run of one-line frames right after a reset is bounded by the wait bound alone. It then keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, while the output queues hold 16 lines and csd_lbuf's metadata FIFO 64 more, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). These lines read no camera word, but a frame of 16 lines or more started in such a run is not protected either. This was found by reasoning and has not been run. The bound takes the lines of a frame to come *P* apart, with *P* from the last two lines of one frame, so a camera whose line period falls between frames is judged by the old period. Above ``OUT_DELAY_MAX`` it counts ``OUT_DELAY`` as the maximum, so eyes can lose camera data there after cuts as well as without them. The bound is also stricter than the ring needs. It treats a line as read until its eye line has left, *W* cycles and the renderer's lead earlier than the line 51 after it overwrites it, it drops frames whose lines would all be late lines and read no camera word, and it never takes a line out of *R* once the line has left the ring, so after a long frame closed early that follows a run of cuts it can drop a frame that would have been safe. ``make test-csd_in`` checks the bound at its boundary, and ``top-cut_hold_random`` seed 7 runs it on a ready eye. No top-level test places a line 0 one cycle either side of the bound.
    * - runs of one-line frames
      - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passed in its last run, which came before csd_in kept a timestamp for every skid entry. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. The runs of 18 frames back to back and of 24 with 20 idle cycles after each lost frames then at the limit of 16 waiting line starts that csd_in had, and after 18 frames lines of the closed frame left without ``tuser[0]``. csd_in has no such limit now (``interface.rst``, Runs of frames shorter than a line), and the full-size run has not been repeated since.
    * - line 0 after a late check of the line 0 before
@@ -215,7 +215,7 @@ Weaknesses
    * - random runs of frames closed early with held sinks
      - ``top-cut_hold_random`` and ``top-depth_cut_hold_random`` run seeds 1 to 8 each, and ``make fuzz-cut`` runs any list of seeds on both tops, one process per seed. A seed draws *W* (64 or 128), *P* between the test build's least line period and 1.5 times it, ``OUT_DELAY`` between 46 *P* and 49 *P*, and 6 to 12 frames that are whole or cut in a random line by the next ``tuser[0]`` 1 to 24 pixels before its end, with at most four one-line frames in a row. The cut lines of a run of one-line frames miss fewer than 60 pixels in all, so that the skids never overflow. Each frame has zero to two holds of one stream, at a random line and up to four line periods long. A hold of one stream is left out when it would start less than 10 line periods after a hold of the other stream has ended, so only one stream is held at a time, and the other stream is judged as ready. A stream counts as held from the start of its hold until the first line after the release that it presents at its release time. Every window check is worked out as in ``top-depth_cut_hold_sweep``, on the eyes with their own lead, and a check found outside is accepted only while that stream is held. Every line is judged at its cycle, with the model's beats and ``tuser[1]``, and a line finished after a drop may end in black or zero beats. On a held eye a line whose differing beats are all black, with ``tuser[1]`` from the first of them, is taken as lost camera words (``interface.rst``, Output backpressure), and ``CNT_OVERRUN`` is then checked against its lower bound alone, because the ring's count does not show at the ports. The depth runs keep the map on and do not check it. Checks within 8 cycles of the beat that decides them are printed as open while the stream is held.
    * - ``CNT_OVERRUN`` after frames closed early
-     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P* or 21,824 cycles, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. A print in a copy of the tree showed that all five come from csd_lbuf's check of the renderer's hold. Six frames closed early lie within the 52 lines from frame 2's line 0 to frame 8's line 27, so line 27 started 21,487 cycles after that line 0, 337 cycles before its release time. At the starts of frame 8's lines 27 to 31 the hold lay exactly 52 lines behind, on frame 2's line 0 and frame 3's lines 0 to 3, which had left the ring before they were sent. They are late lines of frames of fewer than 16 lines and read no camera word, so the eyes lost nothing. This is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below), met by lines that need no camera data, and frames of 16 lines or more at the same spacing lose camera words as in seed 7 of ``top-cut_hold_random``. Seeds 13, 20 and 29 have not been looked at.
+     - In ``make fuzz-cut`` on seeds 1 to 40 of ``top-cut_hold_random``, seeds 10, 13, 20 and 29 read more overruns than the lines dropped and cut by the window rule (13 against 7 to 8 in seed 10). Seed 10 (*W* = 128, *P* = 452, ``OUT_DELAY`` 48.28 *P* or 21,824 cycles, two whole frames, then frames cut after 1, 9, 1, 3, 4 and 7 lines) reads 5 with every hold left out, where no line is dropped and every eye line equals the model. A print in a copy of the tree showed that all five come from csd_lbuf's check of the renderer's hold. Six frames closed early lie within the 52 lines from frame 2's line 0 to frame 8's line 27, so line 27 started 21,487 cycles after that line 0, 337 cycles before its release time. At the starts of frame 8's lines 27 to 31 the hold lay exactly 52 lines behind, on frame 2's line 0 and frame 3's lines 0 to 3, which had left the ring before they were sent. They are late lines of frames of fewer than 16 lines and read no camera word, so the eyes lost nothing. This is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below), met by lines that need no camera data, and frames of 16 lines or more at the same spacing lose camera words as in seed 7 of ``top-cut_hold_random``. With csd_in's ring bound, seed 10 with every hold left out reads ``CNT_OVERRUN`` 1 and fails because csd_in drops a frame that the test plans as sent (see ``top-cut_hold_random``), so where the count of 5 went has not been traced frame by frame. Seeds 13, 20 and 29 have not been looked at.
    * - frames closed early with the prior on
      - The run tests of frames closed early (``top-cut_tiny_sizes`` and the others) keep the prior off, except ``top-cut_short``. The prior across such frames, served by the slot of each request, is checked by ``make test-csd_tstore`` and by ``top-frame_sizes`` for frames of changing size.
    * - ``test-synth-full``
