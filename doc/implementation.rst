@@ -71,11 +71,11 @@ Synthesis maps each unit to ASAP7 RVT cells and RAM macros and times setup at th
      - 4,598
      - 0
      - +1136.6
-     - current
-     - 33,786
-     - 6,854
+     - 6b14935
+     - 35,473
+     - 7,124
      - 0
-     - +1102.1
+     - +944.4
      - current
    * - csd_lbuf
      - 111,089
