@@ -39,6 +39,7 @@ int test_depth_cut_hold_sweep(Env& env, Depth& depth);
 int test_depth_cut_hold_random(Env& env, Depth& depth);  // csd_tb_depth_cut_fuzz.cpp
 int test_depth_cut_late_line0(Env& env, Depth& depth);  // csd_tb_depth_cut_late.cpp
 int test_depth_cut_late_line0_wide(Env& env, Depth& depth);  // csd_tb_depth_cut_late.cpp
+int test_depth_cut_ring(Env& env, Depth& depth);  // csd_tb_depth_cut_ring.cpp
 int test_depth_map_overrun(Env& env, Depth& depth);  // csd_tb_depth_overrun.cpp
 int test_depth_late_path(Env& env, Depth& depth);    // csd_tb_depth_late.cpp
 int test_depth_over_max(Env& env, Depth& depth);     // csd_tb_depth_over_max.cpp
@@ -1087,6 +1088,7 @@ const std::vector<DepthTest>& depth_tests() {
       {"depth_cut_hold_random", test_depth_cut_hold_random, "random runs of 6 to 12 frames, whole or closed early in a random line, with zero to two holds of one stream per frame, map on, on fixed seeds or +fuzz_seeds=A,B"},
       {"depth_cut_late_line0", test_depth_cut_late_line0, "W 64 and 128: frames cut in lines 17 to 19 followed by one or two one-line frames and a whole frame at once, one sink held from lines 12 to 18 across the late check of a one-line frame's line 0, the next line 0 due 9 cycles before to 20 after that check at W 64, map on"},
       {"depth_cut_late_line0_wide", test_depth_cut_late_line0_wide, "outside make test: as depth_cut_late_line0 at W 64 with two one-line frames, either sink held from the cut frame's last line, D's line 0 due every third cycle from 9 before the check to 20 after it and thirteen releases from 40 cycles before the check to 40 after it"},
+      {"depth_cut_ring", test_depth_cut_ring, "the input of cut_ring with both sinks ready and the map on: W 128, OUT_DELAY 49 P, two whole frames, a frame of 19 to 23 lines and four or five of 5 to 9 lines, each cut 1 to 8 pixels before the end of its last line, then a whole frame"},
       {"depth_rst_pipe", test_rst_pipe, "rst_n alone while lines leave and go to DRAM"},
       {"depth_rst_axi", test_rst_axi, "aresetn alone while map and prior writes are in flight"},
       {"depth_rst_axi_sweep", test_rst_axi_sweep, "aresetn released at twelve points of the map stream at W 256, from 100 cycles before a line's first map word to past its last"},

@@ -9,7 +9,7 @@ TOP_NAMES += in_sof_early in_sof_early_mid in_open_left in_pause in_pause_long e
 TOP_NAMES += cut_min_period cut_twice cut_twice_sizes cut_stop cut_mid_line
 TOP_NAMES += cut_tiny_sizes cut_long_sizes cut_burst cut_random
 TOP_NAMES += cut_hold_eye0 cut_hold_eye1 cut_hold_sweep cut_hold_random
-TOP_NAMES += cut_chain
+TOP_NAMES += cut_chain cut_ring
 TOP_NAMES += cut_line0_keep cut_w256_line0
 TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_late_read
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
@@ -72,6 +72,16 @@ top-full-cut_chain: $(TB_FULL_BIN)
 	$(TB_FULL_BIN) +test=full_cut_chain +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
 	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
 
+# Full-size csd_top at W 128, P 293 and OUT_DELAY 49 P with both eye sinks
+# ready (dv/tb/csd_tb_cut_ring.cpp): two whole frames, frames cut in their last
+# line by the next tuser[0] after 20, 5, 7, 7 and 9 lines, then a whole frame.
+# Not part of make test or CI, on the harness of make top-full.
+.PHONY: top-full-cut_ring
+top-full-cut_ring: $(TB_FULL_BIN)
+	@mkdir -p $(BUILD)/harness/run_full
+	$(TB_FULL_BIN) +test=full_cut_ring +seed=$(TOP_SEED) +run_dir=$(BUILD)/harness/run_full \
+	  +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED)
+
 # The same run at the full height: FRAME_H 1440 with the least frame blanking
 # of 50 line periods (frame period H + 46 + 4 lines) and two frames of each
 # scene as above. It is 18.8 million cycles and took 21 minutes beside other
@@ -123,7 +133,7 @@ TOP_DEPTH_NAMES += depth_window_start depth_window_second depth_frame_done_cut d
   depth_dram_err_same_cycle
 TOP_DEPTH_NAMES += depth_cut_hold_cmd depth_cut_hold_disp depth_cut_one_line_run depth_cut_hold_sweep
 TOP_DEPTH_NAMES += depth_cut_hold_random
-TOP_DEPTH_NAMES += depth_cut_late_line0
+TOP_DEPTH_NAMES += depth_cut_late_line0 depth_cut_ring
 TOP_DEPTH_TESTS := $(addprefix top-,$(TOP_DEPTH_NAMES))
 TOP_TESTS += $(TOP_DEPTH_TESTS)
 
