@@ -26,6 +26,8 @@ Failing tests
      - Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
+   * - ``top-cut_ring``
+     - All six seeds fail on both eyes with both sinks ready in every cycle. Each seed sends two whole frames at *W* = 128 and ``OUT_DELAY`` = 49 *P*, with *P* from 431 to 613, then a frame of 19 to 23 lines and four or five frames of 5 to 9 lines, each cut 1 to 8 pixels before the end of its last line by the next ``tuser[0]``, and a whole frame. Both eyes send frame 2, the long cut frame, black from beat 33 of its line 0 on, with ``tuser[1]`` rising at that beat and set on every later line of the frame, although its lines entered whole. The frames of 5 to 9 lines leave as late lines and the last frame equals the model. ``CNT_OVERRUN`` reads 25 to 37 against 0, and the line error and late line counts are right. The test prints the least slack from the end of a camera line's release to the start of the camera line 51 lines after it, which is -808 to -1,826 cycles, so this is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below). ``make top-full-cut_ring`` (full size, *P* = 293, frame 2 cut in line 19 after 121 pixels, then frames cut after 5, 7, 7 and 9 lines, outside ``make test``) fails the same way, with a slack of -390 cycles and ``CNT_OVERRUN`` at 20. ``top-depth_cut_ring`` sends the same input through ``csd_depth_top``, whose streams read no camera line, and passes all six seeds.
    * - ``top-depth_cut_late_line0``
      - The test fails 24 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Twenty of the failing cases hold the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well, and in three (cases 8, 22 and 28) the command stream sends D's line 0 although the check finds it outside and drops D, with ``CNT_OVERRUN`` at 2 or 3 against 34 to 36. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). In the other four failing cases (41, 48, 53 and 54), one sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 or 7 cycles after its release time. Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) failed 126 of its 260 cases before the changes to csd_depth_out of this version and has not been run since.
 
@@ -151,7 +153,7 @@ Weaknesses
    * - camera lock after a skid overflow
      - After an overflow each camera locks again at its own next ``tuser[0]`` once the skids are flushed (found by reading the RTL, not placed by a test). When the flush ends between the two cameras' ``tuser[0]`` beats of one frame, only the later camera takes that frame. A frame of more than 65 pixels then overflows that camera's skid, and the frame is dropped with one more overrun, as after a ``tready`` rise between the two beats (``interface.rst``, Video streams). A frame of 65 pixels or fewer, such as a frame of one line cut after a few pixels, is paired with the other camera's next frame instead, and the two cameras stay one frame apart until the next overflow or reset. The same holds for the first frame after ``rst_n``. The flush lasts as many cycles as the fuller skid holds entries, up to 69, so with skewed cameras this can only happen in a run of such short frames that comes within 69 cycles of an overflow.
    * - lines in flight and the Y/C ring after frames closed early
-     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. It was traced in seeds 7 and 10 of ``top-cut_hold_random`` only.
+     - csd_in bounds the wait that a run of frames closed early builds up, not the number of lines in flight nor the time that 51 line starts span. A run of one-line frames that csd_in takes at its own rate, about one line every *W* + 4 cycles, waits for nothing and is never dropped, and it keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*. The output units queue 16 lines and csd_lbuf's metadata FIFO 64 more, so a run of more than about 80 such frames would fill them, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). This was found by reasoning and has not been run. The Y/C ring is reached much sooner. ``OUT_DELAY_MAX`` = 50 *P* - *W* - 64 keeps a camera line in the ring until the eyes have read it only while the 51 lines after it start *P* apart. Each cut line is followed by the next frame's line 0 about as many cycles after its start as it had pixels, so every cut among those 51 lines brings in the line that drops camera line *z* from the ring earlier by *P* less that spacing. A ready eye renders camera line *z* while it sends eye line *z* from its release time on, and it loses the words that it reads after line *z* + 51 has been written whole. That takes about (51 *P* - ``OUT_DELAY``) / (*P* - *W*) cuts within 51 lines, four in seed 7 of ``top-cut_hold_random`` at *P* = 601 and 48.05 *P*. No frame is dropped for it, and the ring's overrun count can miss the loss or count lines that read no camera word (see ``top-cut_hold_random`` and ``CNT_OVERRUN`` after frames closed early). csd_in's measured period follows the short spacing after a cut, so a check of this span at a line 0 would need the line period within a frame. It was traced in seeds 7 and 10 of ``top-cut_hold_random``, and ``top-cut_ring`` and ``make top-full-cut_ring`` send such runs with both eyes ready.
    * - runs of one-line frames
      - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. Only the run of 10 passed in its last run, which came before csd_in kept a timestamp for every skid entry. After 14 frames back to back, the eye whose sink was ready in every cycle presented line 5 of the closed frame two cycles after the last beat of line 4 instead of one, was still sending it at the check of line 10 and dropped lines 6 to 18 of that frame, as the other eye did before its hold. The runs of 18 frames back to back and of 24 with 20 idle cycles after each lost frames then at the limit of 16 waiting line starts that csd_in had, and after 18 frames lines of the closed frame left without ``tuser[0]``. csd_in has no such limit now (``interface.rst``, Runs of frames shorter than a line), and the full-size run has not been repeated since.
    * - line 0 after a late check of the line 0 before

@@ -68,7 +68,7 @@ The tools are Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, Verible
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, against its unit test |
 | `make test-<unit>`, `make top-<name>` | one unit test (`dv/unit/*/test.mk`) or top-level test (`dv/tests/top.mk`) |
 | `make accuracy` | the reference model's accuracy on every scene at five sizes |
-| `make top-full`, `make top-full-height`, `make top-full-cut_hold`, `make top-full-cut_chain`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines, one eye held across the check after a frame cut in mid-line, and runs of one-line frames before such a frame) and layout size, not in CI |
+| `make top-full`, `make top-full-height`, `make top-full-cut_hold`, `make top-full-cut_chain`, `make top-full-cut_ring`, `make top-layout`, `make top-depth-layout` | top-level runs at full size (128 and 1,440 lines, one eye held across the check after a frame cut in mid-line, runs of one-line frames before such a frame, and frames closed early in a row with both eyes ready) and layout size, not in CI |
 | `make top-cut_line0_keep_wide`, `make top-depth_cut_late_line0_wide` | wider sweeps of `top-cut_line0_keep` and `top-depth_cut_late_line0`, not in CI |
 | `make fuzz-cut` | `top-cut_hold_random` and `top-depth_cut_hold_random` on the seeds in `SEEDS` (1 to 40 unless given), one process per seed, not in CI |
 | `make synth`, `make synth-<unit>`, `make synth-tops` | ASAP7 synthesis and slow-corner timing, at full size or with `SYN_SIZE=layout` |
