@@ -26,7 +26,7 @@ using namespace cut_ring;
 constexpr int kResetCycles = 16;
 constexpr int kLead = kBuildD / 2 + 160;
 
-bool run_plan(Env& env, const Plan& plan, const char* name) {
+bool run_plan(Env& env, const Plan& plan, const char* name, bool ring_bound) {
   const int errors_before = env.errors;
   TestCfg cfg;
   cfg.width = plan.width;
@@ -56,7 +56,10 @@ bool run_plan(Env& env, const Plan& plan, const char* name) {
     sink.ready_percent = 100;
   }
   const std::vector<int> plans = plan_frames(env, plan, *scene);
-  const int input_drops = mark_input_drops(env, plans);
+  if (!ring_bound) {
+    std::printf("ring bound of csd_in left out of the plan (+ring_bound=0)\n");
+  }
+  const int input_drops = mark_input_drops(env, plans, ring_bound);
   std::vector<bool> dropped;
   for (int p : plans) {
     dropped.push_back(env.plans[p].dropped);
@@ -109,7 +112,7 @@ bool run_plan(Env& env, const Plan& plan, const char* name) {
   int slack_frame = -1, slack_line = -1;
   const int64_t slack = ring_slack(env, &slack_frame, &slack_line);
   std::printf("%s: %lld cycles from the end of the release of frame %d line %d to the start of "
-              "the camera line %d lines after it, the least of the run\n",
+              "the camera line %d lines after it, the least over the frames the plan sends\n",
               name, static_cast<long long>(slack), slack_frame, slack_line, kRingLines - 1);
 
   const std::vector<cut_fuzz::Entry> entries = cut_fuzz::entries_of(env, kLead);
@@ -189,12 +192,13 @@ bool run_plan(Env& env, const Plan& plan, const char* name) {
 int test_cut_ring(Env& env) {
   const std::vector<uint64_t> seeds =
       cut_fuzz::seeds_of(plusarg(env, "fuzz_seeds", ""), {1, 2, 3, 4, 5, 6});
+  const bool ring_bound = plusarg(env, "ring_bound", "1") != "0";
   std::vector<uint64_t> failed;
   for (size_t k = 0; k < seeds.size(); ++k) {
     const Plan plan = make_plan(seeds[k]);
     const std::string name = "seed " + std::to_string(seeds[k]);
     if (k == 0) {
-      if (!run_plan(env, plan, name.c_str())) {
+      if (!run_plan(env, plan, name.c_str(), ring_bound)) {
         failed.push_back(seeds[k]);
       }
       continue;
@@ -209,7 +213,7 @@ int test_cut_ring(Env& env) {
                           cov_arg.c_str()};
     context.commandArgs(4, args);
     Env seed_env(&context, seeds[k], run_dir);
-    const bool ok = run_plan(seed_env, plan, name.c_str());
+    const bool ok = run_plan(seed_env, plan, name.c_str(), ring_bound);
     const int result = seed_env.finish(("cut_ring " + name).c_str());
     if (!ok || result) {
       failed.push_back(seeds[k]);
@@ -243,7 +247,7 @@ const TestRegistrar reg_cut_ring(
 int test_full_cut_ring(Env& env) {
   Plan plan = base_plan(0, 293);
   plan.shapes = {Shape(), Shape(), {20, 121}, {5, 117}, {7, 126}, {7, 126}, {9, 127}, Shape()};
-  run_plan(env, plan, "full_cut_ring");
+  run_plan(env, plan, "full_cut_ring", plusarg(env, "ring_bound", "1") != "0");
   return env.finish("full_cut_ring");
 }
 

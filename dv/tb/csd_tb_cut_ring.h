@@ -89,25 +89,43 @@ inline std::vector<int64_t> line_starts(const Env& env, int plan) {
 }
 
 // Marks the frames that csd_in drops whole (interface.rst, Frames closed
-// early in a row). A frame is dropped when its line 0 would wait more than
-// 896 cycles for the output end of the lines sent before it, where each
-// sent line moves that end to the later of the end and its timestamp, plus W.
-// A dropped frame adds nothing. Returns the number of frames dropped.
-inline int mark_input_drops(Env& env, const std::vector<int>& plans) {
+// early in a row) and returns how many. E is the output end of the lines
+// sent: each sent line of timestamp t moves it to max(E, t) + W. R is the
+// ring bound: each sent line moves it to max(R + P, E), with P the spacing of
+// the last two lines of one frame sent, unknown until there are two. A frame
+// with line 0 at T is dropped when E - T exceeds 896 cycles (wait bound) or,
+// with P known, when R + min(OUT_DELAY, 50 P - W - 64) exceeds T + 50 P
+// (ring bound). A dropped frame moves neither. ring_bound false leaves the
+// ring bound out, for a run against a csd_in without it.
+inline int mark_input_drops(Env& env, const std::vector<int>& plans, bool ring_bound) {
   int dropped = 0;
-  int64_t end = 0;
+  int64_t end = 0, ring = 0, period = 0;
+  const int64_t width = env.cfg.width;
   for (int plan : plans) {
     const std::vector<int64_t> starts = line_starts(env, plan);
-    const int64_t wait = end - starts.front();
-    if (wait > kWaitBound) {
+    const int64_t t0 = starts.front();
+    const int64_t wait = end - t0;
+    const int64_t delay = std::min<int64_t>(env.cfg.out_delay, 50 * period - width - 64);
+    const int64_t ring_over = ring + delay - (t0 + 50 * period);
+    const bool by_wait = wait > kWaitBound;
+    const bool by_ring = ring_bound && period > 0 && ring_over > 0;
+    if (period > 0) {
+      std::printf("plan %d: line 0 waits %lld cycles, ring bound %+lld cycles from dropping it\n",
+                  plan, static_cast<long long>(wait), static_cast<long long>(ring_over));
+    }
+    if (by_wait || by_ring) {
       env.plans[plan].dropped = true;
       ++dropped;
-      std::printf("plan %d: line 0 would wait %lld cycles, dropped by the wait bound\n", plan,
-                  static_cast<long long>(wait));
+      std::printf("plan %d: dropped by the %s\n", plan,
+                  by_wait && by_ring ? "wait and ring bounds" : by_wait ? "wait bound" : "ring bound");
       continue;
     }
-    for (int64_t start : starts) {
-      end = std::max(end, start) + env.cfg.width;
+    for (size_t y = 0; y < starts.size(); ++y) {
+      if (y > 0) {
+        period = starts[y] - starts[y - 1];
+      }
+      end = std::max(end, starts[y]) + width;
+      ring = std::max(ring + period, end);
     }
   }
   return dropped;

@@ -52,7 +52,7 @@ struct Model {
   }
 };
 
-bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name) {
+bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name, bool ring_bound) {
   const int errors_before = env.errors;
   TestCfg cfg;
   cfg.width = plan.width;
@@ -86,7 +86,10 @@ bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name) {
   for (int p : plans) {
     depth.frames_by_test.insert(p);
   }
-  const int input_drops = mark_input_drops(env, plans);
+  if (!ring_bound) {
+    std::printf("ring bound of csd_in left out of the plan (+ring_bound=0)\n");
+  }
+  const int input_drops = mark_input_drops(env, plans, ring_bound);
   std::vector<bool> dropped;
   for (int p : plans) {
     dropped.push_back(env.plans[p].dropped);
@@ -133,7 +136,7 @@ bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name) {
   int slack_frame = -1, slack_line = -1;
   const int64_t slack = ring_slack(env, &slack_frame, &slack_line);
   std::printf("%s: %lld cycles from the end of the release of frame %d line %d to the start of "
-              "the camera line %d lines after it, the least of the run\n",
+              "the camera line %d lines after it, the least over the frames the plan sends\n",
               name, static_cast<long long>(slack), slack_frame, slack_line, kRingLines - 1);
 
   Model model{env, {}};
@@ -213,12 +216,14 @@ int test_depth_cut_ring(Env& env, Depth& depth) {
   const std::string arg = env.context->commandArgsPlusMatch("fuzz_seeds=");
   const std::vector<uint64_t> seeds =
       cut_fuzz::seeds_of(arg.empty() ? arg : arg.substr(arg.find('=') + 1), {1, 2, 3, 4, 5, 6});
+  const bool ring_bound =
+      std::string(env.context->commandArgsPlusMatch("ring_bound=0")) != "+ring_bound=0";
   std::vector<uint64_t> failed;
   for (size_t k = 0; k < seeds.size(); ++k) {
     const Plan plan = make_plan(seeds[k]);
     const std::string name = "seed " + std::to_string(seeds[k]);
     if (k == 0) {
-      if (!run_plan(env, depth, plan, name.c_str())) {
+      if (!run_plan(env, depth, plan, name.c_str(), ring_bound)) {
         failed.push_back(seeds[k]);
       }
       continue;
@@ -234,7 +239,7 @@ int test_depth_cut_ring(Env& env, Depth& depth) {
     context.commandArgs(4, args);
     Env seed_env(&context, seeds[k], run_dir);
     Depth seed_depth(seed_env);
-    const bool ok = run_plan(seed_env, seed_depth, plan, name.c_str());
+    const bool ok = run_plan(seed_env, seed_depth, plan, name.c_str(), ring_bound);
     const int result = seed_env.finish(("depth_cut_ring " + name).c_str());
     if (!ok || result) {
       failed.push_back(seeds[k]);
