@@ -27,7 +27,7 @@ Failing tests
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
    * - ``top-cut_ring``
-     - All six seeds fail with both eye sinks ready in every cycle. Each seed sends two whole frames at *W* = 128 and ``OUT_DELAY`` = 49 *P*, with *P* from 431 to 613, then a frame of 19 to 23 lines and four or five frames of 5 to 9 lines, each cut 1 to 8 pixels before the end of its last line by the next ``tuser[0]``, and a whole frame. The test plans csd_in's ring bound (``interface.rst``, Frames closed early in a row), which drops the third short frame of every seed, 194 to 366 cycles past its limit. The current csd_in starts that frame, so ``FRAME_COUNT`` reads one above the plan and the eyes send its lines. Both eyes also send frame 2, the long cut frame, black from beat 33 of its line 0 on, with ``tuser[1]`` rising at that beat and set on every later line of the frame, although its lines entered whole. ``CNT_OVERRUN`` reads 25 to 37 against 1. With the ring bound left out of the plan (``+ring_bound=0``) the eyes fail in the same way, and the frames of 5 to 9 lines leave as late lines and the last frame equals the model. The test prints the least slack from the end of a camera line's release to the start of the camera line 51 lines after it, which is -808 to -1,826 cycles for the frames that the current csd_in starts, so this is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below). ``make top-full-cut_ring`` (full size, *P* = 293, frame 2 cut in line 19 after 121 pixels, then frames cut after 5, 7, 7 and 9 lines, outside ``make test``) fails the same way, with the frame of 7 lines cut after 126 pixels that follows the other one dropped in the plan, a slack of -390 cycles and ``CNT_OVERRUN`` at 20.
+     - All six seeds fail with both eye sinks ready in every cycle. Each seed sends two whole frames at *W* = 128 and ``OUT_DELAY`` = 49 *P*, with *P* from 431 to 613, then a frame of 19 to 23 lines and four or five frames of 5 to 9 lines, each cut 1 to 8 pixels before the end of its last line by the next ``tuser[0]``, and a whole frame. The test plans csd_in's ring bound (``interface.rst``, Frames closed early in a row), which drops the third short frame of every seed, 194 to 366 cycles past its limit. The current csd_in starts that frame, so ``FRAME_COUNT`` reads one above the plan and the eyes send its lines. Both eyes also send frame 2, the long cut frame, black from beat 33 of its line 0 on, with ``tuser[1]`` rising at that beat and set on every later line of the frame, although its lines entered whole. ``CNT_OVERRUN`` reads 25 to 37 against 1. With the ring bound left out of the plan (``+ring_bound=0``) the eyes fail in the same way, and the frames of 5 to 9 lines leave as late lines and the last frame equals the model. The test prints the least slack from the end of a camera line's release to the start of the camera line 51 lines after it, which is -808 to -1,826 cycles for the frames that the current csd_in starts, so this is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below). ``make top-full-cut_ring`` (full size, *P* = 293, frame 2 cut in line 19 after 121 pixels, then frames cut after 5, 7, 7 and 9 lines, outside ``make test``) fails the same way. Its plan drops frame 5 (7 lines, cut after 126 pixels), the slack over the frames that the current csd_in starts is -390 cycles, and ``CNT_OVERRUN`` reads 20.
    * - ``top-depth_cut_ring``
      - All six seeds fail on csd_in alone. The test sends the input of ``top-cut_ring`` through ``csd_depth_top``, and the current csd_in starts the short frame that its ring bound drops, so both streams send that frame's lines, ``FRAME_COUNT`` reads one above the plan and ``CNT_OVERRUN`` 0 against 1. With the ring bound left out of the plan (``+ring_bound=0``) every seed passes, because the depth streams read no camera line.
    * - ``top-depth_cut_late_line0``
