@@ -28,7 +28,7 @@ constexpr int kLead = kBuildD / 2 + 160;
 constexpr int kCatchUpPeriods = 10;
 
 // Frames of the plan, then the holds that keep one eye held at a time
-void plan_frames(Env& env, Plan* plan, const csd::Scene& scene) {
+std::vector<int> plan_frames(Env& env, Plan* plan, const csd::Scene& scene) {
   const size_t images = scene.frames.size();
   std::vector<int> plans;
   for (size_t f = 0; f < plan->shapes.size(); ++f) {
@@ -75,6 +75,7 @@ void plan_frames(Env& env, Plan* plan, const csd::Scene& scene) {
                 hold.stream, static_cast<unsigned long long>(hold.from), hold.frame, hold.line,
                 hold.offset, hold.length);
   }
+  return plans;
 }
 
 // One seed on its own environment, reset first
@@ -116,7 +117,14 @@ bool run_seed(Env& env, uint64_t seed) {
     plan.holds.clear();
     std::printf("every hold left out (+fuzz_holds=0)\n");
   }
-  plan_frames(env, &plan, *scene);
+  const std::vector<int> plans = plan_frames(env, &plan, *scene);
+
+  // Frames that csd_in drops whole by its wait and ring bounds
+  const int input_drops = mark_input_drops(env, plans, true);
+  std::vector<bool> dropped;
+  for (int p : plans) {
+    dropped.push_back(env.plans[p].dropped);
+  }
 
   // Run to a few line periods after the last release
   const InFrame* last = nullptr;
@@ -134,20 +142,30 @@ bool run_seed(Env& env, uint64_t seed) {
   }
   env.compare_frames();
 
-  size_t entered = 0;
+  size_t entered = 0, shape = 0;
   for (const InFrame& frame : env.frames) {
-    if (frame.epoch == env.epoch) {
-      const int want = plan.shapes[entered].lines ? plan.shapes[entered].lines : kHeight;
-      if (static_cast<int>(frame.line_ts.size()) != want) {
-        env.fail("frame %zu entered with %zu lines, %d planned", entered, frame.line_ts.size(),
-                 want);
-      }
-      ++entered;
-      last = &frame;
+    if (frame.epoch != env.epoch) {
+      continue;
     }
+    while (shape < plan.shapes.size() && dropped[shape]) {
+      ++shape;
+    }
+    if (shape == plan.shapes.size()) {
+      env.fail("frame %zu entered past the plan", entered);
+      break;
+    }
+    const int want = plan.shapes[shape].lines ? plan.shapes[shape].lines : kHeight;
+    if (static_cast<int>(frame.line_ts.size()) != want) {
+      env.fail("frame %zu entered with %zu lines, %d planned", entered, frame.line_ts.size(),
+               want);
+    }
+    ++entered;
+    ++shape;
+    last = &frame;
   }
-  if (entered != plan.shapes.size() || !last) {
-    env.fail("%zu frames entered, %zu planned", entered, plan.shapes.size());
+  const size_t kept = plan.shapes.size() - static_cast<size_t>(input_drops);
+  if (entered != kept || !last) {
+    env.fail("%zu frames entered, %zu planned", entered, kept);
     return false;
   }
 
@@ -187,15 +205,20 @@ bool run_seed(Env& env, uint64_t seed) {
 
   // Counters: one line error per camera for each cut line and one for the
   // missing lines, one late line for each line of a frame under 16 lines,
-  // and the overruns of the dropped lines and fill tails. Lost camera words
-  // add ring overruns that the ports do not show, so CNT_OVERRUN then has no
-  // upper bound.
+  // and the overruns of the dropped lines and fill tails, none for a frame
+  // that csd_in drops and one overrun for it. Lost camera words add ring
+  // overruns that the ports do not show, so CNT_OVERRUN then has no upper
+  // bound.
   uint32_t line_errors = 0, late_lines = 0;
-  for (const Shape& shape : plan.shapes) {
-    line_errors += shape.lines ? 3 : 0;
-    late_lines += shape.lines && shape.lines < 16 ? static_cast<uint32_t>(shape.lines) : 0;
+  for (size_t f = 0; f < plan.shapes.size(); ++f) {
+    const Shape& s = plan.shapes[f];
+    if (dropped[f]) {
+      continue;
+    }
+    line_errors += s.lines ? 3 : 0;
+    late_lines += s.lines && s.lines < 16 ? static_cast<uint32_t>(s.lines) : 0;
   }
-  int low = 0, high = 0, ring = 0;
+  int low = input_drops, high = input_drops, ring = 0;
   for (const StreamResult& res : results) {
     low += res.dropped + res.lost_low;
     high += res.dropped + res.lost_high;

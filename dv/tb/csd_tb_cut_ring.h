@@ -17,12 +17,12 @@ namespace cut_ring {
 
 using cut_fuzz::Plan;
 using cut_fuzz::Shape;
+using cut_fuzz::mark_input_drops;
 
 constexpr int kHeight = cut_fuzz::kHeight;
 constexpr int kWidth = 128;
 constexpr int kDelayPeriods = 49;
 constexpr int kRingLines = 52;  // YC_LINES of csd_pkg
-constexpr int kWaitBound = 896;
 
 inline Plan base_plan(uint64_t seed, int period) {
   Plan plan;
@@ -76,59 +76,6 @@ inline std::vector<int> plan_frames(Env& env, const Plan& plan, const csd::Scene
     plans.push_back(env.plan_frame(frame));
   }
   return plans;
-}
-
-// Line starts of every frame of the plan, as the cameras send them
-inline std::vector<int64_t> line_starts(const Env& env, int plan) {
-  std::vector<int64_t> out;
-  const FramePlan& p = env.plans[plan];
-  for (int y = 0; y < p.lines_sent; ++y) {
-    out.push_back(static_cast<int64_t>(p.start) + static_cast<int64_t>(y) * env.cfg.period);
-  }
-  return out;
-}
-
-// Marks the frames that csd_in drops whole (interface.rst, Frames closed
-// early in a row) and returns how many. E is the output end of the lines
-// sent: each sent line of timestamp t moves it to max(E, t) + W. R is the
-// ring bound: each sent line moves it to max(R + P, E), with P the spacing of
-// the last two lines of one frame sent, unknown until there are two. A frame
-// with line 0 at T is dropped when E - T exceeds 896 cycles (wait bound) or,
-// with P known, when R + min(OUT_DELAY, 50 P - W - 64) exceeds T + 50 P
-// (ring bound). A dropped frame moves neither. ring_bound false leaves the
-// ring bound out, for a run against a csd_in without it.
-inline int mark_input_drops(Env& env, const std::vector<int>& plans, bool ring_bound) {
-  int dropped = 0;
-  int64_t end = 0, ring = 0, period = 0;
-  const int64_t width = env.cfg.width;
-  for (int plan : plans) {
-    const std::vector<int64_t> starts = line_starts(env, plan);
-    const int64_t t0 = starts.front();
-    const int64_t wait = end - t0;
-    const int64_t delay = std::min<int64_t>(env.cfg.out_delay, 50 * period - width - 64);
-    const int64_t ring_over = ring + delay - (t0 + 50 * period);
-    const bool by_wait = wait > kWaitBound;
-    const bool by_ring = ring_bound && period > 0 && ring_over > 0;
-    if (period > 0) {
-      std::printf("plan %d: line 0 waits %lld cycles, ring bound %+lld cycles from dropping it\n",
-                  plan, static_cast<long long>(wait), static_cast<long long>(ring_over));
-    }
-    if (by_wait || by_ring) {
-      env.plans[plan].dropped = true;
-      ++dropped;
-      std::printf("plan %d: dropped by the %s\n", plan,
-                  by_wait && by_ring ? "wait and ring bounds" : by_wait ? "wait bound" : "ring bound");
-      continue;
-    }
-    for (size_t y = 0; y < starts.size(); ++y) {
-      if (y > 0) {
-        period = starts[y] - starts[y - 1];
-      }
-      end = std::max(end, starts[y]) + width;
-      ring = std::max(ring + period, end);
-    }
-  }
-  return dropped;
 }
 
 // How close the run comes to the ring's limit: the least number of cycles
