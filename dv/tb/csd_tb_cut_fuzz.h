@@ -404,6 +404,19 @@ inline bool under_hold(const std::vector<Hold>& holds, int stream, int64_t when)
   return false;
 }
 
+// A hold whose sink goes low while a line is being sent holds that line off
+// too, although the line was presented before it
+inline bool hold_starts_in(const std::vector<Hold>& holds, int stream, int64_t first,
+                           int64_t last) {
+  for (const Hold& hold : holds) {
+    if (hold.stream == stream && static_cast<int64_t>(hold.from) >= first &&
+        static_cast<int64_t>(hold.from) <= last) {
+      return true;
+    }
+  }
+  return false;
+}
+
 // Judges every line of one stream: presented at its release time or right
 // after the line before, with the model's beats and tuser[1]. A check that
 // finds the stream outside its window is allowed only under a hold of this
@@ -470,7 +483,9 @@ inline StreamResult judge(Env& env, const StreamRule& rule, const std::vector<En
     }
     const EyeLineRec& got = recs[w.sent[i]];
     const int64_t present = static_cast<int64_t>(got.present);
-    const bool held = under_hold(holds, rule.stream, present);
+    const bool held = under_hold(holds, rule.stream, present) ||
+                      hold_starts_in(holds, rule.stream, present,
+                                     static_cast<int64_t>(got.done));
     int64_t earliest = e.release, latest = e.release;
     if (previous && static_cast<int64_t>(previous->done) + 1 > e.release) {
       earliest = static_cast<int64_t>(previous->done) + 1;
