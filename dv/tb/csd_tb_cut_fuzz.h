@@ -605,36 +605,38 @@ inline std::vector<int64_t> line_starts(const Env& env, int plan) {
   return out;
 }
 
-// Marks the frames that csd_in drops whole (interface.rst, Frames closed
-// early in a row) and returns how many. E is the output end of the lines
-// sent: each sent line of timestamp t moves it to max(E, t) + W. R is the
-// ring bound: each sent line moves it to max(R + P, E), with P the spacing of
-// the last two lines of one frame sent, unknown until there are two. A frame
-// with line 0 at T is dropped when E - T exceeds 896 cycles (wait bound) or,
-// with P known, when R + min(OUT_DELAY, 50 P - W - 64) exceeds T + 50 P
-// (ring bound). A dropped frame moves neither. ring_bound false leaves the
-// ring bound out, for a run against a csd_in without it.
-inline int mark_input_drops(Env& env, const std::vector<int>& plans, bool ring_bound) {
-  int dropped = 0;
+// What csd_in decides at the start of one frame
+struct InputDecision {
+  int64_t wait = 0;       // E - T
+  int64_t ring_over = 0;  // cycles past the ring bound, meaningful when P is known
+  bool period_known = false;
+  bool dropped = false;
+};
+
+// The frames that csd_in drops whole (interface.rst, Frames closed early in
+// a row), from the line starts of every frame in order. E is the output end
+// of the lines sent: each sent line of timestamp t moves it to max(E, t) + W.
+// R is the ring bound: each sent line moves it to max(R + P, E), with P the
+// spacing of the last two lines of one frame sent, unknown until there are
+// two. A frame with line 0 at T is dropped when E - T exceeds 896 cycles
+// (wait bound) or, with P known, when R + min(OUT_DELAY, 50 P - W - 64)
+// exceeds T + 50 P (ring bound). A dropped frame moves neither. ring_bound
+// false leaves the ring bound out, for a run against a csd_in without it.
+inline std::vector<InputDecision> input_decisions(const std::vector<std::vector<int64_t>>& frames,
+                                                  int64_t width, int64_t out_delay,
+                                                  bool ring_bound) {
+  std::vector<InputDecision> out;
   int64_t end = 0, ring = 0, period = 0;
-  const int64_t width = env.cfg.width;
-  for (int plan : plans) {
-    const std::vector<int64_t> starts = line_starts(env, plan);
+  for (const std::vector<int64_t>& starts : frames) {
+    InputDecision d;
     const int64_t t0 = starts.front();
-    const int64_t wait = end - t0;
-    const int64_t delay = std::min<int64_t>(env.cfg.out_delay, 50 * period - width - 64);
-    const int64_t ring_over = ring + delay - (t0 + 50 * period);
-    const bool by_wait = wait > kWaitBound;
-    const bool by_ring = ring_bound && period > 0 && ring_over > 0;
-    if (period > 0) {
-      std::printf("plan %d: line 0 waits %lld cycles, ring bound %+lld cycles from dropping it\n",
-                  plan, static_cast<long long>(wait), static_cast<long long>(ring_over));
-    }
-    if (by_wait || by_ring) {
-      env.plans[plan].dropped = true;
-      ++dropped;
-      std::printf("plan %d: dropped by the %s\n", plan,
-                  by_wait && by_ring ? "wait and ring bounds" : by_wait ? "wait bound" : "ring bound");
+    const int64_t delay = std::min<int64_t>(out_delay, 50 * period - width - 64);
+    d.wait = end - t0;
+    d.ring_over = ring + delay - (t0 + 50 * period);
+    d.period_known = period > 0;
+    d.dropped = d.wait > kWaitBound || (ring_bound && d.period_known && d.ring_over > 0);
+    out.push_back(d);
+    if (d.dropped) {
       continue;
     }
     for (size_t y = 0; y < starts.size(); ++y) {
@@ -643,6 +645,32 @@ inline int mark_input_drops(Env& env, const std::vector<int>& plans, bool ring_b
       }
       end = std::max(end, starts[y]) + width;
       ring = std::max(ring + period, end);
+    }
+  }
+  return out;
+}
+
+// Marks the planned frames that csd_in drops and returns how many
+inline int mark_input_drops(Env& env, const std::vector<int>& plans, bool ring_bound) {
+  std::vector<std::vector<int64_t>> frames;
+  for (int plan : plans) {
+    frames.push_back(line_starts(env, plan));
+  }
+  const std::vector<InputDecision> decisions =
+      input_decisions(frames, env.cfg.width, env.cfg.out_delay, ring_bound);
+  int dropped = 0;
+  for (size_t k = 0; k < plans.size(); ++k) {
+    const InputDecision& d = decisions[k];
+    if (d.period_known) {
+      std::printf("plan %d: line 0 waits %lld cycles, ring bound %+lld cycles from dropping it%s\n",
+                  plans[k], static_cast<long long>(d.wait), static_cast<long long>(d.ring_over),
+                  ring_bound ? "" : " (left out)");
+    }
+    if (d.dropped) {
+      env.plans[plans[k]].dropped = true;
+      ++dropped;
+      std::printf("plan %d: dropped by the %s bound\n", plans[k],
+                  d.wait > kWaitBound ? "wait" : "ring");
     }
   }
   return dropped;

@@ -60,6 +60,7 @@ bool run_plan(Env& env, const Plan& plan, const char* name, bool ring_bound) {
     std::printf("ring bound of csd_in left out of the plan (+ring_bound=0)\n");
   }
   const int input_drops = mark_input_drops(env, plans, ring_bound);
+  check_shape_timing(env, plan, plans, ring_bound);
   std::vector<bool> dropped;
   for (int p : plans) {
     dropped.push_back(env.plans[p].dropped);
@@ -187,47 +188,48 @@ bool run_plan(Env& env, const Plan& plan, const char* name, bool ring_bound) {
 
 #ifndef CSD_TB_FULL
 
-// The first seed runs on the test's own environment and every later one on
+// The first case runs on the test's own environment and every later one on
 // a model and harness of its own, as in top-cut_hold_random
 int test_cut_ring(Env& env) {
   const std::vector<uint64_t> seeds =
       cut_fuzz::seeds_of(plusarg(env, "fuzz_seeds", ""), {1, 2, 3, 4, 5, 6});
   const bool ring_bound = plusarg(env, "ring_bound", "1") != "0";
-  std::vector<uint64_t> failed;
-  for (size_t k = 0; k < seeds.size(); ++k) {
-    const Plan plan = make_plan(seeds[k]);
-    const std::string name = "seed " + std::to_string(seeds[k]);
+  const std::vector<Case> cases = cases_of(seeds, env);
+  std::vector<std::string> failed;
+  for (size_t k = 0; k < cases.size(); ++k) {
+    const Plan& plan = cases[k].plan;
+    const std::string& name = cases[k].name;
     if (k == 0) {
       if (!run_plan(env, plan, name.c_str(), ring_bound)) {
-        failed.push_back(seeds[k]);
+        failed.push_back(name);
       }
       continue;
     }
     VerilatedContext context;
     context.fatalOnError(false);
     context.errorLimit(1000000);
-    const std::string run_dir = env.run_dir + "/ring_seed" + std::to_string(seeds[k]);
+    const std::string run_dir = env.run_dir + "/ring_case" + std::to_string(k);
     std::filesystem::create_directories(run_dir);
     const std::string cov_arg = "+verilator+coverage+file+" + run_dir + "/coverage.dat";
     const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1",
                           cov_arg.c_str()};
     context.commandArgs(4, args);
-    Env seed_env(&context, seeds[k], run_dir);
+    Env seed_env(&context, plan.seed, run_dir);
     const bool ok = run_plan(seed_env, plan, name.c_str(), ring_bound);
     const int result = seed_env.finish(("cut_ring " + name).c_str());
     if (!ok || result) {
-      failed.push_back(seeds[k]);
+      failed.push_back(name);
     }
   }
   g_env = &env;
   std::string text;
-  for (uint64_t seed : failed) {
-    text += " " + std::to_string(seed);
+  for (const std::string& name : failed) {
+    text += (text.empty() ? " " : ", ") + name;
   }
-  std::printf("%zu seeds run, %zu failed%s\n", seeds.size(), failed.size(),
+  std::printf("%zu cases run, %zu failed%s\n", cases.size(), failed.size(),
               failed.empty() ? "" : (":" + text).c_str());
   if (!failed.empty()) {
-    env.fail("seeds failed:%s", text.c_str());
+    env.fail("cases failed:%s", text.c_str());
   }
   return env.finish("cut_ring");
 }
@@ -236,8 +238,9 @@ const TestRegistrar reg_cut_ring(
     "cut_ring", test_cut_ring,
     "W 128, P from the least line period to 1.5 times it, OUT_DELAY 49 P, both sinks ready: two "
     "whole frames, a frame of 19 to 23 lines and four or five of 5 to 9 lines, each cut 1 to 8 "
-    "pixels before the end of its last line by the next tuser[0], then a whole frame, on fixed "
-    "seeds or +fuzz_seeds=A,B");
+    "pixels before the end of its last line by the next tuser[0], then a whole frame, each seed as "
+    "drawn, then with P and one cut moved so that a frame comes exactly at csd_in's ring bound "
+    "and one cycle past it, on fixed seeds or +fuzz_seeds=A,B");
 
 #else
 

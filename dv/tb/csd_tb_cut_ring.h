@@ -54,6 +54,64 @@ inline Plan make_plan(uint64_t seed) {
   return plan;
 }
 
+// Line starts of the frames of a plan from frame `first` on, its line 0 at
+// cycle 0. Each cut frame is followed by the next line 0 as many cycles after
+// its last line's start as that line has pixels, a whole frame by its
+// blanking.
+inline std::vector<std::vector<int64_t>> shape_starts(const Plan& plan, size_t first) {
+  std::vector<std::vector<int64_t>> out;
+  int64_t t = 0;
+  for (size_t f = first; f < plan.shapes.size(); ++f) {
+    const Shape& shape = plan.shapes[f];
+    const int lines = shape.lines ? shape.lines : kHeight;
+    std::vector<int64_t> starts;
+    for (int y = 0; y < lines; ++y) {
+      starts.push_back(t + static_cast<int64_t>(y) * plan.period);
+    }
+    out.push_back(starts);
+    t += shape.lines ? static_cast<int64_t>(lines - 1) * plan.period + shape.pixels
+                     : static_cast<int64_t>(kHeight + plan.gap_lines) * plan.period;
+  }
+  return out;
+}
+
+// The plan of a seed moved onto the ring bound: P (from the least line
+// period to 1.5 times it) and the pixels of one cut line (1 to 8 short) are
+// chosen so that the next frame's line 0 comes exactly `over` cycles past the
+// bound, with every frame before it sent. At 0 that frame is sent and its
+// lines are the last that the bound lets into the ring, at 1 it is dropped.
+inline bool edge_plan(uint64_t seed, int64_t over, Plan* out) {
+  const Plan base = make_plan(seed);
+  const int least = cut_fuzz::least_period(kWidth);
+  const int span = least / 2 + 1;
+  for (int step = 0; step < span; ++step) {
+    Plan plan = base_plan(seed, least + (base.period - least + step) % span);
+    plan.shapes = base.shapes;
+    for (size_t f = 3; f < plan.shapes.size(); ++f) {
+      Shape& cut = plan.shapes[f - 1];
+      if (!cut.lines) {
+        continue;
+      }
+      const int pixels = cut.pixels;
+      for (int missing = 1; missing <= 8; ++missing) {
+        cut.pixels = kWidth - missing;
+        const std::vector<cut_fuzz::InputDecision> d = cut_fuzz::input_decisions(
+            shape_starts(plan, 2), plan.width, plan.out_delay, true);
+        bool sent_before = true;
+        for (size_t k = 0; k + 2 < f; ++k) {
+          sent_before = sent_before && !d[k].dropped;
+        }
+        if (sent_before && d[f - 2].period_known && d[f - 2].ring_over == over) {
+          *out = plan;
+          return true;
+        }
+      }
+      cut.pixels = pixels;
+    }
+  }
+  return false;
+}
+
 // Frames of the plan in order, each on an image of the scene
 inline std::vector<int> plan_frames(Env& env, const Plan& plan, const csd::Scene& scene) {
   const size_t images = scene.frames.size();
@@ -76,6 +134,53 @@ inline std::vector<int> plan_frames(Env& env, const Plan& plan, const csd::Scene
     plans.push_back(env.plan_frame(frame));
   }
   return plans;
+}
+
+// The decisions from the planned line starts must be those that
+// shape_starts gives, on which edge_plan relies
+inline void check_shape_timing(Env& env, const Plan& plan, const std::vector<int>& plans,
+                               bool ring_bound) {
+  std::vector<std::vector<int64_t>> frames;
+  for (int p : plans) {
+    frames.push_back(cut_fuzz::line_starts(env, p));
+  }
+  const auto from_env =
+      cut_fuzz::input_decisions(frames, plan.width, plan.out_delay, ring_bound);
+  const auto from_shapes =
+      cut_fuzz::input_decisions(shape_starts(plan, 2), plan.width, plan.out_delay, ring_bound);
+  for (size_t k = 3; k < from_env.size(); ++k) {
+    if (from_env[k].ring_over != from_shapes[k - 2].ring_over ||
+        from_env[k].dropped != from_shapes[k - 2].dropped) {
+      env.fail("frame %zu: ring bound %+lld cycles from the planned starts, %+lld from the shapes",
+               k, static_cast<long long>(from_env[k].ring_over),
+               static_cast<long long>(from_shapes[k - 2].ring_over));
+    }
+  }
+}
+
+// Cases of a run: each seed as drawn, at the ring bound and one cycle past it
+struct Case {
+  std::string name;
+  Plan plan;
+};
+
+inline std::vector<Case> cases_of(const std::vector<uint64_t>& seeds, Env& env) {
+  std::vector<Case> out;
+  for (uint64_t seed : seeds) {
+    const std::string name = "seed " + std::to_string(seed);
+    out.push_back({name, make_plan(seed)});
+    for (int64_t over : {0, 1}) {
+      Plan plan;
+      if (edge_plan(seed, over, &plan)) {
+        out.push_back({name + (over ? " one cycle past the ring bound" : " at the ring bound"),
+                       plan});
+      } else {
+        env.fail("%s: no P and cut puts a frame %lld cycles past the ring bound", name.c_str(),
+                 static_cast<long long>(over));
+      }
+    }
+  }
+  return out;
 }
 
 // How close the run comes to the ring's limit: the least number of cycles

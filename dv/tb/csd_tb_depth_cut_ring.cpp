@@ -90,6 +90,7 @@ bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name, bool r
     std::printf("ring bound of csd_in left out of the plan (+ring_bound=0)\n");
   }
   const int input_drops = mark_input_drops(env, plans, ring_bound);
+  check_shape_timing(env, plan, plans, ring_bound);
   std::vector<bool> dropped;
   for (int p : plans) {
     dropped.push_back(env.plans[p].dropped);
@@ -210,7 +211,7 @@ bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name, bool r
 
 }  // namespace
 
-// The seeds of top-cut_ring, the first on the test's own environment and
+// The cases of top-cut_ring, the first on the test's own environment and
 // every later one on a model and harness of its own
 int test_depth_cut_ring(Env& env, Depth& depth) {
   const std::string arg = env.context->commandArgsPlusMatch("fuzz_seeds=");
@@ -218,43 +219,44 @@ int test_depth_cut_ring(Env& env, Depth& depth) {
       cut_fuzz::seeds_of(arg.empty() ? arg : arg.substr(arg.find('=') + 1), {1, 2, 3, 4, 5, 6});
   const bool ring_bound =
       std::string(env.context->commandArgsPlusMatch("ring_bound=0")) != "+ring_bound=0";
-  std::vector<uint64_t> failed;
-  for (size_t k = 0; k < seeds.size(); ++k) {
-    const Plan plan = make_plan(seeds[k]);
-    const std::string name = "seed " + std::to_string(seeds[k]);
+  const std::vector<Case> cases = cases_of(seeds, env);
+  std::vector<std::string> failed;
+  for (size_t k = 0; k < cases.size(); ++k) {
+    const Plan& plan = cases[k].plan;
+    const std::string& name = cases[k].name;
     if (k == 0) {
       if (!run_plan(env, depth, plan, name.c_str(), ring_bound)) {
-        failed.push_back(seeds[k]);
+        failed.push_back(name);
       }
       continue;
     }
     VerilatedContext context;
     context.fatalOnError(false);
     context.errorLimit(1000000);
-    const std::string run_dir = env.run_dir + "/depth_ring_seed" + std::to_string(seeds[k]);
+    const std::string run_dir = env.run_dir + "/depth_ring_case" + std::to_string(k);
     std::filesystem::create_directories(run_dir);
     const std::string cov_arg = "+verilator+coverage+file+" + run_dir + "/coverage.dat";
     const char* args[] = {"csd_tb", "+verilator+rand+reset+2", "+verilator+seed+1",
                           cov_arg.c_str()};
     context.commandArgs(4, args);
-    Env seed_env(&context, seeds[k], run_dir);
+    Env seed_env(&context, plan.seed, run_dir);
     Depth seed_depth(seed_env);
     const bool ok = run_plan(seed_env, seed_depth, plan, name.c_str(), ring_bound);
     const int result = seed_env.finish(("depth_cut_ring " + name).c_str());
     if (!ok || result) {
-      failed.push_back(seeds[k]);
+      failed.push_back(name);
     }
   }
   g_env = &env;
   g_depth = &depth;
   std::string text;
-  for (uint64_t seed : failed) {
-    text += " " + std::to_string(seed);
+  for (const std::string& name : failed) {
+    text += (text.empty() ? " " : ", ") + name;
   }
-  std::printf("%zu seeds run, %zu failed%s\n", seeds.size(), failed.size(),
+  std::printf("%zu cases run, %zu failed%s\n", cases.size(), failed.size(),
               failed.empty() ? "" : (":" + text).c_str());
   if (!failed.empty()) {
-    env.fail("seeds failed:%s", text.c_str());
+    env.fail("cases failed:%s", text.c_str());
   }
   return env.finish("depth_cut_ring");
 }
