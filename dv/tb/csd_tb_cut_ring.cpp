@@ -66,10 +66,11 @@ bool run_plan(Env& env, const Plan& plan, const char* name, bool ring_bound) {
     dropped.push_back(env.plans[p].dropped);
   }
   const int out_delay_max = 50 * plan.period - plan.width - 64;
-  std::printf("%s: W %d, H %d, P %d (least %d), OUT_DELAY %d (%d P, OUT_DELAY_MAX %d), blanking "
+  std::printf("%s: W %d, H %d, P %d (least %d), OUT_DELAY %d (%.2f P, OUT_DELAY_MAX %d), blanking "
               "%d lines, prior off, both sinks ready, frames:%s\n",
               name, plan.width, kHeight, plan.period, cut_fuzz::least_period(plan.width),
-              plan.out_delay, kDelayPeriods, out_delay_max, plan.gap_lines,
+              plan.out_delay, static_cast<double>(plan.out_delay) / plan.period, out_delay_max,
+              plan.gap_lines,
               plan_text(plan, dropped).c_str());
   if (plan.out_delay > out_delay_max) {
     env.fail("%s: OUT_DELAY %d above OUT_DELAY_MAX %d", name, plan.out_delay, out_delay_max);
@@ -239,7 +240,7 @@ const TestRegistrar reg_cut_ring(
     "W 128, P from the least line period to 1.5 times it, OUT_DELAY 49 P, both sinks ready: two "
     "whole frames, a frame of 19 to 23 lines and four or five of 5 to 9 lines, each cut 1 to 8 "
     "pixels before the end of its last line by the next tuser[0], then a whole frame, each seed as "
-    "drawn, then with P and one cut moved so that a frame comes exactly at csd_in's ring bound "
+    "drawn, then with OUT_DELAY lowered so that a frame comes exactly at csd_in's ring bound "
     "and one cycle past it, on fixed seeds or +fuzz_seeds=A,B");
 
 #else

@@ -75,41 +75,37 @@ inline std::vector<std::vector<int64_t>> shape_starts(const Plan& plan, size_t f
   return out;
 }
 
-// The plan of a seed moved onto the ring bound: P (from the least line
-// period to 1.5 times it) and the pixels of one cut line (1 to 8 short) are
-// chosen so that the next frame's line 0 comes exactly `over` cycles past the
-// bound, with every frame before it sent. At 0 that frame is sent and its
+// The plan of a seed moved onto the ring bound. At OUT_DELAY = 49 P the
+// third cut of a run always lands more than P - 2 W - 8 cycles past the bound
+// and the second well before it, so the pixels of a cut cannot reach it, but
+// OUT_DELAY moves the bound by one cycle a cycle. OUT_DELAY is lowered from
+// 49 P so that the first frame past the bound comes exactly `over` cycles
+// past it, with every frame before it sent. At 0 that frame is sent and its
 // lines are the last that the bound lets into the ring, at 1 it is dropped.
 inline bool edge_plan(uint64_t seed, int64_t over, Plan* out) {
-  const Plan base = make_plan(seed);
-  const int least = cut_fuzz::least_period(kWidth);
-  const int span = least / 2 + 1;
-  for (int step = 0; step < span; ++step) {
-    Plan plan = base_plan(seed, least + (base.period - least + step) % span);
-    plan.shapes = base.shapes;
-    for (size_t f = 3; f < plan.shapes.size(); ++f) {
-      Shape& cut = plan.shapes[f - 1];
-      if (!cut.lines) {
-        continue;
-      }
-      const int pixels = cut.pixels;
-      for (int missing = 1; missing <= 8; ++missing) {
-        cut.pixels = kWidth - missing;
-        const std::vector<cut_fuzz::InputDecision> d = cut_fuzz::input_decisions(
-            shape_starts(plan, 2), plan.width, plan.out_delay, true);
-        bool sent_before = true;
-        for (size_t k = 0; k + 2 < f; ++k) {
-          sent_before = sent_before && !d[k].dropped;
-        }
-        if (sent_before && d[f - 2].period_known && d[f - 2].ring_over == over) {
-          *out = plan;
-          return true;
-        }
-      }
-      cut.pixels = pixels;
+  Plan plan = make_plan(seed);
+  const std::vector<cut_fuzz::InputDecision> d =
+      cut_fuzz::input_decisions(shape_starts(plan, 2), plan.width, plan.out_delay, true);
+  size_t first = 0;
+  while (first < d.size() && !(d[first].period_known && d[first].ring_over > over)) {
+    ++first;
+  }
+  if (first == d.size()) {
+    return false;
+  }
+  plan.out_delay -= static_cast<int>(d[first].ring_over - over);
+  if (plan.out_delay < 46 * plan.period) {
+    return false;
+  }
+  const std::vector<cut_fuzz::InputDecision> moved =
+      cut_fuzz::input_decisions(shape_starts(plan, 2), plan.width, plan.out_delay, true);
+  for (size_t k = 0; k < first; ++k) {
+    if (moved[k].dropped) {
+      return false;
     }
   }
-  return false;
+  *out = plan;
+  return moved[first].ring_over == over;
 }
 
 // Frames of the plan in order, each on an image of the scene
@@ -175,8 +171,8 @@ inline std::vector<Case> cases_of(const std::vector<uint64_t>& seeds, Env& env) 
         out.push_back({name + (over ? " one cycle past the ring bound" : " at the ring bound"),
                        plan});
       } else {
-        env.fail("%s: no P and cut puts a frame %lld cycles past the ring bound", name.c_str(),
-                 static_cast<long long>(over));
+        env.fail("%s: no OUT_DELAY from 46 P to 49 P puts a frame %lld cycles past the ring bound",
+                 name.c_str(), static_cast<long long>(over));
       }
     }
   }

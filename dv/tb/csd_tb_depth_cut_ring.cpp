@@ -95,10 +95,11 @@ bool run_plan(Env& env, Depth& depth, const Plan& plan, const char* name, bool r
   for (int p : plans) {
     dropped.push_back(env.plans[p].dropped);
   }
-  std::printf("%s: W %d, H %d, P %d (least %d), OUT_DELAY %d (%d P), blanking %d lines, prior "
+  std::printf("%s: W %d, H %d, P %d (least %d), OUT_DELAY %d (%.2f P), blanking %d lines, prior "
               "off, map on, both sinks ready, frames:%s\n",
               name, plan.width, kHeight, plan.period, cut_fuzz::least_period(plan.width),
-              plan.out_delay, kDelayPeriods, plan.gap_lines, plan_text(plan, dropped).c_str());
+              plan.out_delay, static_cast<double>(plan.out_delay) / plan.period, plan.gap_lines,
+              plan_text(plan, dropped).c_str());
   const uint32_t frames_before = env.apb_read(REG_FRAME_COUNT);
 
   const uint64_t end = env.plans.back().start + static_cast<uint64_t>(kHeight + 16) * plan.period +
