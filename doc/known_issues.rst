@@ -27,9 +27,9 @@ Failing tests
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
    * - ``top-cut_ring``
-     - All six seeds fail with both eye sinks ready in every cycle. Each seed sends two whole frames at *W* = 128 and ``OUT_DELAY`` = 49 *P*, with *P* from 431 to 613, then a frame of 19 to 23 lines and four or five frames of 5 to 9 lines, each cut 1 to 8 pixels before the end of its last line by the next ``tuser[0]``, and a whole frame. The test plans csd_in's ring bound (``interface.rst``, Frames closed early in a row), which drops the third short frame of every seed, 194 to 366 cycles past its limit. The current csd_in starts that frame, so ``FRAME_COUNT`` reads one above the plan and the eyes send its lines. Both eyes also send frame 2, the long cut frame, black from beat 33 of its line 0 on, with ``tuser[1]`` rising at that beat and set on every later line of the frame, although its lines entered whole. ``CNT_OVERRUN`` reads 25 to 37 against 1. With the ring bound left out of the plan (``+ring_bound=0``) the eyes fail in the same way, and the frames of 5 to 9 lines leave as late lines and the last frame equals the model. The test prints the least slack from the end of a camera line's release to the start of the camera line 51 lines after it, which is -808 to -1,826 cycles for the frames that the current csd_in starts, so this is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below). ``make top-full-cut_ring`` (full size, *P* = 293, frame 2 cut in line 19 after 121 pixels, then frames cut after 5, 7, 7 and 9 lines, outside ``make test``) fails the same way. Its plan drops frame 5 (7 lines, cut after 126 pixels), the slack over the frames that the current csd_in starts is -390 cycles, and ``CNT_OVERRUN`` reads 20.
+     - All 18 cases fail with both eye sinks ready in every cycle. Each case sends two whole frames at *W* = 128, with *P* from 431 to 613, then a frame of 19 to 23 lines and four or five frames of 5 to 9 lines, each cut 1 to 8 pixels before the end of its last line by the next ``tuser[0]``, and a whole frame. Six seeds run at ``OUT_DELAY`` = 49 *P*, and each again with ``OUT_DELAY`` lowered (48.40 *P* to 48.55 *P*) so that a frame comes exactly at csd_in's ring bound and one cycle past it (``interface.rst``, Frames closed early in a row). The current csd_in starts the frame that the bound drops, so ``FRAME_COUNT`` reads one above the plan and the eyes send its lines. Both eyes also send frame 2, the long cut frame, black from beat 33 of its line 0 on, with ``tuser[1]`` rising at that beat and set on every later line of the frame, although its lines entered whole. ``CNT_OVERRUN`` reads 19 to 37 against 1. With the ring bound left out of the plan (``+ring_bound=0``) the eyes fail in the same way in all 18 cases, while the frames of 5 to 9 lines leave as late lines and the last frame equals the model. The least slack from the end of a camera line's release to the start of the camera line 51 lines after it is then -808 to -1,826 cycles in the six cases at 49 *P*, so this is the Y/C ring weakness of lines in flight and the Y/C ring after frames closed early (below). ``make top-full-cut_ring`` (full size, *P* = 293, frame 2 cut in line 19 after 121 pixels, then frames cut after 5, 7, 7 and 9 lines, outside ``make test``) fails the same way. Its plan drops frame 5 (7 lines, cut after 126 pixels), the slack over the frames that the current csd_in starts is -390 cycles, and ``CNT_OVERRUN`` reads 20.
    * - ``top-depth_cut_ring``
-     - All six seeds fail on csd_in alone. The test sends the input of ``top-cut_ring`` through ``csd_depth_top``, and the current csd_in starts the short frame that its ring bound drops, so both streams send that frame's lines, ``FRAME_COUNT`` reads one above the plan and ``CNT_OVERRUN`` 0 against 1. With the ring bound left out of the plan (``+ring_bound=0``) every seed passes, because the depth streams read no camera line.
+     - All 18 cases fail on csd_in alone. The test sends the input of ``top-cut_ring`` through ``csd_depth_top``, and the current csd_in starts the short frame that its ring bound drops, so both streams send that frame's lines, ``FRAME_COUNT`` reads one above the plan and ``CNT_OVERRUN`` 0 against 1. With the ring bound left out of the plan (``+ring_bound=0``) all 18 cases pass, because the depth streams read no camera line.
    * - ``top-depth_cut_late_line0``
      - The test fails 24 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Twenty of the failing cases hold the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well, and in three (cases 8, 22 and 28) the command stream sends D's line 0 although the check finds it outside and drops D, with ``CNT_OVERRUN`` at 2 or 3 against 34 to 36. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). In the other four failing cases (41, 48, 53 and 54), one sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 or 7 cycles after its release time. Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) failed 126 of its 260 cases before the changes to csd_depth_out of this version and has not been run since.
 
