@@ -20,10 +20,6 @@ Failing tests
      - 2 of the 58 cases fail. A frame cut in line 18 after 58 pixels is followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, and the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` reads 147 against 145. The cause has not been traced. The 16 cases in which the held eye dropped the whole frame after the run although the check of its line 0 kept it pass since the eye takes that line 0 again after a drop (``design.rst``, Output backpressure).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
-   * - ``top-cut_hold_random``
-     - Seeds 5, 6 and 7 fail because csd_in's ring bound (``interface.rst``, Frames closed early in a row) drops a frame that the test plans as sent, and the test does not model the bound. From that frame on the test expects the dropped frame where csd_in sends the next one, and every stage differs. A model of the rule on the plans of these seeds, with each ``tuser[0]`` on the beat after the cut pixel, drops frame 6 in seeds 5 and 7, after three or four cuts within 51 lines, and in both seeds the stage comparison shows the frame after it where the test expects frame 6. Seed 6 has not been traced frame by frame. ``csd_in_chk`` found no line 0 sent inside the bound in these runs. In seed 7 (*W* = 128, *P* = 601, ``OUT_DELAY`` 48.05 *P*) both eyes now send frame 3 (26 lines) equal to the model, where lines 15 to 25 were black from beat 32 or 34 before the bound, and with every hold left out (``+fuzz_holds=0``) frames 0 to 5 leave equal to the model.
-   * - ``top-depth_cut_hold_random``
-     - Seeds 5, 6 and 7 fail as in ``top-cut_hold_random``, because the test does not model csd_in's ring bound.
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, with one eye held across the check of the next frame's line 0. The test models the wait bound of csd_in but not its ring bound, which drops most frames of each run because each one-line frame adds about *P* - 68 or *P* - 97 cycles to *R* - *T* against 3 *P* = 618. csd_in starts 5, 12, 12 and 13 frames in the four cases where the test expects 16, 39, 39 and 40, and all four cases fail. Before the ring bound, csd_in started exactly the frames that the test planned, and cases 1 to 3 failed on the eyes, which sent 12 lines a case that the test expected dropped at their window checks (``CNT_OVERRUN`` 319 against 217, ``CNT_LATE_LINE`` 105 against 126). Whether the test's plan or the eyes were wrong there was not found, and that case is no longer reached by the test.
    * - ``top-depth_cut_late_line0``

@@ -29,6 +29,7 @@ constexpr int kSkidBudget = 60;
 constexpr int kCopyWait = 6;
 constexpr int kMaxMissing = 24;
 constexpr int kMaxOneLineRun = 4;
+constexpr int kWaitBound = 896;
 
 // A frame is whole (lines 0) or keeps that many lines, its last one ended by
 // the next frame's tuser[0] after that many pixels
@@ -403,6 +404,19 @@ inline bool under_hold(const std::vector<Hold>& holds, int stream, int64_t when)
   return false;
 }
 
+// A hold whose sink goes low while a line is being sent holds that line off
+// too, although the line was presented before it
+inline bool hold_starts_in(const std::vector<Hold>& holds, int stream, int64_t first,
+                           int64_t last) {
+  for (const Hold& hold : holds) {
+    if (hold.stream == stream && static_cast<int64_t>(hold.from) >= first &&
+        static_cast<int64_t>(hold.from) <= last) {
+      return true;
+    }
+  }
+  return false;
+}
+
 // Judges every line of one stream: presented at its release time or right
 // after the line before, with the model's beats and tuser[1]. A check that
 // finds the stream outside its window is allowed only under a hold of this
@@ -469,7 +483,9 @@ inline StreamResult judge(Env& env, const StreamRule& rule, const std::vector<En
     }
     const EyeLineRec& got = recs[w.sent[i]];
     const int64_t present = static_cast<int64_t>(got.present);
-    const bool held = under_hold(holds, rule.stream, present);
+    const bool held = under_hold(holds, rule.stream, present) ||
+                      hold_starts_in(holds, rule.stream, present,
+                                     static_cast<int64_t>(got.done));
     int64_t earliest = e.release, latest = e.release;
     if (previous && static_cast<int64_t>(previous->done) + 1 > e.release) {
       earliest = static_cast<int64_t>(previous->done) + 1;
@@ -577,6 +593,87 @@ inline void print_frames(const char* name, const std::vector<Entry>& entries, co
                   dropped, first_drop);
     }
   }
+}
+
+// Line starts of every frame of the plan, as the cameras send them
+inline std::vector<int64_t> line_starts(const Env& env, int plan) {
+  std::vector<int64_t> out;
+  const FramePlan& p = env.plans[plan];
+  for (int y = 0; y < p.lines_sent; ++y) {
+    out.push_back(static_cast<int64_t>(p.start) + static_cast<int64_t>(y) * env.cfg.period);
+  }
+  return out;
+}
+
+// What csd_in decides at the start of one frame
+struct InputDecision {
+  int64_t wait = 0;       // E - T
+  int64_t ring_over = 0;  // cycles past the ring bound, meaningful when P is known
+  bool period_known = false;
+  bool dropped = false;
+};
+
+// The frames that csd_in drops whole (interface.rst, Frames closed early in
+// a row), from the line starts of every frame in order. E is the output end
+// of the lines sent: each sent line of timestamp t moves it to max(E, t) + W.
+// R is the ring bound: each sent line moves it to max(R + P, E), with P the
+// spacing of the last two lines of one frame sent, unknown until there are
+// two. A frame with line 0 at T is dropped when E - T exceeds 896 cycles
+// (wait bound) or, with P known, when R + min(OUT_DELAY, 50 P - W - 64)
+// exceeds T + 50 P (ring bound). A dropped frame moves neither. ring_bound
+// false leaves the ring bound out, for a run against a csd_in without it.
+inline std::vector<InputDecision> input_decisions(const std::vector<std::vector<int64_t>>& frames,
+                                                  int64_t width, int64_t out_delay,
+                                                  bool ring_bound) {
+  std::vector<InputDecision> out;
+  int64_t end = 0, ring = 0, period = 0;
+  for (const std::vector<int64_t>& starts : frames) {
+    InputDecision d;
+    const int64_t t0 = starts.front();
+    const int64_t delay = std::min<int64_t>(out_delay, 50 * period - width - 64);
+    d.wait = end - t0;
+    d.ring_over = ring + delay - (t0 + 50 * period);
+    d.period_known = period > 0;
+    d.dropped = d.wait > kWaitBound || (ring_bound && d.period_known && d.ring_over > 0);
+    out.push_back(d);
+    if (d.dropped) {
+      continue;
+    }
+    for (size_t y = 0; y < starts.size(); ++y) {
+      if (y > 0) {
+        period = starts[y] - starts[y - 1];
+      }
+      end = std::max(end, starts[y]) + width;
+      ring = std::max(ring + period, end);
+    }
+  }
+  return out;
+}
+
+// Marks the planned frames that csd_in drops and returns how many
+inline int mark_input_drops(Env& env, const std::vector<int>& plans, bool ring_bound) {
+  std::vector<std::vector<int64_t>> frames;
+  for (int plan : plans) {
+    frames.push_back(line_starts(env, plan));
+  }
+  const std::vector<InputDecision> decisions =
+      input_decisions(frames, env.cfg.width, env.cfg.out_delay, ring_bound);
+  int dropped = 0;
+  for (size_t k = 0; k < plans.size(); ++k) {
+    const InputDecision& d = decisions[k];
+    if (d.period_known) {
+      std::printf("plan %d: line 0 waits %lld cycles, ring bound %+lld cycles from dropping it%s\n",
+                  plans[k], static_cast<long long>(d.wait), static_cast<long long>(d.ring_over),
+                  ring_bound ? "" : " (left out)");
+    }
+    if (d.dropped) {
+      env.plans[plans[k]].dropped = true;
+      ++dropped;
+      std::printf("plan %d: dropped by the %s bound\n", plans[k],
+                  d.wait > kWaitBound ? "wait" : "ring");
+    }
+  }
+  return dropped;
 }
 
 // Seeds of a run: +fuzz_seeds=A,B,... or the given fixed list
