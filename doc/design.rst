@@ -370,20 +370,30 @@ The flag of the median at pixel *x* is decided from the centre tap, whose row *c
 
 .. code-block:: text
 
-    own(x)  = flag of row c at x,  0 when row j is empty and c is not j - 1 or j + 1
+    own(x)  = flag of row c at x
+              0 when row j is empty, unless rows j - 1 and j + 1 are both inside
+              the frame and not empty (c is then j + 1)
     long gap at x of row j > 0, left-to-right field only:
       own(x) = 0 when row j - 1 has flag 1 at x and |F_(j-1)(x) - F_j(x)| <= 4, else 1
     f(x)    = own(x) and |F_c(x) - M(x)| <= 1
+    row j not empty, one of rows j - 1 and j + 1 inside the frame and empty, the
+    other one (n) not empty:
+      f(x)  = f(x) and |F_n(x) - F_j(x)| <= 1
     f(x) = 0 and row j has flag 0 at x (or is empty), with V the values of the taps
-    that have flag 1:
-      when V has 3 or more values and max(V) - min(V) <= 2:
+    whose row (clamped) is not empty and has flag 1 at x:
+      when V has 3 or more values, max(V) - min(V) <= 2, and
+      V has taps above and below j, or
+      V has taps above j only and row j + 1 is outside the frame or not empty, or
+      V has taps below j only and row j - 1 is outside the frame or not empty:
         M(x) = the lower median of V (element (|V| - 1) / 2 of V sorted),  f(x) = 1
 
-An empty row takes the flags of the row below or above it but not of a row further away. Further out, the few stray samples that an ambiguous texture keeps would spread over three rows. The check against the median clears a row whose own value the median does not follow, as at the bottom of a slanted object, where the median lags behind the rows below.
+An empty row takes the flags of the row below only when the row above is not empty either, so that it lies inside a run of rows that found a surface. At the end of a run of empty rows, such as the rows of periodic stripes above or below an object, the nearest row with samples is the object's first or last, and its flags would carry the object one row further out. The check against the median clears a row whose own value the median does not follow, as at the bottom of a slanted object, where the median lags behind the rows below.
+
+A row beside an empty row must also agree within 1 with its neighbour on the other side. On periodic stripes, the first fine row of an object often keeps a few samples at an alias of the stripes close to the object's disparity, because its window holds rows of both. For example, stripes of period 8 at d = 10 above a box at d = 20 give samples of 18 in the row whose centre line lies just above the box. The row above is empty and replaced by the row itself, so the median follows it, and only the row below (20) shows that it is off.
 
 A long gap is where both neighbouring samples lie on one surface and the row kept nothing in between, which the drop rule explains in two ways. At the top of an object the gap is the object, dropped against the background of the row above, and the row above is valid there at the gap's value, so the gap stays invalid. At the bottom of an object the row above shows the object, so the gap is the background and is valid. For example, background samples of 6 at x = 26 and x = 102 under box rows of 28 make x = 27 to 101 valid at 6, while the same samples under background rows of 6 leave them invalid. The rule is kept for the left-to-right field alone, because the right-to-left flags reach the fused row only at the first pixel after a hit (see `Fusion`_), and this saves its bit a pixel in the ring.
 
-The last rule is a vertical consensus for pixels that their own row does not make valid. Beside an object whose rows keep nothing on the background, the fill carries the object's value past the last sample, but the rows above and below are valid at the background. For example, taps of 6, 6, 28, 28, 28, 28 and 6 with flags 1, 1, 0, 0, 0, 0, 1 give the value 6 with flag 1 instead of 28 with flag 0. An invalid tap never takes part, so the consensus needs three rows of the window to agree by themselves.
+The last rule is a vertical consensus for pixels that their own row does not make valid. Beside an object whose rows keep nothing on the background, the fill carries the object's value past the last sample, but the rows above and below are valid at the background. For example, taps of 6, 6, 28, 28, 28, 28 and 6 with flags 1, 1, 0, 0, 0, 0, 1 give the value 6 with flag 1 instead of 28 with flag 0. An invalid tap never takes part, and neither does a tap whose row is empty, so the consensus needs three taps of rows with samples of their own to agree. A row that replaces empty neighbours thus never votes for them. When the valid taps all lie on one side of row *j*, the row next to *j* on the other side must have samples or lie outside the frame. Under the last row of a box on stripes, the box rows above agree by themselves, while the rows below keep nothing and cannot contradict them, and the consensus would move the box's lower edge down by a row.
 
 This gives the left-referenced field ``ML(x)`` with flags ``fL(x)`` and the right-referenced field ``MR(x')`` with ``fR(x')``. Sampled at ``4b + 2`` they are the prior of the next frame.
 

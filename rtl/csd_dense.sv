@@ -442,6 +442,11 @@ module csd_dense
   logic       [RING_W-1:0] tap_pick_q     [FIELDS] [TAPS];
   logic       [FIELDS-1:0] tap_zero_q;
   logic       [FIELDS-1:0] tap_near_q;
+  logic       [  TAPS-1:0] tap_keep_q     [FIELDS];
+  logic       [FIELDS-1:0] tap_above_open_q;
+  logic       [FIELDS-1:0] tap_below_open_q;
+  logic       [FIELDS-1:0] tap_check_above_q;
+  logic       [FIELDS-1:0] tap_check_below_q;
   logic                    med_start_d;
   logic                    med_last_d;
   logic                    med_fuse_ready;
@@ -460,6 +465,13 @@ module csd_dense
   logic [RING_W-1:0] tap_pick_d [FIELDS] [TAPS];
   logic [FIELDS-1:0] tap_zero_d;
   logic [FIELDS-1:0] tap_near_d;
+  logic [  TAPS-1:0] tap_keep_d [FIELDS];
+  logic [FIELDS-1:0] tap_above_open_d;
+  logic [FIELDS-1:0] tap_below_open_d;
+  logic [FIELDS-1:0] tap_check_above_d;
+  logic [FIELDS-1:0] tap_check_below_d;
+  logic              row_above_in;
+  logic              row_below_in;
 
   always_comb begin
     for (int t = 0; t < TAPS; t++) begin
@@ -479,25 +491,37 @@ module csd_dense
   // ones that the drop rule of the local matcher empties.
   localparam int unsigned SEARCH[TAPS] = '{3, 4, 2, 5, 1, 6, 0};
 
+  assign row_above_in = med_next_q != '0;
+  assign row_below_in = ROWC_W'(med_next_q) + ROWC_W'(1) < ROWC_W'(rows_total);
+
   always_comb begin
     for (int f = 0; f < FIELDS; f++) begin
       logic [RING_W-1:0] fallback;
       logic              found;
-      logic              near;
+      logic              own_filled;
+      logic              above_filled;
+      logic              below_filled;
       fallback = '0;
       found = 1'b0;
-      near = 1'b0;
       for (int i = TAPS - 1; i >= 0; i--) begin
         if (!ring_empty_q[f][tap_slot_q[SEARCH[i]]]) begin
           fallback = tap_slot_q[SEARCH[i]];
           found = 1'b1;
-          near = i <= 2;
         end
       end
+      own_filled = !ring_empty_q[f][tap_slot_q[CENTRE]];
+      above_filled = row_above_in && !ring_empty_q[f][tap_slot_q[CENTRE-1]];
+      below_filled = row_below_in && !ring_empty_q[f][tap_slot_q[CENTRE+1]];
       tap_zero_d[f] = !found;
-      tap_near_d[f] = near;
+      // An empty row takes the flags of the row below only between two filled rows
+      tap_near_d[f] = own_filled || (above_filled && below_filled);
+      tap_above_open_d[f] = !row_above_in || above_filled;
+      tap_below_open_d[f] = !row_below_in || below_filled;
+      tap_check_below_d[f] = own_filled && row_above_in && !above_filled && below_filled;
+      tap_check_above_d[f] = own_filled && row_below_in && !below_filled && above_filled;
       for (int t = 0; t < TAPS; t++) begin
         tap_pick_d[f][t] = ring_empty_q[f][tap_slot_q[t]] ? fallback : tap_slot_q[t];
+        tap_keep_d[f][t] = !ring_empty_q[f][tap_slot_q[t]];
       end
     end
   end
@@ -509,6 +533,12 @@ module csd_dense
       med_next_q <= '0;
       tap_zero_q <= '0;
       tap_near_q <= '0;
+      tap_above_open_q <= '0;
+      tap_below_open_q <= '0;
+      tap_check_above_q <= '0;
+      tap_check_below_q <= '0;
+      tap_keep_q[0] <= '0;
+      tap_keep_q[1] <= '0;
       for (int t = 0; t < TAPS; t++) begin
         tap_slot_q[t] <= '0;
         tap_pick_q[0][t] <= '0;
@@ -529,6 +559,11 @@ module csd_dense
           tap_pick_q <= tap_pick_d;
           tap_zero_q <= tap_zero_d;
           tap_near_q <= tap_near_d;
+          tap_keep_q <= tap_keep_d;
+          tap_above_open_q <= tap_above_open_d;
+          tap_below_open_q <= tap_below_open_d;
+          tap_check_above_q <= tap_check_above_d;
+          tap_check_below_q <= tap_check_below_d;
           med_x_q <= '0;
           med_state_q <= MED_RUN;
         end
@@ -582,6 +617,10 @@ module csd_dense
   logic [FIELDS-1:0]          tap_flag_s2;
   logic [  TAPS-1:0]          tap_ok_s2    [FIELDS];
   logic [FIELDS-1:0]          tap_own_s2;
+  logic [FIELDS-1:0]          tap_above_open_s2;
+  logic [FIELDS-1:0]          tap_below_open_s2;
+  logic [FIELDS-1:0]          tap_check_above_s2;
+  logic [FIELDS-1:0]          tap_check_below_s2;
   logic                       tap_gap_s2;
   logic                       tap_above_s2;
 
@@ -609,12 +648,15 @@ module csd_dense
         for (int t = 0; t < TAPS; t++) begin
           tap_d_s2[f][t] <= tap_zero_q[f] ? '0
                             : ring_rdata[tap_pick_q[f][t]].px[f][med_x_s1[1:0]].d;
-          tap_ok_s2[f][t] <= !tap_zero_q[f]
+          // Only the filled rows of the window take part in the consensus
+          tap_ok_s2[f][t] <= !tap_zero_q[f] && tap_keep_q[f][t]
                                 && ring_rdata[tap_pick_q[f][t]].px[f][med_x_s1[1:0]].flag;
         end
         tap_own_s2[f] <= ring_rdata[tap_slot_q[CENTRE]].px[f][med_x_s1[1:0]].flag;
-        // An empty centre row takes the flags of the row that replaces it only
-        // when that row is its neighbour
+        tap_above_open_s2[f] <= tap_above_open_q[f];
+        tap_below_open_s2[f] <= tap_below_open_q[f];
+        tap_check_above_s2[f] <= tap_check_above_q[f];
+        tap_check_below_s2[f] <= tap_check_below_q[f];
         tap_flag_s2[f] <= !tap_zero_q[f] && tap_near_q[f]
                           && ring_rdata[tap_pick_q[f][CENTRE]].px[f][med_x_s1[1:0]].flag;
       end
@@ -644,6 +686,10 @@ module csd_dense
         .tap_median_flag      (tap_flag_s2[f]),
         .tap_median_gap       (f == FIELD_LR && tap_gap_s2),
         .tap_median_above     (f == FIELD_LR && tap_above_s2),
+        .tap_median_above_open(tap_above_open_s2[f]),
+        .tap_median_below_open(tap_below_open_s2[f]),
+        .tap_median_check_above(tap_check_above_s2[f]),
+        .tap_median_check_below(tap_check_below_s2[f]),
         .median_fuse_valid    (median_valid[f]),
         .median_fuse_tag      (median_tag[f]),
         .median_fuse_d        (median_d[f]),

@@ -3,10 +3,12 @@
 // Tap 3 is the centre row's own value, or that of the row that replaces an
 // empty centre. The flag is resolved beside the network: a long gap of the
 // centre row is valid unless the row above (tap 2) is valid there within 4,
-// and the result keeps its flag only where tap 3 lies within 1 of the median.
+// and the result keeps its flag only where tap 3 lies within 1 of the median
+// and, beside an empty row, within 1 of the filled row on the other side.
 // A second network sorts the taps with the valid ones first, and where the
 // centre row has no valid value of its own, the lower median of at least three
-// valid taps that span at most 2 becomes the value, with its flag set.
+// valid taps that span at most 2 becomes the value, with its flag set. Taps
+// from one side only need a filled row on the other side.
 
 module csd_dense_median
   import csd_pkg::*;
@@ -23,6 +25,10 @@ module csd_dense_median
     input  logic                      tap_median_flag,
     input  logic                      tap_median_gap,
     input  logic                      tap_median_above,
+    input  logic                      tap_median_above_open,
+    input  logic                      tap_median_below_open,
+    input  logic                      tap_median_check_above,
+    input  logic                      tap_median_check_below,
     output logic                      median_fuse_valid,
     output logic [TAG_W-1:0]          median_fuse_tag,
     output logic [  D_W-1:0]          median_fuse_d,
@@ -35,6 +41,7 @@ module csd_dense_median
   localparam int unsigned SWAPS = 3;
   localparam int signed GAP_STEP = 4;
   localparam int signed AGREE = 1;
+  localparam int signed EDGE_AGREE = 1;
   localparam int unsigned CONSENSUS_TAPS = 3;
   localparam int unsigned CONSENSUS_SPREAD = 2;
 
@@ -97,9 +104,12 @@ module csd_dense_median
   logic  [   D_W-1:0] own_q      [  STAGES];
   logic  [       2:0] count_q    [  STAGES];
   logic  [STAGES-1:0] open_q;
+  logic  [STAGES-1:0] sides_q;
   keys_t              keys_in;
   logic  [       2:0] count_in;
   logic               gap_open_d;
+  logic               edge_ok_d;
+  logic               sides_d;
   logic  [   D_W-1:0] out_d_q;
   logic               out_flag_q;
 
@@ -118,6 +128,7 @@ module csd_dense_median
   assign own_q[0]   = tap_median_d[3];
   assign count_q[0] = count_in;
   assign open_q[0]  = !tap_median_own;
+  assign sides_q[0] = sides_d;
 
   // Long gap under another surface, or under a row that is not valid there
   always_comb begin
@@ -126,7 +137,27 @@ module csd_dense_median
     gap_open_d = tap_median_gap && !(tap_median_above && step <= GAP_STEP && step >= -GAP_STEP);
   end
 
-  assign flag_q[0] = tap_median_flag || gap_open_d;
+  // A row beside an empty row against its other neighbour
+  always_comb begin
+    int signed to_above;
+    int signed to_below;
+    to_above = int'(tap_median_d[2]) - int'(tap_median_d[3]);
+    to_below = int'(tap_median_d[4]) - int'(tap_median_d[3]);
+    edge_ok_d = !(tap_median_check_above && (to_above > EDGE_AGREE || to_above < -EDGE_AGREE))
+                && !(tap_median_check_below && (to_below > EDGE_AGREE || to_below < -EDGE_AGREE));
+  end
+
+  // Valid taps on both sides, or on one side with a filled row on the other
+  always_comb begin
+    logic from_above;
+    logic from_below;
+    from_above = |tap_median_valid_taps[2:0];
+    from_below = |tap_median_valid_taps[6:4];
+    sides_d = (from_above && from_below) || (from_above && tap_median_below_open)
+              || (from_below && tap_median_above_open);
+  end
+
+  assign flag_q[0] = (tap_median_flag || gap_open_d) && edge_ok_d;
 
   for (genvar st = 0; st < STAGES; st++) begin : g_stage
     taps_t half_d;
@@ -157,6 +188,7 @@ module csd_dense_median
           count_q[st+1] <= count_q[st];
           flag_q[st+1]  <= flag_q[st];
           open_q[st+1]  <= open_q[st];
+          sides_q[st+1] <= sides_q[st];
         end
       end
     end else begin : g_resolve
@@ -195,7 +227,7 @@ module csd_dense_median
           end
         endcase
       end
-      assign consensus_d = open_q[st] && !flag_d && count_q[st] >= 3'(CONSENSUS_TAPS)
+      assign consensus_d = open_q[st] && sides_q[st] && !flag_d && count_q[st] >= 3'(CONSENSUS_TAPS)
                            && high_d - low_d <= D_W'(CONSENSUS_SPREAD);
 
       always_ff @(posedge clk) begin

@@ -351,10 +351,21 @@ Field median_row(const std::vector<Field>& rows, int j, bool long_gaps) {
     tap_row[t] = rows[r].empty ? repl : r;
   }
 
-  // an empty row takes its flags from the row just below or above only
+  // an empty row takes its flags from the row below, and only between two non-empty rows
   const Field& own = rows[j];
   const Field& pick = rows[tap_row[3]];
-  const bool near = !own.empty || std::abs(tap_row[3] - j) == 1;
+  auto in_frame = [&](int r) { return r >= 0 && r < rows_n; };
+  const bool above_filled = in_frame(j - 1) && !rows[j - 1].empty;
+  const bool below_filled = in_frame(j + 1) && !rows[j + 1].empty;
+  const bool above_open = !in_frame(j - 1) || above_filled;
+  const bool below_open = !in_frame(j + 1) || below_filled;
+  const bool near = !own.empty || (above_filled && below_filled);
+
+  // a row beside an empty row is checked against its other neighbour
+  const Field* edge_check = nullptr;
+  if (!own.empty && in_frame(j - 1) && rows[j - 1].empty && below_filled) edge_check = &rows[j + 1];
+  if (!own.empty && in_frame(j + 1) && rows[j + 1].empty && above_filled) edge_check = &rows[j - 1];
+
   int v[7];
   for (int x = 0; x < width; ++x) {
     for (int t = 0; t < 7; ++t) v[t] = rows[tap_row[t]].value[x];
@@ -367,16 +378,26 @@ Field median_row(const std::vector<Field>& rows, int j, bool long_gaps) {
       flag = !(above.flag[x] && std::abs(above.value[x] - own.value[x]) <= kFillEdge);
     }
     flag = flag && std::abs(pick.value[x] - v[3]) <= kMedianAgree;
+    if (edge_check && std::abs(edge_check->value[x] - own.value[x]) > kEdgeRowAgree) flag = false;
 
-    // vertical consensus where the row itself has no valid value
+    // vertical consensus where the row itself has no valid value, from rows
+    // that are not empty, and from one side only when the row on the other
+    // side is not empty
     if (!flag && !own.flag[x]) {
       std::vector<int> valid;
+      bool from_above = false, from_below = false;
       for (int t = 0; t < 7; ++t) {
-        if (rows[tap_row[t]].flag[x]) valid.push_back(rows[tap_row[t]].value[x]);
+        const Field& row = rows[clamp_row(j - 3 + t)];
+        if (row.empty || !row.flag[x]) continue;
+        valid.push_back(row.value[x]);
+        from_above = from_above || t < 3;
+        from_below = from_below || t > 3;
       }
+      const bool sides = (from_above && from_below) || (from_above && below_open) ||
+                         (from_below && above_open);
       std::sort(valid.begin(), valid.end());
       const int n = static_cast<int>(valid.size());
-      if (n >= kConsensusTaps && valid[n - 1] - valid[0] <= kConsensusSpread) {
+      if (sides && n >= kConsensusTaps && valid[n - 1] - valid[0] <= kConsensusSpread) {
         out.value[x] = valid[(n - 1) / 2];
         flag = true;
       }

@@ -135,9 +135,14 @@ constexpr int kFillSpan = 16;
 constexpr int kMedianAgree = 1;
 
 // A pixel without a valid value of its own takes the lower median of the
-// valid taps when at least kConsensusTaps are valid and span at most kConsensusSpread
+// valid taps of non-empty rows when at least kConsensusTaps are valid and span
+// at most kConsensusSpread
 constexpr int kConsensusTaps = 3;
 constexpr int kConsensusSpread = 2;
+
+// Largest difference to the one non-empty neighbour of a row beside an empty
+// row that keeps the row's flag
+constexpr int kEdgeRowAgree = 1;
 
 // Horizontal fill of one sparse row. kept[b] and d[b] are the samples at 4b + 2.
 Field fill_row(const std::vector<uint8_t>& kept, const std::vector<int>& d, int width, int d_max);

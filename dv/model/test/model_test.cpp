@@ -140,20 +140,21 @@ void case_median() {
                                     const_row(w, 1, false), const_row(w, 7, true), empty,
                                     const_row(w, 3, false)};
   // j 3: row 4 replaces, taps 5 1 9 1 1 7 1. j 0: 5 5 5 5 5 9 5. j 7: 1 7 3 3 3 3 3.
-  // j 6: row 7 replaces, 3 1 7 3 3 3 3. j 5: 9 7 1 7 7 3 3, own flag and value 7.
-  // j 1: row 2 replaces, 5 5 5 9 9 9 1. Its 9 is 4 from the median 5, but the
-  // three valid taps (row 2 three times) agree, so the pixel takes 9.
-  const Want wants[] = {{3, 1, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 1}, {1, 9, 1}};
+  // j 6: row 7 replaces, 3 1 7 3 3 3 3. j 5: 9 7 1 7 7 3 3, own flag and value
+  // 7, but row 6 is empty and row 4 is 6 away, so the flag goes. j 1: row 2
+  // replaces, 5 5 5 9 9 9 1, and its 9 is 4 from the median 5. Row 2 is one
+  // valid tap, however often it replaces, so there is no consensus.
+  const Want wants[] = {{3, 1, 0}, {0, 5, 0}, {7, 3, 0}, {6, 3, 0}, {5, 7, 0}, {1, 5, 0}};
   for (const Want& want : wants) check(rows, want, "set 1");
 
   // rows 0..7: 6, 6, empty, 7, 6, empty, empty, empty, all flagged
   std::vector<stage::Field> near = {const_row(w, 6, true), const_row(w, 6, true), empty,
                                     const_row(w, 7, true), const_row(w, 6, true), empty,
                                     empty, empty};
-  // j 2: row 3 below replaces, 6 6 6 7 7 6 7, flag of row 3 (7 is within 1 of 6).
-  // j 5: rows 6 and 4 are searched, row 4 above replaces. j 6 and 7: row 4 is
-  // too far to lend its flag, but all seven taps are valid within 1.
-  const Want near_wants[] = {{2, 6, 1}, {5, 6, 1}, {6, 6, 1}, {7, 6, 1}};
+  // j 2: row 3 below replaces, 6 6 6 7 7 6 7, flag of row 3 (7 is within 1 of
+  // 6). j 5 to 7 lie under the last filled row, so they lend no flag, and only
+  // rows 3 and 4 are valid taps.
+  const Want near_wants[] = {{2, 6, 1}, {5, 6, 0}, {6, 6, 0}, {7, 6, 0}};
   for (const Want& want : near_wants) check(near, want, "set 2");
 
   // rows 0..7: 6, 6, 6, 6, 30, empty, empty, empty, all flagged. j 6: row 4 is
@@ -170,6 +171,23 @@ void case_median() {
                                     const_row(w, 9, true),   const_row(w, 9, true),
                                     const_row(w, 20, false)};
   check(lone, {3, 20, 0}, "set 4");
+
+  // rows 0..6: 6, 6, 6, 20, then empty, flags on rows 0 to 2. At j 3 the valid
+  // taps are all above and row 4 is empty, so there is no consensus. With row 4
+  // filled (20, no flag) the three rows above give 6 with its flag.
+  std::vector<stage::Field> one_side = {const_row(w, 6, true), const_row(w, 6, true),
+                                        const_row(w, 6, true), const_row(w, 20, false),
+                                        empty, empty, empty};
+  check(one_side, {3, 20, 0}, "set 5");
+  one_side[4] = const_row(w, 20, false);
+  check(one_side, {3, 6, 1}, "set 6");
+
+  // rows 0..3: 7, 8, empty, empty, all flagged. Row 1 lies beside an empty row
+  // and row 0 is within 1, so it keeps its flag. With row 0 at 10 it loses it.
+  std::vector<stage::Field> beside = {const_row(w, 7, true), const_row(w, 8, true), empty, empty};
+  check(beside, {1, 8, 1}, "set 7");
+  beside[0] = const_row(w, 10, true);
+  check(beside, {1, 8, 0}, "set 8");
 
   std::vector<stage::Field> all_empty(8, empty);
   all_empty[0] = const_row(w, 4, true);

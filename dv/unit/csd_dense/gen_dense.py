@@ -10,6 +10,7 @@ W_MAX = 256
 H_SHORT = 32
 FILL_EDGE = 4
 FILL_SPAN = 16
+EDGE_AGREE = 1
 MEDIAN_AGREE = 1
 CONSENSUS_TAPS = 3
 CONSENSUS_SPREAD = 2
@@ -65,7 +66,17 @@ def median_field(filled, j, rows, width, long_gaps):
     rows_used = [r if filled[r] is not None else fallback for r in taps]
     own = filled[j]
     pick = filled[rows_used[3]]
-    near = own is not None or abs(rows_used[3] - j) == 1
+    above_filled = j > 0 and filled[j - 1] is not None
+    below_filled = j + 1 < rows and filled[j + 1] is not None
+    above_open = j == 0 or above_filled
+    below_open = j + 1 == rows or below_filled
+    near = own is not None or (above_filled and below_filled)
+    # a row beside an empty row is checked against the filled row on its other side
+    check = None
+    if own is not None and j > 0 and filled[j - 1] is None and below_filled:
+        check = filled[j + 1]
+    if own is not None and j + 1 < rows and filled[j + 1] is None and above_filled:
+        check = filled[j - 1]
     above = filled[j - 1] if j > 0 else None
     value = []
     flag = []
@@ -78,10 +89,21 @@ def median_field(filled, j, rows, width, long_gaps):
             same = above is not None and above[1][x] == 1 and abs(above[0][x] - own[0][x]) <= FILL_EDGE
             f = not same
         f = f and abs(pick[0][x] - med) <= MEDIAN_AGREE
+        if check is not None and abs(check[0][x] - own[0][x]) > EDGE_AGREE:
+            f = False
         own_flag = own is not None and own[1][x] == 1
         if not f and not own_flag:
-            valid = sorted(filled[r][0][x] for r in rows_used if filled[r][1][x])
-            if len(valid) >= CONSENSUS_TAPS and valid[-1] - valid[0] <= CONSENSUS_SPREAD:
+            # filled rows only, and from one side only with a filled row on the other
+            valid = []
+            from_above = from_below = False
+            for t, r in enumerate(taps):
+                if filled[r] is not None and filled[r][1][x]:
+                    valid.append(filled[r][0][x])
+                    from_above = from_above or t < 3
+                    from_below = from_below or t > 3
+            valid.sort()
+            sides = (from_above and from_below) or (from_above and below_open) or (from_below and above_open)
+            if sides and len(valid) >= CONSENSUS_TAPS and valid[-1] - valid[0] <= CONSENSUS_SPREAD:
                 value[-1] = valid[(len(valid) - 1) // 2]
                 f = True
         flag.append(1 if f else 0)
