@@ -15,7 +15,7 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
+     - The test fails on the valid share alone, with 10.6% of textured unoccluded pixels valid at 128x64 and 100.0% of valid disparities within one pixel. The stripes fill the frame, so the customer's target exempts this scene from the valid share, but the test applies both targets to every scene. The RTL equals the model on every stage (see the accuracy entries below).
    * - ``top-cut_line0_keep``
      - 2 of the 58 cases fail. A frame cut in line 18 after 58 pixels is followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, and the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` reads 147 against 145. The cause has not been traced. The 16 cases in which the held eye dropped the whole frame after the run although the check of its line 0 kept it pass since the eye takes that line 0 again after a drop (``design.rst``, Output backpressure).
    * - ``top-scene_tiled_wall``
@@ -41,13 +41,13 @@ Targets
    * - one CI run within half an hour
      - Not met in the last run, at 2a0eca0: ``bash .ci/run`` took 68.0 minutes, with other builds and tests beside it for about its first 40 minutes, and ``make test`` 52.3 of them. ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness (``doc/implementation.rst``).
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses both targets at every size, with 13.2% to 15.6% valid and 74.9% to 92.1% within one pixel. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules (``design.rst``, dense fields), which is why this scene, at 95.7% or more within one pixel before those rules, now misses that target as well. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` has 100.0% within one pixel at every size and 9.5% to 10.8% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The stripes fill the frame, and the target exempts full-frame periodic stripes from the valid share. The fine rows just above and below the box still keep a few alias samples at 18, whose windows hold box rows, and the median's rules for rows beside empty rows clear them (``design.rst``, dense fields). Those rules were also run on two scenes that ``scenes.py`` wrote from a local copy of the configuration, slanted planes with a box and stripes with a box, both in value noise with camera noise of 2 levels (the first with the layers of ``slanted_planes``, the second with those of ``repeated_texture``). Stripes with a box misses 95% within one pixel at 128x64 (91.0%) and 256x64 (93.1%) with them, because a lone alias sample at the right edge of the frame in the rows under the box fills those rows, so the consensus of the box rows above still moves the box's lower edge down by a row, and the fill carries the alias over the last column. Slanted planes with a box misses both targets at 128x64 (92.9%, 69.4% valid), as ``slanted_planes`` does the first, and the rules changed neither figure by more than 0.1 points. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
    * - accuracy across horizontal depth edges
      - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface, for example 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 with the line rule alone, counted on the model's disparity beats with a local program, where the dense values on the slope are 1.1 to 2 pixels off. No flag rule of the paths can clear them without clearing the rows themselves.
    * - accuracy on other seeds
      - The scenes were also run on eight other seeds each at 128x64, 256x64 and 256x128, by the program of ``make accuracy`` on scenes that ``scenes.py`` wrote from local copies of the configuration with the seed of ``scenes.json`` times 100 plus 1 to 8. Of the 192 runs of ``box``, ``box_aligned``, ``tiles``, ``tiled_wall``, ``slanted_planes``, ``occluding_box``, ``depth_edge_wide`` and ``offset_pos``, 169 meet both targets with the dense and line rules of this RTL, run on the model before the two rule sets were built in one tree (133 with neither). How these misses spread over scenes and sizes was not recorded.
    * - valid share on small frames
-     - The fill flags clear the flag across depth edges and over gaps of more than 16 blocks, and the fusion clears it in left occlusions (``design.rst``, dense fields, fusion). The median gives some of it back: an empty row takes the flags of its neighbour, a long gap is valid unless the row above shows the same surface, and a pixel without a valid value of its own takes the consensus of three or more valid taps. What remains invalid on frames 64 lines high lies mostly where the sparse field keeps nothing for several rows, as on the left part of ``tiled_wall``, and a long gap under an invalid row above is made valid on the strength of its two samples alone.
+     - The fill flags clear the flag across depth edges and over gaps of more than 16 blocks, and the fusion clears it in left occlusions (``design.rst``, dense fields, fusion). The median gives some of it back: an empty row between two rows with samples takes the flags of the row below, a long gap is valid unless the row above shows the same surface, and a pixel without a valid value of its own takes the consensus of three or more valid taps of rows with samples. What remains invalid on frames 64 lines high lies mostly where the sparse field keeps nothing for several rows, as on the left part of ``tiled_wall``, and a long gap under an invalid row above is made valid on the strength of its two samples alone.
    * - 425 MHz on ASAP7 in synthesis
      - Every unit at both sizes and both tops whole at the layout size meet it at the slow corner (``make synth``, ``make synth SYN_SIZE=layout``, ``make synth-tops SYN_SIZE=layout``), but without wire parasitics. The tops were not synthesized whole at full size. Whole-top timing cuts the paths from the reset synchronizers, as the unit runs cut the reset ports (``syn/synth/tops.sdc``).
    * - 425 MHz on ASAP7 in layout (``make pnr``)

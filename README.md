@@ -89,7 +89,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.20 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | 49bd38d |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
 | the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | 49bd38d |
-| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (93.6% within one pixel) and `tiled_wall` (74.6% valid), at 256x64 by `tiled_wall` (68.6% valid) and at every size by `repeated_texture` (74.9% to 92.1% within one pixel, 13.2% to 15.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
+| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (93.6% within one pixel) and `tiled_wall` (74.6% valid), and at 256x64 by `tiled_wall` (68.6% valid). `repeated_texture` has 100.0% within one pixel at every size and 9.5% to 10.8% valid, because its full-frame stripes are ambiguous, and the target exempts full-frame periodic stripes from the valid share. Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
@@ -126,7 +126,7 @@ Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives
 | csd_lbuf | | | | | | | | in placement when the runs were stopped, on abstracts of its blocks from clock tree synthesis and global routing | 49bd38d |
 | csd_lmatch, csd_top | | | | | | | | not run | |
 
-Accuracy of the reference model per scene, valid disparities within one pixel / textured unoccluded pixels valid, in percent, over every line of the depth build's disparity stream (`make accuracy`). Figures in bold miss the target.
+Accuracy of the reference model per scene, valid disparities within one pixel / textured unoccluded pixels valid, in percent, over every line of the depth build's disparity stream (`make accuracy`). Figures in bold miss the target. The valid share of `repeated_texture`, whose stripes fill the frame, is exempt.
 
 | scene | 128x64 | 256x64 | 256x128 | 640x128 | 1920x128 |
 |---|---|---|---|---|---|
@@ -141,7 +141,7 @@ Accuracy of the reference model per scene, valid disparities within one pixel / 
 | plane_dmax | 100.0 / 97.3 | 100.0 / 98.6 | 100.0 / 98.8 | 100.0 / 99.3 | 100.0 / 99.8 |
 | offset_pos | 97.8 / 88.0 | 98.4 / 85.2 | 99.8 / 93.4 | 100.0 / 95.5 | 100.0 / 97.1 |
 | offset_neg | 100.0 / 96.0 | 100.0 / 98.0 | 100.0 / 98.0 | 100.0 / 99.2 | 100.0 / 99.8 |
-| repeated_texture | **80.9** / **15.6** | **74.9** / **15.1** | **92.1** / **13.2** | **75.6** / **15.5** | **78.0** / **15.0** |
+| repeated_texture | 100.0 / 10.6 | 100.0 / 9.5 | 100.0 / 10.8 | 100.0 / 10.6 | 100.0 / 10.6 |
 | tiled_wall | 95.3 / **74.6** | 96.4 / **68.6** | 96.9 / 86.8 | 99.5 / 90.5 | 99.9 / 92.7 |
 | tiles | 97.9 / 82.1 | 99.4 / 83.3 | 99.7 / 89.5 | 99.8 / 93.3 | 99.9 / 94.5 |
 | flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept | nothing kept |
