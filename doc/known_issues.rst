@@ -41,7 +41,7 @@ Targets
    * - one CI run within half an hour
      - Not met in the last run, at 2a0eca0: ``bash .ci/run`` took 68.0 minutes, with other builds and tests beside it for about its first 40 minutes, and ``make test`` 52.3 of them. ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness (``doc/implementation.rst``).
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` has 100.0% within one pixel at every size and 9.5% to 10.8% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The stripes fill the frame, and the target exempts full-frame periodic stripes from the valid share. The fine rows just above and below the box still keep a few alias samples at 18, whose windows hold box rows, and the median's rules for rows beside empty rows clear them (``design.rst``, dense fields). Those rules were also run on two scenes that ``scenes.py`` wrote from a local copy of the configuration, slanted planes with a box and stripes with a box, both in value noise with camera noise of 2 levels (the first with the layers of ``slanted_planes``, the second with those of ``repeated_texture``). Stripes with a box misses 95% within one pixel at 128x64 (91.0%) and 256x64 (93.1%) with them, because a lone alias sample at the right edge of the frame in the rows under the box fills those rows, so the consensus of the box rows above still moves the box's lower edge down by a row, and the fill carries the alias over the last column. Slanted planes with a box misses both targets at 128x64 (92.9%, 69.4% valid), as ``slanted_planes`` does the first, and the rules changed neither figure by more than 0.1 points. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` has 100.0% within one pixel at every size and 9.5% to 10.8% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The stripes fill the frame, and the target exempts full-frame periodic stripes from the valid share. The fine rows just above and below the box still keep a few alias samples at 18, whose windows hold box rows, and the median's rules for rows beside empty rows clear them (``design.rst``, dense fields). Those rules were also run on two scenes that ``scenes.py`` wrote from a local copy of the configuration, slanted planes with a box and stripes with a box. They have the layers of ``slanted_planes`` and ``repeated_texture``, with value noise in place of smoothed noise and camera noise of 2 levels. Stripes with a box misses 95% within one pixel at 128x64 (91.0%) and 256x64 (93.1%) with them. A lone alias sample at the right edge of the frame in the rows under the box gives those rows samples, so the consensus of the box rows above still moves the box's lower edge down by a row, and the alias itself is valid at its own pixel on the lines below. Slanted planes with a box misses both targets at 128x64 (92.9%, 69.4% valid), as ``slanted_planes`` does the first, and the rules changed neither figure by more than 0.1 points. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
    * - accuracy across horizontal depth edges
      - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface, for example 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 with the line rule alone, counted on the model's disparity beats with a local program, where the dense values on the slope are 1.1 to 2 pixels off. No flag rule of the paths can clear them without clearing the rows themselves.
    * - accuracy on other seeds
