@@ -76,6 +76,10 @@ int test_box_aligned(Env& env) { return scene_run(env, "scene_box_aligned", "box
 
 int test_tiles(Env& env) { return scene_run(env, "scene_tiles", "tiles"); }
 
+int test_slanted_box(Env& env) { return scene_run(env, "scene_slanted_box", "slanted_box"); }
+
+int test_stripes_box(Env& env) { return scene_run(env, "scene_stripes_box", "stripes_box"); }
+
 const TestRegistrar kScenes[] = {
     {"scene_repeated_texture", test_repeated_texture, "stripes of period 8 and a box, accuracy enforced"},
     {"scene_mask_mixed", test_mask_mixed, "half flat, half textured with the mask, accuracy enforced"},
@@ -88,6 +92,8 @@ const TestRegistrar kScenes[] = {
     {"scene_box", test_box, "box at d 28 over d 6 with camera noise, accuracy enforced"},
     {"scene_box_aligned", test_box_aligned, "the box on the block grid, accuracy enforced"},
     {"scene_tiles", test_tiles, "wall of 16 by 8 tiles at d 26 over d 8, accuracy enforced"},
+    {"scene_slanted_box", test_slanted_box, "slanted box on a slanted plane, accuracy enforced"},
+    {"scene_stripes_box", test_stripes_box, "stripes and a value-noise box, accuracy enforced"},
 };
 
 }  // namespace

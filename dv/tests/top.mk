@@ -15,7 +15,8 @@ TOP_NAMES += rst_axi_prior_sweep rst_axi_prior_sof rst_axi_prior_row rst_pipe_la
 TOP_NAMES += frame_done_cut in_sof_skid_limit dram_err_same_cycle prior_late_write
 TOP_NAMES += stress_period stress_small stress_dram stress_backpressure stress_regs stress_catchup
 TOP_NAMES += scene_repeated_texture scene_mask_mixed scene_occluding_box scene_depth_edge_wide \
-  scene_offset_pos scene_offset_neg scene_flat scene_tiled_wall scene_box scene_box_aligned scene_tiles
+  scene_offset_pos scene_offset_neg scene_flat scene_tiled_wall scene_box scene_box_aligned scene_tiles \
+  scene_slanted_box scene_stripes_box
 TOP_SEED ?= 1
 TOP_TESTS += $(addprefix top-,$(TOP_NAMES))
 
