@@ -20,6 +20,10 @@ Failing tests
      - 2 of the 58 cases fail. A frame cut in line 18 after 58 pixels is followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, and the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` reads 147 against 145. The cause has not been traced. The 16 cases in which the held eye dropped the whole frame after the run although the check of its line 0 kept it pass since the eye takes that line 0 again after a drop (``design.rst``, Output backpressure).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-scene_slanted_box``
+     - The test fails on both targets, with 92.0% of valid disparities within one pixel and 61.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-scene_stripes_box``
+     - The test fails on both targets, with 87.8% of valid disparities within one pixel and 4.7% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_hold_random``
      - Seed 7 fails with every sink ready. At *W* = 128, *P* = 601 and ``OUT_DELAY`` 48.05 *P* (28,881 cycles), two whole frames are followed by frames cut after 1, 26, 9, 15 and 16 lines. Both eyes send lines 15 to 25 of frame 3 (26 lines) black from beat 32 (eye 1) or 34 (eye 0) on, with ``tuser[1]`` rising at that beat of line 15, and ``CNT_OVERRUN`` stays 0. The run fails the same way with every hold left out (``+fuzz_holds=0``). The cause is the Y/C ring after frames closed early (see lines in flight and the Y/C ring after frames closed early, below). Four frames closed early lie between frame 3's line 15 and frame 7's line 0, 51 lines later, and each of their cut lines is followed by the next line 0 after 108 to 124 cycles instead of *P*. Frame 7's line 0 therefore started 28,713 cycles after line 15 instead of 30,651, and line 15 left the ring 3 cycles after its release time, while the eyes were still reading it. Lines 16 to 25 were lost to the line 51 after each of them in the same way. A print in a copy of the tree showed the renderer's hold 51 lines behind at every line start of that stretch and never 52, because each eye had finished the lost line before the next camera line started, so no overrun was counted (see ``csd_synth`` overrun count). In ``make fuzz-cut`` on seeds 1 to 40, seeds 22, 28, 29, 30 and 38 showed the same loss on an eye whose sink was ready, each after a run of frames closed early, and their timing has not been worked out.
    * - ``top-depth_cut_hold_random``
@@ -41,7 +45,11 @@ Targets
    * - one CI run within half an hour
      - Not met in the last run, at 2a0eca0: ``bash .ci/run`` took 68.0 minutes, with other builds and tests beside it for about its first 40 minutes, and ``make test`` 52.3 of them. ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness (``doc/implementation.rst``).
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses both targets at every size, with 13.2% to 15.6% valid and 74.9% to 92.1% within one pixel. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules (``design.rst``, dense fields), which is why this scene, at 95.7% or more within one pixel before those rules, now misses that target as well. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` misses both targets at every size, with 13.2% to 15.6% valid and 74.9% to 92.1% within one pixel. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The few alias samples that are kept spread to the rows next to them through the median's neighbour and consensus rules (``design.rst``, dense fields), which is why this scene, at 95.7% or more within one pixel before those rules, now misses that target as well. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid).
+
+       ``slanted_box`` and ``stripes_box`` repeat ``slanted_planes`` and ``repeated_texture`` in value noise, with camera noise of 2 levels and no prior. ``slanted_box`` misses both targets at 128x64, with 92.0% within one pixel and 61.2% valid. Only 63% of its textured unoccluded grid points keep a sparse sample, the box is 53.7% valid and the background 62.9%, and 657 of the 681 wrong disparities are 1 to 2 pixels off, most of them too large and on the background. At 256x64 it meets both (97.0% and 86.2%), although its box is only 57.9% valid there. ``stripes_box`` misses the valid target at every size (4.7% to 11.2%) and the first target at every size but 640x128 (59.9% to 93.3%). The stripes stay invalid as in ``repeated_texture``, but here the box is invalid as well on most of its pixels at 64 lines high (30.7% valid at 128x64 and 26.4% at 256x64, against 94.7% and 90.8% for the noise box of ``repeated_texture``), and 83.2% valid at 256x128. Its wrong disparities are the box's d = 20 carried onto the stripes next to the box (the two lines under it at 128x64, the ten lines above it over a third of its width at 256x64, the line above and the line under it at 256x128) and kept alias samples at d = 18 and d = 2, which spread down the stripes under the box and along the right edge of the frame. These box and background shares were counted by a local program that runs the measure of ``make accuracy`` with the texture mask cut to the box or to the rest of the frame.
+
+       Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
    * - accuracy across horizontal depth edges
      - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface, for example 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 with the line rule alone, counted on the model's disparity beats with a local program, where the dense values on the slope are 1.1 to 2 pixels off. No flag rule of the paths can clear them without clearing the rows themselves.
    * - accuracy on other seeds

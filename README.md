@@ -89,7 +89,7 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | full-size throughput, one pixel per cycle per camera, no overrun | W = 1920, H = 1,440, P = 3,148 with the least frame blanking (1,490 P a frame), four frames of depth bars up to d = 255 with no overrun or late line and every stage equal to the model. The worst global block-row is done at 16g + 21.57 P against 16g + 23 P, every sparse row at least 2.20 P ahead of the schedule, and the worst line path at y + 41.76 P against y + 43 P. `make top-full` runs the same scenes at 128 lines | `make top-full-height` | 49bd38d |
 | first output pixel at most 80 line periods after its camera line, constant within 8 cycles | every line of every passing top-level test leaves exactly `OUT_DELAY` after its camera line (0 cycles of spread), from 46 P to `OUT_DELAY_MAX` | `make test` | current |
 | the same at full size | 46.00 line periods, 0 cycles of spread, on all 5,760 lines of each eye at H = 1,440 | `make top-full-height` | 49bd38d |
-| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (93.6% within one pixel) and `tiled_wall` (74.6% valid), at 256x64 by `tiled_wall` (68.6% valid) and at every size by `repeated_texture` (74.9% to 92.1% within one pixel, 13.2% to 15.6% valid). Every other scene meets both at every size (table below) | `make accuracy` | current |
+| at least 95% of kept disparities within one pixel, 80% of textured unoccluded pixels valid | not met on every scene. Every disparity beat of the depth build with its valid bit set counts, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and the valid share is taken over the textured, unoccluded pixels of every line. Missed at 128x64 by `slanted_planes` (93.6% within one pixel), `slanted_box` (92.0% within one pixel, 61.2% valid) and `tiled_wall` (74.6% valid), at 256x64 by `tiled_wall` (68.6% valid) and at every size by `repeated_texture` (74.9% to 92.1% within one pixel, 13.2% to 15.6% valid) and `stripes_box` (4.7% to 11.2% valid, and 59.9% to 93.3% within one pixel at every size but 640x128). Every other scene meets both at every size (table below) | `make accuracy` | current |
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
@@ -132,6 +132,7 @@ Accuracy of the reference model per scene, valid disparities within one pixel / 
 |---|---|---|---|---|---|
 | const_plane | 100.0 / 97.4 | 100.0 / 98.8 | 100.0 / 98.8 | 100.0 / 99.5 | 100.0 / 99.8 |
 | slanted_planes | **93.6** / 80.3 | 95.9 / 88.0 | 99.5 / 92.1 | 99.6 / 94.3 | 99.7 / 96.0 |
+| slanted_box | **92.0** / **61.2** | 97.0 / 86.2 | 99.3 / 90.1 | 99.7 / 94.6 | 99.7 / 95.4 |
 | occluding_box | 98.2 / 89.2 | 99.8 / 91.4 | 99.9 / 93.9 | 100.0 / 96.3 | 100.0 / 97.2 |
 | box | 99.1 / 86.2 | 99.7 / 87.2 | 100.0 / 93.4 | 100.0 / 95.6 | 100.0 / 96.8 |
 | box_aligned | 99.1 / 85.2 | 99.8 / 87.3 | 99.8 / 89.0 | 100.0 / 94.5 | 100.0 / 95.6 |
@@ -142,6 +143,7 @@ Accuracy of the reference model per scene, valid disparities within one pixel / 
 | offset_pos | 97.8 / 88.0 | 98.4 / 85.2 | 99.8 / 93.4 | 100.0 / 95.5 | 100.0 / 97.1 |
 | offset_neg | 100.0 / 96.0 | 100.0 / 98.0 | 100.0 / 98.0 | 100.0 / 99.2 | 100.0 / 99.8 |
 | repeated_texture | **80.9** / **15.6** | **74.9** / **15.1** | **92.1** / **13.2** | **75.6** / **15.5** | **78.0** / **15.0** |
+| stripes_box | **87.8** / **4.7** | **59.9** / **5.5** | **93.1** / **11.2** | 96.9 / **10.6** | **93.3** / **10.4** |
 | tiled_wall | 95.3 / **74.6** | 96.4 / **68.6** | 96.9 / 86.8 | 99.5 / 90.5 | 99.9 / 92.7 |
 | tiles | 97.9 / 82.1 | 99.4 / 83.3 | 99.7 / 89.5 | 99.8 / 93.3 | 99.9 / 94.5 |
 | flat (no texture) | nothing kept | nothing kept | nothing kept | nothing kept | nothing kept |
