@@ -15,11 +15,15 @@ Failing tests
    * - test
      - failure
    * - ``top-scene_repeated_texture``
-     - The test fails on the valid share alone, with 10.6% of textured unoccluded pixels valid at 128x64 and 100.0% of valid disparities within one pixel. The stripes fill the frame, so the customer's target exempts this scene from the valid share, but the test applies both targets to every scene. The RTL equals the model on every stage (see the accuracy entries below).
+     - The test fails on the valid share alone, with 10.6% of textured unoccluded pixels valid at 128x64 and 100.0% of valid disparities within one pixel. The stripes fill the frame and are ambiguous, so they stay invalid. The RTL equals the model on every stage (see the accuracy entries below).
    * - ``top-cut_line0_keep``
      - 2 of the 58 cases fail. A frame cut in line 18 after 58 pixels is followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, and the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` reads 147 against 145. The cause has not been traced. The 16 cases in which the held eye dropped the whole frame after the run although the check of its line 0 kept it pass since the eye takes that line 0 again after a drop (``design.rst``, Output backpressure).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-scene_slanted_box``
+     - The test fails on both targets, with 92.0% of valid disparities within one pixel and 61.2% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
+   * - ``top-scene_stripes_box``
+     - The test fails on both targets, with 85.2% of valid disparities within one pixel and 2.1% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_chain``
      - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, with one eye held across the check of the next frame's line 0. The test models the wait bound of csd_in but not its ring bound, which drops most frames of each run because each one-line frame adds about *P* - 68 or *P* - 97 cycles to *R* - *T* against 3 *P* = 618. csd_in starts 5, 12, 12 and 13 frames in the four cases where the test expects 16, 39, 39 and 40, and all four cases fail. Before the ring bound, csd_in started exactly the frames that the test planned, and cases 1 to 3 failed on the eyes, which sent 12 lines a case that the test expected dropped at their window checks (``CNT_OVERRUN`` 319 against 217, ``CNT_LATE_LINE`` 105 against 126). Whether the test's plan or the eyes were wrong there was not found, and that case is no longer reached by the test.
    * - ``top-depth_cut_late_line0``
@@ -37,7 +41,9 @@ Targets
    * - one CI run within half an hour
      - Not met in the last run, at 2a0eca0: ``bash .ci/run`` took 68.0 minutes, with other builds and tests beside it for about its first 40 minutes, and ``make test`` 52.3 of them. ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness (``doc/implementation.rst``).
    * - accuracy on every generated scene
-     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` has 100.0% within one pixel at every size and 9.5% to 10.8% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The stripes fill the frame, and the target exempts full-frame periodic stripes from the valid share. The fine rows just above and below the box still keep a few alias samples at 18, whose windows hold box rows, and the median's rules for rows beside empty rows clear them (``design.rst``, dense fields). Those rules were also run on two scenes that ``scenes.py`` wrote from a local copy of the configuration, slanted planes with a box and stripes with a box. They have the layers of ``slanted_planes`` and ``repeated_texture``, with value noise in place of smoothed noise and camera noise of 2 levels. Stripes with a box misses 95% within one pixel at 128x64 (91.0%) and 256x64 (93.1%) with them. A lone alias sample at the right edge of the frame in the rows under the box gives those rows samples, so the consensus of the box rows above still moves the box's lower edge down by a row, and the alias itself is valid at its own pixel on the lines below. Slanted planes with a box misses both targets at 128x64 (92.9%, 69.4% valid), as ``slanted_planes`` does the first, and the rules changed neither figure by more than 0.1 points. ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
+     - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` has 100.0% within one pixel at every size and 9.5% to 10.8% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The fine rows just above and below the box still keep a few alias samples at 18, whose windows hold box rows, and the median's rules for rows beside empty rows clear them (``design.rst``, dense fields). ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
+
+       ``slanted_box`` and ``stripes_box`` repeat ``slanted_planes`` and ``repeated_texture`` in value noise, with camera noise of 2 levels and no prior. ``slanted_box`` misses both targets at 128x64, with 92.0% within one pixel and 61.2% valid. Only 63% of its textured unoccluded grid points keep a sparse sample, the box is 53.7% valid and the background 62.9%, and 657 of the 681 wrong disparities are 1 to 2 pixels off, most of them too large and on the background. At 256x64 it meets both (97.0% and 86.2%), although its box is only 57.9% valid there. ``stripes_box`` misses the valid target at every size (2.1% to 10.2%) and the first target at 128x64 (85.2%) and 1920x128 (94.3%). The stripes stay invalid as in ``repeated_texture``, but here the box is invalid as well on most of its pixels at 64 lines high (13.3% valid at 128x64 and 22.9% at 256x64, against 79.7% and 76.5% for the noise box of ``repeated_texture``), and 61.2% valid at 256x128. The median's rules for rows beside empty rows lowered these box shares, from 30.7%, 26.4% and 83.2% (and 94.7% and 90.8% for ``repeated_texture``'s box), while they raised the share within one pixel. Its wrong disparities are the box's d = 20 carried onto the stripes next to the box (the two lines under it at 128x64, the ten lines above it over a third of its width at 256x64, the line above and the line under it at 256x128) and kept alias samples at d = 18 and d = 2, which spread down the stripes under the box and along the right edge of the frame. These box and background shares were counted by a local program that runs the measure of ``make accuracy`` with the texture mask cut to the box or to the rest of the frame.
    * - accuracy across horizontal depth edges
      - The three lines between fine rows *j* and *j* + 1 keep their flags only where the fused rows differ by at most 2 at the block sample (``design.rst``, paths). Where the rows lie on two surfaces the lines are therefore invalid, although each of their pixels shows one of the two surfaces, because the interpolated path ramps between them and no line path follows the edge. The wrong disparities left on interpolated lines lie between two rows that agree with each other but not with the surface, for example 894 of the 1,400 wrong disparities of ``slanted_planes`` at 256x64 with the line rule alone, counted on the model's disparity beats with a local program, where the dense values on the slope are 1.1 to 2 pixels off. No flag rule of the paths can clear them without clearing the rows themselves.
    * - accuracy on other seeds
