@@ -445,7 +445,7 @@ struct Judged {
   std::vector<std::pair<int, std::string>> notes;
   std::vector<std::pair<int, std::string>> outside;
   StallLoss loss;
-  int late_lines = 0;
+  std::vector<int> late_sent;  // entries sent as late lines
 };
 
 // Walks the eye's records, then checks every sent line: presented at its
@@ -517,7 +517,7 @@ Judged judge(const Env& env, int eye) {
                        std::all_of(got.pix.begin(), got.pix.end(),
                                    [](uint32_t beat) { return beat == kBlack; });
     if (e.late) {
-      out.late_lines += 1;
+      out.late_sent.push_back(static_cast<int>(i));
       if (!black || !got.err) {
         fail(e.frame, entry_name(eye, e) + " of a frame without a block-row is not a late line (" +
                           (black ? "black" : "not black") + ", tuser[1] " +
@@ -912,6 +912,17 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     }
   }
 
+  // A line counts one late line when either eye sends it as one. A line
+  // that both eyes drop is no late line (interface.rst, output backpressure).
+  std::set<int> late_entries(judged[0].late_sent.begin(), judged[0].late_sent.end());
+  late_entries.insert(judged[1].late_sent.begin(), judged[1].late_sent.end());
+  const std::vector<Entry> late_slots = plan_entries(env, env.epoch);
+  std::vector<uint32_t> case_late(cases.size() + 1, 0);
+  for (int i : late_entries) {
+    const int k = case_of(late_slots[i].frame);
+    ++case_late[k < 0 ? cases.size() : static_cast<size_t>(k)];
+  }
+
   int failed = 0, ready_failed = 0, skipped = 0;
   uint32_t line_errors = 0, late_lines = 0;
   for (size_t k = 0; k <= cases.size(); ++k) {
@@ -942,7 +953,7 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     const uint32_t case_errors = static_cast<uint32_t>(
         3 * kept_runs + (cut_kept ? 2 * (c.lines - 1) + 3 : 0) + (next_kept ? 2 * c.next_short : 0));
     line_errors += case_errors;
-    late_lines += static_cast<uint32_t>(kept_runs);
+    late_lines += case_late[k];
 
     // Counts up to the next case, whose reading comes in the blanking after A
     const uint32_t* until = after;
@@ -955,9 +966,10 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     const uint32_t frames_want =
         static_cast<uint32_t>(c.runs + 2 - c.input_dropped + (until == after ? 1 : 0));
     std::printf("case %zu: FRAME_COUNT +%u (%u frames started), CNT_LINE_ERR +%u (%u), "
-                "CNT_LATE_LINE +%u (%d), CNT_OVERRUN +%u\n",
+                "CNT_LATE_LINE +%u (%u of the %d one-line frames kept at the input sent), "
+                "CNT_OVERRUN +%u\n",
                 k, until[0] - c.before[0], frames_want, until[1] - c.before[1], case_errors,
-                until[2] - c.before[2], kept_runs, until[3] - c.before[3]);
+                until[2] - c.before[2], case_late[k], kept_runs, until[3] - c.before[3]);
     if (until[0] - c.before[0] != frames_want || until[1] - c.before[1] != case_errors) {
       texts[k].push_back("csd_in started " + std::to_string(until[0] - c.before[0]) +
                          " frames and counted " + std::to_string(until[1] - c.before[1]) +
@@ -1001,13 +1013,15 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
 
   // Counters: per one-line frame two line errors for the cut line and one
   // for the missing lines, per C two for each short line and for its cut
-  // line and one for the missing lines, two for each short line of A, one late line per one-line frame,
-  // and the overruns of the held eye's drops and black tails
+  // line and one for the missing lines, two for each short line of A, one
+  // late line per line sent as one, and the overruns of the frames dropped
+  // at the input and of both eyes' drops and black tails
   if (env.stopped) {
     env.fail("counters not checked, because the run stopped early");
   } else {
-    if (judged[0].late_lines != judged[1].late_lines) {
-      env.fail("eye0 sent %d late lines and eye1 %d", judged[0].late_lines, judged[1].late_lines);
+    if (judged[0].late_sent != judged[1].late_sent) {
+      env.fail("eye0 sent %zu late lines and eye1 %zu, or other ones", judged[0].late_sent.size(),
+               judged[1].late_sent.size());
     }
     StallLoss input;
     input.dropped.resize(static_cast<size_t>(input_dropped));
