@@ -25,7 +25,7 @@ Failing tests
    * - ``top-depth_cut_hold_random``
      - Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
    * - ``top-cut_chain``
-     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
+     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each, 37 of them sent) fail while both sinks are still ready. In case 1 the one-line frames wait longer and longer for the lines before them, and every line leaves right after the one before. The line of frame 41 ends in cycle 49,519 and the line of frame 42 is due in cycle 49,583. The check of frame 44's line 0 needs frame 42's line, because the last interval of frame 43 is its line 0, and it comes when that line is due (*W* + 64 before the deadline would be cycle 48,438). A ready eye sends frame 42's last beat in that cycle, which counts, so both eyes must stay within their windows and send every one-line frame as a late line, then the closed frame and the next frame. Both eyes present frame 42's line in cycle 49,521 instead of 49,520, two cycles after the last beat of the line before, so they are still sending it at the check. They drop frames 43 and 44, and because that line ends after *W* + 64 before the deadline of every later line 0 up to the closed frame's, they drop frames 45 to 53 and the closed frame whole as well, as the window rule gives. The next frame leaves at its release times equal to the model, so the hold of the case no longer matters. Cases 2 and 3 fail in the same way at the same place of their runs. ``CNT_OVERRUN`` reads 319 against 217, the frames dropped at the input and by both eyes. The other 33 to 35 a case came at camera line starts while the eyes were still sending late lines of one-line frames more than 51 lines back, in a run that read the counter every few cycles with a probe that was not kept (see ``CNT_OVERRUN`` after frames closed early). ``CNT_LATE_LINE`` reads 105 against 93, the lines that the eyes sent as late lines, and each case counted 4 more within about 30 cycles after the check that dropped them.
    * - ``top-depth_cut_late_line0``
      - The test fails 24 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Twenty of the failing cases hold the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well, and in three (cases 8, 22 and 28) the command stream sends D's line 0 although the check finds it outside and drops D, with ``CNT_OVERRUN`` at 2 or 3 against 34 to 36. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). In the other four failing cases (41, 48, 53 and 54), one sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 or 7 cycles after its release time. Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) failed 126 of its 260 cases before the changes to csd_depth_out of this version and has not been run since.
 
