@@ -562,26 +562,40 @@ Judged judge(const Env& env, int eye) {
   return out;
 }
 
-// Input wait bound
+// Input bounds
 
-// Marks the planned frames that csd_in drops whole because their line 0
-// would wait more than `bound` cycles for the output time of the lines
-// before it. Each line ends W cycles after its timestamp or after the end
-// of the line before, whichever is later, and a dropped frame adds nothing.
-// A bound of 0 drops nothing.
-void mark_wait_drops(Env& env, int first_plan, int bound) {
-  int64_t end = 0;
+// Marks the planned frames that csd_in drops whole. The wait bound drops a
+// frame whose line 0 would wait more than `bound` cycles for the output end
+// E of the lines before it, where each line moves E to max(E, t) + W for
+// its timestamp t. With `ring`, the ring bound drops a frame whose line 0
+// has timestamp T when R + min(OUT_DELAY, 50 P - W - 64) > T + 50 P, where
+// each line moves R to max(R + P, E) and P is the spacing of the last two
+// lines of one frame. A dropped frame moves neither, and a bound of 0 drops
+// nothing. Returns the frames that the ring bound alone drops.
+int mark_input_drops(Env& env, int first_plan, int bound, bool ring) {
+  int64_t end = 0, ring_end = 0, period = 0;
+  int by_ring_only = 0;
   for (size_t p = static_cast<size_t>(first_plan); p < env.plans.size(); ++p) {
     FramePlan& plan = env.plans[p];
     const int64_t start = static_cast<int64_t>(plan.start);
-    if (bound > 0 && end - start > bound) {
+    const int64_t delay =
+        std::min<int64_t>(env.cfg.out_delay, 50 * period - env.cfg.width - 64);
+    const bool by_wait = bound > 0 && end - start > bound;
+    const bool by_ring = ring && period > 0 && ring_end + delay > start + 50 * period;
+    if (by_wait || by_ring) {
       plan.dropped = true;
+      by_ring_only += by_wait ? 0 : 1;
       continue;
     }
     for (int y = 0; y < plan.lines_sent; ++y) {
       end = std::max(start + static_cast<int64_t>(y) * env.cfg.period, end) + env.cfg.width;
+      if (y > 0) {
+        period = env.cfg.period;
+      }
+      ring_end = std::max(ring_end + period, end);
     }
   }
+  return by_ring_only;
 }
 
 // Running
@@ -804,9 +818,14 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
 
   // csd_in drops every frame whose line 0 would wait more than 896 cycles
   // of output (interface.rst, frames closed early in a row); +in_wait_max=N
-  // moves the bound, and 0 turns it off
+  // moves the bound, and 0 turns it off. +ring_bound=1 adds the ring bound
+  // of a csd_in that keeps one.
   const int wait_max = std::atoi(plusarg(env, "in_wait_max", "896").c_str());
-  mark_wait_drops(env, 0, wait_max);
+  const bool ring_bound = std::atoi(plusarg(env, "ring_bound", "0").c_str()) != 0;
+  const int ring_dropped = mark_input_drops(env, 0, wait_max, ring_bound);
+  if (ring_bound) {
+    std::printf("ring bound of csd_in in the plan: %d frames dropped by it alone\n", ring_dropped);
+  }
   int input_dropped = 0;
   for (ChainCase& c : cases) {
     if (c.skipped) {
@@ -820,8 +839,9 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     c.no_hold = env.plans[c.cut_plan].dropped || env.plans[c.next_plan].dropped;
     input_dropped += c.input_dropped;
     if (wait_max > 0) {
-      std::printf("case %s: %d frames dropped at the input by the wait bound of %d cycles%s\n",
+      std::printf("case %s: %d frames dropped at the input by the wait bound of %d cycles%s%s\n",
                   case_name(c).c_str(), c.input_dropped, wait_max,
+                  ring_bound ? " or the ring bound" : "",
                   c.no_hold ? ", C or A among them, so no eye is held" : "");
     }
   }
