@@ -24,7 +24,10 @@ namespace {
 constexpr int kResetCycles = 16;
 constexpr int kLead = kBuildD / 2 + 160;
 constexpr int kHeight = 32;
-constexpr int kGapLines = 47 + 4;
+// OUT_DELAY in line periods, 47 unless +delay_lines=N gives 46 to 49, and
+// the least frame blanking for it
+int delay_lines = 47;
+int gap_lines() { return delay_lines + 4; }
 constexpr int kWidth = 64;
 
 // The design registers its window decision, so a check whose deciding beat
@@ -195,7 +198,7 @@ Figures figures_of(const ChainCase& c, const std::vector<CamLine>& lines, int pe
   Figures f;
   std::vector<int64_t> release, due;
   for (const CamLine& line : lines) {
-    release.push_back(line.start + 47 * period);
+    release.push_back(line.start + delay_lines * period);
     due.push_back(std::max(release.back() + kWidth - 1, due.empty() ? 0 : due.back() + kWidth));
   }
   const size_t first_c = static_cast<size_t>(c.runs);
@@ -664,7 +667,7 @@ void plan_case(Env& env, const csd::Scene& scene, int* image, ChainCase* c) {
 
   FramePlan next;
   next.image = &scene.frames[(*image)++ % images];
-  next.gap_lines = kGapLines;
+  next.gap_lines = gap_lines();
   for (int y = 0; y < c->next_short; ++y) {
     next.faults[y] = {Fault::short_line, kShortPixels};
   }
@@ -773,8 +776,9 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
   cfg.width = kWidth;
   cfg.height = kHeight;
   cfg.period = period;
-  cfg.out_delay = 47 * period;
-  cfg.gap_lines = kGapLines;
+  delay_lines = std::clamp(std::atoi(plusarg(env, "delay_lines", "47").c_str()), 46, 49);
+  cfg.out_delay = delay_lines * period;
+  cfg.gap_lines = gap_lines();
   env.cfg = cfg;
   env.reset_all(kResetCycles);
   const std::string scene_name = plusarg(env, "scene", "slanted_planes");
@@ -792,13 +796,13 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
   env.sinks[1].ready_always = false;
   env.sinks[0].ready_percent = 100;
   env.sinks[1].ready_percent = 100;
-  std::printf("W %d, H %d, P %d, OUT_DELAY %d (47 P), lead %d, prior off, scene %s\n", cfg.width,
-              cfg.height, cfg.period, cfg.out_delay, kLead, scene_name.c_str());
+  std::printf("W %d, H %d, P %d, OUT_DELAY %d (%d P), lead %d, prior off, scene %s\n", cfg.width,
+              cfg.height, cfg.period, cfg.out_delay, delay_lines, kLead, scene_name.c_str());
 
   int image = 0;
   FramePlan whole;
   whole.image = &scene->frames[image++ % scene->frames.size()];
-  whole.gap_lines = kGapLines;
+  whole.gap_lines = gap_lines();
   env.plan_frame(whole);
   int run_frames = 0;
   for (ChainCase& c : cases) {
