@@ -24,7 +24,10 @@ namespace {
 constexpr int kResetCycles = 16;
 constexpr int kLead = kBuildD / 2 + 160;
 constexpr int kHeight = 32;
-constexpr int kGapLines = 47 + 4;
+// OUT_DELAY in line periods, 47 unless +delay_lines=N gives 46 to 49, and
+// the least frame blanking for it
+int delay_lines = 47;
+int gap_lines() { return delay_lines + 4; }
 constexpr int kWidth = 64;
 
 // The design registers its window decision, so a check whose deciding beat
@@ -195,7 +198,7 @@ Figures figures_of(const ChainCase& c, const std::vector<CamLine>& lines, int pe
   Figures f;
   std::vector<int64_t> release, due;
   for (const CamLine& line : lines) {
-    release.push_back(line.start + 47 * period);
+    release.push_back(line.start + delay_lines * period);
     due.push_back(std::max(release.back() + kWidth - 1, due.empty() ? 0 : due.back() + kWidth));
   }
   const size_t first_c = static_cast<size_t>(c.runs);
@@ -445,7 +448,7 @@ struct Judged {
   std::vector<std::pair<int, std::string>> notes;
   std::vector<std::pair<int, std::string>> outside;
   StallLoss loss;
-  int late_lines = 0;
+  std::vector<int> late_sent;  // entries sent as late lines
 };
 
 // Walks the eye's records, then checks every sent line: presented at its
@@ -517,7 +520,7 @@ Judged judge(const Env& env, int eye) {
                        std::all_of(got.pix.begin(), got.pix.end(),
                                    [](uint32_t beat) { return beat == kBlack; });
     if (e.late) {
-      out.late_lines += 1;
+      out.late_sent.push_back(static_cast<int>(i));
       if (!black || !got.err) {
         fail(e.frame, entry_name(eye, e) + " of a frame without a block-row is not a late line (" +
                           (black ? "black" : "not black") + ", tuser[1] " +
@@ -562,26 +565,40 @@ Judged judge(const Env& env, int eye) {
   return out;
 }
 
-// Input wait bound
+// Input bounds
 
-// Marks the planned frames that csd_in drops whole because their line 0
-// would wait more than `bound` cycles for the output time of the lines
-// before it. Each line ends W cycles after its timestamp or after the end
-// of the line before, whichever is later, and a dropped frame adds nothing.
-// A bound of 0 drops nothing.
-void mark_wait_drops(Env& env, int first_plan, int bound) {
-  int64_t end = 0;
+// Marks the planned frames that csd_in drops whole. The wait bound drops a
+// frame whose line 0 would wait more than `bound` cycles for the output end
+// E of the lines before it, where each line moves E to max(E, t) + W for
+// its timestamp t. With `ring`, the ring bound drops a frame whose line 0
+// has timestamp T when R + min(OUT_DELAY, 50 P - W - 64) > T + 50 P, where
+// each line moves R to max(R + P, E) and P is the spacing of the last two
+// lines of one frame. A dropped frame moves neither, and a bound of 0 drops
+// nothing. Returns the frames that the ring bound alone drops.
+int mark_input_drops(Env& env, int first_plan, int bound, bool ring) {
+  int64_t end = 0, ring_end = 0, period = 0;
+  int by_ring_only = 0;
   for (size_t p = static_cast<size_t>(first_plan); p < env.plans.size(); ++p) {
     FramePlan& plan = env.plans[p];
     const int64_t start = static_cast<int64_t>(plan.start);
-    if (bound > 0 && end - start > bound) {
+    const int64_t delay =
+        std::min<int64_t>(env.cfg.out_delay, 50 * period - env.cfg.width - 64);
+    const bool by_wait = bound > 0 && end - start > bound;
+    const bool by_ring = ring && period > 0 && ring_end + delay > start + 50 * period;
+    if (by_wait || by_ring) {
       plan.dropped = true;
+      by_ring_only += by_wait ? 0 : 1;
       continue;
     }
     for (int y = 0; y < plan.lines_sent; ++y) {
       end = std::max(start + static_cast<int64_t>(y) * env.cfg.period, end) + env.cfg.width;
+      if (y > 0) {
+        period = env.cfg.period;
+      }
+      ring_end = std::max(ring_end + period, end);
     }
   }
+  return by_ring_only;
 }
 
 // Running
@@ -650,7 +667,7 @@ void plan_case(Env& env, const csd::Scene& scene, int* image, ChainCase* c) {
 
   FramePlan next;
   next.image = &scene.frames[(*image)++ % images];
-  next.gap_lines = kGapLines;
+  next.gap_lines = gap_lines();
   for (int y = 0; y < c->next_short; ++y) {
     next.faults[y] = {Fault::short_line, kShortPixels};
   }
@@ -759,8 +776,9 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
   cfg.width = kWidth;
   cfg.height = kHeight;
   cfg.period = period;
-  cfg.out_delay = 47 * period;
-  cfg.gap_lines = kGapLines;
+  delay_lines = std::clamp(std::atoi(plusarg(env, "delay_lines", "47").c_str()), 46, 49);
+  cfg.out_delay = delay_lines * period;
+  cfg.gap_lines = gap_lines();
   env.cfg = cfg;
   env.reset_all(kResetCycles);
   const std::string scene_name = plusarg(env, "scene", "slanted_planes");
@@ -778,13 +796,13 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
   env.sinks[1].ready_always = false;
   env.sinks[0].ready_percent = 100;
   env.sinks[1].ready_percent = 100;
-  std::printf("W %d, H %d, P %d, OUT_DELAY %d (47 P), lead %d, prior off, scene %s\n", cfg.width,
-              cfg.height, cfg.period, cfg.out_delay, kLead, scene_name.c_str());
+  std::printf("W %d, H %d, P %d, OUT_DELAY %d (%d P), lead %d, prior off, scene %s\n", cfg.width,
+              cfg.height, cfg.period, cfg.out_delay, delay_lines, kLead, scene_name.c_str());
 
   int image = 0;
   FramePlan whole;
   whole.image = &scene->frames[image++ % scene->frames.size()];
-  whole.gap_lines = kGapLines;
+  whole.gap_lines = gap_lines();
   env.plan_frame(whole);
   int run_frames = 0;
   for (ChainCase& c : cases) {
@@ -804,9 +822,14 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
 
   // csd_in drops every frame whose line 0 would wait more than 896 cycles
   // of output (interface.rst, frames closed early in a row); +in_wait_max=N
-  // moves the bound, and 0 turns it off
+  // moves the bound, and 0 turns it off. The ring bound of the same section
+  // drops frames too, and +ring_bound=0 leaves it out of the plan.
   const int wait_max = std::atoi(plusarg(env, "in_wait_max", "896").c_str());
-  mark_wait_drops(env, 0, wait_max);
+  const bool ring_bound = std::atoi(plusarg(env, "ring_bound", "1").c_str()) != 0;
+  const int ring_dropped = mark_input_drops(env, 0, wait_max, ring_bound);
+  if (ring_bound) {
+    std::printf("ring bound of csd_in in the plan: %d frames dropped by it alone\n", ring_dropped);
+  }
   int input_dropped = 0;
   for (ChainCase& c : cases) {
     if (c.skipped) {
@@ -820,8 +843,9 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     c.no_hold = env.plans[c.cut_plan].dropped || env.plans[c.next_plan].dropped;
     input_dropped += c.input_dropped;
     if (wait_max > 0) {
-      std::printf("case %s: %d frames dropped at the input by the wait bound of %d cycles%s\n",
+      std::printf("case %s: %d frames dropped at the input by the wait bound of %d cycles%s%s\n",
                   case_name(c).c_str(), c.input_dropped, wait_max,
+                  ring_bound ? " or the ring bound" : "",
                   c.no_hold ? ", C or A among them, so no eye is held" : "");
     }
   }
@@ -912,6 +936,17 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     }
   }
 
+  // A line counts one late line when either eye sends it as one. A line
+  // that both eyes drop is no late line (interface.rst, output backpressure).
+  std::set<int> late_entries(judged[0].late_sent.begin(), judged[0].late_sent.end());
+  late_entries.insert(judged[1].late_sent.begin(), judged[1].late_sent.end());
+  const std::vector<Entry> late_slots = plan_entries(env, env.epoch);
+  std::vector<uint32_t> case_late(cases.size() + 1, 0);
+  for (int i : late_entries) {
+    const int k = case_of(late_slots[i].frame);
+    ++case_late[k < 0 ? cases.size() : static_cast<size_t>(k)];
+  }
+
   int failed = 0, ready_failed = 0, skipped = 0;
   uint32_t line_errors = 0, late_lines = 0;
   for (size_t k = 0; k <= cases.size(); ++k) {
@@ -942,7 +977,7 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     const uint32_t case_errors = static_cast<uint32_t>(
         3 * kept_runs + (cut_kept ? 2 * (c.lines - 1) + 3 : 0) + (next_kept ? 2 * c.next_short : 0));
     line_errors += case_errors;
-    late_lines += static_cast<uint32_t>(kept_runs);
+    late_lines += case_late[k];
 
     // Counts up to the next case, whose reading comes in the blanking after A
     const uint32_t* until = after;
@@ -955,9 +990,10 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
     const uint32_t frames_want =
         static_cast<uint32_t>(c.runs + 2 - c.input_dropped + (until == after ? 1 : 0));
     std::printf("case %zu: FRAME_COUNT +%u (%u frames started), CNT_LINE_ERR +%u (%u), "
-                "CNT_LATE_LINE +%u (%d), CNT_OVERRUN +%u\n",
+                "CNT_LATE_LINE +%u (%u of the %d one-line frames kept at the input sent), "
+                "CNT_OVERRUN +%u\n",
                 k, until[0] - c.before[0], frames_want, until[1] - c.before[1], case_errors,
-                until[2] - c.before[2], kept_runs, until[3] - c.before[3]);
+                until[2] - c.before[2], case_late[k], kept_runs, until[3] - c.before[3]);
     if (until[0] - c.before[0] != frames_want || until[1] - c.before[1] != case_errors) {
       texts[k].push_back("csd_in started " + std::to_string(until[0] - c.before[0]) +
                          " frames and counted " + std::to_string(until[1] - c.before[1]) +
@@ -1001,13 +1037,15 @@ int run_chain(Env& env, const char* name, int period, std::vector<ChainCase> cas
 
   // Counters: per one-line frame two line errors for the cut line and one
   // for the missing lines, per C two for each short line and for its cut
-  // line and one for the missing lines, two for each short line of A, one late line per one-line frame,
-  // and the overruns of the held eye's drops and black tails
+  // line and one for the missing lines, two for each short line of A, one
+  // late line per line sent as one, and the overruns of the frames dropped
+  // at the input and of both eyes' drops and black tails
   if (env.stopped) {
     env.fail("counters not checked, because the run stopped early");
   } else {
-    if (judged[0].late_lines != judged[1].late_lines) {
-      env.fail("eye0 sent %d late lines and eye1 %d", judged[0].late_lines, judged[1].late_lines);
+    if (judged[0].late_sent != judged[1].late_sent) {
+      env.fail("eye0 sent %zu late lines and eye1 %zu, or other ones", judged[0].late_sent.size(),
+               judged[1].late_sent.size());
     }
     StallLoss input;
     input.dropped.resize(static_cast<size_t>(input_dropped));
