@@ -103,13 +103,16 @@ module csd_depth_out
   logic                                                      push_skip;
   logic            [            (1<<FNUM_W)-1:0]             short_q;
   logic            [                 FNUM_W-1:0]             ctl_fnum_q;
-  logic            [                 LSEQ_W-1:0]             hold_seq_q;
-  logic            [                 LSEQ_W-1:0]             hold_back;
-  logic            [                   QA_W-1:0]             hold_slot_q;
-  logic                                                      hold_gone_q;
-  logic            [                 FNUM_W-1:0]             hold_ahead;
-  logic                                                      hold_far_q;
   logic                                                      short_line_q;
+
+  // Mark numbers, which count the frames with lines only
+  logic            [             MARK_NUM_W-1:0]             queue_mnum_q       [LINEQ_DEPTH];
+  logic            [             MARK_NUM_W-1:0]             push_mnum_q;
+  logic            [             MARK_NUM_W-1:0]             push_mnum;
+  logic            [             MARK_NUM_W-1:0]             fnum_mnum_q        [  1<<FNUM_W];
+  logic            [             MARK_NUM_W-1:0]             ctl_mnum_q;
+  logic            [             MARK_NUM_W-1:0]             step_mnum;
+  logic            [             MARK_NUM_W-1:0]             pub_mnum;
 
   // Line control
   ctl_state_e                                                state_q;
@@ -333,6 +336,7 @@ module csd_depth_out
       queue_meta_q[wr_ptr_q[QA_W-1:0]] <= lbuf_synth_meta;
       queue_back_q[wr_ptr_q[QA_W-1:0]] <= push_back;
       queue_fnum_q[wr_ptr_q[QA_W-1:0]] <= push_fnum;
+      queue_mnum_q[wr_ptr_q[QA_W-1:0]] <= push_mnum;
     end
     if (cut_mark) begin
       queue_meta_q[prev_slot].last <= 1'b1;
@@ -457,6 +461,24 @@ module csd_depth_out
     end
   end
 
+  // The first line takes mark number 0, and every later line 0 the next one, as
+  // csd_synth numbers its frames
+  assign push_mnum = !seen_q ? '0 : push_mnum_q + MARK_NUM_W'(lbuf_synth_meta.line == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_mnum_q <= '0;
+    end else if (push) begin
+      push_mnum_q <= push_mnum;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push && (!seen_q || (lbuf_synth_meta.line == '0))) begin
+      fnum_mnum_q[push_fnum] <= push_mnum;
+    end
+  end
+
   // Line control
   always_comb begin
     state_d = state_q;
@@ -483,6 +505,7 @@ module csd_depth_out
       CTL_IDLE: begin
         line_q <= queue_meta_q[ctl_ptr_q[QA_W-1:0]];
         ctl_fnum_q <= queue_fnum_q[ctl_ptr_q[QA_W-1:0]];
+        ctl_mnum_q <= queue_mnum_q[ctl_ptr_q[QA_W-1:0]];
       end
       CTL_RELEASE: begin
         release_q <= line_q.ts + TS_W'(line_q.set.out_delay);
@@ -501,26 +524,13 @@ module csd_depth_out
   end
 
   // Path check and deadline
-  // The path marks name a frame by its parity. csd_path reports a finished frame
-  // while our hold is in it, and that frame has the parity of the frame two on,
-  // which the line control can reach while a slow reader still holds the older
-  // frame. A line two or more frames past the held line therefore waits for its
-  // deadline or for the hold to move. A frame of fewer than 16 lines has no path,
-  // so its lines are never taken as available, whatever the marks say. The hold
-  // is found by seq in the queue, which also places a hold just past the last
-  // line of a frame closed early in the next frame. Both flags are ready one
-  // cycle before the line control waits.
-  assign dead_diff  = in_all_now - deadline_q;
-  assign hold_back  = line_q.seq - hold_seq_q;
-  assign hold_ahead = ctl_fnum_q - queue_fnum_q[hold_slot_q];
+  // A mark covers a line only with the line's own mark number. A frame of fewer
+  // than 16 lines has no path, so its lines are never taken as available,
+  // whatever the marks say. The flag is ready one cycle before the line control
+  // waits.
+  assign dead_diff = in_all_now - deadline_q;
 
-  // For a cycle or two after a drop the hold can name a line that has already
-  // retired, whose slot may hold a new line. It then counts as far behind.
   always_ff @(posedge clk) begin
-    hold_seq_q   <= pub_seq_q;
-    hold_slot_q  <= ctl_ptr_q[QA_W-1:0] - QA_W'(hold_back);
-    hold_gone_q  <= (hold_back > LSEQ_W'(ctl_ptr_q - rt_ptr_q));
-    hold_far_q   <= hold_gone_q || (hold_ahead > FNUM_W'(1));
     short_line_q <= short_q[ctl_fnum_q];
   end
 
@@ -530,10 +540,12 @@ module csd_depth_out
       dead_q  <= 1'b0;
     end else begin
       avail_q <= ((path_synth_avail.valid && (path_synth_avail.frame == line_q.frame)
+                   && (path_synth_avail.num == ctl_mnum_q)
                    && (line_q.line < path_synth_avail.line))
                || (path_synth_next.valid && (path_synth_next.frame == line_q.frame)
+                   && (path_synth_next.num == ctl_mnum_q)
                    && (line_q.line < path_synth_next.line)))
-              && !hold_far_q && !short_line_q;
+              && !short_line_q;
       dead_q <= !dead_diff[TS_W-1];
     end
   end
@@ -1057,6 +1069,11 @@ module csd_depth_out
   assign step_over  = step_in && !over_past[FNUM_W-1] && fnum_has_q[over_fnum]
                    && !over_ahead[LSEQ_W-1];
 
+  // A need past the last line of its frame names line 0 with the other parity
+  // before the next frame is queued, and csd_path counts it as that frame
+  assign step_mnum = fnum_mnum_q[step_fnum] + MARK_NUM_W'(need_old.frame != fnum_par_q[step_fnum]);
+  assign pub_mnum = fnum_mnum_q[pub_fnum_q] + MARK_NUM_W'(need_old.frame != fnum_par_q[pub_fnum_q]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       path_hold_q <= '0;
@@ -1065,15 +1082,20 @@ module csd_depth_out
       pub_seq_q   <= '0;
     end else if (seen_q) begin
       if (step_over) begin
-        path_hold_q <= '{valid: 1'b1, frame: fnum_par_q[step_fnum], line: '0};
-        pub_fnum_q  <= step_fnum;
-        pub_seq_q   <= fnum_start_q[step_fnum];
+        path_hold_q <= '{
+            valid: 1'b1,
+            frame: fnum_par_q[step_fnum],
+            num: fnum_mnum_q[step_fnum],
+            line: '0
+        };
+        pub_fnum_q <= step_fnum;
+        pub_seq_q <= fnum_start_q[step_fnum];
       end else if (step_in) begin
-        path_hold_q <= '{valid: 1'b1, frame: need_old.frame, line: need_old.line};
+        path_hold_q <= '{valid: 1'b1, frame: need_old.frame, num: step_mnum, line: need_old.line};
         pub_fnum_q  <= step_fnum;
         pub_seq_q   <= need_old.seq;
       end else if (!pub_ahead[LSEQ_W-1]) begin
-        path_hold_q <= '{valid: 1'b1, frame: need_old.frame, line: need_old.line};
+        path_hold_q <= '{valid: 1'b1, frame: need_old.frame, num: pub_mnum, line: need_old.line};
         pub_seq_q   <= need_old.seq;
       end
       lbuf_hold_q <= '{valid: 1'b1, seq: lbuf_seq_q};
@@ -1081,6 +1103,7 @@ module csd_depth_out
       path_hold_q <= '{
           valid: lbuf_synth_meta_valid,
           frame: lbuf_synth_meta.frame,
+          num: '0,
           line: lbuf_synth_meta.line
       };
       lbuf_hold_q <= '{valid: lbuf_synth_meta_valid, seq: lbuf_synth_meta.seq};

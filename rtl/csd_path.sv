@@ -710,21 +710,38 @@ module csd_path
   // after next has its parity and can reach the renderer before the next frame is
   // built, for example when a cut frame's end and bases come with the following
   // frame's start.
-  csd_path_mark_t              built_q;
-  csd_path_mark_t              held_mark_q;
-  csd_path_mark_t              next_mark;
-  logic                        finished_held;
-  logic           [LINE_W-1:0] finished_avail;
+  csd_path_mark_t                  built_q;
+  csd_path_mark_t                  held_mark_q;
+  csd_path_mark_t                  next_mark;
+  logic                            finished_held;
+  logic           [     NUM_W-1:0] finished_num;
+  logic           [MARK_NUM_W-1:0] num_offset_q;
+  logic           [    LINE_W-1:0] finished_avail;
 
   assign finished_held = finished_q.valid && hold_q.valid && hold_num_q == finished_num_q
                          && hold_q.line < finished_q.line;
   assign finished_avail = frame_without_bases ? '0 : build_lines;
 
-  // While a finished frame is held, the frame after it is reported beside it.
+  // While a finished frame is held, the frame being built is reported beside it.
   // Its line 0 can be due before the renderer has read the last line of a frame
-  // closed by a mid-line tuser[0]. A mark with the parity of the held frame is
-  // never passed on, which happens when a frame without lines lies between.
+  // closed by a mid-line tuser[0].
   assign next_mark = skip_pending_q ? held_mark_q : built_q;
+  assign finished_num = frame_end_head.run ? run_last_q : build_num_q;
+
+  // Marks leave in the renderer's numbering, which differs from ours by the
+  // offset between the hold's number and our count of it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      num_offset_q <= '0;
+    end else begin
+      num_offset_q <= hold_q.num - MARK_NUM_W'(hold_num_q);
+    end
+  end
+
+  function automatic csd_path_mark_t unit_mark(csd_path_mark_t mark);
+    unit_mark = mark;
+    unit_mark.num = mark.num + num_offset_q;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -746,7 +763,7 @@ module csd_path
             last_line: avail_line_d - 1'b1,
             interval: int_id_q
         };
-        built_q <= '{valid: 1'b1, frame: frame_q, line: avail_line_d};
+        built_q <= '{valid: 1'b1, frame: frame_q, num: MARK_NUM_W'(num_q), line: avail_line_d};
       end
 
       // Skip
@@ -762,7 +779,12 @@ module csd_path
 
       // Frame finish
       if (frame_finish_d) begin
-        built_q <= '{valid: 1'b1, frame: build_frame_q ^ frame_end_head.flip, line: '0};
+        built_q <= '{
+            valid: 1'b1,
+            frame: build_frame_q ^ frame_end_head.flip,
+            num: MARK_NUM_W'(build_num_q + frame_end_head.count),
+            line: '0
+        };
       end
       if (frame_finish_d && !frame_without_lines) begin
         for (int slot = 0; slot < 3; slot++) begin
@@ -770,22 +792,27 @@ module csd_path
             ibuf_tag_q[slot].valid <= 1'b0;
           end
         end
-        finished_q <= '{valid: 1'b1, frame: frame_end_head.last_frame, line: finished_avail};
-        finished_num_q <= frame_end_head.run ? run_last_q : build_num_q;
+        finished_q <= '{
+            valid: 1'b1,
+            frame: frame_end_head.last_frame,
+            num: MARK_NUM_W'(finished_num),
+            line: finished_avail
+        };
+        finished_num_q <= finished_num;
         finished_end_q <= build_lines;
       end
 
       if (finished_held) begin
-        path_synth_avail <= finished_q;
+        path_synth_avail <= unit_mark(finished_q);
       end else if (renderer_ahead) begin
-        path_synth_avail <= '{valid: 1'b1, frame: hold_q.frame, line: '0};
+        path_synth_avail <= '{valid: 1'b1, frame: hold_q.frame, num: hold_q.num, line: '0};
       end else if (skip_pending_q) begin
-        path_synth_avail <= held_mark_q;
+        path_synth_avail <= unit_mark(held_mark_q);
       end else begin
-        path_synth_avail <= built_q;
+        path_synth_avail <= unit_mark(built_q);
       end
-      if (finished_held && next_mark.valid && next_mark.frame != finished_q.frame) begin
-        path_synth_next <= next_mark;
+      if (finished_held && next_mark.valid) begin
+        path_synth_next <= unit_mark(next_mark);
       end else begin
         path_synth_next <= '0;
       end

@@ -502,10 +502,40 @@ module csd_path_chk
     else $error("csd_path: port %0d reads line %0d before any interval 0", e, rd_addr[e].line);
   end
 
-  // Mark of the frame after a held one
+  // Mark numbers
+  // A mark's number less the hold's is its distance in frames from the hold's
+  // frame. The marks are made with the offset of two cycles before.
+  logic [MARK_NUM_W-1:0] offset_d1_q;
+  logic [MARK_NUM_W-1:0] offset_d2_q;
+  logic [   NUM_C_W-1:0] avail_count;
+  logic [   NUM_C_W-1:0] next_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offset_d1_q <= '0;
+      offset_d2_q <= '0;
+    end else begin
+      offset_d1_q <= MARK_NUM_W'(hold_count_q) - hold_q.num;
+      offset_d2_q <= offset_d1_q;
+    end
+  end
+
+  assign avail_count = NUM_C_W'(path_synth_avail.num + offset_d2_q);
+  assign next_count  = NUM_C_W'(path_synth_next.num + offset_d2_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    path_synth_avail.valid && path_synth_avail.line > hold_q.line
+    && avail_count[MARK_NUM_W-1:0] == MARK_NUM_W'(hold_count_q)
+    |-> path_synth_avail.line <= built_lines_q[hold_count_q])
+  else
+    $error(
+        "csd_path: line %0d of the hold's frame marked before it was built", path_synth_avail.line
+    );
+
+  // Mark of the frame being built beside a held one
   assert property (@(posedge clk) disable iff (!rst_n)
     path_synth_next.valid
-    |-> path_synth_avail.valid && path_synth_next.frame != path_synth_avail.frame
+    |-> path_synth_avail.valid && next_count[MARK_NUM_W-1:0] == MARK_NUM_W'(build_count_q)
         && path_synth_next.line <= built_lines_q[build_count_q])
   else $error("csd_path: next frame's line %0d reported before it was built", path_synth_next.line);
 

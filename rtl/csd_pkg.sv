@@ -299,10 +299,17 @@ package csd_pkg;
   } csd_row_mark_t;
 
   // Path availability and hold
+  // num counts the frames with lines in the output unit's own numbering. The
+  // hold carries the unit's number of its frame, and csd_path gives the marks in
+  // that numbering, so a mark never names the wrong one of two frames with one
+  // parity. Five bits cover the 16 lines of an output unit's queue.
+  localparam int unsigned MARK_NUM_W = 5;
+
   typedef struct packed {
-    logic              valid;
-    logic              frame;
-    logic [LINE_W-1:0] line;
+    logic                  valid;
+    logic                  frame;
+    logic [MARK_NUM_W-1:0] num;
+    logic [LINE_W-1:0]     line;
   } csd_path_mark_t;
 
   // Depth map word, pixels {7'b0, valid, d}

@@ -82,7 +82,6 @@ module csd_synth
   logic            [       EYES-1:0]             eye_valid;
   csd_line_meta_t  [       EYES-1:0]             eye_meta;
   logic            [       EYES-1:0][ NUM_W-1:0] ctl_num;
-  logic            [       EYES-1:0]             far_q;
   logic            [       EYES-1:0]             eye_take;
   logic            [       EYES-1:0]             eye_late;
   logic            [       EYES-1:0]             eye_line_done;
@@ -144,19 +143,19 @@ module csd_synth
   logic            [  EYES-1:0] abort_q;
   logic            [  EYES-1:0] abort_late_q;
   logic            [  EYES-1:0] passed_q;
-  logic            [  QP_W-1:0] drop_ptr_q       [    EYES];
+  logic            [  QP_W-1:0] drop_ptr_q      [    EYES];
   logic            [  EYES-1:0] skip;
   logic            [  EYES-1:0] skip_end;
-  logic            [  QP_W-1:0] ctl_next         [    EYES];
-  logic            [  QP_W-1:0] done_now         [    EYES];
+  logic            [  QP_W-1:0] ctl_next        [    EYES];
+  logic            [  QP_W-1:0] done_now        [    EYES];
   csd_line_meta_t  [  EYES-1:0] ctl_meta;
   csd_synth_need_t [  EYES-1:0] take_need_q;
-  logic            [LSEQ_W-1:0] tail_seq_q       [    EYES];
+  logic            [LSEQ_W-1:0] tail_seq_q      [    EYES];
   logic            [  EYES-1:0] tail_was_q;
   logic            [  EYES-1:0] tail_gone_q;
-  logic            [LSEQ_W-1:0] tail_gone_seq_q  [    EYES];
-  logic            [  TS_W-1:0] tail_end_q       [    EYES];
-  logic            [OWED_W-1:0] owed_q           [    EYES];
+  logic            [LSEQ_W-1:0] tail_gone_seq_q [    EYES];
+  logic            [  TS_W-1:0] tail_end_q      [    EYES];
+  logic            [OWED_W-1:0] owed_q          [    EYES];
   logic            [  EYES-1:0] owed_pay;
   logic                         zero_found;
   logic            [  QP_W-1:0] zero_ptr;
@@ -165,8 +164,8 @@ module csd_synth
   logic            [  EYES-1:0] rewind;
   logic            [  EYES-1:0] rewind_q;
   logic            [  EYES-1:0] take_count;
-  logic            [       2:0] rewind_cnt_q     [    EYES];
-  logic            [       2:0] refund_q         [    EYES];
+  logic            [       2:0] rewind_cnt_q    [    EYES];
+  logic            [       2:0] refund_q        [    EYES];
 
   // Holds
   logic            [LSEQ_W-1:0] path_diff;
@@ -182,13 +181,7 @@ module csd_synth
   logic            [ NUM_W-1:0] hold_num_q;
   logic            [LSEQ_W-1:0] hold_seq_q;
   logic                         hold_exact_q;
-  logic            [  QP_W-1:0] hold_ahead;
-  logic            [  QA_W-1:0] hold_pos_q;
-  logic                         hold_in_q;
-  logic            [ NUM_W-1:0] hold_num_d1_q;
-  logic            [ NUM_W-1:0] hold_frame_num_q;
-  logic                         hold_frame_par_q;
-  logic                         frame_par_q      [2**NUM_W];
+  logic                         frame_par_q     [2**NUM_W];
   logic            [ NUM_W-1:0] step_num;
   logic            [ NUM_W-1:0] step_left;
   logic            [LSEQ_W-1:0] lbuf_old_seq;
@@ -416,7 +409,6 @@ module csd_synth
         .queue_eye_valid    (eye_valid[e]),
         .queue_eye_meta     (eye_meta[e]),
         .queue_eye_num      (ctl_num[e]),
-        .queue_eye_far      (far_q[e]),
         .eye_queue_take     (eye_take[e]),
         .eye_queue_late     (eye_late[e]),
         .queue_eye_drop     (drop_q[e]),
@@ -805,68 +797,56 @@ module csd_synth
         // An eye that takes a line 0 again after a drop may have walked past
         // it, and csd_path would count a hold that moves back as a new frame
         if (!(hold_exact_q && hold_back[LSEQ_W-1])) begin
-          path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[hold_num_q], line: path_old_line};
-          hold_seq_q   <= path_old_seq;
+          path_hold_q <= '{
+              valid: 1'b1,
+              frame: frame_par_q[hold_num_q],
+              num: MARK_NUM_W'(hold_num_q),
+              line: path_old_line
+          };
+          hold_seq_q <= path_old_seq;
           hold_exact_q <= 1'b1;
         end
       end else if (!hold_step[NUM_W-1] && !step_left[NUM_W-1]) begin
-        path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[step_num], line: '0};
-        hold_num_q   <= step_num;
+        path_hold_q <= '{
+            valid: 1'b1,
+            frame: frame_par_q[step_num],
+            num: MARK_NUM_W'(step_num),
+            line: '0
+        };
+        hold_num_q <= step_num;
         hold_exact_q <= 1'b0;
       end else if (!hold_step[NUM_W-1]) begin
-        path_hold_q  <= '{valid: 1'b1, frame: frame_par_q[hold_num_q], line: push_line_q + 1'b1};
-        hold_seq_q   <= path_old_seq;
+        path_hold_q <= '{
+            valid: 1'b1,
+            frame: frame_par_q[hold_num_q],
+            num: MARK_NUM_W'(hold_num_q),
+            line: push_line_q + 1'b1
+        };
+        hold_seq_q <= path_old_seq;
         hold_exact_q <= 1'b1;
       end
       lbuf_hold_q <= '{valid: 1'b1, seq: lbuf_old_seq};
     end else if (seen_q) begin
-      path_hold_q  <= '{valid: 1'b1, frame: init_need_q.frame, line: init_need_q.line};
-      lbuf_hold_q  <= '{valid: 1'b1, seq: init_need_q.seq};
-      hold_num_q   <= init_need_q.num;
-      hold_seq_q   <= init_need_q.seq;
+      path_hold_q <= '{
+          valid: 1'b1,
+          frame: init_need_q.frame,
+          num: MARK_NUM_W'(init_need_q.num),
+          line: init_need_q.line
+      };
+      lbuf_hold_q <= '{valid: 1'b1, seq: init_need_q.seq};
+      hold_num_q <= init_need_q.num;
+      hold_seq_q <= init_need_q.seq;
       hold_exact_q <= 1'b1;
     end else begin
       path_hold_q <= '{
           valid: lbuf_synth_meta_valid,
           frame: lbuf_synth_meta.frame,
+          num: '0,
           line: lbuf_synth_meta.line
       };
       lbuf_hold_q <= '{valid: lbuf_synth_meta_valid, seq: lbuf_synth_meta.seq};
       hold_num_q <= '0;
       hold_exact_q <= 1'b0;
-    end
-  end
-
-  // Lines too far past the hold
-  // The frame of the line that the hold names next is one past the hold's own
-  // when the hold rests past the end of a frame whose last line was not marked.
-  // The next frame with the same parity is too far as well, which is the next
-  // numbered frame when a frame without lines lies between.
-  // It is looked up by seq, and a hold stepping over frames names line 0 of its
-  // own. The lookup and far_q take three cycles and the eye registers far_q
-  // once more, so the eye compares a mark with the hold that csd_path had when
-  // it made that mark, or an older one, which can only hold a line back longer.
-  assign hold_ahead = QP_W'(hold_seq_q - queue_meta_q[rt_ptr_q[QA_W-1:0]].seq);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_pos_q <= '0;
-      hold_in_q <= 1'b0;
-      hold_num_d1_q <= '0;
-      hold_frame_num_q <= '0;
-      hold_frame_par_q <= 1'b0;
-      far_q <= '0;
-    end else begin
-      hold_pos_q <= rt_ptr_q[QA_W-1:0] + hold_ahead[QA_W-1:0];
-      hold_in_q <= hold_exact_q && (hold_ahead < wr_ptr_q - rt_ptr_q);
-      hold_num_d1_q <= hold_num_q;
-      hold_frame_num_q <= hold_in_q ? queue_num_q[hold_pos_q] : hold_num_d1_q;
-      hold_frame_par_q <= frame_par_q[hold_in_q?queue_num_q[hold_pos_q] : hold_num_d1_q];
-      for (int e = 0; e < EYES; e++) begin
-        far_q[e] <= hold_eyes_q && ((ctl_num[e] - hold_frame_num_q > NUM_W'(1))
-                 || ((ctl_num[e] - hold_frame_num_q == NUM_W'(1))
-                 && (ctl_meta[e].frame == hold_frame_par_q)));
-      end
     end
   end
 

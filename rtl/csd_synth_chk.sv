@@ -237,7 +237,7 @@ module csd_synth_chk
     else $error("csd_synth: path hold ahead of eye %0d by more than a frame", e);
 
     // csd_path may rebuild every slot of a frame the hold has left, so a line of
-    // such a frame must go black. The far flag makes it late.
+    // such a frame must go black. No mark has its number, so it goes late.
     assert property (@(posedge clk) disable iff (!rst_n)
       hold_eyes && eye_take[e] && !eye_late[e] && !abort[e] |-> !take_lag[e][NUM_W-1])
     else $error("csd_synth: eye %0d took a path of a frame behind the path hold", e);
@@ -272,17 +272,17 @@ module csd_synth_eye_chk (
     input logic s_above,
     input logic s_below,
     input logic line_wait,
-    input logic far,
+    input logic [csd_pkg::MARK_NUM_W-1:0] line_num,
     input csd_pkg::csd_path_mark_t mark,
     input logic line_frame,
     input logic [csd_pkg::LINE_W-1:0] line_y
 );
 
-  // A line held back because the mark of its parity belongs to an older frame
+  // A line held back because the mark of its parity belongs to another frame
   logic far_mark;
 
-  assign far_mark = line_wait && far && mark.valid && (mark.frame == line_frame)
-                 && (line_y < mark.line);
+  assign far_mark = line_wait && mark.valid && (mark.frame == line_frame)
+                 && (mark.num != line_num) && (line_y < mark.line);
 
   cov_synth_eye0_far_mark :
   cover property (@(posedge clk) disable iff (!rst_n) far_mark && !eye_index);
@@ -376,7 +376,7 @@ bind csd_synth_eye csd_synth_eye_chk u_csd_synth_eye_chk (
     .s_above(s_raw_q > S_MAX),
     .s_below(s_raw_q < S_MIN),
     .line_wait(state_q == CTL_WAIT),
-    .far(far_in_q),
+    .line_num(csd_pkg::MARK_NUM_W'(line_num_q)),
     .mark(avail_in_q),
     .line_frame(line_q.frame),
     .line_y(line_q.line)

@@ -19,7 +19,6 @@ module csd_synth_eye
     input  logic                       queue_eye_valid,
     input  csd_line_meta_t             queue_eye_meta,
     input  logic           [NUM_W-1:0] queue_eye_num,
-    input  logic                       queue_eye_far,
     output logic                       eye_queue_take,
     output logic                       eye_queue_late,
 
@@ -89,7 +88,6 @@ module csd_synth_eye
   logic                                          valid_in_q;
   csd_line_meta_t                                meta_in_q;
   logic            [                  NUM_W-1:0] num_in_q;
-  logic                                          far_in_q;
   logic            [                   CAMS-1:0] rvalid_in_q;
   csd_ycword_t     [                   CAMS-1:0] rdata_in_q;
   logic            [                   CAMS-1:0] miss_in_q;
@@ -202,7 +200,6 @@ module csd_synth_eye
       avail_in_q <= '0;
       next_in_q <= '0;
       valid_in_q <= 1'b0;
-      far_in_q <= 1'b0;
       rvalid_in_q <= '0;
     end else begin
       index_q <= synth_eye_index;
@@ -210,7 +207,6 @@ module csd_synth_eye
       avail_in_q <= path_synth_avail;
       next_in_q <= path_synth_next;
       valid_in_q <= queue_eye_valid;
-      far_in_q <= queue_eye_far;
       rvalid_in_q <= lbuf_eye_rd_rvalid;
     end
   end
@@ -324,12 +320,9 @@ module csd_synth_eye
   end
 
   // Path check and deadline
-  // The mark names its frame by parity only, and csd_path never marks a frame
-  // more than one past the frame of the hold. A line two or more frames past the
-  // hold (queue_eye_far) is therefore never taken as available, since a mark of
-  // its parity belongs to an older frame. While the other eye holds a finished
-  // frame, the next frame's lines are marked beside it, and an eye that has gone
-  // on takes them from there.
+  // A mark covers a line only with the line's own frame number. While the other
+  // eye holds a finished frame, the frame being built is marked beside it, and
+  // an eye that has gone on takes its lines from there.
   assign dead_diff = now_q - deadline_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -337,10 +330,12 @@ module csd_synth_eye
       avail_q <= 1'b0;
       dead_q  <= 1'b0;
     end else begin
-      avail_q <= ((avail_in_q.valid && (avail_in_q.frame == line_q.frame)
-                   && (line_q.line < avail_in_q.line))
-                  || (next_in_q.valid && (next_in_q.frame == line_q.frame)
-                      && (line_q.line < next_in_q.line))) && !far_in_q;
+      avail_q <= (avail_in_q.valid && (avail_in_q.frame == line_q.frame)
+                  && (avail_in_q.num == MARK_NUM_W'(line_num_q))
+                  && (line_q.line < avail_in_q.line))
+              || (next_in_q.valid && (next_in_q.frame == line_q.frame)
+                  && (next_in_q.num == MARK_NUM_W'(line_num_q))
+                  && (line_q.line < next_in_q.line));
       dead_q <= !dead_diff[TS_W-1];
     end
   end

@@ -14,6 +14,7 @@ module tb_csd_depth_out;
   // One camera line with its path and what each output must carry
   typedef struct {
     int        fnum;
+    int        mnum;
     bit        frame;
     int        line;
     bit [15:0] seq;
@@ -410,6 +411,7 @@ module tb_csd_depth_out;
         int g = n_lines++;
         if (g >= MAX_LINES) $fatal(1, "TB: too many lines");
         lines[g].fnum = fnum;
+        lines[g].mnum = fnum - empty_frames;
         lines[g].frame = fnum[0];
         lines[g].line = y;
         lines[g].seq = seq_next++;
@@ -550,7 +552,12 @@ module tb_csd_depth_out;
     // leaves late (design.rst, path read port).
     if (hold_g < n_lines && lines[hold_g].fnum > shown_fnum) begin
       shown_fnum = lines[hold_g].fnum;
-      path_avail <= '{valid: 1'b1, frame: lines[hold_g].frame, line: '0};
+      path_avail <= '{
+          valid: 1'b1,
+          frame: lines[hold_g].frame,
+          num: MARK_NUM_W'(lines[hold_g].mnum),
+          line: '0
+      };
     end
 
     // Availability: a later frame only once the DUT has let go of the earlier
@@ -559,11 +566,12 @@ module tb_csd_depth_out;
            && (lines[avail_next].no_path || lines[avail_next].avail_plan <= cyc)
            && (lines[avail_next].line != 0 || avail_next == 0 || hold_g >= avail_next)) begin
       if (!lines[avail_next].no_path) begin
-        lines[avail_next].avail_at = cyc + 1;
+        if (lines[avail_next].avail_at < 0) lines[avail_next].avail_at = cyc + 1;
         shown_fnum = lines[avail_next].fnum;
         path_avail <= '{
             valid: 1'b1,
             frame: lines[avail_next].frame,
+            num: MARK_NUM_W'(lines[avail_next].mnum),
             line: LINE_W'(lines[avail_next].line + 1)
         };
       end
@@ -573,8 +581,7 @@ module tb_csd_depth_out;
 
     // csd_path reports the frame it builds beside a finished frame that the
     // hold is in. After frames without paths that frame is two or more frames
-    // on, and when its parity is that of the frame after the held one, the
-    // mark names that frame's parity with lines that frame does not have.
+    // on, and its lines are available from that mark.
     path_next <= '0;
     if (ph.model_next && hold_g < n_lines) begin
       int yg = -1;
@@ -584,14 +591,21 @@ module tb_csd_depth_out;
           break;
         end
       end
-      if (yg >= 0 && lines[yg].fnum >= lines[hold_g].fnum + 2
-          && lines[yg].frame != lines[hold_g].frame) begin
+      if (yg >= 0 && lines[yg].fnum >= lines[hold_g].fnum + 2) begin
         int k = 0;
         for (int g = yg; g < n_lines && lines[g].fnum == lines[yg].fnum; g++) begin
-          if (lines[g].avail_plan <= cyc) k = lines[g].line + 1;
+          if (lines[g].avail_plan <= cyc) begin
+            k = lines[g].line + 1;
+            if (lines[g].avail_at < 0) lines[g].avail_at = cyc + 1;
+          end
         end
         if (k > 0) begin
-          path_next <= '{valid: 1'b1, frame: lines[yg].frame, line: LINE_W'(k)};
+          path_next <= '{
+              valid: 1'b1,
+              frame: lines[yg].frame,
+              num: MARK_NUM_W'(lines[yg].mnum),
+              line: LINE_W'(k)
+          };
           next_shown++;
         end
       end
@@ -1126,7 +1140,7 @@ module tb_csd_depth_out;
     // at OUT_DELAY 46 P, with paths built as the lines come in. The line
     // control waits at the first frame of one line while the hold is still in
     // the cut frame, and the next-frame mark then names the whole frame, which
-    // has the parity of the frame of one line.
+    // has the parity of the frame of one line but its own number.
     p = mk("burst-next", 4, 20, W_MAX, 0, 1'b1, 100, 100, 0);
     p.fixed_timing = 1'b1;
     p.min_period = 1'b1;

@@ -153,6 +153,7 @@ module tb_csd_depth_out_drop;
       path_avail <= '{
           valid: 1'b1,
           frame: 1'((avail_next / H) % 2),
+          num: MARK_NUM_W'((avail_next / H)),
           line: LINE_W'(avail_next % H + 1)
       };
       avail_next++;

@@ -146,6 +146,7 @@ module tb_csd_depth_out_takeup;
       path_avail <= '{
           valid: 1'b1,
           frame: 1'(fnum_of(avail_next) % 2),
+          num: MARK_NUM_W'(fnum_of(avail_next)),
           line: LINE_W'(line_of(avail_next) + 1)
       };
       avail_next++;

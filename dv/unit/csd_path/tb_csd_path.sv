@@ -128,9 +128,11 @@ module tb_csd_path;
     end
   end
 
-  function automatic logic line_avail(int parity, int y);
-    return (avail.valid && avail.frame == 1'(parity) && int'(avail.line) > y)
-           || (next.valid && next.frame == 1'(parity) && int'(next.line) > y);
+  function automatic logic line_avail(int parity, int f, int y);
+    return (avail.valid && avail.frame == 1'(parity) && avail.num == MARK_NUM_W'(f)
+            && int'(avail.line) > y)
+           || (next.valid && next.frame == 1'(parity) && next.num == MARK_NUM_W'(f)
+               && int'(next.line) > y);
   endfunction
 
   task automatic fail(input string msg);
@@ -240,19 +242,19 @@ module tb_csd_path;
       for (int y = 0; y < late; y++) begin
         eye_line[e] = y;
         if (!(y == 0 && eye_hold[e].valid && eye_hold[e].frame != 1'(parity) && $urandom % 2 == 0)) begin
-          eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+          eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), num: MARK_NUM_W'(f), line: LINE_W'(y)};
           eye_hold_idx[e] <= f;
         end
         delay = $urandom % 400;
         for (int c = 0; c < delay; c++) begin
           @(posedge clk);
           stale_checks++;
-          if (line_avail(parity, y)) begin
+          if (line_avail(parity, f, y)) begin
             fail($sformatf("eye %0d frame %0d reported line %0d, which has no path yet", e, f, y));
             break;
           end
         end
-        eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y + 1)};
+        eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), num: MARK_NUM_W'(f), line: LINE_W'(y + 1)};
         eye_hold_idx[e] <= f;
         if (paths != 0 && e == 0) begin
           late_lines++;
@@ -266,10 +268,10 @@ module tb_csd_path;
         // Now and then keep the hold past the end of the previous frame until line 0
         // is available, as the renderer does after a frame cut by missing lines
         if (!(y == 0 && eye_hold[e].valid && eye_hold[e].frame != 1'(parity) && $urandom % 2 == 0)) begin
-          eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(y)};
+          eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), num: MARK_NUM_W'(f), line: LINE_W'(y)};
           eye_hold_idx[e] <= f;
         end
-        while (!line_avail(parity, y)) begin
+        while (!line_avail(parity, f, y)) begin
           @(posedge clk);
         end
         // Line 2 is read from the first-lines slot, written with interval 0
@@ -328,7 +330,7 @@ module tb_csd_path;
         end
         repeat (delay) @(posedge clk);
       end
-      eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), line: LINE_W'(lines)};
+      eye_hold[e] <= '{valid: 1'b1, frame: 1'(parity), num: MARK_NUM_W'(f), line: LINE_W'(lines)};
       eye_hold_idx[e] <= f;
       @(posedge clk);
       eye_line[e] = 0;

@@ -225,6 +225,8 @@ module tb_csd_synth;
   line_t                            meta_q                 [    $];
   longint                           avail_q                [    $];
   int                               avail_frame;
+  logic [MARK_NUM_W-1:0]            avail_num = '0;
+  logic [MARK_NUM_W-1:0]            hold_mnum = '0;
   int                               avail_line;
   bit                               avail_valid;
   int                               next_line;
@@ -562,8 +564,18 @@ module tb_csd_synth;
     end
   end
 
-  assign path_avail = '{valid: avail_valid, frame: avail_frame[0], line: LINE_W'(avail_line)};
-  assign path_next = '{valid: next_valid, frame: !avail_frame[0], line: LINE_W'(next_line)};
+  assign path_avail = '{
+          valid: avail_valid,
+          frame: avail_frame[0],
+          num: avail_num,
+          line: LINE_W'(avail_line)
+      };
+  assign path_next = '{
+          valid: next_valid,
+          frame: !avail_frame[0],
+          num: avail_num + 1'b1,
+          line: LINE_W'(next_line)
+      };
 
   // Monitors
   always @(posedge clk) begin
@@ -801,12 +813,14 @@ module tb_csd_synth;
            hold_fnum
            ));
     h = hold_fnum;
+    hold_mnum = path_hold.num;
     built = frame_len.exists(h) && avail_of(h) >= frame_len[h];
     avail_valid = 1'b1;
     next_valid = 1'b0;
     next_line = 0;
     if (frame_paths.exists(h) && frame_paths[h] && (!built || hold_prev_line < frame_len[h])) begin
       avail_frame = h;
+      avail_num   = hold_mnum;
       avail_line  = avail_of(h);
       if (built && frame_paths.exists(h + 1) && frame_paths[h+1] && avail_of(h + 1) > 0) begin
         next_valid = 1'b1;
@@ -814,6 +828,7 @@ module tb_csd_synth;
       end
     end else begin
       avail_frame = h + 1;
+      avail_num   = hold_mnum + 1'b1;
       avail_line  = (frame_paths.exists(h + 1) && frame_paths[h+1]) ? avail_of(h + 1) : 0;
     end
   endfunction
