@@ -404,22 +404,23 @@ module csd_path
   ibuf_tag_t      [       2:0] ibuf_tag_q;
   ibuf_tag_t                   target_tag;
 
-  // A slot's tag belongs to the frame being built or to the one before it,
-  // because the tags of older frames are dropped when a frame is finished. The
-  // hold is from two frames behind the build (resting past the end of the frame
-  // before a frame without paths) to many frames ahead (inside a run of short
-  // frames, or after the lines of a frame whose bases came late all left late).
-  // Both are taken relative to the build. Without a hold (after reset) the
-  // renderer is taken to wait for line 0 of the frame being built.
+  // The hold is compared with the tag's own frame number. A tag of the frame
+  // finished before a run without paths stays while the run is finished ahead
+  // of the hold, and the tags of older frames are dropped when a frame is
+  // finished behind the hold. Without a hold (after reset) the renderer is
+  // taken to wait for line 0 of the frame being built.
   logic                        tag_older;
   logic           [ NUM_W-1:0] hold_ahead;
-  logic           [   NUM_W:0] hold_past_tag;
+  logic           [ NUM_W-1:0] hold_past_tag;
   logic                        slot_released;
   logic                        renderer_caught_up;
   logic           [ NUM_W-1:0] run_last_q;
   logic                        run_stable_q;
   logic           [ NUM_W-1:0] run_ahead;
   logic                        run_caught_up;
+  logic                        run_early;
+  logic                        finish_early;
+  logic                        finished_next_q;
   logic                        renderer_ahead;
   logic                        renderer_past_finished;
   logic                        frame_without_bases;
@@ -431,7 +432,7 @@ module csd_path
   assign target_tag    = ibuf_tag_q[build_slot];
   assign tag_older     = target_tag.num != build_num_q;
   assign hold_ahead    = hold_num_q - build_num_q;
-  assign hold_past_tag = {hold_ahead[NUM_W-1], hold_ahead} + (NUM_W + 1)'(tag_older);
+  assign hold_past_tag = hold_num_q - target_tag.num;
 
   always_comb begin
     if (!target_tag.valid) begin
@@ -441,7 +442,7 @@ module csd_path
     end else if (hold_past_tag == '0) begin
       slot_released = hold_q.line > target_tag.last_line;
     end else begin
-      slot_released = !hold_past_tag[NUM_W];
+      slot_released = !hold_past_tag[NUM_W-1];
     end
   end
 
@@ -450,18 +451,18 @@ module csd_path
   // Skipped interval
   // Its lines stay unavailable until the renderer has passed them, so the marks of
   // later intervals are held back meanwhile and the renderer sends them late.
-  logic                skip_pending_q;
-  logic      [    1:0] skip_slot_q;
-  ibuf_tag_t           skip_tag;
-  logic                skip_tag_older;
-  logic      [NUM_W:0] skip_past_tag;
-  logic                skip_released;
-  logic                skip_release_d;
-  logic                unused_tag_bits;
+  logic                  skip_pending_q;
+  logic      [      1:0] skip_slot_q;
+  ibuf_tag_t             skip_tag;
+  logic                  skip_tag_older;
+  logic      [NUM_W-1:0] skip_past_tag;
+  logic                  skip_released;
+  logic                  skip_release_d;
+  logic                  unused_tag_bits;
 
   assign skip_tag       = ibuf_tag_q[skip_slot_q];
   assign skip_tag_older = skip_tag.num != build_num_q;
-  assign skip_past_tag  = {hold_ahead[NUM_W-1], hold_ahead} + (NUM_W + 1)'(skip_tag_older);
+  assign skip_past_tag  = hold_num_q - skip_tag.num;
 
   always_comb begin
     if (!skip_tag.valid) begin
@@ -471,7 +472,7 @@ module csd_path
     end else if (skip_past_tag == '0) begin
       skip_released = hold_q.line > skip_tag.last_line;
     end else begin
-      skip_released = !skip_past_tag[NUM_W];
+      skip_released = !skip_past_tag[NUM_W-1];
     end
   end
 
@@ -479,8 +480,10 @@ module csd_path
   assign unused_tag_bits = ^{target_tag.interval, skip_tag.interval};
 
   // A hold resting at or past the end of the last finished frame has let go of
-  // it, as after a cut frame whose last line was never marked last.
-  assign renderer_past_finished = finished_q.valid && hold_num_q == finished_num_q
+  // it, as after a cut frame whose last line was never marked last. This holds
+  // only while that frame is the one before the build.
+  assign renderer_past_finished = finished_q.valid && finished_next_q
+                                  && hold_num_q == finished_num_q
                                   && hold_q.line >= finished_end_q;
   assign renderer_caught_up = !hold_q.valid || !hold_ahead[NUM_W-1] || renderer_past_finished;
 
@@ -499,6 +502,14 @@ module csd_path
     end
   end
 
+  // A run is finished ahead of the hold while the hold is in the frame before
+  // it or inside it. Its lines have no path, and the marks carry frame numbers,
+  // so the frame before keeps its mark while held and the frame after the run
+  // can be built and marked beside it. That frame's line 0 can be due while a
+  // held stream still holds the frame before the run.
+  assign run_early = frame_end_head.run && run_stable_q && hold_q.valid
+                     && (hold_ahead == '1 || !hold_ahead[NUM_W-1]);
+
   assign run_ahead = hold_num_q - run_last_q;
   assign run_caught_up = !frame_end_head.run ? renderer_caught_up
                          : run_stable_q && (!hold_q.valid || !run_ahead[NUM_W-1]
@@ -516,6 +527,7 @@ module csd_path
   assign frame_without_bases = !frame_bases && (build_rows == '0 || later_bases);
   assign frame_without_lines = frame_without_bases && frame_end_head.run
                                && frame_end_head.count == '0;
+  assign finish_early = frame_without_bases && !frame_without_lines && !run_caught_up;
 
   assign build_ready = !build_busy_q && !skip_q && ring_stable_q && frame_bases
                        && int_id_q <= int_last && build_rows != '0
@@ -526,7 +538,7 @@ module csd_path
   assign frame_finish_d = !build_busy_q && !skip_q && !skip_pending_q && frame_end_known
                           && ((frame_bases && (int_id_q > int_last || build_rows == '0)
                                && renderer_caught_up)
-                              || (frame_without_bases && run_caught_up)
+                              || (frame_without_bases && (run_caught_up || run_early))
                               || frame_without_lines);
 
   // Word k is fetched at cycle 8k, captured at 8k + 1 and stepped from 8k + 2
@@ -753,6 +765,7 @@ module csd_path
       finished_q <= '0;
       finished_num_q <= '0;
       finished_end_q <= '0;
+      finished_next_q <= 1'b0;
       path_synth_avail <= '0;
       path_synth_next <= '0;
     end else begin
@@ -786,7 +799,11 @@ module csd_path
             line: '0
         };
       end
-      if (frame_finish_d && !frame_without_lines) begin
+      if (frame_finish_d && finish_early) begin
+        finished_next_q <= 1'b0;
+      end
+      if (frame_finish_d && !frame_without_lines && !finish_early) begin
+        finished_next_q <= 1'b1;
         for (int slot = 0; slot < 3; slot++) begin
           if (ibuf_tag_q[slot].num != build_num_q) begin
             ibuf_tag_q[slot].valid <= 1'b0;

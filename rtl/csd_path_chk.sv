@@ -78,6 +78,8 @@ module csd_path_chk
     input logic                          frame_finish,
     input logic                          frame_active,
     input logic                          frame_without_lines,
+    input logic                          finish_early,
+    input logic                          finished_next,
     input logic                          base_push,
     input logic           [         2:0] base_count,
     input logic           [FROW_W+1-1:0] int_id_q,
@@ -293,6 +295,7 @@ module csd_path_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
     avail_q.valid && path_synth_avail.valid && avail_q.frame == path_synth_avail.frame
+    && avail_q.num == path_synth_avail.num
     |-> path_synth_avail.line >= avail_q.line)
   else $error("csd_path: available line moved back");
 
@@ -429,56 +432,31 @@ module csd_path_chk
   end
 
   // The hold runs more than one frame ahead of the build only inside a run of
-  // short frames, which the builder finishes once the hold reaches its last frame
+  // short frames, which the builder finishes once the hold reaches its last
+  // frame. After a run finished ahead of the hold, the build may be the frame
+  // after the run while the hold is still in the frame before it.
+  logic [NUM_C_W-1:0] early_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_count_q <= '0;
+    end else if (frame_finish && finish_early) begin
+      early_count_q <= frame_end_lines_count;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
     hold_q.valid
-    |-> build_ahead <= 2
-        && (build_ahead >= -1
-            || (frame_end_known && frame_end_run && -build_ahead <= frame_end_lines_count)))
+    |-> (build_ahead <= 2
+         || (!finished_next && build_ahead <= $signed(
+      early_count_q + NUM_C_W'(1)
+  ))) && (build_ahead >= -1 ||
+          (frame_end_known && frame_end_run && -build_ahead <= frame_end_lines_count)))
   else $error("csd_path: build %0d frames ahead of the renderer's hold", build_ahead);
   assert property (@(posedge clk) disable iff (!rst_n)
     build_start && slot_valid_q[target_slot] && hold_q.valid
     |-> target_behind > 0 || (target_behind == 0 && hold_q.line > slot_last_q[target_slot]))
   else $error("csd_path: interval slot rebuilt while the renderer holds its lines");
-
-  // Line counts by frame number
-  // A hold resting at or past the end of its frame names line 0 of the next
-  // frame, and the frame after that may be marked then. After a frame of one
-  // line that frame has the hold's parity, so its mark is taken as the hold's
-  // frame only while the hold still has lines left in it.
-  logic [NUM_C_W-1:0] in_count_q;
-  logic [ LINE_W-1:0] frame_lines_q    [1<<NUM_C_W];
-  logic [NUM_C_W-1:0] hold_ended;
-  logic               hold_past_end;
-  logic [ LINE_W-1:0] built_after_hold;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_count_q <= '0;
-    end else if (in_eof_valid && in_eof.lines != '0) begin
-      frame_lines_q[in_count_q] <= in_eof.lines;
-      in_count_q <= in_count_q + 1'b1;
-    end
-  end
-
-  assign hold_ended = in_count_q - hold_count_q;
-  assign hold_past_end = hold_ended != '0 && !hold_ended[NUM_C_W-1]
-                         && hold_q.line >= frame_lines_q[hold_count_q];
-  assign built_after_hold = (built_lines_q[hold_count_q+NUM_C_W'(1)]
-                             > built_lines_q[hold_count_q+NUM_C_W'(2)])
-                            ? built_lines_q[hold_count_q+NUM_C_W'(1)]
-                            : built_lines_q[hold_count_q+NUM_C_W'(2)];
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-    path_synth_avail.valid && hold_q.valid && path_synth_avail.frame == hold_q.frame
-    && path_synth_avail.line > hold_q.line
-    |-> path_synth_avail.line <= built_lines_q[hold_count_q]
-        || (hold_past_end && path_synth_avail.line <= built_after_hold))
-  else
-    $error(
-        "csd_path: line %0d reported available to the renderer's frame before it was built",
-        path_synth_avail.line
-    );
 
   // Slot of every read
   // Lines 0 to 2 come from the first-lines slot. Any later line must be in
@@ -507,6 +485,8 @@ module csd_path_chk
   // frame. The marks are made with the offset of two cycles before.
   logic [MARK_NUM_W-1:0] offset_d1_q;
   logic [MARK_NUM_W-1:0] offset_d2_q;
+  logic [MARK_NUM_W-1:0] avail_dist;
+  logic [MARK_NUM_W-1:0] next_dist;
   logic [   NUM_C_W-1:0] avail_count;
   logic [   NUM_C_W-1:0] next_count;
 
@@ -520,24 +500,39 @@ module csd_path_chk
     end
   end
 
-  assign avail_count = NUM_C_W'(path_synth_avail.num + offset_d2_q);
-  assign next_count  = NUM_C_W'(path_synth_next.num + offset_d2_q);
+  // The frame a mark names is found from the hold's count by the distance in
+  // mark numbers, at most 15 frames either way.
+  assign avail_dist  = path_synth_avail.num + offset_d2_q - MARK_NUM_W'(hold_count_q);
+  assign next_dist   = path_synth_next.num + offset_d2_q - MARK_NUM_W'(hold_count_q);
+  assign avail_count = hold_count_q + NUM_C_W'($signed(avail_dist));
+  assign next_count  = hold_count_q + NUM_C_W'($signed(next_dist));
 
+  // Lines the hold has passed may stay marked in its own frame
   assert property (@(posedge clk) disable iff (!rst_n)
-    path_synth_avail.valid && path_synth_avail.line > hold_q.line
-    && avail_count[MARK_NUM_W-1:0] == MARK_NUM_W'(hold_count_q)
-    |-> path_synth_avail.line <= built_lines_q[hold_count_q])
+    path_synth_avail.valid && hold_q.valid && path_synth_avail.line != '0
+    && (avail_dist != '0 || path_synth_avail.line > hold_q.line)
+    |-> path_synth_avail.line <= built_lines_q[avail_count])
   else
     $error(
-        "csd_path: line %0d of the hold's frame marked before it was built", path_synth_avail.line
+        "csd_path: line %0d of frame %0d marked before it was built",
+        path_synth_avail.line,
+        avail_count
     );
 
-  // Mark of the frame being built beside a held one
+  // Mark of the frame being built beside a held one. An empty mark can lag the
+  // build by a cycle when a run is finished ahead of the hold.
   assert property (@(posedge clk) disable iff (!rst_n)
-    path_synth_next.valid
-    |-> path_synth_avail.valid && next_count[MARK_NUM_W-1:0] == MARK_NUM_W'(build_count_q)
+    path_synth_next.valid && path_synth_next.line != '0
+    |-> path_synth_avail.valid && next_count == build_count_q
         && path_synth_next.line <= built_lines_q[build_count_q])
-  else $error("csd_path: next frame's line %0d reported before it was built", path_synth_next.line);
+  else
+    $error(
+        "csd_path: next mark names line %0d of frame %0d, build at frame %0d with %0d lines",
+        path_synth_next.line,
+        next_count,
+        build_count_q,
+        built_lines_q[build_count_q]
+    );
 
   // Bases of at most four frames are kept, and a base ends in the newest frame
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -675,6 +670,8 @@ bind csd_path csd_path_chk #(
     .frame_finish         (frame_finish_d),
     .frame_active         (frame_bases),
     .frame_without_lines  (frame_without_lines),
+    .finish_early         (finish_early),
+    .finished_next        (finished_next_q),
     .base_push            (base_push),
     .base_count           (base_count),
     .int_id_q             (int_id_q),

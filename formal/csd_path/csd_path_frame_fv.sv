@@ -135,7 +135,8 @@ module csd_path_frame_props
     input logic           [         3:0] run_last_q,
     input logic                          run_stable_q,
     input csd_path_mark_t                finished_q,
-    input logic           [         3:0] finished_num_q
+    input logic           [         3:0] finished_num_q,
+    input logic                          finished_next_q
 );
 
 `ifdef FV_IDX_W
@@ -385,7 +386,7 @@ module csd_path_frame_props
       if (run_stable_q) begin
         `FV_ORDER_CHECK(run_last_q == build_num_q + frame_end_run_count - 1'b1);
       end
-      if (finished_q.valid) begin
+      if (finished_q.valid && finished_next_q) begin
         `FV_ORDER_CHECK(finished_num_q == build_num_q - 1'b1);
       end
 
@@ -444,7 +445,7 @@ module csd_path_frame_props
       if (hold_q.valid) begin
         `FV_ORDER_CHECK(hold_q.frame == ren_idx_q[0]);
         `FV_ORDER_CHECK(hold_num_q - build_num_q == 4'($signed(ahead(ren_idx_q, build_idx_q))));
-        `FV_ORDER_CHECK(ahead(build_idx_q, ren_idx_q) <= 2);
+        `FV_ORDER_CHECK(ahead(build_idx_q, ren_idx_q) <= 2 || !finished_next_q);
         `FV_ORDER_CHECK(ahead(build_idx_q, ren_idx_q) >= -1
                         || (frame_end_known && frame_end_run
                             && int'(ahead(ren_idx_q, build_idx_q)) <= int'(run_length())));
@@ -585,5 +586,6 @@ bind csd_path csd_path_frame_props u_frame_props (
     .run_last_q         (run_last_q),
     .run_stable_q       (run_stable_q),
     .finished_q         (finished_q),
-    .finished_num_q     (finished_num_q)
+    .finished_num_q     (finished_num_q),
+    .finished_next_q    (finished_next_q)
 );
