@@ -1069,10 +1069,22 @@ module csd_depth_out
   assign step_over  = step_in && !over_past[FNUM_W-1] && fnum_has_q[over_fnum]
                    && !over_ahead[LSEQ_W-1];
 
-  // A need past the last line of its frame names line 0 with the other parity
-  // before the next frame is queued, and csd_path counts it as that frame
-  assign step_mnum = fnum_mnum_q[step_fnum] + MARK_NUM_W'(need_old.frame != fnum_par_q[step_fnum]);
-  assign pub_mnum = fnum_mnum_q[pub_fnum_q] + MARK_NUM_W'(need_old.frame != fnum_par_q[pub_fnum_q]);
+  // The published hold shows the need's parity and line, while the published
+  // frame number can already be the next frame's. A need with the other parity
+  // at line 0 guesses the frame after it, and one at a later line rests past
+  // the end of the frame before it.
+  assign step_mnum = fnum_mnum_q[step_fnum] + mnum_shift(need_old.frame != fnum_par_q[step_fnum]);
+  assign pub_mnum = fnum_mnum_q[pub_fnum_q] + mnum_shift(need_old.frame != fnum_par_q[pub_fnum_q]);
+
+  function automatic logic [MARK_NUM_W-1:0] mnum_shift(logic other_parity);
+    if (!other_parity) begin
+      mnum_shift = '0;
+    end else if (need_old.line == '0) begin
+      mnum_shift = MARK_NUM_W'(1);
+    end else begin
+      mnum_shift = '1;
+    end
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -52,11 +52,10 @@ module csd_path
   localparam logic [CMD_WORD-1:0] LAST_WORD_MASK = 32'h3FFF_FFFF;
 
   // Frame numbers
-  // The marks name frames by parity only, which cannot tell a frame from the one two
-  // before it. We number the frames that have lines, in the builder and by following
-  // the hold, which moves to a new frame when its parity changes or its line goes
-  // back. Many short frames can lie between the hold and the builder, so the numbers
-  // are wide enough for every frame whose lines can be in flight.
+  // We number the frames that have lines, in the builder and by following the
+  // frame number that the hold carries. Many short frames can lie between the
+  // hold and the builder, so the numbers are wide enough for every frame whose
+  // lines can be in flight.
 
   // Frame ends in input order
   // A frame of 16 lines or more takes an entry of its own. Frames of fewer lines
@@ -354,15 +353,17 @@ module csd_path
   end
 
   // Renderer's frame number
-  logic           [NUM_W-1:0] build_num_q;
-  logic           [NUM_W-1:0] num_q;
-  csd_path_mark_t             hold_q;
-  logic           [NUM_W-1:0] hold_num_q;
-  logic                       hold_new_frame;
+  logic           [     NUM_W-1:0] build_num_q;
+  logic           [     NUM_W-1:0] num_q;
+  csd_path_mark_t                  hold_q;
+  logic           [     NUM_W-1:0] hold_num_q;
+  logic                            hold_new_frame;
+  logic           [MARK_NUM_W-1:0] hold_step_num;
 
-  assign hold_new_frame = synth_path_hold.valid && hold_q.valid
-                          && (synth_path_hold.frame != hold_q.frame
-                              || synth_path_hold.line < hold_q.line);
+  // The hold's count moves on with the frame number the hold carries, one for
+  // each frame with lines that it enters
+  assign hold_step_num  = synth_path_hold.num - hold_q.num;
+  assign hold_new_frame = synth_path_hold.valid && hold_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,7 +372,7 @@ module csd_path
     end else begin
       hold_q <= synth_path_hold;
       if (hold_new_frame) begin
-        hold_num_q <= hold_num_q + 1'b1;
+        hold_num_q <= hold_num_q + NUM_W'(hold_step_num);
       end
     end
   end

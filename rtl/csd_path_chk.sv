@@ -371,7 +371,7 @@ module csd_path_chk
   else $error("csd_path: frame without bases finished after a build");
 
   // Frame numbers
-  // The hold enters a new frame when its parity changes or its line goes back.
+  // The hold's count follows the frame number it carries.
   localparam int unsigned NUM_C_W = NUM_W;
 
   logic        [ NUM_C_W-1:0] build_count_q;
@@ -386,8 +386,7 @@ module csd_path_chk
   logic        [         1:0] target_slot;
   logic signed [ NUM_C_W-1:0] target_behind;
 
-  assign hold_next = hold.valid && hold_q.valid
-                     && (hold.frame != hold_q.frame || hold.line < hold_q.line);
+  assign hold_next = hold.valid && hold_q.valid && hold.num != hold_q.num;
   assign build_ahead = $signed(build_count_q - hold_count_q);
   assign target_slot = build_slot;
   assign target_behind = $signed(hold_count_q - slot_count_q[target_slot]);
@@ -407,7 +406,7 @@ module csd_path_chk
       end
     end else begin
       if (hold_next) begin
-        hold_count_q <= hold_count_q + 1'b1;
+        hold_count_q <= hold_count_q + NUM_C_W'(MARK_NUM_W'(hold.num - hold_q.num));
       end
       if (build_done || skip) begin
         slot_valid_q[target_slot] <= 1'b1;
@@ -500,12 +499,20 @@ module csd_path_chk
     end
   end
 
-  // The frame a mark names is found from the hold's count by the distance in
-  // mark numbers, at most 15 frames either way.
-  assign avail_dist  = path_synth_avail.num + offset_d2_q - MARK_NUM_W'(hold_count_q);
-  assign next_dist   = path_synth_next.num + offset_d2_q - MARK_NUM_W'(hold_count_q);
-  assign avail_count = hold_count_q + NUM_C_W'($signed(avail_dist));
-  assign next_count  = hold_count_q + NUM_C_W'($signed(next_dist));
+  // The frame a mark names is the build's when the numbers agree, because after
+  // a long run finished early the build can be many frames past the hold.
+  // Otherwise it is found from the hold's count by the distance in mark
+  // numbers, at most 15 frames either way.
+  assign avail_dist = path_synth_avail.num + offset_d2_q - MARK_NUM_W'(hold_count_q);
+  assign next_dist = path_synth_next.num + offset_d2_q - MARK_NUM_W'(hold_count_q);
+  assign avail_count = (path_synth_avail.num + offset_d2_q == MARK_NUM_W'(build_count_q))
+                     ? build_count_q : hold_count_q + NUM_C_W'($signed(
+      avail_dist
+  ));
+  assign next_count  = (path_synth_next.num + offset_d2_q == MARK_NUM_W'(build_count_q))
+                     ? build_count_q : hold_count_q + NUM_C_W'($signed(
+      next_dist
+  ));
 
   // Lines the hold has passed may stay marked in its own frame
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -213,6 +213,7 @@ module csd_path_frame_props
   // Renderer
   idx_t              ren_idx_q;
   idx_t              ren_idx_d;
+  logic [MARK_NUM_W-1:0] ren_num_q;
   logic [LINE_W-1:0] ren_line_q;
   logic              ren_valid_q;
 
@@ -266,6 +267,7 @@ module csd_path_frame_props
       ren_valid_q <= hold.valid;
       ren_idx_q   <= ren_idx_d;
       ren_line_q  <= hold.line;
+      ren_num_q   <= hold.num;
 
       if (build_done) begin
         slot_valid_q[build_slot] <= 1'b1;
@@ -329,6 +331,10 @@ module csd_path_frame_props
                     && int'(ahead(ren_idx_d, build_idx_q)) <= int'(run_length())));
       end else if (ren_valid_q) begin
         assume (hold.line >= ren_line_q);
+      end
+      // The frame number the hold carries moves on with each frame it enters
+      if (ren_valid_q) begin
+        assume (hold.num == ren_num_q + MARK_NUM_W'(ren_idx_d != ren_idx_q));
       end
     end
   end
