@@ -791,7 +791,7 @@ Each line carries its window as the number of lines back to the last line that m
    * - any other
      - none, not checked
 
-A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. When both eyes had taken the line 0 of more than one short frame after the checked line, the hold is then several frames ahead of the eye that goes back. Those frames lie in the queue behind the checked line, so each has fewer than 16 lines and no path. The eye takes no mark as available for a line of a frame before the hold's (``queue_eye_far``), so it sends those lines black as late lines and reads no path that csd_path may have given up. ``csd_synth_chk`` allows the eye to lag the hold by more than a frame only after it has taken a line 0 again, and asserts that it takes no path of a frame behind the hold. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye. The eye keeps it as a tail that has ended, so the later checks judge it as the rule does. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
+A stream is outside its window when at least that many lines before the checked one are unfinished, or when it is still finishing a line from an earlier drop that lies at or before the last line that must be finished. The finished pointer cannot show that line, because the lines dropped after it count as finished at once, so its ``seq`` is kept aside. A stream found outside again while it still sends that line keeps the ``seq`` it has, and it keeps the flag that says the line has counted its overrun, so a line whose black or zero beats began before the second drop counts one overrun in all. On an eye this happens at the check of the last interval of a frame closed early, because the next frame's line 0 is queued by then and has already ended the eye's skip. The second test looks for the line from *W* + 64 cycles before the deadline of the checked line on, which is when the check comes unless it waits for a line still due. A stream that ends its tail during that wait would take up line 0 of the next frame with less than its lead left, so it is outside at the check and drops that frame too. In a run of one-line frames the early time of the next line 0 can pass while the check of the line 0 before still waits, and the tail can end in that wait. Each stream and each eye therefore keeps the ``seq`` and end cycle of its last tail until it sends a line whole, and every check counts the tail as unfinished when it ended after that check's own early time. In csd_depth_out the line control also holds a line 0 until every check before it has been made. A check that finds a stream outside gives up every line handed to it, and a line 0 handed ahead of that check would go with it although its own check keeps it. An eye cannot hold its line 0 in this way, because in a run of one-line frames the check of a line 0 can wait for a line of the frame before until after the deadline of the next line 0. Instead, when a drop finds that the eye has already taken the first line 0 after the checked line, the eye gives it up with the rest, its control pointer goes back to it, and it takes it again once its stages are empty. That line and the lines after it count no overrun. The eye's path hold does not go back with it, because the walker may have passed that line 0 and csd_path would count a hold that moves back as a new frame. When both eyes had taken the line 0 of more than one short frame after the checked line, the hold is then several frames ahead of the eye that goes back. Those frames lie in the queue behind the checked line, so each has fewer than 16 lines and no path. No mark carries the number of a frame before the hold's, so the eye sends those lines black as late lines and reads no path that csd_path may have given up. ``csd_synth_chk`` allows the eye to lag the hold by more than a frame only after it has taken a line 0 again, and asserts that it takes no path of a frame behind the hold. A line whose last beat goes in one of the two cycles after the check was being sent at the check, but it ends before the drop reaches the eye. The eye keeps it as a tail that has ended, so the later checks judge it as the rule does. After a frame whose last interval is one line, cut *g* cycles into that line, the check comes *P* + *g* - *W* + 1 cycles before the release time of line 0, for example 67 cycles at *P* = *W* + 64 and *g* = 2. Phase 9 of ``make test-synth`` (line 0 150 cycles after the cut line) and the take-up bench of ``make test-depth_out`` (20 cycles) end the tail during that wait in one run and after the check in another, at *W* = 256. In a third run the tail starts its black beats before the check and ends after it, on eye 0 and on the command stream, whose four-word queue leaves most of a held line to zeros. Phase 10 of ``make test-synth`` repeats the first run with the line 0 20 cycles after the cut line and csd_path's marks modelled as csd_path gives them. The ready eye sends that line 0 at its release time there, and with the mark of the next frame (``path_synth_next``) tied off it sent it black as a late line. Phase 11 (*W* = 64, *P* = *W* + 64) follows a frame closed after 19 lines with a frame of one line 40 cycles after line 18 and a whole frame 40 or 150 cycles after that line. Eye 0 is held in line 16 and let go so that it ends that line from two cycles before to two cycles after the check of the one-line frame's line 0, which waits for line 17. When the last beat goes in the cycle of the check, the eye is outside with no line in flight and within at the next check, and it sends the whole frame after the one-line frame. With the 40-cycle gap that check comes 46 cycles after the deadline of the line 0 that the eye takes again. Between two checks a stream within its window can leave up to eight lines unfinished, and the line checked next must be queued too, so the queue holds 16 lines.
 
 When the check finds a stream outside, the stream gives up every line it has taken from the queue, and its stages are emptied for ``ABORT_CYCLES`` (20 cycles in csd_synth, which covers the 16 pending columns of the fetch, and 12 in csd_depth_out, which covers a descriptor FIFO of eight). Path reads and camera word reads already taken by csd_lbuf are received and thrown away in that time. The line being sent is finished from the stream's output buffer (the pixel queue of an eye, the disparity word FIFO, or the command word FIFO), which is counted after the blend or walker pipeline has drained into it. Its remaining beats come from that buffer and then black or zero, and the buffer is emptied before the stream starts another line. The stream counts one overrun for every line it gave up that had not started, one for the line being sent if a black or zero beat was loaded, and one for every line it skips later, all paid to csd_csr at one event a cycle.
 
@@ -807,9 +807,9 @@ The late-check bench of ``make test-depth_out`` runs a check that comes 3 cycles
 
 While a stream drops lines, empties its stages or finishes a line, its path hold is the line after the last one it took or skipped, and so is an eye's camera hold. The path hold thus steps through every line the stream drops, and csd_path sees every frame that has lines even when both streams drop a frame whole. The hold rests on the next line 0 when the skip ends, which is also where the stream's walker starts, so it never moves back within a frame. In csd_depth_out a stream that is dropped takes the line control's need at once, and with lines of the stream still queued in its descriptor FIFO that need can lie frames ahead of the line the stream had reached. csd_depth_out therefore numbers its frames like csd_synth (see below) and keeps the parity and first ``seq`` of each numbered frame. Its published hold enters one frame a cycle, at line 0, while the need lies at or past the start of the frame after the next, and it never moves back within a frame. For example, when the command stream is dropped on line 18 of a frame closed after 19 lines with its need already at line 0 of the frame after a run of two one-line frames, the hold shows line 0 of each one-line frame for a cycle before it reaches the need. csd_depth_out reads no camera line, and its hold on csd_lbuf is a metadata hold, which names the oldest line whose metadata is still in csd_lbuf's FIFO (see `Line memory`_).
 
-csd_path counts the renderer's frames by the parity changes of the hold, so csd_synth's path hold must enter every frame that has lines. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
+csd_path counts the renderer's frames by the frame number that the hold carries, so csd_synth's path hold must enter every frame that has lines, one number at a time. The eye further behind can jump over frames, when it drops lines that it has taken, or when it walks a frame of one line that was marked last after the eye had taken the line before it. The hold then goes from just past the end of one frame to line 0 of the frame two on. csd_synth therefore numbers the frames of its queued lines, each line 0 starting a new one, and every eye's need carries the number of its frame. The published hold steps one frame a cycle through line 0 of each frame it passes, and only into a frame whose line 0 is queued. Until then a hold past the newest frame's last line rests just past that line, as after a frame whose last line was not marked. The parity of every numbered frame is kept, and the hold takes it from there, because a frame without lines (closed at a line start) takes no number and leaves the frames on either side of it with one parity. When the two eyes differ only in that mark, the eye behind needs nothing more of its frame, and the hold stays a frame ahead of it.
 
-The mark ``path_synth_avail`` names a frame by parity only. csd_path never marks a frame beyond the one after the frame of the line that the hold names next, which is the frame after the hold's own when the hold rests past a frame's end. For example, when two frames of one line end apart, the second is finished alone once the hold rests past the end of the first, and the next whole frame then marks line 3 with the parity of the frame where the hold rests. The renderer has no line left in that frame, so it takes nothing from the mark. A line further past the hold than that, or in the next numbered frame with the same parity, can only find a mark of an older frame with its parity. csd_synth looks up the frame of the line that the hold names by its ``seq`` and tells the eye of such a line (``queue_eye_far``), and the eye does not take the line as available. The lookup and the flag take three cycles and the eye registers the flag once more, so the eye compares a mark with the hold that csd_path used for it, or an older one, which can only hold a line back for a few cycles more. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, and without the flag that line 0, which has no path, leaves with pixels rendered from another frame's path.
+Each mark carries a frame number (``num``, five bits) in the output unit's own numbering, which counts the frames with lines, each line 0 starting a new one. The path hold carries the number of its own frame, and csd_path gives both marks in that numbering (see below). An eye takes a line as available only from a mark with the line's number and parity, so a mark of an older frame with the same parity never covers it, and a line two or more frames past the hold is taken as soon as a mark names its frame. In phase 8 of ``make test-synth`` a frame of 24 lines is followed by frames of one line 30 and 60 cycles apart, and eye 0 reaches line 0 of the frame two on while both walkers are still on line 23. The mark then still names the 24-line frame, which has the parity of that line 0, and the number keeps the eye from taking it, so the line 0, which has no path, leaves black as a late line. The testbench counted 52 cycles in which an eye waited on a line while a mark of its parity named another frame.
 
 The window check, the drops and the 16-line queues cost area, which the synthesis figures of ``implementation.rst`` include.
 
@@ -818,29 +818,29 @@ Errors and overruns
 
 A frame cut short by missing lines is estimated over its complete block-rows only, *G'* = floor(lines / 16) and *J'* = 4 *G'*. Lines from 4(J' - 1) + 2 down copy base J' - 1, only the lines that entered leave, and with *G'* = 0 they leave black. Such a frame is marked bad anyway.
 
-csd_path finishes frames strictly in input order. It queues the frame ends from csd_in and takes the line count and width of the frame being built from the oldest of them, or from the parameter set of its slot until the end has come. The width is kept with the frame end, because the slot can be given to a later frame while the frame is still being built. A frame of 16 lines or more takes a queue entry of its own. Frames of fewer lines have no base, and a run of them between two longer frames shares one entry, which keeps the parity flip over the run, the number of its frames with lines, and the parity and line count of the last of them. For example, a frame of 30 lines, ten frames of one line and a whole frame take three entries. Every frame waits for the renderer's hold to reach it before the builder moves on, and a run waits for the hold to reach its last frame with lines. A run of one frame is also finished when the hold rests at or past the end of the frame before. The lines of a frame with *G'* = 0 are never available, so they leave as late lines, black and with ``tuser[1]``.
+csd_path finishes frames strictly in input order. It queues the frame ends from csd_in and takes the line count and width of the frame being built from the oldest of them, or from the parameter set of its slot until the end has come. The width is kept with the frame end, because the slot can be given to a later frame while the frame is still being built. A frame of 16 lines or more takes a queue entry of its own. Frames of fewer lines have no base, and a run of them between two longer frames shares one entry, which keeps the parity flip over the run, the number of its frames with lines, and the parity and line count of the last of them. For example, a frame of 30 lines, ten frames of one line and a whole frame take three entries. Every frame with bases waits for the renderer's hold to reach it before the builder moves on. A run has no path, so it is finished as soon as the hold is in the frame before it or inside it, and without a hold after reset. Such an early finish keeps the mark and the interval slot tags of the frame before, which the hold may still be in, so that frame stays marked and its slots stay held while the frame after the run is built beside it. For example, after a frame closed at 19 lines and two frames of one line, the next whole frame's first interval is built while a held stream still reads line 17 of the closed frame, and the stream that is ready takes that frame's line 0 from ``path_synth_next`` (``make top-depth_cut_late_line0``). A hold that rests past the end of the frame before counts as having caught up with the build only when no early run lies between them. The lines of a frame with *G'* = 0 are never available, so they leave as late lines, black and with ``tuser[1]``.
 
 The queue has eight entries. A frame with a complete block-row is finished once the renderer is in its last interval, which within the ``OUT_DELAY`` limit is less than 44 *P* after its end, and such frames end at least 16 line periods apart. At most three of them wait at once, and the runs between and after them take four entries more. Far above the ``OUT_DELAY`` limit more frames with a complete block-row can wait, and the bound checker asserts that no frame end comes while the queue is full.
 
 The bases of a frame are kept in a queue of four entries, one per frame with bases, pushed when its row 0 starts and popped when the frame is finished. An entry holds the frame's parity and slot, its first ring slot, the number of its first base and its count of finished bases. The frame being built has bases when the oldest entry has its parity and the frame is not a run, and it has none when the oldest entry has the other parity or its line count gives no complete block-row. Matching by parity is enough, because frames without a complete block-row never take the oldest entry, and the bases of a frame with one come before those of every later frame. A frame's row 0 starts at least 16 line periods after its line 0, and the frame is finished by the release of its last lines, so with ``OUT_DELAY`` within its limit at most three frames keep their bases at once, whatever the short frames between them. The bound checker asserts that no row 0 starts while four entries are kept.
 
-While the renderer holds a finished frame, ``path_synth_next`` names the frame after it beside the held mark, once that frame has a build of its own and the other parity. Each eye of csd_synth and each port of csd_depth_out takes a line as available when either mark covers it, so a stream can go on into the next frame while the other one still holds the finished frame. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17.
+While the renderer holds a finished frame, ``path_synth_next`` names the frame being built beside the held mark, once that frame has a build of its own. That is the next frame, or after an early run the frame after the run. Each eye of csd_synth and each port of csd_depth_out takes a line as available when either mark covers it, so a stream can go on into the next frame while the other one still holds the finished frame. After a ``tuser[0]`` in mid-line, the next frame's line 0 starts less than a line after the cut line, so its path is due (W/2 + 64 cycles before its release) before the command reader has read the cut line's last path word. For example, at *W* = 96 a frame cut in line 17 after 43 pixels has its line 17 released 43 cycles before the next frame's line 0, whose path is therefore due 69 cycles before the release of line 17.
 
 Once the renderer has let go of a finished frame, ``path_synth_avail`` names the next frame with line 0 (an empty mark). Without this step the frame after next, which has the parity of the finished frame, would find the finished frame's mark and read its paths. This matters after every cut frame, because a cut frame's end, and with *G'* > 0 its last bases, come only when csd_in closes the frame, at the next start of frame or after the wait for a left line (see below). By then the renderer may have left the cut frame's lines late and wait on line 0 of the next frame. For example, after a frame of 64 lines (parity 0) and one cut at 5 lines (parity 1), the mark goes from (0, 64) to (1, 0) once the hold leaves the first frame, to (0, 0) when the short frame is finished, and to (0, 3) once the first interval of the next frame is built.
 
-Since the marks carry only the parity, csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, which enters a new frame when its parity changes or its line goes back. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag belongs to the frame being built or to the one before, because the tags of older frames are dropped when a frame is finished. The hold can be from two frames behind the build, resting past the end of the frame before a frame with *G'* = 0, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0, because the build's mark could have the parity of the hold's frame. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
+csd_path numbers the frames that have lines, over 8 bits, both in the builder and by following the hold, whose count moves on by the change of the number the hold carries. A run moves the builder's number on by the run's count. The release of an interval buffer slot, the end of a frame or run and the hold-over of a finished frame's mark compare these numbers, not parities. An interval slot's tag keeps its frame's number, and the hold is compared with that number. The tags of frames before the one being finished are dropped at a finish behind the hold, but not at an early run's finish. The hold can be from the frame before an early run, one more frame than the run's count behind the build, to many frames ahead, inside a run or after the renderer has left a cut frame's lines late and entered the next frame before the cut frame's bases came. Fewer than 128 frames with lines lie between the hold and the input, because each has a line, and the hold never lags the newest line by more than csd_lbuf's metadata FIFO (``META_DEPTH`` = 64 lines) and the renderer's line queue of 16, so 8 bits are enough. While the hold is past the frame being built, ``path_synth_avail`` names the hold's frame with line 0. The marks leave in the output unit's numbering. csd_path registers the difference between the number that the hold carries and its own count of the hold, and adds it to the number of each mark on the way out. The count follows the hold's number, so the difference stays as it was at the first hold after reset. A frame with no complete line at all is never held, so it does not wait and takes no number, but it still flips the parity of the marks.
 
 The bound checker asserts these frame-end rules in every simulation:
 
-- Frames are finished in input order, the builder runs at most two frames ahead of the hold, and the hold runs more than one frame ahead of the builder only inside a run. No frame end comes while the queue is full.
+- Frames are finished in input order, the builder runs at most two frames ahead of the hold, or one more than the count of an early run while the hold is before it, and the hold runs more than one frame ahead of the builder only inside a run. No frame end comes while the queue is full.
 - Interval 0 copies base 0, an interval at or below the last base copies the last base (also in a frame cut after its first block-row, such as one of 20 lines with *J'* = 4), and every other interval *i* lies between bases *i* - 1 and *i*.
 - An interval never makes lines past the frame's end available, and the last interval makes all of them available.
 - A frame with bases is finished after its last interval, with every line available, and a frame finished without bases has built nothing.
-- An interval slot is rebuilt only after the renderer has left its lines, and every line that ``path_synth_avail`` reports to the renderer's frame has been built for that frame. While the hold rests at or past the end of its frame, a mark with its parity may instead belong to one of the two frames after it, and its lines must have been built for that frame.
-- ``path_synth_next`` names only built lines of the frame being built, whose parity differs from the held mark's.
+- An interval slot is rebuilt only after the renderer has left its lines, and every line that a mark reports has been built for the frame that its number names. Within one numbered frame the available lines never move back.
+- ``path_synth_next`` names only built lines of the frame being built. An empty mark may still name the frame before for one cycle after an early run.
 - No row 0 starts while four frames keep their bases, and every base ends in the newest of them.
 
-``make formal`` proves part of them without a bound on csd_path at *W* = 32 and *H* of 16 or 32 lines. The proof keeps csd_path whole but reduces the base builder to its row events and the interval buffer to nothing, since the path words do not steer the frame-end logic, and it sets the frame numbers to 4 bits. Its harness follows every frame by a true number modulo 8 at the input, in the base rows, in the builder and in the renderer's hold, keeps a copy of the first frame and the frame count of every frame-end entry, and splits the rules into groups, each in a task of its own. ``order`` is proved by k-induction of depth 8 (smtbmc with Yices) and the other groups by PDR. ``make formal`` runs ``order``, ``lines`` and ``intervals``, each with a limit of 40 minutes, and ``make formal-csd_path_frame`` proves all three in 14 s of wall time. The open groups are in ``known_issues.rst``. Each group assumes the groups listed before it in the table below, which is sound because no group assumes one after it, and a group counts as proved only when the groups before it are proved too. The harness lets the inputs do most of what the rest of the chip can do. Frame ends alternate in parity and carry the lines that entered, at any spacing, and a frame with a complete block-row never ends while three such frames wait. A frame's rows come in order from row 0, row *j* only once block-row *j*/4 has entered, and row 0 only while at most two earlier frames with a complete block-row wait, as the schedule above keeps it. The hold is valid from reset, moves forward within a frame, enters a frame only once the frame has started, and runs more than one frame ahead of the builder only into the run at the head of the queue. The input stays at most three frames ahead of the builder and of the hold, so that the numbers modulo 8 give every distance, and runs of up to three frames are covered. Every frame has at least one line, because a frame without lines right after a frame of one line is not seen by the hold (see ``known_issues.rst``).
+``make formal`` proves part of them without a bound on csd_path at *W* = 32 and *H* of 16 or 32 lines. The proof keeps csd_path whole but reduces the base builder to its row events and the interval buffer to nothing, since the path words do not steer the frame-end logic, and it sets the frame numbers to 4 bits. Its harness follows every frame by a true number modulo 8 at the input, in the base rows, in the builder and in the renderer's hold, keeps a copy of the first frame and the frame count of every frame-end entry, and splits the rules into groups, each in a task of its own. ``order`` is proved by k-induction of depth 8 (smtbmc with Yices) and the other groups by PDR. ``make formal`` runs ``order``, ``lines`` and ``intervals``, each with a limit of 40 minutes, and ``make formal-csd_path_frame`` proves all three in 14 s of wall time. The open groups are in ``known_issues.rst``. Each group assumes the groups listed before it in the table below, which is sound because no group assumes one after it, and a group counts as proved only when the groups before it are proved too. The harness lets the inputs do most of what the rest of the chip can do. Frame ends alternate in parity and carry the lines that entered, at any spacing, and a frame with a complete block-row never ends while three such frames wait. A frame's rows come in order from row 0, row *j* only once block-row *j*/4 has entered, and row 0 only while at most two earlier frames with a complete block-row wait, as the schedule above keeps it. The hold is valid from reset, moves forward within a frame, enters a frame only once the frame has started, carries a number that moves on by one with each frame it enters, and runs more than one frame ahead of the builder only into the run at the head of the queue. The input stays at most three frames ahead of the builder and of the hold, so that the numbers modulo 8 give every distance, and runs of up to three frames are covered. Every frame has at least one line, because a frame without lines right after a frame of one line is not seen by the hold (see ``known_issues.rst``).
 
 PDR alone did not decide ``order``, so the group also asserts helper invariants that make it inductive, and the groups after it assume them like its other rules. The distances that the inputs keep at a frame end hold in every cycle, and every frame waiting to be built has between 1 and *H* lines. No entry reaches past the input, every frame of a run entry has fewer than 16 lines, and no two run entries are next to each other, because a short frame joins the run at the tail unless that run is finished in the same cycle. The harness's copy of the hold equals the registered hold. The registered number of the last frame of the head run equals the builder's number plus the run's count minus one whenever it is trusted, and after the first finish the number of the last finished frame is the builder's number minus one.
 
@@ -881,7 +881,7 @@ A skid overflow flushes both skids and drops both cameras until each sends ``tus
 
 csd_in learns that lines are missing only from the next ``tuser[0]`` or from the wait for a left line, both after the last line has left, so no line of a frame closed early carries the ``last`` flag, and the output units learn of the cut from the next frame's line 0 reaching their line queue. Both output units then take the line queued just before it as the frame's last. A unit counts the frame end when that line retires, or at once if the line has already retired, which happens when it left both streams before the next frame's line 0 reached the queue. While the line is still queued (in csd_depth_out also while it waits in the line control) and the new frame has the other parity, it is also marked last, so the path holds of both streams move on to the new frame. In csd_depth_out a line already handed to the walker and the command reader keeps its descriptors, and the hold then rests just past the cut frame's last line, which csd_path treats as letting go of a finished frame. No line is added, dropped or moved, so every line leaves at its own release time, and the map holds only the lines that entered. csd_depth_out relies on ``path_synth_avail`` not to report, while its hold is in a frame, the frame before as if it were the frame after. The two have the same parity, and after a short cut frame whose lines all leave late the line control reaches the next frame at once. csd_path's empty mark covers this once the hold has left the frame before.
 
-The opposite case needs a guard in csd_depth_out itself. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the guard the third frame's line 0 is taken as available and its path read from the cut frame's buffer. csd_depth_out therefore numbers the frames in its queue (five bits, enough for the 16 lines it holds) and finds the frame of the line its hold names by that line's ``seq``. A line 0 with the parity of the line queued before it follows a frame without lines, and its frame number goes up by two. A hold that rests just past a cut frame's last line then counts as being in the next frame. A line two or more frames past the hold takes no path mark as available and waits for its deadline or for the hold to move. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available either, whatever the marks say. This matters for ``path_synth_next``, which names the frame csd_path builds. After frames without paths that can be the frame three on, whose parity is that of the frame after the held one. The queue learns that a frame is short when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. Both flags are registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29. In its phase ``burst-next`` the bench shows the frame three on beside a held cut frame for 6,733 cycles while the line control waits at a frame of one line.
+The opposite case needs the mark numbers in csd_depth_out too. csd_path keeps reporting a finished frame while the hold is in it, and after a frame closed early the line control can reach the frame two on, which has the same parity, while a reader is still on the older frame's last line. For example, at *W* = 256 and *P* = *W* + 64 in the test build, a frame closed after 17 lines is followed by a frame of one line and then by another frame. The second frame's line 0 is handed at its deadline, *W* / 2 cycles after the release of the cut frame's last line, and a command sink that stops for 200 cycles from that release keeps the command reader on the cut frame for longer. Without the number the third frame's line 0 would be taken as available and its path read from the cut frame's buffer. csd_depth_out therefore keeps a mark number with every queued line, each line 0 starting a new frame as in csd_synth, and takes a line as available only from a mark with that number. Its published hold carries the number of the frame it names. The hold shows the need's parity and line while its frame number can already have stepped to the next frame, so a need with the other parity carries the next number at line 0, where it guesses the frame after a line marked last, and the number before at a later line, where it rests past the end of a frame closed early. The queue also numbers its frames for the published hold and the short-frame flags (five bits, enough for the 16 lines it holds). There a line 0 with the parity of the line queued before it follows a frame without lines, and its number goes up by two. A frame closed early with fewer than 16 lines has no path, so its lines are never taken as available, whatever the marks say. The queue learns that a frame is short when the next frame's line 0 arrives, and whole frames always have a multiple of 16 lines. The flag is registered and ready one cycle before the line control starts to wait on a line. Under ``make test-depth_out``, the phases ``burst-held``, ``burst-held-whole`` and ``burst-held-empty`` (a frame without lines between the cut frame and a whole frame) hold the command sink in this way, and the line control waits 925 to 1,061 cycles in all with a line two or more frames past the hold on seeds 1, 12 and 29. In its phase ``burst-next`` the bench shows the frame three on, by its own number, beside a held cut frame for 7,053 cycles while the line control waits at a frame of one line, and it counts the lines of that frame as available from that mark.
 
 Cameras are never stalled, and backpressure enters only at the eye outputs. When a unit would overwrite data that its reader has not finished, the write goes ahead, the reader abandons that row (invalid blocks, black pixels), one ``overrun`` is counted and the frame is marked bad. Every unit restarts at the next start of frame.
 
@@ -1163,8 +1163,6 @@ Every output of ``csd_synth_eye`` leaves from a register. Its inputs are registe
      - in the eye
    * - ``queue_eye_valid``, ``queue_eye_meta``, ``queue_eye_num``
      - in the eye
-   * - ``queue_eye_far``
-     - on both sides (``far_q`` in ``csd_synth``, ``far_in_q`` in the eye)
    * - ``lbuf_eye_rd_rvalid``, ``lbuf_eye_rd_data``, ``path_eye_rd_data``
      - in the eye
    * - ``queue_eye_drop``, ``queue_eye_abort``, ``queue_eye_need``, ``queue_eye_hold_init``, ``queue_eye_init_need``

@@ -16,8 +16,6 @@ Failing tests
      - failure
    * - ``top-scene_repeated_texture``
      - The test fails on both targets, with 80.9% of valid disparities within one pixel and 15.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm itself misses the target on this scene (see the accuracy entries below).
-   * - ``top-cut_line0_keep``
-     - 2 of the 58 cases fail. A frame cut in line 18 after 58 pixels is followed by one-line frames of 44, 60 and 63 pixels, with the held eye released 80 cycles after the check of the first one-line frame's line 0, and the ready eye sends the line 0 of the whole frame after the run black as a late line and sets ``tuser[1]`` on that whole frame. ``CNT_LATE_LINE`` reads 147 against 145. The cause has not been traced. The 16 cases in which the held eye dropped the whole frame after the run although the check of its line 0 kept it pass since the eye takes that line 0 again after a drop (``design.rst``, Output backpressure).
    * - ``top-scene_tiled_wall``
      - The test fails on the valid target alone, with 95.3% of valid disparities within one pixel and 74.6% of textured unoccluded pixels valid at 128x64. The RTL equals the model on every stage, and the algorithm misses (see the accuracy entries below).
    * - ``top-cut_hold_random``
@@ -25,9 +23,9 @@ Failing tests
    * - ``top-depth_cut_hold_random``
      - Seed 1 fails on the held command stream alone, whose line 4 of frame 6, released one cycle after the line before had left, is presented one cycle after its release time. Seed 13 of ``make fuzz-cut`` fails the same way. Seeds 5 and 8, in which the command stream is dropped while lines of frames closed early and of one-line frames are still queued for it, pass (``CNT_LATE_LINE`` 37 and 11), because csd_depth_out's published path hold enters every frame with lines, one a cycle (``design.rst``, Output backpressure). Before that, a dropped stream's need moved the hold over a one-line frame in one step, csd_path counted one frame for two, and both streams sent the next frame as late lines.
    * - ``top-cut_chain``
-     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 105 against 126. Whether the test's plan or the eyes are wrong there has not been found.
+     - The test sends runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, each followed by a frame of 16 or 19 short lines closed early and the next frame, at *W* = 64 and *P* = 206, with one eye held across the check of the next frame's line 0. csd_in starts exactly the frames that the test plans in all four cases, with the line errors and late lines that it expects. In case 0 (24 frames back to back) the wait bound drops the closed frame, so no eye is held. Cases 1 to 3 (48 frames with 29 idle cycles after each) fail on the eyes. The test finds both eyes outside their windows at line 0 of the last eleven one-line frames of each run and expects them dropped, while the eye whose sink is ready sends them, 12 lines a case that the test reports as sent although a check drops them. ``CNT_OVERRUN`` reads 319 against 217 and ``CNT_LATE_LINE`` 102 against 126. Whether the test's plan or the eyes are wrong there has not been found.
    * - ``top-depth_cut_late_line0``
-     - The test fails 24 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. Twenty of the failing cases hold the command sink from the cut frame's last line across the check of the second one-line frame's line 0, with D's line 0 due from 9 cycles before that check to 20 after it. In all of them the ready disparity stream sends D's line 0 as a late line and sets ``tuser[1]`` on the rest of D, and ``CNT_LATE_LINE`` reads 3 against 2. In seven of them (cases 0, 2, 4, 6, 20, 24 and 26) the command stream, within its window at that check, sends D's line 0 late as well, and in three (cases 8, 22 and 28) the command stream sends D's line 0 although the check finds it outside and drops D, with ``CNT_OVERRUN`` at 2 or 3 against 34 to 36. D's line 0 is two or more frames past the held stream's path hold there, and the output units do not take as available because csd_path's marks name a frame by parity (see ready depth stream two frames past the other stream's hold). In the other four failing cases (41, 48, 53 and 54), one sink held from line 17, a line whose last beat is transferred 1 or 2 cycles after the check of the first one-line frame's line 0, which finds its stream outside, does not count as unfinished at the check of the second one-line frame's line 0, so the stream sends that frame, which the window rule drops, and on the disparity stream D's line 0 then leaves 2 or 7 cycles after its release time. Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``, D's line 0 due every third cycle from 9 before the check to 18 after it, releases from 40 cycles before the check to 40 after it) failed 126 of its 260 cases before the changes to csd_depth_out of this version and has not been run since.
+     - The test fails 7 of its 71 cases (``make top-depth_cut_late_line0``). Each case sends a whole frame, a frame cut in line 17 to 19, one or two one-line frames and a whole frame D at once, and holds one sink from a late line of the cut frame, at *W* = 64 and *P* = 128 unless noted. In every failing case (8, 22, 28, 41, 48, 53 and 54) a line whose last beat is transferred 1 or 2 cycles after a check that finds its stream outside does not count as unfinished at the check of the next line 0, so the stream sends the frame of that line 0, which the window rule drops, and ``CNT_OVERRUN`` reads 2 or 3 against 3 to 36. In cases 41 and 48 the held stream is the disparity stream, and it then presents D's line 0 2 or 7 cycles after its release time. The stream that stays ready sends D's line 0 at its release time in every case, also where the held stream still holds the cut frame at that time (``design.rst``, path storage). Every case at *W* = 128 and *P* = 206 passes, and so does every case with a single one-line frame. In a first version of the test that ran every case in one simulation, csd_path's checker reported the build two frames behind the renderer's hold in the case after the first drop of the command stream at that check, and the path words of every later frame were wrong until the testbench's cycle watchdog stopped the run, so each case runs on a model of its own. The wider sweep outside ``make test`` (``make top-depth_cut_late_line0_wide``) has not been run on the current RTL.
 
 Targets
 -------
@@ -157,9 +155,7 @@ Weaknesses
    * - line 0 after a late check of the line 0 before
      - The line control of ``csd_depth_out`` holds a line 0 until every check before it has been made (``design.rst``, Output backpressure). After a frame closed early and two one-line frames that check can come after the deadline of the next frame's line 0, and a disparity stream that takes up again with that line 0 after a drop starts walking it about 18 cycles after the check, once its emptying and the padding of its cut burst are over. In scratch runs of the late-check bench of ``make test-depth_out`` (*W* = 256, *P* = *W* + 64, every line 0 path opening with W - 1 MR commands, the disparity sink held) with the check 13, 33 and 53 cycles after that deadline (``+gap3=60``, ``40`` and ``20``, each with ``+tail_at`` at half of it), the disparity stream, which the rule keeps, presented frame 3's line 0 at its release time, 3 cycles late and 23 cycles late. By the due times, a stream that sent the lines before that line 0 starts it no earlier than *W* cycles after the last of them is due, so only a stream taking up after a drop should be affected. These runs are not part of the test.
    * - ``csd_depth_out`` path hold after a frame's marked last line
-     - Found by reading the RTL, not run. After a line marked last, a stream's need names line 0 with the other parity until the next line 0 is queued, and csd_depth_out publishes it. When a frame without lines comes between, the next line 0 has the old parity, so the published hold changes parity twice for one frame with lines, where csd_synth rests just past the last line. The published hold also steps one frame a cycle, so after a drop over *k* frames it reaches the stream's need *k* - 1 cycles later than before, and its frame numbers (5 bits) assume that it is fewer than 16 numbers behind the newest queued frame.
-   * - ready depth stream two frames past the other stream's hold
-     - ``csd_depth_out`` takes no line two or more frames past the path hold of the stream further behind as available, because csd_path's marks name a frame by its parity. After two one-line frames a stream held within its window can still hold the first of them when the ready stream's next line 0 is due, and that line 0 then leaves as a late line on the ready stream too. A scratch run of the late-check bench (``+held=1 +hold_to=230``, the command sink held until 26 cycles before the check of frame 2's line 0, the path of frame 3's line 0 modelled 40 cycles before its deadline) sends frame 3 on the ready disparity stream with ``tuser[1]`` set, where the twin with both sinks ready sends it without. The same happens when the held stream is dropped at that check a few cycles before the deadline (``+held=1`` alone), because the dropped stream's hold reaches the new frame only about 5 cycles after the drop. csd_path builds interval 0 of a frame only once both streams have passed line 2 of the frame before (``interface.rst``, Output backpressure), so its real marks would not give that path in time either. No top-level test has been run this way. ``top-depth_cut_late_line0`` meets this case after two one-line frames at *W* = 64, with that line 0 due from 9 cycles before the check to 20 after it, and fails whenever the command sink is held there (see Failing tests).
+     - Found by reading the RTL, not run. After a line marked last, a stream's need names line 0 with the other parity until the next line 0 is queued, and csd_depth_out publishes it with the next frame number. When a frame without lines comes between, the next line 0 has the old parity, so the published hold changes parity twice for one frame with lines, where csd_synth rests just past the last line. csd_path counts the hold by its number, so its count stays right, but no test drives this case. The published hold also steps one frame a cycle, so after a drop over *k* frames it reaches the stream's need *k* - 1 cycles later than before, and its frame numbers (5 bits) assume that it is fewer than 16 numbers behind the newest queued frame.
    * - ``csd_synth`` drop case
      - The unit test of ``csd_synth`` (``make test-synth``, one seed at *W* = 256) holds eye 0 from the first beat of line 12 of a 24-line frame until two line periods after the check of line 18, and eye 1 until 2W + 128 cycles before that check. Eye 0 must finish line 12 with a black tail, drop lines 13 to 23 with 12 overruns and send the next frame whole, and eye 1 must lose nothing, as the window rule gives for the planned release times. An overrun of a line whose deadline had passed at the check is accepted up to 16 cycles after the check, because ``interface.rst`` gives no cycle for it, and the RTL counted these 4 to 9 cycles after. Phase 7 releases eye 0 from 3 cycles before to 2 cycles after the check of line 18, and at P = W + 65 with line 17 late, and judges each check from the eye's own beats. ``csd_depth_out`` holds its starts at a check in the same way, and ``top-depth_window_start`` ends its held command line from 2 cycles before to 17 cycles after the check of line 18, at *W* = 64 and the least line period.
    * - ``csd_synth``, ``csd_lbuf`` ring overrun within the window
@@ -203,7 +199,7 @@ Weaknesses
    * - ``csd_tstore`` prior answer fields
      - The ``frame`` and ``row`` fields of the prior answers are read only by ``csd_gmatch_chk`` and the unit testbench. They are kept because the same fields carry the rows from csd_dense into csd_tstore and cost no logic in synthesis.
    * - ``csd_path`` frame marks
-     - The marks name frames by parity, and csd_path learns where the renderer is only from its hold, so after a frame with *G'* = 0 whose lines all go late, a renderer stalled for longer than that frame could see the frame before's held-over mark. Both output units therefore number the frames of their line queues and take no mark for a line two or more frames past their hold. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). The same follows from any hold that jumps over a frame with lines, which csd_depth_out's hold does when a held stream is dropped (see ``top-depth_cut_hold_random`` above), and csd_path cannot tell such a jump from a step to the next frame. csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
+     - The marks carry the output unit's frame number, and csd_path gives them in the unit's numbering by the difference between the number the hold carries and its own count of the hold, which follows the changes of that number. A unit whose number skips a frame with lines or counts one twice would leave csd_path's build and hold numbers one apart until reset. A run of frames without paths is finished ahead of the hold (``design.rst``, errors and overruns), and the checker takes a mark's frame to be the build's whenever the low five bits agree, so a mark of a frame exactly 32 frames from the build is not checked against its own lines. A frame with no complete line between a frame cut at one line and the next frame is not seen by the hold, and inside a run of short frames the builder would then wait one frame longer and its frame number could stay one off until reset (found by reading ``csd_path``, not run). The same follows from any hold that jumps over a frame with lines, which csd_depth_out's hold does when a held stream is dropped (see ``top-depth_cut_hold_random`` above), and csd_path cannot tell such a jump from a step to the next frame. csd_path's eight frame-end entries and four base entries are enough only while ``OUT_DELAY`` is within its limit, and the bound checker asserts on an overflow above it. A frame with complete block-rows whose bases never come is taken as having none only once the next frame's bases have started, and if that next frame has none either, the frame two on, which has its parity, would be taken for it. ``top-cut_short`` and ``top-depth_cut_short`` run frames cut after 5, 15, 16, 17 and 31 lines, ``top-cut_burst`` and ``top-depth_cut_burst`` a frame closed after 30 lines followed by seven frames of one to three lines, and ``make test-csd_path`` runs of up to 17 frames in flight.
    * - parameter set slots
      - The four slots rest on the schedule: a frame with a complete block-row keeps its slot until two more such frames have ended, at least 32 *P* later, and the matching units finish it within about 21 *P*. csd_gmatch's bound checker asserts that no start of frame takes a slot with a block-row in flight, and csd_lmatch and csd_dense drop a frame whose slot is taken back. csd_tstore can still see a frame later through DRAM, because a prior write answer that comes after the frame's slot has been reused by a frame of the same parity would count as a row of the new frame (found by reading ``csd_tstore``, not run). The frame drop of csd_lmatch and csd_dense when a slot is taken back, and the cross-frame placement of csd_lmatch's global-row banks, are reached only by their unit tests.
    * - statistics after frames closed early
@@ -221,7 +217,7 @@ Weaknesses
    * - ``test-synth-full``
      - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
    * - ``csd_synth`` holds across frames in flight
-     - The top-level tests of the CI run at 4b2b031 never held csd_synth's path hold two or more frames behind the eyes' need (``cov_synth_hold_skip``), nor made an eye wait on a line two frames past the hold while an older frame's mark had its parity (``cov_synth_eye0_far_mark``, ``cov_synth_eye1_far_mark``). Phase 8 of ``make test-synth`` drives both, with csd_path's marks modelled by its testbench, and counted 2 hold skips and 52 cycles with an older mark.
+     - The top-level tests of the CI run at 4b2b031 never held csd_synth's path hold two or more frames behind the eyes' need (``cov_synth_hold_skip``), nor made an eye wait on a line two frames past the hold while an older frame's mark had its parity, the condition ``cov_synth_eye0_far_mark`` and ``cov_synth_eye1_far_mark`` had then. They now count an eye waiting on a line while a mark of its parity names another frame, and no top-level coverage has been counted since. Phase 8 of ``make test-synth`` drives both, with csd_path's marks modelled by its testbench, and counted 2 hold skips and 52 cycles with a mark of another frame.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line
