@@ -500,7 +500,7 @@ The rules for frames closed early, the output window, the prior store and the er
      - a textured box over a textured background, and a tiled wall. The fill drew a ramp marked valid across the depth edge, and the first fine rows of the box took the background's disparity
      - medium
      - the fill, the median and the fusion clear the valid flag across depth edges, long gaps, empty rows and left occlusions (``design.rst``, dense fields). The local matching of an object's first fine rows is unchanged
-     - ``make accuracy``, ``top-scene_box``, ``top-scene_tiles``. ``top-scene_box_aligned`` and ``top-scene_tiled_wall`` still miss the valid target (``known_issues.rst``)
+     - ``make accuracy``, ``top-scene_box``, ``top-scene_tiles``, ``top-scene_box_aligned``. ``top-scene_tiled_wall`` still misses the valid target (``known_issues.rst``)
    * - 13
      - the full-size throughput and latency figures came from frames of 128 lines, so rows 128 to 1,439 of the product build had never run
      - medium

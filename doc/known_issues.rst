@@ -149,7 +149,7 @@ Weaknesses
    * - lines in flight and the Y/C ring after frames closed early
      - csd_in's ring bound (``interface.rst``, Frames closed early in a row) keeps every sent line in the Y/C ring until a ready eye has sent it, and at most 51 lines in flight, only within its assumptions. Until csd_in has sent two lines of one frame after a reset it knows no *P* and drops nothing for the ring, so a run of one-line frames right after a reset is bounded by the wait bound alone. It then keeps ``OUT_DELAY`` / (*W* + 4) lines between csd_in and the outputs, about 142 at *W* = 64, *P* = 206 and ``OUT_DELAY`` = 47 *P*, while the output queues hold 16 lines and csd_lbuf's metadata FIFO 64 more, and csd_lbuf drops the metadata of a line pushed into a full FIFO (``design.rst``, Registered boundaries). These lines read no camera word, but a frame of 16 lines or more started in such a run is not protected either. This was found by reasoning and has not been run. The bound takes the lines of a frame to come *P* apart, with *P* from the last two lines of one frame, so a camera whose line period falls between frames is judged by the old period. Above ``OUT_DELAY_MAX`` it counts ``OUT_DELAY`` as the maximum, so eyes can lose camera data there after cuts as well as without them. The bound is also stricter than the ring needs. It treats a line as read until its eye line has left, *W* cycles and the renderer's lead earlier than the line 51 after it overwrites it, it drops frames whose lines would all be late lines and read no camera word, and it never takes a line out of *R* once the line has left the ring, so after a long frame closed early that follows a run of cuts it can drop a frame that would have been safe. ``make test-csd_in`` checks the bound at its boundary, and ``top-cut_hold_random`` seed 7 runs it on a ready eye. No top-level test places a line 0 one cycle either side of the bound.
    * - runs of one-line frames
-     - ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, ``OUT_DELAY`` = 47 *P*, outside ``make test``) sends runs of 10, 14, 18 and 24 one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 lines of 4 pixels with ``tlast`` closed early, and the next frame, with one eye held from a line of the closed frame until 40 cycles after the check of the next frame's line 0, and runs of 20 and 24 with the next frame's first three lines short. On the current RTL the wait bound drops the closed frame or the next frame in the run of 18 and in both runs with short lines, so those cases hold no eye, and they pass with the run of 10. The runs of 14 and 24 with the next frame whole fail before any hold, on both eyes, while every line waits for the one before it and both sinks are ready. After 14 frames back to back both eyes present line 5 of the closed frame two cycles after the last beat of line 4 instead of one, are still sending it at the check of line 10, which needs it, and drop lines 6 to 18 of that frame. After 24 frames both eyes present the closed frame's line 0 four cycles late and its line 1 one cycle late, take 86 cycles for the 64 beats of line 1 on a ready sink, and drop lines 2 to 18 at the check of line 6. ``CNT_OVERRUN`` reads 155 against 114 to 119. ``top-cut_chain`` shows the same late start in the test build.
+     - ``top-cut_chain`` (test build, *W* = 64, *P* = 206) and ``top-full-cut_chain`` (full size, *W* = 64, *P* = 128, outside ``make test``) send runs of one-line frames cut by ``tuser[0]`` after 1 to 3 pixels, then a frame of 16 to 20 short lines closed early and the next frame, with one eye held across the check of the next frame's line 0. csd_in's ring bound now drops most frames of each run, so in every case the closed frame or the next one is dropped and no eye is held, and the hold across a late check after a long run is no longer reached by any test. Before the ring bound, long runs of late lines showed a fault on ready eyes that has not been traced: after 14 or 24 one-line frames back to back at full size, and after 48 frames with 29 idle cycles each in the test build, both eyes presented a late line 1 to 4 cycles after the last beat of the line before instead of one, took 86 cycles for the 64 beats of one line on a ready sink, and were found outside at the next check, which dropped the rest of the frame. No test with the ring bound in csd_in reaches such a run at 46 *P* or 47 *P*, and whether it can still be reached within the ``OUT_DELAY`` limits has not been worked out.
    * - line 0 after a late check of the line 0 before
      - The line control of ``csd_depth_out`` holds a line 0 until every check before it has been made (``design.rst``, Output backpressure). After a frame closed early and two one-line frames that check can come after the deadline of the next frame's line 0, and a disparity stream that takes up again with that line 0 after a drop starts walking it about 18 cycles after the check, once its emptying and the padding of its cut burst are over. In scratch runs of the late-check bench of ``make test-depth_out`` (*W* = 256, *P* = *W* + 64, every line 0 path opening with W - 1 MR commands, the disparity sink held) with the check 13, 33 and 53 cycles after that deadline (``+gap3=60``, ``40`` and ``20``, each with ``+tail_at`` at half of it), the disparity stream, which the rule keeps, presented frame 3's line 0 at its release time, 3 cycles late and 23 cycles late. By the due times, a stream that sent the lines before that line 0 starts it no earlier than *W* cycles after the last of them is due, so only a stream taking up after a drop should be affected. These runs are not part of the test.
    * - ``csd_depth_out`` path hold after a frame's marked last line

@@ -32,7 +32,7 @@ Clarkston-SDE is a stereo depth and view-synthesis engine in synthesizable Syste
 - Temporal prior in DRAM through a 128-bit AXI4 master that never stalls the video.
 - Dense fields with horizontal fill, a seven-tap vertical median and fusion of the two fields.
 - Disparity paths interpolated between estimated rows, and two eye generators with blending, occlusion handling, shift and black borders.
-- Independent output streams. A sink held off past its window drops the rest of its frame, and the other stream keeps its exact delay, except in the cases after runs of frames closed early that `doc/known_issues.rst` lists as failing tests.
+- Independent output streams. A sink held off past its window drops the rest of its frame, and the other stream keeps its exact delay.
 - Line, slot and row stores in one-port RAM macros, banked where two clients meet.
 - APB4 registers with frame parameter sets, error counters, statistics and an interrupt. The C header is `sw/csd_regs.h`.
 
@@ -93,8 +93,8 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | RTL equal to the model | every stage bit-exact in the `top-scene_*` tests | `make test` | current |
 | global matcher, 7 line periods per block-row at W = 1920 | 18,139 cycles against 22,036 | `make test-gmatch-full` | bd16baa |
 | local matcher, 180 cycles per block | 143.4 cycles per block per lane in the worst full-size row, with tile contention | `make test-lmatch` | current |
-| 425 MHz on ASAP7 in synthesis, slow corner | every unit meets setup at the layout size. The units changed last were synthesized again alone: `csd_dense` +413.7 ps, `csd_synth` +520.8 ps, `csd_path` +739.8 ps, `csd_depth_out` +868.2 ps (on 48cad81, before its path hold stepped through frames) and `csd_in` +1102.1 ps. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth SYN_SIZE=layout`, `make synth-<unit> SYN_SIZE=layout` | current |
-| the same at full size | every unit met setup when last synthesized. `csd_path` (+728.2 ps) and `csd_dense` (+378.8 ps) on the current RTL, `csd_synth` (+646.0 ps) and `csd_depth_out` (+878.4 ps) on 1afc320, before their last change of the take-up after a drop, `csd_in`, `csd_csr`, `csd_interest` and `csd_tstore` on 4b2b031 (worst +463.3 ps over the eight units of that run), and `csd_lmatch`, `csd_gmatch` and `csd_lbuf` on 49bd38d | `make synth`, `make synth-<unit>` | per unit, as given |
+| 425 MHz on ASAP7 in synthesis, slow corner | every unit met setup at the layout size when last synthesized. `csd_in` with its ring bound +944.4 ps on the current RTL. `csd_dense` +413.7 ps, `csd_synth` +520.8 ps, `csd_path` +739.8 ps and `csd_depth_out` +868.2 ps were measured on b09b99d and earlier, before the numbered path marks, the median rules for rows beside empty rows and the command reader change, and have not been measured since. The others have not changed since the run of all units at 4b2b031, whose worst was +338.6 ps (`csd_dense` then) | `make synth-<unit> SYN_SIZE=layout` | per unit, as given |
+| the same at full size | every unit met setup when last synthesized. `csd_path` (+728.2 ps) and `csd_dense` (+378.8 ps) on b09b99d, before the numbered path marks and the median rules for rows beside empty rows, `csd_synth` (+646.0 ps) and `csd_depth_out` (+878.4 ps) on 1afc320, before their last change of the take-up after a drop, `csd_in`, `csd_csr`, `csd_interest` and `csd_tstore` on 4b2b031 (worst +463.3 ps over the eight units of that run), and `csd_lmatch`, `csd_gmatch` and `csd_lbuf` on 49bd38d | `make synth`, `make synth-<unit>` | per unit, as given |
 | the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 49bd38d |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
 | line and branch coverage at least 90% | 98.0% of line points (1,244 of 1,269) and 98.1% of branch points (2,127 of 2,168), every unit at 92.9% or more, over the passing top-level tests of the CI run | `make coverage` | current |
