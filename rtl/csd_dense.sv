@@ -438,11 +438,11 @@ module csd_dense
   // Median sequencing
   med_state_e              med_state_q;
   logic       [    XW-1:0] med_x_q;
-  logic       [RING_W-1:0] tap_slot_q     [  TAPS];
-  logic       [RING_W-1:0] tap_pick_q     [FIELDS] [TAPS];
+  logic       [RING_W-1:0] tap_slot_q        [  TAPS];
+  logic       [RING_W-1:0] tap_pick_q        [FIELDS] [TAPS];
   logic       [FIELDS-1:0] tap_zero_q;
   logic       [FIELDS-1:0] tap_near_q;
-  logic       [  TAPS-1:0] tap_keep_q     [FIELDS];
+  logic       [  TAPS-1:0] tap_keep_q        [FIELDS];
   logic       [FIELDS-1:0] tap_above_open_q;
   logic       [FIELDS-1:0] tap_below_open_q;
   logic       [FIELDS-1:0] tap_check_above_q;
@@ -461,11 +461,11 @@ module csd_dense
                        && ((med_next_q >= rows_total) || drop_q);
 
   // Tap rows clamped to the frame, then empty rows replaced from the centre out
-  logic [RING_W-1:0] tap_slot_d [  TAPS];
-  logic [RING_W-1:0] tap_pick_d [FIELDS] [TAPS];
+  logic [RING_W-1:0] tap_slot_d        [  TAPS];
+  logic [RING_W-1:0] tap_pick_d        [FIELDS] [TAPS];
   logic [FIELDS-1:0] tap_zero_d;
   logic [FIELDS-1:0] tap_near_d;
-  logic [  TAPS-1:0] tap_keep_d [FIELDS];
+  logic [  TAPS-1:0] tap_keep_d        [FIELDS];
   logic [FIELDS-1:0] tap_above_open_d;
   logic [FIELDS-1:0] tap_below_open_d;
   logic [FIELDS-1:0] tap_check_above_d;
@@ -613,9 +613,9 @@ module csd_dense
   logic [    XW-1:0]          med_x_s1;
   logic                       tap_valid_s2;
   logic [ TAG_W-1:0]          tap_tag_s2;
-  logic [  TAPS-1:0][D_W-1:0] tap_d_s2     [FIELDS];
+  logic [  TAPS-1:0][D_W-1:0] tap_d_s2           [FIELDS];
   logic [FIELDS-1:0]          tap_flag_s2;
-  logic [  TAPS-1:0]          tap_ok_s2    [FIELDS];
+  logic [  TAPS-1:0]          tap_ok_s2          [FIELDS];
   logic [FIELDS-1:0]          tap_own_s2;
   logic [FIELDS-1:0]          tap_above_open_s2;
   logic [FIELDS-1:0]          tap_below_open_s2;
@@ -676,24 +676,24 @@ module csd_dense
     csd_dense_median #(
         .TAG_W(TAG_W)
     ) u_median (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .tap_median_valid     (tap_valid_s2),
-        .tap_median_tag       (tap_tag_s2),
-        .tap_median_d         (tap_d_s2[f]),
-        .tap_median_valid_taps(tap_ok_s2[f]),
-        .tap_median_own       (tap_own_s2[f]),
-        .tap_median_flag      (tap_flag_s2[f]),
-        .tap_median_gap       (f == FIELD_LR && tap_gap_s2),
-        .tap_median_above     (f == FIELD_LR && tap_above_s2),
-        .tap_median_above_open(tap_above_open_s2[f]),
-        .tap_median_below_open(tap_below_open_s2[f]),
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .tap_median_valid      (tap_valid_s2),
+        .tap_median_tag        (tap_tag_s2),
+        .tap_median_d          (tap_d_s2[f]),
+        .tap_median_valid_taps (tap_ok_s2[f]),
+        .tap_median_own        (tap_own_s2[f]),
+        .tap_median_flag       (tap_flag_s2[f]),
+        .tap_median_gap        (f == FIELD_LR && tap_gap_s2),
+        .tap_median_above      (f == FIELD_LR && tap_above_s2),
+        .tap_median_above_open (tap_above_open_s2[f]),
+        .tap_median_below_open (tap_below_open_s2[f]),
         .tap_median_check_above(tap_check_above_s2[f]),
         .tap_median_check_below(tap_check_below_s2[f]),
-        .median_fuse_valid    (median_valid[f]),
-        .median_fuse_tag      (median_tag[f]),
-        .median_fuse_d        (median_d[f]),
-        .median_fuse_flag     (median_flag[f])
+        .median_fuse_valid     (median_valid[f]),
+        .median_fuse_tag       (median_tag[f]),
+        .median_fuse_d         (median_d[f]),
+        .median_fuse_flag      (median_flag[f])
     );
   end
 

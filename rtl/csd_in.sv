@@ -450,7 +450,7 @@ module csd_in
 
   // A line 0 whose frame could overwrite a line not yet read drops its frame
   assign ring_margin = ring_limit_q - ts_head;
-  assign ring_late = period_in_valid_q && !ring_margin[TS_W-1];
+  assign ring_late   = period_in_valid_q && !ring_margin[TS_W-1];
 
   // Aligner decision
   always_comb begin

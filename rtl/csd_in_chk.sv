@@ -273,8 +273,11 @@ module csd_in_chk
       + TS_W'(in_lbuf_line.set.width);
   assign out_fifty = out_period_q * TS_W'(50);
   assign out_cap = out_fifty - out_prev_width_q - TS_W'(64);
-  assign out_ring_room = in_lbuf_line.ts + out_fifty - out_ring_q
-      - (($signed(out_cap) < $signed(out_prev_delay_q)) ? out_cap : out_prev_delay_q);
+  assign out_ring_room = in_lbuf_line.ts + out_fifty - out_ring_q - (($signed(
+      out_cap
+  ) < $signed(
+      out_prev_delay_q
+  )) ? out_cap : out_prev_delay_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -285,8 +288,9 @@ module csd_in_chk
       out_prev_delay_q <= '0;
       out_prev_width_q <= '0;
     end else if (in_lbuf_line_valid) begin
-      out_ring_q <= ($signed(out_ring_q + out_period - out_end) < 0) ? out_end
-          : out_ring_q + out_period;
+      out_ring_q <= ($signed(
+          out_ring_q + out_period - out_end
+      ) < 0) ? out_end : out_ring_q + out_period;
       out_period_q <= out_period;
       out_period_valid_q <= out_period_valid_q || (in_lbuf_line.line != '0);
       out_prev_ts_q <= in_lbuf_line.ts;
