@@ -12,7 +12,7 @@ We run every test on the coverage builds because a test there takes two to three
 
 ``make test`` takes its work from one queue served by ``JOBS`` workers, the number of cores unless it is set. The unit tests start at once, each in its own build folder, beside the builds of both coverage harnesses, which share the compile jobs between them. The top-level tests of a harness join the queue as soon as that harness has built. The queue starts the longest test first, by the times of the last run in ``build/tests/times.tsv``, so that the cores do not wait on one long test at the end. A test without a time counts as the longest, which on a fresh clone keeps the order of the makefile. The CI run below used this queue on a fresh clone, so it ran the tests in the order of the makefile.
 
-One run at 2a0eca0 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine. For about its first 40 minutes other builds and tests ran beside it, up to three of them at a time. The whole run took 68.0 minutes, above the half hour of the target, mostly in ``make test``, where ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness. After 2a0eca0 the checker ``csd_synth_chk`` and the path hold of ``csd_depth_out`` changed. Their unit tests, ``make lint`` and the top-level tests that ``known_issues.rst`` quotes for them were run on that RTL, but CI has not run on it.
+One run at 2bad8a8 on a fresh clone, with an empty HOME and ``CI`` set, on the 8-core machine, with nothing else running beside it after its first minutes. The whole run took 36.2 minutes, above the half hour of the target. ``make test`` took 27.6 minutes, where ``top-cut_hold_sweep`` alone ran 9.6 minutes on the coverage harness, and ``make formal`` ran beside it and ``make mutants``.
 
 .. list-table::
    :header-rows: 1
@@ -21,25 +21,25 @@ One run at 2a0eca0 on a fresh clone, with an empty HOME and ``CI`` set, on the 8
      - wall time
      - result
    * - ``make lint``
-     - 80 s
+     - 51 s
      - pass
    * - ``make test`` (unit tests, the model's self-test, both coverage harnesses, the top-level tests of both tops)
-     - 52.3 min
-     - pass: 154 passed, and the seven that failed (``top-scene_repeated_texture``, ``top-scene_tiled_wall``, ``top-cut_hold_random``, ``top-depth_cut_hold_random``, ``top-cut_chain``, ``top-cut_line0_keep``, ``top-depth_cut_late_line0``) are listed in ``dv/known_failures.txt``
+     - 27.6 min
+     - pass: 161 passed, and the four that failed (``top-scene_repeated_texture``, ``top-scene_tiled_wall``, ``top-scene_slanted_box``, ``top-scene_stripes_box``) are listed in ``dv/known_failures.txt``
    * - ``make coverage``
-     - 11 s
-     - pass: 98.0% of line points (1,244 of 1,269) and 98.1% of branch points (2,127 of 2,168), every unit at 92.9% or more, 78 of 83 cover points hit and the other five listed
+     - 6 s
+     - pass: 98.0% of line points (1,263 of 1,289) and 98.3% of branch points (2,156 of 2,194), every unit at 92.9% or more, 81 of 83 cover points hit and the other two listed
    * - ``make elab``
-     - 100 s
+     - 37 s
      - pass
    * - ``make formal`` (beside the other steps)
-     - 55.5 min
+     - 29.2 min
      - pass
    * - ``make mutants``
-     - 12.5 min
+     - 7.0 min
      - pass, 29 faults killed and one waived
    * - ``bash .ci/run``
-     - 68.0 min
+     - 36.2 min
      - pass
 
 Constraints

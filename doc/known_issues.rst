@@ -33,7 +33,7 @@ Targets
    * - target
      - state
    * - one CI run within half an hour
-     - Not met in the last run, at 2a0eca0: ``bash .ci/run`` took 68.0 minutes, with other builds and tests beside it for about its first 40 minutes, and ``make test`` 52.3 of them. ``top-cut_hold_sweep`` alone ran 12.0 minutes on the coverage harness (``doc/implementation.rst``).
+     - Not met in the last run, at 2bad8a8: ``bash .ci/run`` took 36.2 minutes on 8 cores, ``make test`` 27.6 of them and ``make formal`` 29.2 beside the other steps. ``top-cut_hold_sweep`` alone ran 9.6 minutes on the coverage harness (``doc/implementation.rst``).
    * - accuracy on every generated scene
      - Not met. The figures count every disparity beat of the depth build with its valid bit set, on every line and occluded pixels included, against the disparity of the surface that the left pixel shows, and take the valid share over the textured, unoccluded pixels of every line (``make accuracy``, table in the README). ``repeated_texture`` has 100.0% within one pixel at every size and 9.5% to 10.8% valid. The stripes have the same luma at d = 2, 10 and 18, so their blocks are ambiguous and stay invalid, and no search on luma alone can do better. Local blocks on the stripes under a global block that peaks on the noise box search 18 to 22, where only the alias at 18 matches, and their guard window of 5 to 36 brings in 10, 26 and 34, so these blocks are ambiguous too. The fine rows just above and below the box still keep a few alias samples at 18, whose windows hold box rows, and the median's rules for rows beside empty rows clear them (``design.rst``, dense fields). ``tiled_wall`` misses the valid target at 128x64 (74.6%) and 256x64 (68.6%), with 95.3% or more within one pixel. Much of the wall keeps no sample, so at 256x64 only about 8% of its textured pixels are invalid with a path value that would be right, and no flag rule can reach 80% there. ``slanted_planes`` misses the first target at 128x64 (93.6%, with 80.3% valid). Every other scene meets both targets at every size. These are the best figures of the flag rules tried so far (the candidates and their figures are in the commit messages of the dense-field and line-flag changes), and the misses on ``tiled_wall`` and ``slanted_planes`` at 64 lines high stand as limits of the matching, which keeps no sample on much of the wall and dense values 1 to 2 pixels off on the steeper plane.
 
@@ -217,7 +217,7 @@ Weaknesses
    * - ``test-synth-full``
      - The csd_synth testbench at full size, outside ``make test``, fails in phase 7, whose last two runs are planned for the test build and fail their own plan check at full size. Before the testbench's watchdog followed the build size, the run stopped inside phase 7 and never reached that check.
    * - ``csd_synth`` holds across frames in flight
-     - The top-level tests of the CI run at 4b2b031 never held csd_synth's path hold two or more frames behind the eyes' need (``cov_synth_hold_skip``), nor made an eye wait on a line two frames past the hold while an older frame's mark had its parity, the condition ``cov_synth_eye0_far_mark`` and ``cov_synth_eye1_far_mark`` had then. They now count an eye waiting on a line while a mark of its parity names another frame, and no top-level coverage has been counted since. Phase 8 of ``make test-synth`` drives both, with csd_path's marks modelled by its testbench, and counted 2 hold skips and 52 cycles with a mark of another frame.
+     - The top-level tests of the CI run at 2bad8a8 held csd_synth's path hold two or more frames behind the eyes' need in 4 cycles (``cov_synth_hold_skip``) and made an eye wait on a line while a mark of its parity named another frame in about 28,000 cycles per eye (``cov_synth_eye0_far_mark``, ``cov_synth_eye1_far_mark``). The coverage data do not show which tests gave the hold skips. Phase 8 of ``make test-synth`` drives both with csd_path's marks modelled by its testbench.
    * - ``csd_in`` early ``tuser[0]``
      - A ``tuser[0]`` that comes more than 64 pixels before the end of a line without ``tlast``, before a pause has ended it, overflows both skids, so the line still leaves whole and closes its frame but the new frame is dropped whole (``interface.rst``). The skew between the cameras counts against the same 64 pixels. ``make test-csd_in`` drives 64 and 65 missing pixels, and their sum with skews of 31, -40 and -64, ``top-in_sof_early`` drives the case on the last line of a frame with the next frame 88 pixels early, and ``top-in_sof_early_mid`` on line 40 of 64, where the frame closes with 41 lines and 2 line errors are counted, one per camera for the cut line. The overflow closes that frame, so no line error is counted for the missing lines, and the test still accepts 2 or 3. The same follows for a line without ``tlast`` on one camera only when the other camera sends more than 65 further pixels, which ``top-in_open_left`` drives with a left line cut after 40 pixels, and ``make test-csd_in`` at 65 and 66.
    * - ``csd_in`` pause in a line

@@ -97,13 +97,13 @@ Simulation runs use the test build unless the row says otherwise, and the target
 | the same at full size | every unit met setup when last synthesized. `csd_path` (+728.2 ps) and `csd_dense` (+378.8 ps) on b09b99d, before the numbered path marks and the median rules for rows beside empty rows, `csd_synth` (+646.0 ps) and `csd_depth_out` (+878.4 ps) on 1afc320, before their last change of the take-up after a drop, `csd_in`, `csd_csr`, `csd_interest` and `csd_tstore` on 4b2b031 (worst +463.3 ps over the eight units of that run), and `csd_lmatch`, `csd_gmatch` and `csd_lbuf` on 49bd38d | `make synth`, `make synth-<unit>` | per unit, as given |
 | the same for the tops whole | +501.6 ps (`csd_top`), +835.8 ps (`csd_depth_top`) at the layout size | `make synth-tops SYN_SIZE=layout` | 49bd38d |
 | 425 MHz on ASAP7 in layout, both corners | not met, because `csd_top` is not laid out. The hardened blocks pass with the figures of the layout table below | `make harden-<block>`, `make pnr` | per block, table below |
-| line and branch coverage at least 90% | 98.0% of line points (1,244 of 1,269) and 98.1% of branch points (2,127 of 2,168), every unit at 92.9% or more, over the passing top-level tests of the CI run | `make coverage` | current |
-| every cover point of the test plan hit | 78 of 83 in `dv/tests/cover_plan.tsv`. Two corrections of `csd_synth` for late eye reports and three holds across frames in flight are hit by `make test-synth` only and listed | `make coverage` | current |
+| line and branch coverage at least 90% | 98.0% of line points (1,263 of 1,289) and 98.3% of branch points (2,156 of 2,194), every unit at 92.9% or more, over the passing top-level tests of the CI run | `make coverage` | current |
+| every cover point of the test plan hit | 81 of 83 in `dv/tests/cover_plan.tsv`. Two corrections of `csd_synth` for late eye reports are hit by `make test-synth` only and listed | `make coverage` | current |
 | netlist leaves reset with every control output known | all 11 units | `make gls-reset` | 9c0bc49 and earlier |
 | the synthesized netlist passes one top-level test | not met for the whole top. Six of the ten units as netlists (`csd_in`, `csd_interest`, `csd_dense`, `csd_path`, `csd_tstore`, `csd_csr`) pass two layout-size frames and seven (with `csd_lbuf`) one frame, and a build with all ten did not finish | `make gls-top` | 10c158b |
 | proofs | interpolator, three of seven frame-end groups of `csd_path`, `csd_tstore` AXI channels and its register file queue, unbounded | `make formal` | current |
 | mutation testing | 29 of 30 faults killed, one waived with its reason | `make mutants` | current |
-| one CI run within half an hour | not met in the last run: 68.0 minutes on 8 cores, with other builds and tests beside it for about its first 40 minutes. `make test` took 52.3 minutes of it, `top-cut_hold_sweep` alone 12.0 on the coverage harness (`doc/implementation.rst`) | `bash .ci/run` | current |
+| one CI run within half an hour | not met in the last run: 36.2 minutes on 8 cores. `make test` took 27.6 minutes of it and `make formal` 29.2 beside the other steps (`doc/implementation.rst`) | `bash .ci/run` | current |
 
 Hierarchical layout of the layout build at 425 MHz (`make harden-<block>`) gives the slack after detailed routing at the slow (WC) and fast (BC) corners, taken from the flow's final reports by `syn/pnr_report.py`. A block that has not finished gives its figures from the last stage it reached, where the hold slack is the flow's worst after repair. The last column names the RTL of the run. 04b9d3a and 294d88a differ from the current RTL in `csd_in`, `csd_csr`, `csd_tstore`, `csd_dense`, `csd_path`, `csd_synth` and `csd_depth_out`, and "current" marks blocks whose RTL has not changed since their run.
 
